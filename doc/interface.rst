@@ -1,0 +1,732 @@
+================================================================================
+Tonbridge-LSU interface specification
+================================================================================
+
+1 Overview
+================================================================================
+
+``tnl_top`` is the load-store unit and 32 KiB L1 data cache of a 64-bit RISC-V
+out-of-order core. It takes up to four memory micro-ops per cycle at dispatch,
+executes loads on ``LOAD_PIPES`` load pipes and store addresses on one store
+pipe, returns load data with a speculative wakeup one cycle ahead, completes
+each op to the ROB with precise exceptions, and keeps the cache coherent with
+an L2 home over four valid/ready channels. Translation is Sv39 or Bare with a
+48-entry DTLB in front of an external walker. The types named below are
+defined in the package ``tnl_pkg``.
+
+1.1 Parameters
+--------------------------------------------------------------------------------
+
+Every size is a parameter of ``tnl_top``. The default build and the supported
+range of each are listed below.
+
+============  =======  =========  =======================================================
+Parameter     Default  Range      Meaning
+============  =======  =========  =======================================================
+LQ_ENTRIES    64       16 to 128  load queue entries, any integer
+SQ_ENTRIES    48       12 to 96   store queue entries, any integer
+SB_ENTRIES    16       4 to 16    store buffer entries of one 64-byte line
+LOAD_PIPES    2        1 to 3     load pipes, and writeback and wakeup ports
+MSHR_ENTRIES  16       2 to 32    miss status holding registers
+WBB_ENTRIES   4        2 to 4     write-back buffer lines
+DCACHE_WAYS   8        4 to 16    cache ways of 4 KiB, so the cache holds 16 to 64 KiB
+DCACHE_SETS   64       64         sets of 64-byte lines
+DTLB_ENTRIES  48       16 to 64   fully associative DTLB entries
+PTW_WALKS     4        1 to 4     walks outstanding at the walker
+ROB_ENTRIES   256      32 to 512  ROB size, which sets the ROB tag range
+PMP_ENTRIES   16       0 to 64    PMP entries
+PMA_REGIONS   8        1 to 16    PMA regions
+LRSC_WINDOW   64       32 to 255  cycles an LR reservation is held (unused in this build)
+============  =======  =========  =======================================================
+
+The proofs use LQ_ENTRIES 4, SQ_ENTRIES 4, LOAD_PIPES 1, MSHR_ENTRIES 2,
+DCACHE_SETS 2 and DCACHE_WAYS 2, which is not a shipped build. Elaboration
+stops with a fatal error only outside wider limits that admit this
+configuration (LQ and SQ from 4, SB from 2, WBB from 1, ways and sets from 2,
+DTLB from 4).
+
+Physical addresses have 44 bits and virtual addresses 39. A line is 64 bytes,
+a word 8 bytes, and a beat on the L2 data channels 256 bits. Data is
+little-endian everywhere, so byte *n* of a word or beat is bits
+[8\ *n*\ +7:8\ *n*].
+
+1.2 Conventions
+--------------------------------------------------------------------------------
+
+A transfer on a valid/ready pair takes place in a cycle in which both are high
+at the rising edge that ends it. Once a sender raises valid, it holds valid and
+the payload unchanged until the transfer. Cycle numbers count such edges, so an
+op "issued in cycle t" was transferred at the end of cycle t and its result
+"in cycle t+4" is visible during the fourth cycle after that.
+
+ROB, LQ and SQ tags are an index with a wrap bit (``rob_tag_t``,
+``lq_tag_t``, ``sq_tag_t``). The index runs from 0 to N-1 for a queue of N
+entries, N need not be a power of two, and the wrap bit toggles each time the
+index returns to 0. Tag *a* is older than tag *b* when their wrap bits are
+equal and a.idx < b.idx, or when they differ and a.idx > b.idx
+(``rob_older``, ``lq_older``, ``sq_older`` in the package). The field widths
+are sized for the largest configuration and unused high index bits are 0.
+
+The tag types are listed below.
+
+=====  =====  =====  ============================================================
+Field  Type   Bits   Meaning
+=====  =====  =====  ============================================================
+wrap   logic  1      toggles on each pass through the queue
+idx    logic  9/7/7  index into the ROB, LQ or SQ (rob_tag_t, lq_tag_t, sq_tag_t)
+=====  =====  =====  ============================================================
+
+2 Clock and reset
+================================================================================
+
+The block has one clock, ``clk_i``, and one active-low asynchronous reset,
+``rst_ni``, whose deassertion is synchronized to ``clk_i`` by the integrator.
+There is a single reset domain. The L2 home, the walker and the core must be
+reset together with the block, because reset discards everything the block
+holds.
+
+Reset clears all control state: queue pointers and valid bits, MSHRs, the
+write-back buffer, the store buffer, the MESI states (to I), PLRU bits, line
+locks and the DTLB. The tag and data RAMs are not cleared, which is
+invisible at the ports because all lines start in I. Dirty lines and
+committed stores still in the store buffer are lost.
+
+While ``rst_ni`` is low every valid and ready output is low, ``lq_free_o`` and
+``sq_free_o`` read 0, ``nonint_o`` is low, and the inputs are ignored. The
+values of the outputs during reset are listed below.
+
+==============================================================  ============
+Output                                                          During reset
+==============================================================  ============
+lq_free_o, sq_free_o                                            0
+issue_load_ready_o, issue_sta_ready_o, issue_std_ready_o        0
+wakeup_o, writeback_o, completion_o, flush_request_o (valid)    0
+walk_req_valid_o, walk_sfence_valid_o, sfence_ready_o           0
+l2_req_valid_o, l2_rsp_valid_o, l2_snp_ready_o, l2_gnt_ready_o  0
+bus_error_o.valid, nonint_o                                     0
+==============================================================  ============
+
+The first cycle after reset is the cycle in which ``rst_ni`` is high and no
+rising edge has yet seen it high. In that cycle the outputs still hold their
+reset values. From the next cycle ``lq_free_o`` and ``sq_free_o`` read
+LQ_ENTRIES and SQ_ENTRIES, the issue ready outputs may rise, and
+``l2_gnt_ready_o`` and ``l2_snp_ready_o`` are high, so a group can be
+dispatched in that cycle and its ops issued two cycles later.
+
+3 Ports
+================================================================================
+
+3.1 Dispatch
+--------------------------------------------------------------------------------
+
+The dispatch signals are listed below.
+
+================  ===  ====================  ================================
+Signal            Dir  Type                  Meaning
+================  ===  ====================  ================================
+dispatch_valid_i  in   logic [3:0]           slot k carries an op
+dispatch_uop_i    in   dispatch_uop_t [3:0]  op of slot k
+dispatch_lq_o     out  lq_tag_t [3:0]        LQ tag of slot k (combinational)
+dispatch_sq_o     out  sq_tag_t [3:0]        SQ tag of slot k (combinational)
+lq_free_o         out  logic [7:0]           free LQ entries (registered)
+sq_free_o         out  logic [6:0]           free SQ entries (registered)
+================  ===  ====================  ================================
+
+The fields of ``dispatch_uop_t`` are listed below.
+
+==========  ==========  ====  ==========================================================
+Field       Type        Bits  Meaning
+==========  ==========  ====  ==========================================================
+uop_type    uop_type_e  3     0 LOAD, 1 STORE, 2 AMO, 3 LR, 4 SC, 5 FENCE
+amo_op      amo_op_e    4     0 SWAP, 1 ADD, 2 XOR, 3 AND, 4 OR, 5 MIN, 6 MAX, 7 MINU, 8
+                              MAXU
+aq          logic       1     acquire (AMO, LR, SC)
+rl          logic       1     release (AMO, LR, SC)
+fence_pred  logic       2     FENCE predecessor set {R, W}
+fence_succ  logic       2     FENCE successor set {R, W}
+fence_tso   logic       1     FENCE.TSO
+rob         rob_tag_t   10    ROB tag
+pc          logic       64    program counter
+==========  ==========  ====  ==========================================================
+
+Slots are in program order, slot 0 oldest, and valid slots carry increasing
+ROB tags. The valid slots need not be contiguous. LOAD, LR and FENCE take an LQ
+entry, STORE takes an SQ entry, and AMO and SC take one of each. The core
+presents only a group that fits the free counts of that cycle, and the whole
+group is accepted in that cycle, so there is no ready. The core does not
+dispatch in a cycle in which it asserts ``flush_valid_i`` or ``kill_i``.
+
+``dispatch_lq_o[k]`` gives the LQ tag of slot k when the slot takes an LQ
+entry, and otherwise the tag the next LQ entry would take. ``dispatch_sq_o[k]``
+gives a store, AMO or SC its own SQ tag. For any other slot it gives the SQ
+tail at that slot, so the stores dispatched before the op have older tags and
+the later ones do not. The core passes both tags back on issue.
+
+The free counts read 0 during reset and during flush recovery (section 3.4).
+
+3.2 Issue
+--------------------------------------------------------------------------------
+
+The issue signals are listed below. The load ports are indexed by pipe, and P
+stands for LOAD_PIPES.
+
+==================  ===  ====================  ========================================
+Signal              Dir  Type                  Meaning
+==================  ===  ====================  ========================================
+issue_load_valid_i  in   logic [P-1:0]         load offered on pipe p
+issue_load_i        in   issue_load_t [P-1:0]  load payload
+issue_load_ready_o  out  logic [P-1:0]         pipe p takes a load (registered)
+issue_sta_valid_i   in   logic                 store address offered
+issue_sta_i         in   issue_sta_t           store address payload
+issue_sta_ready_o   out  logic                 store pipe takes an address (registered)
+issue_std_valid_i   in   logic                 store data offered
+issue_std_i         in   issue_std_t           store data payload
+issue_std_ready_o   out  logic                 store data taken (registered)
+==================  ===  ====================  ========================================
+
+The fields of ``issue_load_t`` are listed below.
+
+======  ==========  ====  =========================================================
+Field   Type        Bits  Meaning
+======  ==========  ====  =========================================================
+lq      lq_tag_t    8     LQ tag from dispatch
+sq      sq_tag_t    8     SQ tag from dispatch (the SQ tail for a load)
+rob     rob_tag_t   10    ROB tag
+dest    logic       8     destination register tag
+base    logic       64    base register value
+offset  logic       12    signed immediate, address = base + sext(offset)
+size    mem_size_e  2     log2 of the size: 0 one byte, 1 two, 2 four, 3 eight
+sign    logic       1     sign-extend the result (ignored when fp is set)
+fp      logic       1     floating-point load, NaN-boxed when narrower than 8 bytes
+======  ==========  ====  =========================================================
+
+The fields of ``issue_sta_t`` and ``issue_std_t`` are listed below.
+
+======  ==========  ====  =================================================
+Field   Type        Bits  Meaning
+======  ==========  ====  =================================================
+sq      sq_tag_t    8     SQ tag of the store (both structs)
+rob     rob_tag_t   10    ROB tag (issue_sta_t)
+base    logic       64    base register value (issue_sta_t)
+offset  logic       12    signed immediate (issue_sta_t)
+size    mem_size_e  2     log2 of the size (issue_sta_t)
+data    logic       64    rs2 value, of which the low size bytes are stored
+                          (issue_std_t)
+======  ==========  ====  =================================================
+
+An op issues no earlier than two cycles after its dispatch. The ready outputs
+are registers and may drop in any cycle, for example when the load queue
+replays a load into the pipe or when the second pass of a split load takes the
+slot. Address and data of one store can arrive in either order, each once.
+Misaligned loads and stores are legal. An access that crosses an 8-byte
+boundary is split inside the block into two parts, the part below the boundary
+and the part above it. An op killed by a flush may still be offered in the
+cycle of that flush, and it is then dropped with no result.
+
+3.3 Results
+--------------------------------------------------------------------------------
+
+The result signals are listed below. ``completion_o[LOAD_PIPES]`` carries
+stores, and the other completion ports carry loads.
+
+===============  ===  ===================  =======================================
+Signal           Dir  Type                 Meaning
+===============  ===  ===================  =======================================
+wakeup_o         out  wakeup_t [P-1:0]     speculative wakeup of a destination tag
+writeback_o      out  writeback_t [P-1:0]  load data or cancel of a wakeup
+completion_o     out  completion_t [P:0]   op complete, with or without exception
+flush_request_o  out  flush_request_t      ordering violation found
+===============  ===  ===================  =======================================
+
+The fields of the result structs are listed below.
+
+===============  ======  ====  ================================================================
+Struct           Field   Bits  Meaning
+===============  ======  ====  ================================================================
+wakeup_t         valid   1     a writeback or cancel of dest follows in the next cycle
+wakeup_t         dest    8     destination register tag
+writeback_t      valid   1     writeback or cancel present
+writeback_t      cancel  1     the wakeup of the previous cycle is withdrawn and data is not
+                               valid
+writeback_t      dest    8     destination register tag, equal to that of the wakeup
+writeback_t      rob     10    ROB tag of the load
+writeback_t      data    64    load result, sign- or zero-extended or NaN-boxed
+completion_t     valid   1     the op has completed
+completion_t     rob     10    ROB tag of the op
+completion_t     exc     1     the op raised an exception
+completion_t     cause   4     exc_cause_e: 5 load access fault, 7 store access fault, 13 load
+                               page fault, 15 store page fault (4 and 6 are not produced in
+                               this build)
+completion_t     tval    64    faulting virtual address, meaningful only when exc is high
+flush_request_t  valid   1     request present for one cycle
+flush_request_t  cause   1     flush_cause_e: 0 ordering violation (1 load-load is not produced
+                               in this build)
+flush_request_t  rob     10    oldest offending load, to be flushed with all younger ops
+===============  ======  ====  ================================================================
+
+The timing of load results is listed below for a load issued in cycle t.
+Every data writeback follows a wakeup of the same tag on the same port in the
+previous cycle, and each wakeup is followed in the next cycle by exactly one
+writeback of that tag on that port, with data (cancel low) or with cancel
+high. This holds through misses, replays, flushes and kills. A load may return
+on any load port, because a replay is given to whichever pipe is free.
+
+=============================  ===========  =======================================
+Load                           Wakeup       Writeback
+=============================  ===========  =======================================
+aligned hit, forwarded or not  t+3          t+4 with data
+split hit                      t+4          t+5 with data, at the earliest
+miss or wait                   t+3 if sent  t+4 with cancel if woken, then data one
+                                            cycle after a later wakeup w (w+1)
+exception                      t+3 if sent  t+4 with cancel if woken, no data
+=============================  ===========  =======================================
+
+A load completes on ``completion_o[p]`` in the cycle and on the port of its data
+writeback, or alone with ``exc`` set. A store completes on
+``completion_o[LOAD_PIPES]`` once its address, its data and its ordering search
+(section 4) are all done, or at once with an exception, for which its data is
+not needed. Each op completes exactly once unless a flush or kill removes it
+first. At most one store completes per cycle, and completions come in any
+order.
+
+Load data is the accessed bytes, sign- or zero-extended to 64 bits according
+to ``sign``. A floating-point load narrower than 8 bytes has all bits above
+its data set to 1. A store of size s at address a writes the low s bytes of
+``data`` to bytes a to a+s-1.
+
+``tval`` is the virtual address of the first byte of the access. For an access
+split at an 8-byte boundary whose fault lies only in the second part, ``tval``
+is the virtual address of the first byte of the second part, which is the
+first address past the boundary. When both parts fault, the first part is
+reported. Within one part a page fault is reported ahead of an access fault.
+
+``flush_request_o`` names the oldest load that read data which a store
+resolving its address has since shown to be stale. It is raised no later than
+the completion of that store, in the same cycle or earlier, so the load has not
+committed. The block kills nothing on its own request. The core flushes the
+named load and all younger ops (with ``flush_valid_i``) and fetches again, and
+it ignores a request that names an op it has already flushed.
+
+Outputs are registers. In the cycle in which a flush or kill is presented,
+``writeback_o``, ``completion_o`` and ``flush_request_o`` may still carry an op
+that this flush removes, and the core discards them. From the next cycle no
+removed op produces a data writeback, a completion or a flush request, and a
+wakeup already sent is closed by its cancel.
+
+3.4 ROB control
+--------------------------------------------------------------------------------
+
+The ROB control signals are listed below.
+
+=============  ===  =========  ================================================
+Signal         Dir  Type       Meaning
+=============  ===  =========  ================================================
+commit_ptr_i   in   rob_tag_t  ROB tag of the oldest uncommitted op
+flush_valid_i  in   logic      flush flush_rob_i and all younger ops
+flush_rob_i    in   rob_tag_t  oldest op to flush
+kill_i         in   logic      kill all uncommitted ops (trap or interrupt)
+nonint_o       out  logic      non-interruptible window, always 0 in this build
+=============  ===  =========  ================================================
+
+An op is committed once its ROB tag is older than ``commit_ptr_i``. The pointer
+moves forward by 0 to 4 ops per cycle, never backwards, and never past an op
+that has not completed. Committed stores drain to memory in program order and
+are never removed by a flush or kill.
+
+``flush_valid_i`` removes, in that same cycle, each op whose ROB tag is
+``flush_rob_i`` or younger. ``kill_i`` removes all uncommitted ops, which is
+the same as a flush at ``commit_ptr_i``. When both are high the kill applies.
+A flush never names a committed op.
+
+Flush recovery follows each flush and kill. In the two cycles after the cycle
+of the flush, ``lq_free_o`` and ``sq_free_o`` read 0, so no dispatch arrives while the queue tails are restored. A flush or
+kill inside recovery starts recovery again, so the counts read 0 until two
+cycles after the last one. Misses, fills, evictions and the store buffer are
+never cancelled by a flush.
+
+3.5 Translation
+--------------------------------------------------------------------------------
+
+The translation inputs are listed below. PMP stands for PMP_ENTRIES, or 1
+when PMP_ENTRIES is 0, in which case the single entry is ignored.
+
+==========  ===  ========================  =======================================
+Signal      Dir  Type                      Meaning
+==========  ===  ========================  =======================================
+satp_i      in   satp_t                    address translation mode, ASID and root
+priv_i      in   priv_e                    effective data privilege: 0 U, 1 S, 3 M
+mxr_i       in   logic                     loads may read executable pages
+sum_i       in   logic                     S mode may access U pages
+pmp_cfg_i   in   pmp_cfg_t [PMP-1:0]       pmpcfg of each entry
+pmp_addr_i  in   logic [PMP-1:0][41:0]     pmpaddr of each entry, PA[43:2]
+pma_i       in   pma_region_t              PMA regions, lowest index first
+                 [PMA_REGIONS-1:0]
+==========  ===  ========================  =======================================
+
+The fields of the translation structs are listed below.
+
+============  ========  ====  =============================================
+Struct        Field     Bits  Meaning
+============  ========  ====  =============================================
+satp_t        mode      4     0 Bare, 8 Sv39
+satp_t        asid      16    address space ID
+satp_t        ppn       44    root page table PPN (used by the walker)
+pmp_cfg_t     lock      1     L bit, which also applies the entry to M mode
+pmp_cfg_t     reserved  2     ignored
+pmp_cfg_t     mode      2     0 OFF, 1 TOR, 2 NA4, 3 NAPOT
+pmp_cfg_t     x, w, r   3     permissions (x is not used by data accesses)
+pma_region_t  valid     1     region in use
+pma_region_t  base      32    PA[43:12] of the region
+pma_region_t  mask      32    bits of PA[43:12] that must equal base
+pma_region_t  attr      2     pma_attr_e: 0 NONE, 1 MEM (cacheable), 2 IO
+============  ========  ====  =============================================
+
+Translation applies when ``satp_i.mode`` is 8 and ``priv_i`` is not M. An Sv39
+address whose bits 63 to 39 are not all equal to bit 38 raises a page fault.
+In Bare mode, and in M mode, the physical address is the virtual address, and
+an address with any of bits 63 to 44 set raises an access fault. Permissions
+follow the RISC-V privileged architecture using ``priv_i``, ``mxr_i`` and
+``sum_i``. PMP follows the RISC-V privileged architecture, checked on all bytes
+of each part. The PMA attribute comes from the valid region of lowest index for
+which ((PA[43:12] ^ base) & mask) == 0, and an address that matches no region
+is NONE. MEM is cacheable memory. NONE and, in this build, IO raise an access
+fault. The core changes these inputs only while no memory op is in flight
+between dispatch and completion, as for any serializing CSR write.
+
+3.6 Walker
+--------------------------------------------------------------------------------
+
+The walker signals are listed below.
+
+===================  ===  ==========  ===============================
+Signal               Dir  Type        Meaning
+===================  ===  ==========  ===============================
+walk_req_valid_o     out  logic       walk request
+walk_req_ready_i     in   logic       walker takes the request
+walk_req_o           out  walk_req_t  request payload
+walk_rsp_valid_i     in   logic       walk response, always accepted
+walk_rsp_i           in   walk_rsp_t  response payload
+walk_sfence_valid_o  out  logic       sfence.vma forwarded, one cycle
+walk_sfence_o        out  sfence_t    forwarded sfence.vma
+===================  ===  ==========  ===============================
+
+The fields of the walker structs are listed below.
+
+==========  ===================  ====  ===========================================================
+Struct      Field                Bits  Meaning
+==========  ===================  ====  ===========================================================
+walk_req_t  vpn                  27    VA[38:12]
+walk_req_t  asid                 16    ASID from satp_i
+walk_req_t  access               2     access_e: 0 load, 1 store (2 AMO is not sent in this build)
+walk_req_t  id                   2     walk ID, one of PTW_WALKS
+walk_rsp_t  id                   2     ID of the request answered
+walk_rsp_t  ppn                  32    PPN of the leaf PTE
+walk_rsp_t  level                2     0 4 KiB, 1 2 MiB, 2 1 GiB
+walk_rsp_t  r, w, x, u, g, a, d  7     leaf PTE bits after the walker has updated A and D
+walk_rsp_t  page_fault           1     the walk found no valid leaf
+walk_rsp_t  access_fault         1     the walk hit a PMP or bus fault
+==========  ===================  ====  ===========================================================
+
+At most PTW_WALKS walks are outstanding, with distinct IDs. The walker answers
+every accepted request exactly once, in any order, and an ID is used again only
+after its response. A miss to a page that already has a walk in flight waits
+for that walk. For a 2 MiB or 1 GiB page the physical address takes its low 21
+or 30 bits from the virtual address. A misaligned superpage is reported by the
+walker as a page fault. A fault response is not kept in the DTLB, and each op
+waiting on it takes the fault of its own access type.
+
+The walker sets A in the PTE on each successful walk, and D as well when the
+access is a store. A store-type walk is requested only for the oldest
+uncommitted op, whose ROB tag equals ``commit_ptr_i``. A store that misses the
+DTLB before that point walks with the load access type, and a store whose page
+has D clear is held, without completing, until it is the oldest uncommitted op
+and a store-type walk has set D. A page with A clear, or with D clear for a
+store, is walked again rather than used.
+
+3.7 sfence.vma
+--------------------------------------------------------------------------------
+
+The sfence.vma signals are listed below.
+
+==============  ===  ========  ====================================
+Signal          Dir  Type      Meaning
+==============  ===  ========  ====================================
+sfence_valid_i  in   logic     sfence.vma request, held until ready
+sfence_i        in   sfence_t  request payload
+sfence_ready_o  out  logic     sfence.vma done
+==============  ===  ========  ====================================
+
+The fields of ``sfence_t`` are listed below.
+
+===========  =====  ====  ======================================================
+Field        Type   Bits  Meaning
+===========  =====  ====  ======================================================
+vaddr_valid  logic  1     only entries translating vaddr (rs1 not x0)
+vaddr        logic  39    virtual address
+asid_valid   logic  1     only entries of asid, global entries kept (rs2 not x0)
+asid         logic  16    address space ID
+===========  =====  ====  ======================================================
+
+The core presents sfence.vma when it is the oldest uncommitted op and holds it
+until ``sfence_ready_o``. The block first waits until it is drained (section 8),
+then invalidates the matching DTLB entries, marks the walks in flight so that
+its response is not written into the DTLB, and completes. In the cycle of the
+transfer ``walk_sfence_valid_o`` is high for one cycle with
+``walk_sfence_o`` equal to ``sfence_i``. Ops younger than the sfence.vma that
+have already translated are not translated again, so the core flushes them.
+
+3.8 L2 channels
+--------------------------------------------------------------------------------
+
+The L2 channel signals are listed below.
+
+==============  ===  ========  =============================================
+Signal          Dir  Type      Meaning
+==============  ===  ========  =============================================
+l2_req_valid_o  out  logic     request channel (REQ)
+l2_req_ready_i  in   logic     the home may hold REQ off
+l2_req_o        out  l2_req_t  request payload
+l2_rsp_valid_o  out  logic     response channel (RSP), one flit per transfer
+l2_rsp_ready_i  in   logic     home takes a flit
+l2_rsp_o        out  l2_rsp_t  response flit
+l2_snp_valid_i  in   logic     snoop channel (SNP)
+l2_snp_ready_o  out  logic     block takes a snoop
+l2_snp_i        in   l2_snp_t  snoop payload
+l2_gnt_valid_i  in   logic     grant channel (GNT), one beat per transfer
+l2_gnt_ready_o  out  logic     high whenever out of reset
+l2_gnt_i        in   l2_gnt_t  grant beat
+==============  ===  ========  =============================================
+
+The messages are listed below. Single-flit messages have ``beat`` 0 and
+``last`` 1. A message with data has two flits, beat 0 carrying line bytes 0 to
+31 and beat 1, with ``last`` set, carrying bytes 32 to 63.
+
+=======  =========================  ======  ============================================================
+Channel  Message                    Flits   Meaning
+=======  =========================  ======  ============================================================
+REQ      ReadShared                 1       read a line for loads, addr = line, id = MSHR ID
+REQ      ReadUnique                 1       read a line with ownership for stores
+REQ      Upgrade                    1       ownership of a line held in S
+REQ      ReadNoSnoop, WriteNoSnoop  1       uncached access, not sent in this build
+RSP      snoop response             1 or 2  snoop_id, line, shared (final state S, else I), has_data and
+                                            two flits when the line was M
+RSP      GrantAck                   1       id and line of a grant that has been installed
+RSP      WriteBack                  2       id, line, data of an M victim
+RSP      Evict                      1       id, line of a clean (E or S) victim
+SNP      SnpShared                  1       downgrade the line to S, data if M
+SNP      SnpInvalidate              1       invalidate the line, data if M
+GNT      GrantData                  2       id, state (S, E or M), error and line data
+GNT      Grant                      1       the Upgrade of id is done and the line is M
+GNT      WbAck                      1       the WriteBack or Evict sent by MSHR id is complete
+GNT      ReadData, WriteAck         1       uncached answers, never expected in this build
+=======  =========================  ======  ============================================================
+
+The fields of the L2 structs are listed below.
+
+========  ================  ====  ===============================================================
+Struct    Field             Bits  Meaning
+========  ================  ====  ===============================================================
+l2_req_t  op                3     l2_req_op_e: 0 ReadShared, 1 ReadUnique, 2 Upgrade, 3
+                                  ReadNoSnoop, 4 WriteNoSnoop
+l2_req_t  id                6     MSHR ID
+l2_req_t  addr              44    byte address of the line, bits 5 to 0 zero
+l2_req_t  size, mask, data  74    uncached only, 0 on cacheable requests
+l2_rsp_t  op                2     l2_rsp_op_e: 0 snoop response, 1 GrantAck, 2 WriteBack, 3 Evict
+l2_rsp_t  id                6     MSHR ID (GrantAck, WriteBack, Evict)
+l2_rsp_t  snoop_id          8     snoop_id of the snoop answered (snoop response)
+l2_rsp_t  line              38    PA[43:6]
+l2_rsp_t  shared            1     final state of a snoop response, S (1) or I (0)
+l2_rsp_t  has_data          1     data follows in two flits
+l2_rsp_t  beat, last        2     flit number and last flit
+l2_rsp_t  data              256   half line of the flit
+l2_snp_t  op                1     l2_snp_op_e: 0 SnpShared, 1 SnpInvalidate
+l2_snp_t  snoop_id          8     returned in the response
+l2_snp_t  line              38    PA[43:6]
+l2_gnt_t  op                3     l2_gnt_op_e: 0 GrantData, 1 Grant, 2 WbAck, 3 ReadData, 4
+                                  WriteAck
+l2_gnt_t  id                6     MSHR ID of the request or of the WriteBack or Evict
+l2_gnt_t  state             2     mesi_e: 1 S, 2 E, 3 M for GrantData, 3 for Grant
+l2_gnt_t  error             1     the home refused the request
+l2_gnt_t  beat, last        2     beat number and last beat
+l2_gnt_t  data              256   half line of the beat
+========  ================  ====  ===============================================================
+
+The block keeps these rules:
+
+* At most one request per line is in flight, and no request is sent for a line
+  whose WriteBack or Evict has not yet had its WbAck.
+* An MSHR ID is used again on REQ only after its grant has been answered with
+  GrantAck and any WriteBack or Evict it sent has had its WbAck.
+* Each GrantData and Grant, with or without error, is answered with
+  one GrantAck, sent after the line has been written.
+* RSP is sent in order, and the flits of one message follow each other with no
+  other flit between them.
+* Snoops are answered in the order they arrive, each exactly once.
+* ``l2_gnt_ready_o`` is high in every cycle out of reset. RSP and GNT never
+  wait on REQ.
+
+The home must keep these rules:
+
+* Requests to one line are serialized.
+* A core is never snooped for a line whose grant it has not yet acknowledged
+  with GrantAck.
+* RSP is taken in order and is accepted without waiting on REQ.
+* ReadShared is answered with GrantData in S, E or M, and ReadUnique with
+  GrantData in E or M.
+* Upgrade is answered with Grant while the core still holds the line in S, and
+  with GrantData in E or M when a snoop has invalidated that copy since.
+* Each WriteBack and Evict receives a WbAck carrying its id, including one for
+  a line that a snoop has meanwhile taken away.
+* The beats of a GrantData come in order, beat 0 first. Beats of different
+  grants and other GNT messages may come between them.
+
+A snoop at the head of SNP is answered on RSP within 128 cycles while RSP is
+accepted. The wait covers the short hold after a fill (section 4) and a line
+locked by the store-buffer drain.
+
+3.9 Bus error
+--------------------------------------------------------------------------------
+
+The bus error output is listed below.
+
+===========  ===  ===========  ====================================================
+Signal       Dir  Type         Meaning
+===========  ===  ===========  ====================================================
+bus_error_o  out  bus_error_t  valid for one cycle, addr = byte address of the line
+                               (bits 5 to 0 zero)
+===========  ===  ===========  ====================================================
+
+``bus_error_o`` pulses once for each refused grant (``error`` set) of a request
+that was getting ownership for the store buffer. The stores merged into that
+store-buffer entry are dropped, so those bytes keep their previous value in
+memory. This error is imprecise because the stores have already committed.
+
+4 Requests that meet
+================================================================================
+
+The outcome where two requests meet on one address or one resource is listed
+below. Where the order is free, the outcome says so, and the testbench must
+accept either order.
+
+=================================================  ======================================================================
+Case                                               Outcome
+=================================================  ======================================================================
+Load and store to one byte                         Each byte of a committed load is the byte of the youngest store older
+                                                   than the load in program order, or the byte in memory when there is
+                                                   none. This holds whatever the issue order and whatever the arrival
+                                                   order of store address and data. Bytes of one load may come from
+                                                   different stores, the store buffer and the cache. A load that cannot
+                                                   yet be given the right bytes waits or is replayed, with a cancel if it
+                                                   was woken.
+Store address after a younger load executed        A flush request names the load when the store overlaps it in at least
+                                                   one byte and either the load took any byte from the store buffer or
+                                                   the cache, or the store is younger than the oldest store the load
+                                                   forwarded from. The request may therefore name a load whose bytes were
+                                                   right. It is raised no later than the store completion, and of several
+                                                   such loads the oldest is named. No other case raises a request.
+Snoop and fill of one line                         A snoop that finds a request for its line still in flight was ordered
+                                                   before that grant and is answered from the present state. Without a
+                                                   copy it is answered I without data. A copy in S with an Upgrade
+                                                   pending stays S on SnpShared and is invalidated on SnpInvalidate, and
+                                                   the Upgrade then receives GrantData. A snoop and a grant beat in the
+                                                   same cycle are handled snoop first.
+Snoop and WriteBack or Evict                       Before the WriteBack of an M victim is sent, a snoop is answered with
+                                                   the data and final state I, and the WriteBack is replaced by an Evict.
+                                                   After a WriteBack or Evict is sent, or for a clean victim, a snoop is
+                                                   answered I without data. The victim still gets its WbAck.
+Snoop and a line locked by the store-buffer drain  The snoop waits until the drain has written its last word to the line,
+                                                   within the bound of section 3.8, and its response carries the new
+                                                   data.
+Snoop just after a fill                            The snoop is held for a few cycles so that the loads woken by the fill
+                                                   can hit, within the bound of section 3.8.
+Fill and the flush of its only waiter              The fill completes, the line is installed in the granted state and
+                                                   GrantAck is sent. The flushed load writes back no data and does not
+                                                   complete. A wakeup it had already sent is closed by a cancel.
+Dispatch into a partly full queue                  A group that fits the free counts is accepted whole, and its tags are
+                                                   returned in the same cycle.
+Flush during recovery                              The free counts read 0 during recovery, so there is no dispatch.
+Second flush in recovery                           Recovery starts again from the second flush, and the counts read 0
+                                                   until two cycles after it. Each flush removes its own ops, so the
+                                                   union of both is removed.
+sfence.vma with walks in flight                    sfence.vma may complete before those walks answer. Their responses are
+                                                   taken and not written into the DTLB, and ops waiting on them walk
+                                                   again.
+Two loads to one data bank                         Loads to the same bank and the same set share one read. Loads to the
+                                                   same bank and different sets conflict, and the older is served and the
+                                                   younger is replayed, without a wakeup, and returns later.
+Store address and store data                       The order is free. The store completes when both, and its ordering
+                                                   search, are done.
+Two stores to one byte                             Memory and later loads see the younger store. Committed stores drain
+                                                   in program order.
+Flush and kill in one cycle                        The kill applies.
+=================================================  ======================================================================
+
+5 Errors
+================================================================================
+
+The outcome of each error is listed below. A precise error completes the op
+with ``exc`` set, ``cause`` and ``tval`` as in section 3.3, and no data.
+
+========================================================  ======================================================================
+Case                                                      Outcome
+========================================================  ======================================================================
+PTE permission denied                                     load or store page fault
+Sv39 address not sign-extended from bit 38                load or store page fault
+Walker page_fault                                         load or store page fault
+Walker access_fault                                       load or store access fault
+PMP denial                                                load or store access fault
+PMA NONE, or Bare address above bit 43                    load or store access fault
+PMA IO                                                    load or store access fault (the uncached path is not built)
+GrantData with error for a load miss                      the line is not installed, GrantAck is sent, and the loads waiting on
+                                                          it complete with a load access fault
+GrantData or Grant with error for store-buffer ownership  GrantAck is sent, the entry is dropped and bus_error_o pulses (section
+                                                          3.9)
+WbAck with error                                          ignored, because the data has already been sent
+Unexpected GNT message                                    a GrantData, Grant or WbAck whose id has nothing in flight, or any
+                                                          ReadData or WriteAck, fails an assertion, and the behaviour is not
+                                                          defined
+========================================================  ======================================================================
+
+6 Features not in this build
+================================================================================
+
+The features below are part of the Tonbridge-LSU requirements and are not
+built yet. Their ports exist, and what is seen at the ports now is listed.
+
+=================================================  ================================================================
+Feature                                            Seen at the ports
+=================================================  ================================================================
+AMO, LR, SC                                        dispatched and given entries, but never complete
+FENCE and FENCE.TSO barriers                       dispatched and given an LQ entry, but never complete
+I/O path (ReadNoSnoop, WriteNoSnoop)               an access whose PMA is IO completes with an access fault, and no
+                                                   uncached request is sent
+Store-set predictor                                no prediction, so no load waits for a store predicted to alias
+Load-load ordering search on snoops and evictions  no load-load flush request (cause 1) is raised
+Non-interruptible window                           nonint_o is always 0
+=================================================  ================================================================
+
+7 Registers
+================================================================================
+
+The block has no register that software can read or write. Its configuration
+arrives on the translation inputs of section 3.5, which mirror CSRs held in the
+core.
+
+8 Drained
+================================================================================
+
+The block is drained when the store buffer is empty and no committed store is
+left in the store queue. sfence.vma waits for this before it completes. FENCE,
+AMO, LR, SC and I/O accesses will use the same rule when they are built.
+
+9 Protocol model results
+================================================================================
+
+Two Murphi models are checked with rumur. The first models the L1-L2 messages
+of two caches and two lines, treats any message that a state does not expect as
+an error, and checks the single-writer rule, that every copy and every grant
+holds the last written data, that memory is current when no cache owns the
+line, that a victim address is held until its WbAck, that no snoop meets an
+unacknowledged grant, and freedom from deadlock. The second models the load
+pipe, load queue, store buffer and snoop path cycle by cycle and checks
+ownership, data, order and deadlock.

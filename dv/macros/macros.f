@@ -1,0 +1,3 @@
+dv/macros/fakeram7_64x256.sv
+dv/macros/fakeram7_256x32.sv
+dv/macros/fakeregfile_64x64.sv

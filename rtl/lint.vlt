@@ -1,0 +1,9 @@
+// =============================================================================
+// lint.vlt : Verilator lint waivers, each with its reason
+// =============================================================================
+
+`verilator_config
+
+// Macro simulation models are behavioral stand-ins for the ASAP7 macros
+lint_off -rule DECLFILENAME -file "*/dv/macros/*"
+lint_off -rule UNUSEDSIGNAL -file "*/dv/macros/*"

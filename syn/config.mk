@@ -1,0 +1,32 @@
+# =============================================================================
+# config.mk : OpenROAD flow configuration for tnl_top on ASAP7
+# =============================================================================
+
+export PLATFORM            = asap7
+export DESIGN_NAME         = tnl_top
+export DESIGN_NICKNAME     = tnl_top
+
+export VERILOG_FILES       = $(TNL_RTL)
+export VERILOG_INCLUDE_DIRS = $(dir $(firstword $(TNL_RTL)))
+export VERILOG_TOP_PARAMS  = $(TNL_PARAMS)
+export SDC_FILE            = $(dir $(DESIGN_CONFIG))constraint.sdc
+
+export SYNTH_HDL_FRONTEND  = slang
+export SYNTH_ARGS          = -noabc
+export ADDER_MAP_FILE      :=
+export SYNTH_HIERARCHICAL  = 1
+
+# Macros: tag rows, store-set table and data banks
+TNL_MACROS                 = fakeram7_64x256 fakeram7_256x32 fakeregfile_64x64
+export ADDITIONAL_LEFS     = $(foreach m,$(TNL_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS     = $(foreach m,$(TNL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION    = 40
+export PLACE_DENSITY       = 0.55
+export MACRO_PLACE_HALO    = 2 2
+export GDS_ALLOW_EMPTY     = fake.*
