@@ -7,3 +7,7 @@
 // Macro simulation models are behavioral stand-ins for the ASAP7 macros
 lint_off -rule DECLFILENAME -file "*/dv/macros/*"
 lint_off -rule UNUSEDSIGNAL -file "*/dv/macros/*"
+
+// Assertion macros disable on the asynchronous reset, which Verilator reports
+// as a reset net used synchronously
+lint_off -rule SYNCASYNCNET

@@ -1,12 +1,25 @@
 rtl/tnl_pkg.sv
 rtl/tnl_ram_1rw.sv
 rtl/tnl_ram_1r1w.sv
+rtl/tnl_rr_arb.sv
+rtl/tnl_plru.sv
 rtl/tnl_alloc.sv
+rtl/tnl_pmp.sv
 rtl/tnl_pipe.sv
 rtl/tnl_dtlb.sv
+rtl/tnl_lq_oldest.sv
+rtl/tnl_lq_sched.sv
+rtl/tnl_lq_cam.sv
 rtl/tnl_lq.sv
+rtl/tnl_sq_fwd.sv
 rtl/tnl_sq.sv
+rtl/tnl_sb_fwd.sv
 rtl/tnl_sb.sv
+rtl/tnl_dcache_data.sv
+rtl/tnl_dcache_tags.sv
+rtl/tnl_dcache_coh.sv
 rtl/tnl_dcache.sv
+rtl/tnl_wbb.sv
+rtl/tnl_mshr_snoop.sv
 rtl/tnl_mshr.sv
 rtl/tnl_top.sv

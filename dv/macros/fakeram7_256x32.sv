@@ -20,10 +20,9 @@ module fakeram7_256x32 (
         mem[row][word*32+:32] = $urandom;
       end
     end
-    rd_out = {1{$urandom}};
   end
 
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     if (ce_in) begin
       if (we_in) begin
         mem[addr_in] <= wd_in;

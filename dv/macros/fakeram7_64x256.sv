@@ -20,10 +20,9 @@ module fakeram7_64x256 (
         mem[row][word*32+:32] = $urandom;
       end
     end
-    rd_out = {8{$urandom}};
   end
 
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     if (ce_in) begin
       if (we_in) begin
         mem[addr_in] <= wd_in;

@@ -21,17 +21,16 @@ module fakeregfile_64x64 (
     for (int row = 0; row < 64; row++) begin
       mem[row] = {$urandom, $urandom};
     end
-    rdata_out = {$urandom, $urandom};
   end
 
   // A read of the row being written returns the old word
-  always_ff @(posedge rclk) begin
+  always @(posedge rclk) begin
     if (ren_in) begin
       rdata_out <= mem[raddr_in];
     end
   end
 
-  always_ff @(posedge wclk) begin
+  always @(posedge wclk) begin
     if (wen_in) begin
       mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
     end

@@ -1,0 +1,1293 @@
+// =============================================================================
+// tb_lq.sv : tnl_lq replay, wake-up and store-address search
+// =============================================================================
+
+module tb_lq;
+  import tnl_pkg::*;
+
+  parameter int unsigned LQ_ENTRIES = 16;
+  parameter int unsigned SQ_ENTRIES = 12;
+  parameter int unsigned LOAD_PIPES = 2;
+  parameter int unsigned CYCLES = 20000;
+
+  localparam int unsigned ROB_SIZE = 256;
+  localparam int unsigned RING = 16;
+  localparam int unsigned HISTORY = 4096;
+  localparam int unsigned DRAIN = 4000;
+  localparam int unsigned WAKE_BOUND = 200 + 12 * LQ_ENTRIES;
+  localparam int unsigned WATCHDOG = CYCLES + DRAIN + 2000;
+  localparam logic [63:0] BASE = 64'h0000_0040_1234_5000;
+
+  typedef enum int {
+    S_IDLE,
+    S_PIPE,
+    S_WAIT,
+    S_DONE
+  } model_state_e;
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+  logic                                  clk;
+  logic                                  rst_n;
+  flush_t                                flush;
+  rob_tag_t                              commit_ptr;
+  lq_alloc_t        [DISPATCH_WIDTH-1:0] lq_alloc;
+  lq_tag_t                               lq_head;
+  lq_tag_t                               lq_tail;
+  sq_tag_t                               sq_head;
+  logic             [    LOAD_PIPES-1:0] replay_claim;
+  lq_replay_t       [    LOAD_PIPES-1:0] replay;
+  lq_issue_upd_t    [    LOAD_PIPES-1:0] issue_upd;
+  lq_probe_t        [    LOAD_PIPES-1:0] probe;
+  lq_result_t       [    LOAD_PIPES-1:0] result;
+  sta_update_t                           sta;
+  sta_search_done_t                      sta_done;
+  flush_request_t                        flush_request;
+  logic                                  std_valid;
+  sq_tag_t                               std_sq;
+  walk_done_t                            walk_done;
+  logic                                  walk_slot_free;
+  mshr_wake_t                            mshr_wake;
+  logic                                  mshr_release;
+  line_event_t                           line_event;
+
+  tnl_lq #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES),
+      .LOAD_PIPES(LOAD_PIPES)
+  ) u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .flush_i         (flush),
+      .commit_ptr_i    (commit_ptr),
+      .lq_alloc_i      (lq_alloc),
+      .lq_head_i       (lq_head),
+      .lq_tail_i       (lq_tail),
+      .sq_head_i       (sq_head),
+      .replay_claim_o  (replay_claim),
+      .replay_o        (replay),
+      .issue_upd_i     (issue_upd),
+      .probe_i         (probe),
+      .result_i        (result),
+      .sta_i           (sta),
+      .sta_done_o      (sta_done),
+      .flush_request_o (flush_request),
+      .std_valid_i     (std_valid),
+      .std_sq_i        (std_sq),
+      .walk_done_i     (walk_done),
+      .walk_slot_free_i(walk_slot_free),
+      .mshr_wake_i     (mshr_wake),
+      .mshr_release_i  (mshr_release),
+      .line_event_i    (line_event)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ===========================================================================
+  // Reference state
+  // ===========================================================================
+  typedef struct {
+    bit                        valid;
+    bit                        is_load;
+    longint                    uid;            // unique per allocation, tags pipe events
+    longint                    seq;
+    longint                    pos;
+    longint                    sq_bound;       // SQ position after the youngest older store
+    model_state_e              state;
+    wait_reason_e              reason;
+    int                        id;
+    bit                        woken;
+    int                        woken_at;
+    bit                        error;
+    bit                        wait_part;
+    bit                        reported;
+    bit                        issued;
+    bit                        part_valid[2];
+    logic [WORD_ADDR_BITS-1:0] part_word[2];
+    logic [7:0]                part_mask[2];
+    bit                        fwd_valid;
+    longint                    fwd_oldest;
+    bit                        read_memory;
+    logic [63:0]               vaddr;
+    mem_size_e                 size;
+    logic [PREG_BITS-1:0]      dest;
+  } entry_t;
+
+  typedef struct {
+    longint seq;
+    bit     is_store;
+    longint pos;
+    int     born;
+  } rob_op_t;
+
+  typedef struct {
+    longint seq;
+    bit     resolved;
+    int     resolved_at;
+  } store_t;
+
+  // Pipe events scheduled by cycle
+  typedef struct {
+    bit            valid;
+    longint        seq;
+    lq_issue_upd_t upd;
+  } upd_slot_t;
+
+  typedef struct {
+    bit        valid;
+    longint    seq;
+    lq_probe_t probe;
+  } probe_slot_t;
+
+  typedef struct {
+    bit         valid;
+    longint     seq;
+    longint     fwd_pos;
+    lq_result_t result;
+  } result_slot_t;
+
+  // Store-address search waiting for its answer
+  typedef struct {
+    bit        valid;
+    bit        searches;
+    longint    store_pos;
+    longint    store_seq;
+    mem_part_t part0;
+    mem_part_t part1;
+    longint    oldest;     // smallest violating sequence number, -1 if none
+  } search_t;
+
+  entry_t       ent             [LQ_ENTRIES];
+  rob_op_t      rob_ops         [         $];
+  store_t       stores          [longint];
+  upd_slot_t    upd_ring        [      RING] [LOAD_PIPES];
+  probe_slot_t  probe_ring      [      RING] [LOAD_PIPES];
+  result_slot_t result_ring     [      RING] [LOAD_PIPES];
+  bit           busy_ring       [      RING] [LOAD_PIPES];
+  search_t      expect_ring     [      RING];
+  search_t      pending_search;
+  longint       result_fwd_pos  [LOAD_PIPES];
+  bit           claim_prev      [LOAD_PIPES];
+
+  // event history by cycle, for the wake windows
+  bit           hist_std        [   HISTORY] [SQ_ENTRIES];
+  bit           hist_sta        [   HISTORY] [SQ_ENTRIES];
+  bit           hist_walk       [   HISTORY] [         4];
+  bit           hist_slot       [   HISTORY];
+  bit           hist_mshr       [   HISTORY] [         8];
+  bit           hist_mshr_error [   HISTORY] [         8];
+  bit           hist_release    [   HISTORY];
+
+  longint       lq_head_pos;
+  longint       lq_tail_pos;
+  longint       sq_head_pos;
+  longint       sq_tail_pos;
+  longint       next_seq;
+  longint       next_uid;
+  longint       commit_seq;
+  int           cycle;
+  int           errors;
+  int           replays;
+  int           wakes_checked;
+  int           violations_seen;
+  int           searches_done;
+  int           flushes;
+  int           no_alloc_until;
+  bit           draining;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+  function automatic entry_t empty_entry();
+    entry_t e;
+    e.valid       = 1'b0;
+    e.is_load     = 1'b0;
+    e.uid         = 0;
+    e.seq         = 0;
+    e.pos         = 0;
+    e.sq_bound    = 0;
+    e.state       = S_IDLE;
+    e.reason      = WAIT_NONE;
+    e.id          = 0;
+    e.woken       = 1'b0;
+    e.woken_at    = 0;
+    e.error       = 1'b0;
+    e.wait_part   = 1'b0;
+    e.reported    = 1'b0;
+    e.issued      = 1'b0;
+    e.part_valid  = '{0, 0};
+    e.part_word   = '{0, 0};
+    e.part_mask   = '{0, 0};
+    e.fwd_valid   = 1'b0;
+    e.fwd_oldest  = 0;
+    e.read_memory = 1'b0;
+    e.vaddr       = '0;
+    e.size        = SIZE_1;
+    e.dest        = '0;
+    return e;
+  endfunction
+
+  function automatic rob_tag_t rob_of(longint seq);
+    return '{wrap: 1'((seq / ROB_SIZE) % 2), idx: ROB_IDX_BITS'(seq % ROB_SIZE)};
+  endfunction
+
+  function automatic lq_tag_t lq_of(longint pos);
+    return '{wrap: 1'((pos / LQ_ENTRIES) % 2), idx: LQ_IDX_BITS'(pos % LQ_ENTRIES)};
+  endfunction
+
+  function automatic sq_tag_t sq_of(longint pos);
+    return '{wrap: 1'((pos / SQ_ENTRIES) % 2), idx: SQ_IDX_BITS'(pos % SQ_ENTRIES)};
+  endfunction
+
+  function automatic int bytes_of(mem_size_e size);
+    return 1 << int'(size);
+  endfunction
+
+  function automatic bit split_of(logic [63:0] vaddr, mem_size_e size);
+    return int'(vaddr[2:0]) + bytes_of(size) > 8;
+  endfunction
+
+  function automatic logic [15:0] mask_of(logic [63:0] vaddr, mem_size_e size);
+    return 16'((1 << bytes_of(size)) - 1) << vaddr[2:0];
+  endfunction
+
+  function automatic bit overlap(mem_part_t a, bit b_valid, logic [WORD_ADDR_BITS-1:0] b_word,
+                                 logic [7:0] b_mask);
+    return a.valid && b_valid && a.word == b_word && (a.mask & b_mask) != 0;
+  endfunction
+
+  task automatic fail(string what);
+    errors++;
+    if (errors < 30) $display("[%0d] ERROR %s", cycle, what);
+  endtask
+
+  function automatic int ring(int at);
+    return at % RING;
+  endfunction
+
+  function automatic int hist(int at);
+    return at % HISTORY;
+  endfunction
+
+  // A store index still between the SQ head and the load's boundary
+  function automatic bit store_gone(int index, longint bound);
+    for (longint pos = sq_head_pos; pos < bound; pos++) begin
+      if (int'(pos % SQ_ENTRIES) == index) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Events of cycle `at` that wake a wait of this reason and ID
+  function automatic bit pulse_at(int at, wait_reason_e reason, int id, output bit error);
+    error = 1'b0;
+    if (at < 0) return 1'b0;
+    case (reason)
+      WAIT_STORE_DATA: return hist_std[hist(at)][id%SQ_ENTRIES];
+      WAIT_STORE_ADDR: return hist_sta[hist(at)][id%SQ_ENTRIES];
+      WAIT_WALK:       return hist_walk[hist(at)][id%4];
+      WAIT_WALK_SLOT:  return hist_slot[hist(at)];
+      WAIT_MSHR: begin
+        error = hist_mshr_error[hist(at)][id%8];
+        return hist_mshr[hist(at)][id%8];
+      end
+      WAIT_MSHR_FULL:  return hist_release[hist(at)];
+      default:         return 1'b0;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Input defaults
+  // ===========================================================================
+  task automatic drive_idle();
+    flush          = '0;
+    lq_alloc       = '0;
+    issue_upd      = '0;
+    probe          = '0;
+    result         = '0;
+    sta            = '0;
+    std_valid      = 1'b0;
+    std_sq         = '0;
+    walk_done      = '0;
+    walk_slot_free = 1'b0;
+    mshr_wake      = '0;
+    mshr_release   = 1'b0;
+    line_event     = '0;
+  endtask
+
+  task automatic model_clear();
+    foreach (ent[i]) ent[i] = empty_entry();
+    rob_ops.delete();
+    stores.delete();
+    foreach (upd_ring[r, p]) begin
+      upd_ring[r][p]    = '{default: '0};
+      probe_ring[r][p]  = '{default: '0};
+      result_ring[r][p] = '{default: '0};
+      busy_ring[r][p]   = 1'b0;
+    end
+    foreach (expect_ring[r]) expect_ring[r] = '{default: '0};
+    pending_search = '{default: '0};
+    foreach (hist_slot[h]) begin
+      hist_slot[h]    = 1'b0;
+      hist_release[h] = 1'b0;
+      foreach (hist_std[h][s]) begin
+        hist_std[h][s] = 1'b0;
+        hist_sta[h][s] = 1'b0;
+      end
+      foreach (hist_walk[h][w]) hist_walk[h][w] = 1'b0;
+      foreach (hist_mshr[h][m]) begin
+        hist_mshr[h][m]       = 1'b0;
+        hist_mshr_error[h][m] = 1'b0;
+      end
+    end
+    foreach (claim_prev[p]) claim_prev[p] = 1'b0;
+    lq_head_pos    = 0;
+    lq_tail_pos    = 0;
+    sq_head_pos    = 0;
+    sq_tail_pos    = 0;
+    next_seq       = 100;
+    commit_seq     = 100;
+    no_alloc_until = 0;
+  endtask
+
+  task automatic drive_pointers();
+    lq_head    = lq_of(lq_head_pos);
+    lq_tail    = lq_of(lq_tail_pos);
+    sq_head    = sq_of(sq_head_pos);
+    commit_ptr = rob_of(commit_seq);
+  endtask
+
+  // ===========================================================================
+  // Pipe model: schedule the events of one access starting in S0 at `start`
+  // ===========================================================================
+  task automatic schedule_access(int pipe, int index, int start, bit fault);
+    bit           split;
+    bit           finish;
+    bit           first_waits;
+    int           passes;
+    wait_reason_e reasons     [10];
+    reasons = '{
+        WAIT_RETRY,
+        WAIT_STORE_DATA,
+        WAIT_STORE_LEAVE,
+        WAIT_STORE_ADDR,
+        WAIT_WALK,
+        WAIT_WALK_SLOT,
+        WAIT_MSHR,
+        WAIT_MSHR_FULL,
+        WAIT_HEAD,
+        WAIT_BARRIER
+    };
+    split = split_of(ent[index].vaddr, ent[index].size) && !fault;
+    passes = split ? 2 : 1;
+
+    upd_ring[ring(start+1)][pipe].valid = 1'b1;
+    upd_ring[ring(start+1)][pipe].seq = ent[index].uid;
+    upd_ring[ring(start+1)][pipe].upd = '0;
+    upd_ring[ring(start+1)][pipe].upd.valid = 1'b1;
+    upd_ring[ring(start+1)][pipe].upd.lq = lq_of(ent[index].pos);
+    upd_ring[ring(start+1)][pipe].upd.dest = ent[index].dest;
+    upd_ring[ring(start+1)][pipe].upd.vaddr = ent[index].vaddr;
+    upd_ring[ring(start+1)][pipe].upd.size = ent[index].size;
+    if (split) busy_ring[ring(start+1)][pipe] = 1'b1;
+
+    finish = draining || fault || ($urandom % 3 == 0);
+    first_waits = 1'b0;
+    for (int part = 0; part < passes; part++) begin
+      lq_result_t outcome;
+      mem_part_t addr;
+      logic [15:0] mask;
+      mask       = mask_of(ent[index].vaddr, ent[index].size);
+      addr.valid = 1'b1;
+      addr.word  = WORD_ADDR_BITS'(ent[index].vaddr[43:3]) + WORD_ADDR_BITS'(part);
+      addr.mask  = (part == 0) ? mask[7:0] : mask[15:8];
+      if (!fault) begin
+        probe_ring[ring(start+2+part)][pipe].valid       = 1'b1;
+        probe_ring[ring(start+2+part)][pipe].seq         = ent[index].uid;
+        probe_ring[ring(start+2+part)][pipe].probe.valid = 1'b1;
+        probe_ring[ring(start+2+part)][pipe].probe.lq    = lq_of(ent[index].pos);
+        probe_ring[ring(start+2+part)][pipe].probe.rob   = rob_of(ent[index].seq);
+        probe_ring[ring(start+2+part)][pipe].probe.part  = 1'(part);
+        probe_ring[ring(start+2+part)][pipe].probe.addr  = addr;
+      end
+
+      outcome       = '0;
+      outcome.valid = 1'b1;
+      outcome.lq    = lq_of(ent[index].pos);
+      outcome.part  = 1'(part);
+      outcome.addr  = fault ? '0 : addr;
+      if (fault) begin
+        outcome.completed = 1'b1;
+        outcome.exc       = 1'b1;
+        outcome.cause     = EXC_LOAD_ACCESS;
+      end else if (part == passes - 1 && finish && !first_waits) begin
+        outcome.completed = 1'b1;
+        if ($urandom % 40 == 0) begin
+          outcome.exc   = 1'b1;
+          outcome.cause = EXC_LOAD_PAGE;
+        end
+      end else if (part == 0 && split && ($urandom % 2 == 0 || finish)) begin
+        outcome.wait_reason = WAIT_NONE;
+      end else if (part == 1 && first_waits && (finish || $urandom % 3 == 0)) begin
+        // the first pass already named what the load waits for
+        outcome.wait_reason = WAIT_NONE;
+      end else begin
+        outcome.wait_reason = reasons[$urandom%10];
+        case (outcome.wait_reason)
+          WAIT_STORE_DATA, WAIT_STORE_LEAVE, WAIT_STORE_ADDR: begin
+            longint span;
+            span = ent[index].sq_bound - sq_head_pos;
+            outcome.wait_id = (span > 0)
+                ? 7'((sq_head_pos + longint'($urandom % span)) % SQ_ENTRIES)
+                : 7'($urandom % SQ_ENTRIES);
+          end
+          WAIT_WALK: outcome.wait_id = 7'($urandom % 4);
+          WAIT_MSHR: outcome.wait_id = 7'($urandom % 8);
+          default:   outcome.wait_id = 7'($urandom % 128);
+        endcase
+        if (part == 0) first_waits = 1'b1;
+      end
+      if (!fault) begin
+        longint span;
+        span = ent[index].sq_bound - sq_head_pos;
+        outcome.read_memory = 1'($urandom % 2);
+        if (span > 0 && $urandom % 2 == 0) begin
+          result_ring[ring(start+4+part)][pipe].fwd_pos = sq_head_pos + longint'($urandom % span);
+          outcome.fwd_valid = 1'b1;
+          outcome.fwd_oldest = sq_of(result_ring[ring(start+4+part)][pipe].fwd_pos);
+        end
+      end
+      result_ring[ring(start + 4 + part)][pipe].valid  = 1'b1;
+      result_ring[ring(start + 4 + part)][pipe].seq    = ent[index].uid;
+      result_ring[ring(start + 4 + part)][pipe].result = outcome;
+    end
+  endtask
+
+  // ===========================================================================
+  // Checks on the outputs at the start of a cycle
+  // ===========================================================================
+  task automatic check_replays();
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      if (replay[p].valid) begin
+        int i;
+        i = int'(replay[p].lq.idx);
+        replays++;
+        if (!claim_prev[p]) fail($sformatf("replay on pipe %0d without a claim", p));
+        if (busy_ring[ring(cycle)][p]) fail($sformatf("replay on pipe %0d meets a second pass", p));
+        if (i >= LQ_ENTRIES || !ent[i].valid) begin
+          fail($sformatf("replay of free entry %0d", i));
+          continue;
+        end
+        if (i % LOAD_PIPES != p) fail($sformatf("entry %0d replayed on pipe %0d", i, p));
+        if (!ent[i].is_load) fail($sformatf("entry %0d is not a load", i));
+        if (ent[i].state != S_WAIT || !ent[i].woken) begin
+          fail($sformatf(
+               "entry %0d replayed in state %0d woken %0d reason %0d",
+               i,
+               ent[i].state,
+               ent[i].woken,
+               ent[i].reason
+               ));
+        end
+        if (replay[p].lq != lq_of(
+                ent[i].pos
+            ) || replay[p].rob != rob_of(
+                ent[i].seq
+            ) || replay[p].sq != sq_of(
+                ent[i].sq_bound
+            ) || replay[p].vaddr != ent[i].vaddr || replay[p].size != ent[i].size ||
+                replay[p].dest != ent[i].dest) begin
+          fail($sformatf("replay payload of entry %0d", i));
+        end
+        if (replay[p].exc != ent[i].error) fail($sformatf("replay exc of entry %0d", i));
+        if (ent[i].error) begin
+          logic [63:0] tval;
+          tval = ent[i].wait_part ? ((ent[i].vaddr & ~64'h7) + 64'd8) : ent[i].vaddr;
+          if (replay[p].cause != EXC_LOAD_ACCESS || replay[p].tval != tval) begin
+            fail($sformatf("replay fault of entry %0d", i));
+          end
+        end
+        wakes_checked++;
+        ent[i].state       = S_PIPE;
+        ent[i].woken       = 1'b0;
+        ent[i].reported    = 1'b0;
+        ent[i].part_valid  = '{0, 0};
+        ent[i].fwd_valid   = 1'b0;
+        ent[i].read_memory = 1'b0;
+        schedule_access(p, i, cycle, ent[i].error);
+        ent[i].error = 1'b0;
+      end
+    end
+  endtask
+
+  task automatic check_search();
+    search_t expect_now;
+    expect_now = expect_ring[ring(cycle)];
+    expect_ring[ring(cycle)] = '{default: '0};
+    if (sta_done.valid != expect_now.valid) begin
+      fail($sformatf("sta_done valid %0d expected %0d", sta_done.valid, expect_now.valid));
+    end else if (sta_done.valid && sta_done.sq != sq_of(expect_now.store_pos)) begin
+      fail("sta_done tag");
+    end
+    if (flush_request.valid != (expect_now.valid && expect_now.oldest >= 0)) begin
+      fail($sformatf(
+           "flush_request valid %0d expected oldest %0d",
+           flush_request.valid,
+           expect_now.valid ? expect_now.oldest : -2
+           ));
+    end else if (flush_request.valid) begin
+      violations_seen++;
+      if (flush_request.rob != rob_of(
+              expect_now.oldest
+          ) || flush_request.cause != FLUSH_ORDER) begin
+        fail($sformatf(
+             "flush_request rob %0d expected seq %0d", flush_request.rob.idx, expect_now.oldest));
+        if (trace_index == -2) begin
+          $display("  store pos %0d seq %0d", expect_now.store_pos, expect_now.store_seq);
+          foreach (ent[i])
+          $display(
+              "  entry %0d valid %0d seq %0d state %0d parts %0d%0d fwd %0d/%0d mem %0d",
+              i,
+              ent[i].valid,
+              ent[i].seq,
+              ent[i].state,
+              ent[i].part_valid[0],
+              ent[i].part_valid[1],
+              ent[i].fwd_valid,
+              ent[i].fwd_oldest,
+              ent[i].read_memory
+          );
+        end
+      end
+    end
+    if (expect_now.valid) searches_done++;
+  endtask
+
+  task automatic check_forgotten();
+    foreach (ent[i]) begin
+      if (ent[i].valid && ent[i].state == S_WAIT && ent[i].woken && !ent[i].reported
+          && cycle - ent[i].woken_at > int'(WAKE_BOUND)) begin
+        fail($sformatf("entry %0d woken at %0d never replayed", i, ent[i].woken_at));
+        ent[i].reported = 1'b1;
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Search expectation, from the state at the start of the cycle
+  // ===========================================================================
+  function automatic bit exposed(int i, longint store_pos);
+    if (ent[i].state == S_PIPE) return 1'b1;
+    if (ent[i].state != S_DONE) return 1'b0;
+    return ent[i].read_memory || (ent[i].fwd_valid && ent[i].fwd_oldest < store_pos);
+  endfunction
+
+  task automatic search_first(longint flush_seq, bit flushing);
+    search_t s;
+    s = '{default: '0};
+    pending_search = s;
+    if (!sta.valid) return;
+    s.store_pos = sta_pos_of(sta.sq);
+    s.store_seq = stores[s.store_pos].seq;
+    if (flushing && s.store_seq >= flush_seq) return;
+    s.valid    = 1'b1;
+    s.searches = !sta.exc;
+    s.part0    = sta.part0;
+    s.part1    = sta.part1;
+    s.oldest   = -1;
+    if (s.searches) begin
+      foreach (ent[i]) begin
+        if (!ent[i].valid || (flushing && ent[i].seq >= flush_seq)) continue;
+        if (ent[i].seq <= s.store_seq || !exposed(i, s.store_pos)) continue;
+        for (int k = 0; k < 2; k++) begin
+          if (overlap(
+                  s.part0, ent[i].part_valid[k], ent[i].part_word[k], ent[i].part_mask[k]
+              ) || overlap(
+                  s.part1, ent[i].part_valid[k], ent[i].part_word[k], ent[i].part_mask[k]
+              )) begin
+            if (s.oldest < 0 || ent[i].seq < s.oldest) s.oldest = ent[i].seq;
+          end
+        end
+      end
+      s.oldest = probe_hits(s, s.oldest, flush_seq, flushing);
+    end
+    pending_search = s;
+  endtask
+
+  function automatic longint probe_hits(search_t s, longint oldest, longint flush_seq,
+                                        bit flushing);
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      longint seq;
+      if (!probe[p].valid) continue;
+      seq = ent[probe[p].lq.idx].seq;
+      if (flushing && seq >= flush_seq) continue;
+      if (seq <= s.store_seq) continue;
+      if (overlap(
+              s.part0, 1'b1, probe[p].addr.word, probe[p].addr.mask
+          ) || overlap(
+              s.part1, 1'b1, probe[p].addr.word, probe[p].addr.mask
+          )) begin
+        if (oldest < 0 || seq < oldest) oldest = seq;
+      end
+    end
+    return oldest;
+  endfunction
+
+  task automatic search_second(longint flush_seq, bit flushing);
+    search_t s;
+    s = pending_search;
+    if (!s.valid) return;
+    if (flushing && s.store_seq >= flush_seq) return;
+    if (s.searches) begin
+      // killing is by age, so a killed oldest load takes every younger one
+      if (flushing && s.oldest >= flush_seq) s.oldest = -1;
+      s.oldest = probe_hits(s, s.oldest, flush_seq, flushing);
+    end
+    expect_ring[ring(cycle+1)] = s;
+  endtask
+
+  // ===========================================================================
+  // Random stimulus for one cycle
+  // ===========================================================================
+
+  task automatic random_cycle(output longint flush_seq, output bit flushing);
+    flushing  = 1'b0;
+    flush_seq = 0;
+
+    // Flush
+    if (!draining && $urandom % 60 == 0 && next_seq > commit_seq) begin
+      flushing    = 1'b1;
+      flush_seq   = commit_seq + longint'($urandom % (next_seq - commit_seq + 1));
+      flush.valid = 1'b1;
+      flush.rob   = rob_of(flush_seq);
+      flushes++;
+    end
+
+    // Wake events
+    if ($urandom % 4 == 0) begin
+      std_valid = 1'b1;
+      std_sq    = sq_of(sq_head_pos + longint'($urandom % SQ_ENTRIES));
+    end
+    if ($urandom % 8 == 0) begin
+      walk_done.valid = 1'b1;
+      walk_done.id    = WALK_ID_BITS'($urandom % 4);
+    end
+    walk_slot_free = ($urandom % 10 == 0);
+    if ($urandom % 5 == 0) begin
+      mshr_wake.valid = 1'b1;
+      mshr_wake.id    = MSHR_ID_BITS'($urandom % 8);
+      mshr_wake.error = ($urandom % 8 == 0);
+    end
+    mshr_release = ($urandom % 9 == 0);
+
+    // Store address
+    if ($urandom % 3 == 0) random_store_address();
+  endtask
+
+  // A store still uncommitted resolves to an address near the loads
+  task automatic random_store_address();
+    longint pos;
+    longint span;
+    logic [63:0] addr;
+    mem_size_e size;
+    logic [15:0] mask;
+    span = sq_tail_pos - sq_head_pos;
+    if (span <= 0) return;
+    pos = sq_head_pos + longint'($urandom % span);
+    if (stores[pos].resolved) return;
+    size = mem_size_e'($urandom % 4);
+    addr = BASE + 64'($urandom % 64);
+    mask = mask_of(addr, size);
+    sta.valid = 1'b1;
+    sta.sq = sq_of(pos);
+    sta.rob = rob_of(stores[pos].seq);
+    sta.part0 = '{valid: 1'b1, word: WORD_ADDR_BITS'(addr[43:3]), mask: mask[7:0]};
+    sta.part1 = '{
+        valid: mask[15:8] != 0,
+        word: WORD_ADDR_BITS'(addr[43:3]) + 1'b1,
+        mask: mask[15:8]
+    };
+    sta.attr = PMA_MEM;
+    sta.exc = ($urandom % 30 == 0);
+    stores[pos].resolved = 1'b1;
+    stores[pos].resolved_at = cycle;
+  endtask
+
+  // Core issue into a free slot, allocation, commit and SQ traffic
+  task automatic random_core(longint flush_seq, bit flushing);
+    // Issue a not yet issued load on a free pipe
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      int pick;
+      if (claim_prev[p] || busy_ring[ring(cycle)][p]) continue;
+      if ($urandom % 3 != 0) continue;
+      pick = -1;
+      for (int n = 0; n < LQ_ENTRIES; n++) begin
+        int i;
+        i = int'((lq_head_pos + n) % LQ_ENTRIES);
+        if (lq_head_pos + n >= lq_tail_pos) break;
+        if (ent[i].valid && ent[i].is_load && ent[i].state == S_IDLE && !ent[i].issued
+            && !(flushing && ent[i].seq >= flush_seq) && $urandom % 2 == 0) begin
+          pick = i;
+          break;
+        end
+      end
+      if (pick < 0) continue;
+      // a two-pass access needs the next slot too
+      if (split_of(ent[pick].vaddr, ent[pick].size) && replay_claim[p]) continue;
+      ent[pick].issued = 1'b1;
+      schedule_access(p, pick, cycle, 1'b0);
+    end
+
+    // Allocation
+    if (!draining && cycle >= no_alloc_until) begin
+      for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+        if ($urandom % 3 == 0) begin
+          // a store first, taking an SQ position and a ROB slot
+          if (sq_tail_pos - sq_head_pos < SQ_ENTRIES && next_seq - commit_seq < ROB_SIZE / 2) begin
+            stores[sq_tail_pos] = '{seq: next_seq, resolved: 1'b0, resolved_at: 0};
+            rob_ops.push_back('{seq: next_seq, is_store: 1'b1, pos: sq_tail_pos, born: cycle});
+            sq_tail_pos++;
+            next_seq++;
+          end
+        end
+        if ($urandom % 2 == 0 && lq_tail_pos - lq_head_pos < LQ_ENTRIES
+            && next_seq - commit_seq < ROB_SIZE / 2) begin
+          int          i;
+          logic [63:0] vaddr;
+          i                        = int'(lq_tail_pos % LQ_ENTRIES);
+          lq_alloc[k].valid        = 1'b1;
+          lq_alloc[k].lq           = lq_of(lq_tail_pos);
+          lq_alloc[k].sq           = sq_of(sq_tail_pos);
+          lq_alloc[k].uop.rob      = rob_of(next_seq);
+          lq_alloc[k].uop.uop_type = ($urandom % 12 == 0) ? UOP_FENCE : UOP_LOAD;
+          vaddr                    = BASE + 64'($urandom % 64);
+          ent[i]                   = empty_entry();
+          ent[i].valid             = 1'b1;
+          ent[i].is_load           = lq_alloc[k].uop.uop_type == UOP_LOAD;
+          ent[i].seq               = next_seq;
+          ent[i].uid               = next_uid++;
+          ent[i].pos               = lq_tail_pos;
+          ent[i].sq_bound          = sq_tail_pos;
+          ent[i].state             = S_IDLE;
+          ent[i].vaddr             = vaddr;
+          ent[i].size              = mem_size_e'($urandom % 4);
+          ent[i].dest              = PREG_BITS'($urandom);
+          rob_ops.push_back('{seq: next_seq, is_store: 1'b0, pos: lq_tail_pos, born: cycle});
+          lq_tail_pos++;
+          next_seq++;
+        end
+      end
+    end
+
+    // SQ head leaves over committed stores
+    if (sq_head_pos < sq_tail_pos && stores[sq_head_pos].seq < commit_seq && $urandom % 2 == 0) begin
+      stores.delete(sq_head_pos);
+      sq_head_pos++;
+    end
+  endtask
+
+  // Commit up to four ops in order: a load once completed, other ops at once
+  task automatic commit_ops(longint flush_seq, bit flushing);
+    int count;
+    count = 0;
+    while (count < RETIRE_WIDTH && rob_ops.size() > 0 && $urandom % 4 != 0) begin
+      rob_op_t op;
+      op = rob_ops[0];
+      if (flushing && op.seq >= flush_seq) break;
+      if (op.born >= cycle) break;
+      // a store completes only after its search has answered
+      if (op.is_store && !(stores[op.pos].resolved && stores[op.pos].resolved_at + 2 < cycle))
+        break;
+      if (!op.is_store) begin
+        int i;
+        i = int'(op.pos % LQ_ENTRIES);
+        if (ent[i].is_load && ent[i].state != S_DONE) break;
+        ent[i].valid = 1'b0;
+        lq_head_pos++;
+      end
+      void'(rob_ops.pop_front());
+      count++;
+    end
+    commit_seq = (rob_ops.size() > 0) ? rob_ops[0].seq : next_seq;
+  endtask
+
+  // ===========================================================================
+  // Model update at the clock edge
+  // ===========================================================================
+  task automatic model_edge(longint flush_seq, bit flushing);
+    int h;
+    h = hist(cycle);
+
+    // record this cycle's events
+    foreach (hist_std[h][s]) begin
+      hist_std[h][s] = std_valid && int'(std_sq.idx) == s;
+      hist_sta[h][s] = sta.valid && int'(sta.sq.idx) == s;
+    end
+    foreach (hist_walk[h][w]) hist_walk[h][w] = walk_done.valid && int'(walk_done.id) == w;
+    hist_slot[h]    = walk_slot_free || walk_done.valid;
+    hist_release[h] = mshr_release;
+    foreach (hist_mshr[h][m]) begin
+      hist_mshr[h][m]       = mshr_wake.valid && int'(mshr_wake.id) == m;
+      hist_mshr_error[h][m] = mshr_wake.valid && int'(mshr_wake.id) == m && mshr_wake.error;
+    end
+
+    // wake stored waiters
+    foreach (ent[i]) begin
+      bit error;
+      bit hit;
+      if (!ent[i].valid || ent[i].state != S_WAIT || ent[i].woken) continue;
+      hit = pulse_at(cycle, ent[i].reason, ent[i].id, error);
+      case (ent[i].reason)
+        WAIT_STORE_DATA, WAIT_STORE_ADDR, WAIT_STORE_LEAVE:
+        hit |= store_gone(ent[i].id % SQ_ENTRIES, ent[i].sq_bound);
+        WAIT_HEAD, WAIT_BARRIER: hit = ent[i].seq == commit_seq;
+        WAIT_RETRY: hit = 1'b1;
+        default: ;
+      endcase
+      if (hit) begin
+        ent[i].woken    = 1'b1;
+        ent[i].woken_at = cycle;
+        ent[i].error |= error;
+      end
+    end
+
+    // issue updates, probes, results
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      if (issue_upd[p].valid) begin
+        int i;
+        i = int'(issue_upd[p].lq.idx);
+        ent[i].state = S_PIPE;
+      end
+      if (probe[p].valid) begin
+        int i;
+        int k;
+        i = int'(probe[p].lq.idx);
+        k = int'(probe[p].part);
+        ent[i].part_valid[k] = 1'b1;
+        ent[i].part_word[k] = probe[p].addr.word;
+        ent[i].part_mask[k] = probe[p].addr.mask;
+      end
+      if (result[p].valid) begin
+        int         i;
+        lq_result_t r;
+        r = result[p];
+        i = int'(r.lq.idx);
+        if (r.addr.valid) begin
+          ent[i].part_valid[r.part] = 1'b1;
+          ent[i].part_word[r.part]  = r.addr.word;
+          ent[i].part_mask[r.part]  = r.addr.mask;
+        end
+        if (r.fwd_valid) begin
+          if (!ent[i].fwd_valid || result_fwd_pos[p] < ent[i].fwd_oldest) begin
+            ent[i].fwd_oldest = result_fwd_pos[p];
+          end
+          ent[i].fwd_valid = 1'b1;
+        end
+        ent[i].read_memory |= r.read_memory;
+        if (r.completed) begin
+          ent[i].state = S_DONE;
+        end else if (r.wait_reason != WAIT_NONE) begin
+          bit error;
+          bit hit;
+          bit any_error;
+          int window;
+          ent[i].state     = S_WAIT;
+          ent[i].reason    = r.wait_reason;
+          ent[i].id        = int'(r.wait_id);
+          ent[i].wait_part = r.part;
+          ent[i].woken     = 1'b0;
+          ent[i].reported  = 1'b0;
+          window           = (r.wait_reason inside {WAIT_MSHR, WAIT_MSHR_FULL}) ? 1 : 3;
+          hit              = (r.wait_reason == WAIT_RETRY);
+          any_error        = 1'b0;
+          for (int age = 0; age <= window; age++) begin
+            if (pulse_at(cycle - age, r.wait_reason, int'(r.wait_id), error)) begin
+              hit = 1'b1;
+              any_error |= error;
+            end
+          end
+          if (hit) begin
+            ent[i].woken    = 1'b1;
+            ent[i].woken_at = cycle;
+            ent[i].error |= any_error;
+          end
+        end
+      end
+    end
+
+    // flush
+    if (flushing) begin
+      foreach (ent[i]) begin
+        if (ent[i].valid && ent[i].seq >= flush_seq) ent[i].valid = 1'b0;
+      end
+      while (rob_ops.size() > 0 && rob_ops[$].seq >= flush_seq) begin
+        rob_op_t op;
+        op = rob_ops.pop_back();
+        if (op.is_store) begin
+          stores.delete(op.pos);
+          sq_tail_pos = op.pos;
+        end else begin
+          lq_tail_pos = op.pos;
+        end
+      end
+      next_seq       = flush_seq;
+      no_alloc_until = cycle + 3;
+    end
+  endtask
+
+  function automatic longint sta_pos_of(sq_tag_t tag);
+    longint pos;
+    pos = sq_head_pos;
+    while (sq_of(pos) != tag) pos++;
+    return pos;
+  endfunction
+
+  // ===========================================================================
+  // Drive the scheduled pipe events of this cycle
+  // ===========================================================================
+  int trace_index = -1;
+
+  task automatic drive_pipes();
+    if (trace_index >= 0) begin
+      for (int p = 0; p < LOAD_PIPES; p++) begin
+        if (replay[p].valid && int'(replay[p].lq.idx) == trace_index)
+          $display("[%0d] trace replay p%0d", cycle, p);
+        if (upd_ring[ring(
+                cycle
+            )][p].valid && int'(upd_ring[ring(
+                cycle
+            )][p].upd.lq.idx) == trace_index)
+          $display(
+              "[%0d] trace upd p%0d uid %0d ent uid %0d valid %0d",
+              cycle,
+              p,
+              upd_ring[ring(
+                  cycle
+              )][p].seq,
+              ent[trace_index].uid,
+              ent[trace_index].valid
+          );
+        if (result_ring[ring(
+                cycle
+            )][p].valid && int'(result_ring[ring(
+                cycle
+            )][p].result.lq.idx) == trace_index)
+          $display(
+              "[%0d] trace result p%0d uid %0d completed %0d wait %0d",
+              cycle,
+              p,
+              result_ring[ring(
+                  cycle
+              )][p].seq,
+              result_ring[ring(
+                  cycle
+              )][p].result.completed,
+              result_ring[ring(
+                  cycle
+              )][p].result.wait_reason
+          );
+      end
+    end
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      upd_slot_t    u;
+      probe_slot_t  q;
+      result_slot_t r;
+      u = upd_ring[ring(cycle)][p];
+      q = probe_ring[ring(cycle)][p];
+      r = result_ring[ring(cycle)][p];
+      upd_ring[ring(cycle)][p]    = '{default: '0};
+      probe_ring[ring(cycle)][p]  = '{default: '0};
+      result_ring[ring(cycle)][p] = '{default: '0};
+      // accesses of killed loads vanish with them
+      if (u.valid && ent[u.upd.lq.idx].valid && ent[u.upd.lq.idx].uid == u.seq)
+        issue_upd[p] = u.upd;
+      if (q.valid && ent[q.probe.lq.idx].valid && ent[q.probe.lq.idx].uid == q.seq)
+        probe[p] = q.probe;
+      if (r.valid && ent[r.result.lq.idx].valid && ent[r.result.lq.idx].uid == r.seq) begin
+        result[p]         = r.result;
+        result_fwd_pos[p] = r.fwd_pos;
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Main loop
+  // ===========================================================================
+  task automatic run_random(int cycles);
+    int stop;
+    stop = cycle + cycles;
+    while (cycle < stop + int'(DRAIN)) begin
+      longint flush_seq;
+      bit     flushing;
+      if (cycle >= stop) draining = 1'b1;
+      if (draining && lq_head_pos == lq_tail_pos && cycle > stop + 50) break;
+      drive_idle();
+      check_replays();
+      check_search();
+      check_forgotten();
+      random_cycle(flush_seq, flushing);
+      drive_pipes();
+      random_core(flush_seq, flushing);
+      commit_ops(flush_seq, flushing);
+      drive_pointers();
+      #1;
+      search_second(flush_seq, flushing);
+      search_first(flush_seq, flushing);
+      foreach (claim_prev[p]) begin
+        claim_prev[p]             = replay_claim[p];
+        busy_ring[ring(cycle)][p] = 1'b0;
+      end
+      @(posedge clk);
+      model_edge(flush_seq, flushing);
+      cycle++;
+      @(negedge clk);
+    end
+    if (lq_head_pos != lq_tail_pos) begin
+      fail($sformatf("%0d entries never retired", lq_tail_pos - lq_head_pos));
+      foreach (ent[i]) begin
+        if (ent[i].valid) begin
+          $display(
+              "  entry %0d seq %0d load %0d state %0d reason %0d id %0d woken %0d issued %0d dut state %0d",
+              i, ent[i].seq, ent[i].is_load, ent[i].state, ent[i].reason, ent[i].id, ent[i].woken,
+              ent[i].issued, u_dut.state_q[i]);
+        end
+      end
+    end
+  endtask
+
+  task automatic reset_dut();
+    drive_idle();
+    model_clear();
+    drive_pointers();
+    rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("trace=%d", trace_index));
+    void'($urandom(seed));
+    errors          = 0;
+    next_uid        = 1;
+    replays         = 0;
+    wakes_checked   = 0;
+    violations_seen = 0;
+    searches_done   = 0;
+    flushes         = 0;
+    cycle           = 0;
+    draining        = 1'b0;
+
+    reset_dut();
+    if (LQ_ENTRIES >= 5) begin
+      run_directed();
+      reset_dut();
+    end else begin
+      $display("tb_lq: the directed store-address cases need five LQ entries, random only");
+    end
+    run_random(CYCLES);
+
+    $display(
+        "tb_lq LQ %0d SQ %0d pipes %0d: %0d cycles, %0d replays, %0d searches, %0d violations, %0d flushes",
+        LQ_ENTRIES, SQ_ENTRIES, LOAD_PIPES, cycle, replays, searches_done, violations_seen,
+        flushes);
+    if (replays < 200 || violations_seen < 20 || flushes < 20) begin
+      $display("TEST FAILED tb_lq: too little traffic");
+    end else if (errors != 0) begin
+      $display("TEST FAILED tb_lq: %0d errors", errors);
+    end else begin
+      $display("TEST PASSED tb_lq");
+    end
+    $finish;
+  end
+
+  initial begin
+    #(WATCHDOG * 10);
+    $display("TEST FAILED tb_lq: watchdog");
+    $finish;
+  end
+
+  // ===========================================================================
+  // Directed store-address cases
+  // ===========================================================================
+  int     directed_cycle;
+  longint expect_flush   [int];
+  longint expect_done    [int];
+
+  // Close the cycle and check the search outputs of the next one
+  task automatic directed_tick();
+    @(posedge clk);
+    @(negedge clk);
+    directed_cycle++;
+    cycle++;
+    if (flush_request.valid != expect_flush.exists(directed_cycle)) begin
+      fail($sformatf("directed: flush_request %0d at %0d", flush_request.valid, directed_cycle));
+    end else if (flush_request.valid && (flush_request.rob != rob_of(
+            expect_flush[directed_cycle]
+        ) || flush_request.cause != FLUSH_ORDER)) begin
+      fail($sformatf("directed: flush_request rob at %0d", directed_cycle));
+    end
+    if (sta_done.valid != expect_done.exists(directed_cycle)) begin
+      fail($sformatf("directed: sta_done %0d at %0d", sta_done.valid, directed_cycle));
+    end else if (sta_done.valid && sta_done.sq != sq_of(expect_done[directed_cycle])) begin
+      fail($sformatf("directed: sta_done tag at %0d", directed_cycle));
+    end
+    if (flush_request.valid) violations_seen++;
+    drive_idle();
+    drive_pointers();
+  endtask
+
+  task automatic directed_wait(int last);
+    while (directed_cycle < last) directed_tick();
+  endtask
+
+  task automatic directed_alloc(int slot, int index, longint seq, longint bound);
+    lq_alloc[slot].valid        = 1'b1;
+    lq_alloc[slot].lq           = lq_of(index);
+    lq_alloc[slot].sq           = sq_of(bound);
+    lq_alloc[slot].uop.rob      = rob_of(seq);
+    lq_alloc[slot].uop.uop_type = UOP_LOAD;
+  endtask
+
+  task automatic directed_update(int index, logic [63:0] vaddr);
+    issue_upd[0].valid = 1'b1;
+    issue_upd[0].lq    = lq_of(index);
+    issue_upd[0].vaddr = vaddr;
+    issue_upd[0].size  = SIZE_8;
+  endtask
+
+  task automatic directed_probe(int index, longint seq, logic [63:0] vaddr);
+    probe[0].valid = 1'b1;
+    probe[0].lq    = lq_of(index);
+    probe[0].rob   = rob_of(seq);
+    probe[0].addr  = '{valid: 1'b1, word: WORD_ADDR_BITS'(vaddr[43:3]), mask: 8'hff};
+  endtask
+
+  task automatic directed_result(int index, logic [63:0] vaddr, bit fwd_valid, longint fwd_pos,
+                                 bit read_memory);
+    result[0]             = '0;
+    result[0].valid       = 1'b1;
+    result[0].lq          = lq_of(index);
+    result[0].addr        = '{valid: 1'b1, word: WORD_ADDR_BITS'(vaddr[43:3]), mask: 8'hff};
+    result[0].completed   = 1'b1;
+    result[0].fwd_valid   = fwd_valid;
+    result[0].fwd_oldest  = sq_of(fwd_pos);
+    result[0].read_memory = read_memory;
+  endtask
+
+  task automatic directed_store(longint pos, longint seq, logic [63:0] addr, logic [7:0] mask);
+    sta.valid = 1'b1;
+    sta.sq    = sq_of(pos);
+    sta.rob   = rob_of(seq);
+    sta.part0 = '{valid: 1'b1, word: WORD_ADDR_BITS'(addr[43:3]), mask: mask};
+    sta.part1 = '0;
+    sta.attr  = PMA_MEM;
+  endtask
+
+  // Stores Sa, Sb, Sc hold SQ positions 0 to 2 (ROB 10 to 12). Loads L, L2,
+  // L3, L5 and L4 follow them (ROB 13 to 17), each on its own word.
+  task automatic run_directed();
+    logic [63:0] word_l;
+    logic [63:0] word_l2;
+    logic [63:0] word_l3;
+    logic [63:0] word_l5;
+    logic [63:0] word_l4;
+    word_l         = BASE;
+    word_l2        = BASE + 64'h40;
+    word_l3        = BASE + 64'h80;
+    word_l5        = BASE + 64'hc0;
+    word_l4        = BASE + 64'h100;
+    directed_cycle = 0;
+    commit_seq     = 10;
+    next_seq       = 18;
+    drive_idle();
+    drive_pointers();
+
+    // allocation
+    directed_alloc(0, 0, 13, 3);
+    directed_alloc(1, 1, 14, 3);
+    directed_alloc(2, 2, 15, 3);
+    directed_alloc(3, 3, 16, 3);
+    lq_tail_pos = 4;
+    drive_pointers();
+    directed_tick();
+    directed_alloc(0, 4, 17, 3);
+    lq_tail_pos = 5;
+    drive_pointers();
+
+    // L: bytes 0-3 from Sc, 4-7 from Sa (oldest source Sa), no memory
+    directed_wait(3);
+    directed_update(0, word_l);
+    directed_tick();
+    directed_probe(0, 13, word_l);
+    directed_tick();
+    directed_update(1, word_l2);
+    directed_tick();
+    directed_result(0, word_l, 1'b1, 0, 1'b0);
+    directed_probe(1, 14, word_l2);
+    directed_tick();
+    directed_update(2, word_l3);
+    directed_tick();
+    // L2 read the cache; L3 forwarded everything, oldest source Sb
+    directed_result(1, word_l2, 1'b0, 0, 1'b1);
+    directed_probe(2, 15, word_l3);
+    directed_wait(10);
+    directed_result(2, word_l3, 1'b1, 1, 1'b0);
+
+    // DR-1: Sb resolves to A+4 and L must be flushed
+    directed_wait(12);
+    directed_store(1, 11, word_l + 4, 8'hf0);
+    expect_flush[14] = 13;
+    expect_done[14]  = 1;
+
+    // an older store over a load that read the cache
+    directed_wait(16);
+    directed_store(0, 10, word_l2, 8'h0f);
+    expect_flush[18] = 14;
+    expect_done[18]  = 0;
+
+    // a store older than every source of a load that read no memory
+    directed_wait(20);
+    directed_store(0, 10, word_l3, 8'hff);
+    expect_done[22] = 0;
+
+    // a load in S2 one cycle after the store's S3
+    directed_wait(25);
+    directed_update(3, word_l5);
+    directed_store(2, 12, word_l5, 8'hff);
+    directed_tick();
+    directed_probe(3, 16, word_l5);
+    expect_flush[27] = 16;
+    expect_done[27]  = 2;
+    directed_wait(28);
+    directed_result(3, word_l5, 1'b0, 0, 1'b1);
+
+    // a flush between search and select removes the violating load
+    directed_wait(30);
+    directed_update(4, word_l4);
+    directed_tick();
+    directed_probe(4, 17, word_l4);
+    directed_wait(33);
+    directed_result(4, word_l4, 1'b0, 0, 1'b1);
+    directed_wait(36);
+    directed_store(2, 12, word_l4, 8'hff);
+    directed_tick();
+    flush.valid = 1'b1;
+    flush.rob = rob_of(17);
+    lq_tail_pos = 4;
+    expect_done[38] = 2;
+
+    // a flush that takes the store itself: no answer at all
+    directed_wait(40);
+    directed_store(2, 12, word_l, 8'hff);
+    directed_tick();
+    flush.valid = 1'b1;
+    flush.rob   = rob_of(12);
+    lq_tail_pos = 0;
+    directed_wait(46);
+  endtask
+
+endmodule

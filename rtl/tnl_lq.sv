@@ -1,0 +1,679 @@
+// =============================================================================
+// tnl_lq.sv : load queue entries, wake-up and replay
+// =============================================================================
+
+`include "tnl_assert.svh"
+
+module tnl_lq
+  import tnl_pkg::*;
+#(
+    parameter int unsigned LQ_ENTRIES = DEF_LQ_ENTRIES,
+    parameter int unsigned SQ_ENTRIES = DEF_SQ_ENTRIES,
+    parameter int unsigned LOAD_PIPES = DEF_LOAD_PIPES
+) (
+    input logic     clk_i,
+    input logic     rst_ni,
+    input flush_t   flush_i,
+    input rob_tag_t commit_ptr_i,
+
+    // Allocation
+    input lq_alloc_t [DISPATCH_WIDTH-1:0] lq_alloc_i,
+    input lq_tag_t                        lq_head_i,
+    input lq_tag_t                        lq_tail_i,
+    input sq_tag_t                        sq_head_i,
+
+    // Load pipes
+    output logic          [LOAD_PIPES-1:0] replay_claim_o,
+    output lq_replay_t    [LOAD_PIPES-1:0] replay_o,
+    input  lq_issue_upd_t [LOAD_PIPES-1:0] issue_upd_i,
+    input  lq_probe_t     [LOAD_PIPES-1:0] probe_i,
+    input  lq_result_t    [LOAD_PIPES-1:0] result_i,
+
+    // Store-address search
+    input  sta_update_t      sta_i,
+    output sta_search_done_t sta_done_o,
+    output flush_request_t   flush_request_o,
+
+    // Wake events
+    input logic        std_valid_i,
+    input sq_tag_t     std_sq_i,
+    input walk_done_t  walk_done_i,
+    input logic        walk_slot_free_i,
+    input mshr_wake_t  mshr_wake_i,
+    input logic        mshr_release_i,
+    input line_event_t line_event_i
+);
+
+  localparam int unsigned LQ_PTR_BITS = $clog2(LQ_ENTRIES);
+  localparam int unsigned SQ_PTR_BITS = $clog2(SQ_ENTRIES);
+
+  // A result written in cycle c reflects SQ and DTLB state sampled as early as
+  // S1 (c-3), so store and walk events that old still count as having woken
+  // it. The MSHR answered in S3 (c-1), and an older MSHR event may belong to a
+  // previous use of the same ID.
+  localparam int unsigned EARLY_WINDOW = 3;
+  localparam int unsigned MISS_WINDOW = 1;
+
+  typedef enum logic [1:0] {
+    ENTRY_IDLE = 2'd0,
+    ENTRY_PIPE = 2'd1,
+    ENTRY_WAIT = 2'd2,
+    ENTRY_DONE = 2'd3
+  } entry_state_e;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [SQ_PTR_BITS-1:0] index;
+  } store_event_t;
+
+  typedef struct packed {
+    logic                    valid;
+    logic [WALK_ID_BITS-1:0] id;
+  } walk_event_t;
+
+  typedef struct packed {
+    logic                    valid;
+    logic [MSHR_ID_BITS-1:0] id;
+    logic                    error;
+  } mshr_event_t;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+  function automatic logic lq_between(logic [LQ_PTR_BITS-1:0] index, lq_tag_t from, lq_tag_t to);
+    logic above_from;
+    logic below_to;
+    above_from = index >= from.idx[LQ_PTR_BITS-1:0];
+    below_to   = index < to.idx[LQ_PTR_BITS-1:0];
+    return (from.wrap == to.wrap) ? (above_from && below_to) : (above_from || below_to);
+  endfunction
+
+  // Store index still between the SQ head and the load's boundary
+  function automatic logic sq_between(logic [SQ_PTR_BITS-1:0] index, sq_tag_t from, sq_tag_t to);
+    logic above_from;
+    logic below_to;
+    above_from = index >= from.idx[SQ_PTR_BITS-1:0];
+    below_to   = index < to.idx[SQ_PTR_BITS-1:0];
+    return (from.wrap == to.wrap) ? (above_from && below_to) : (above_from || below_to);
+  endfunction
+
+  function automatic logic two_pass(logic [2:0] offset, mem_size_e size);
+    return ({1'b0, offset} + (4'd1 << size)) > 4'd8;
+  endfunction
+
+  function automatic sq_tag_t sq_oldest(logic valid_a, sq_tag_t a, sq_tag_t b);
+    return (valid_a && sq_older(a, b)) ? a : b;
+  endfunction
+
+  // ===========================================================================
+  // Entry state
+  // ===========================================================================
+  logic [LQ_ENTRIES-1:0] valid_q, valid_d;
+  uop_type_e [LQ_ENTRIES-1:0] uop_type_q, uop_type_d;
+  entry_state_e [LQ_ENTRIES-1:0] state_q, state_d;
+  wait_reason_e [LQ_ENTRIES-1:0] reason_q, reason_d;
+  logic [LQ_ENTRIES-1:0][6:0] wait_id_q, wait_id_d;
+  logic [LQ_ENTRIES-1:0] wait_part_q, wait_part_d;
+  logic [LQ_ENTRIES-1:0] exc_q, exc_d;
+  exc_cause_e [LQ_ENTRIES-1:0] cause_q, cause_d;
+  logic [LQ_ENTRIES-1:0] fwd_valid_q, fwd_valid_d;
+  sq_tag_t [LQ_ENTRIES-1:0] fwd_oldest_q, fwd_oldest_d;
+  logic [LQ_ENTRIES-1:0] read_memory_q, read_memory_d;
+  logic [LQ_ENTRIES-1:0][1:0] part_valid_q, part_valid_d;
+
+  // Payload, written with the state but never reset
+  logic [LQ_ENTRIES-1:0] wrap_q, wrap_d;
+  rob_tag_t [LQ_ENTRIES-1:0] rob_q, rob_d;
+  sq_tag_t [LQ_ENTRIES-1:0] sq_q, sq_d;
+  logic [LQ_ENTRIES-1:0][PREG_BITS-1:0] dest_q, dest_d;
+  logic [LQ_ENTRIES-1:0][XLEN-1:0] vaddr_q, vaddr_d;
+  mem_size_e [LQ_ENTRIES-1:0] size_q, size_d;
+  logic [LQ_ENTRIES-1:0][1:0][WORD_ADDR_BITS-1:0] part_word_q, part_word_d;
+  logic [LQ_ENTRIES-1:0][1:0][7:0] part_mask_q, part_mask_d;
+  logic [LQ_ENTRIES-1:0] sign_q, sign_d;
+  logic [LQ_ENTRIES-1:0] fp_q, fp_d;
+
+  lq_tag_t                         head_seen_q;
+
+  // ===========================================================================
+  // Event history
+  // ===========================================================================
+  store_event_t [  EARLY_WINDOW:0] std_event;
+  store_event_t [  EARLY_WINDOW:0] sta_event;
+  walk_event_t  [  EARLY_WINDOW:0] walk_event;
+  logic         [  EARLY_WINDOW:0] slot_event;
+  mshr_event_t  [   MISS_WINDOW:0] mshr_event;
+  logic         [   MISS_WINDOW:0] release_event;
+
+  store_event_t [EARLY_WINDOW-1:0] std_history_q;
+  store_event_t [EARLY_WINDOW-1:0] sta_history_q;
+  walk_event_t  [EARLY_WINDOW-1:0] walk_history_q;
+  logic         [EARLY_WINDOW-1:0] slot_history_q;
+  mshr_event_t  [ MISS_WINDOW-1:0] mshr_history_q;
+  logic         [ MISS_WINDOW-1:0] release_history_q;
+
+  assign std_event[0] = '{valid: std_valid_i, index: std_sq_i.idx[SQ_PTR_BITS-1:0]};
+  assign sta_event[0] = '{valid: sta_i.valid, index: sta_i.sq.idx[SQ_PTR_BITS-1:0]};
+  assign walk_event[0] = '{valid: walk_done_i.valid, id: walk_done_i.id};
+  assign slot_event[0] = walk_slot_free_i || walk_done_i.valid;
+  assign mshr_event[0] = '{
+          valid: mshr_wake_i.valid,
+          id: mshr_wake_i.id,
+          error: mshr_wake_i.error
+      };
+  assign release_event[0] = mshr_release_i;
+
+  assign std_event[EARLY_WINDOW:1] = std_history_q;
+  assign sta_event[EARLY_WINDOW:1] = sta_history_q;
+  assign walk_event[EARLY_WINDOW:1] = walk_history_q;
+  assign slot_event[EARLY_WINDOW:1] = slot_history_q;
+  assign mshr_event[MISS_WINDOW:1] = mshr_history_q;
+  assign release_event[MISS_WINDOW:1] = release_history_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      std_history_q     <= '0;
+      sta_history_q     <= '0;
+      walk_history_q    <= '0;
+      slot_history_q    <= '0;
+      mshr_history_q    <= '0;
+      release_history_q <= '0;
+    end else begin
+      std_history_q     <= std_event[EARLY_WINDOW-1:0];
+      sta_history_q     <= sta_event[EARLY_WINDOW-1:0];
+      walk_history_q    <= walk_event[EARLY_WINDOW-1:0];
+      slot_history_q    <= slot_event[EARLY_WINDOW-1:0];
+      mshr_history_q    <= mshr_event[MISS_WINDOW-1:0];
+      release_history_q <= release_event[MISS_WINDOW-1:0];
+    end
+  end
+
+  // ===========================================================================
+  // Wake conditions of waiting entries
+  // ===========================================================================
+  logic [LQ_ENTRIES-1:0] store_gone;
+  logic [LQ_ENTRIES-1:0] wake_now;
+  logic [LQ_ENTRIES-1:0] wake_error;
+  logic [LQ_ENTRIES-1:0] kill_now;
+  logic [LQ_ENTRIES-1:0] result_now;
+  logic [LQ_ENTRIES-1:0] ready;
+
+  always_comb begin
+    for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
+      store_gone[i] = !sq_between(wait_id_q[i][SQ_PTR_BITS-1:0], sq_head_i, sq_q[i]);
+      wake_error[i] = 1'b0;
+      case (reason_q[i])
+        WAIT_RETRY: wake_now[i] = 1'b1;
+        WAIT_STORE_DATA:
+        wake_now[i] = store_gone[i] || (std_event[0].valid
+                                        && std_event[0].index == wait_id_q[i][SQ_PTR_BITS-1:0]);
+        WAIT_STORE_LEAVE: wake_now[i] = store_gone[i];
+        WAIT_STORE_ADDR:
+        wake_now[i] = store_gone[i] || (sta_event[0].valid
+                                        && sta_event[0].index == wait_id_q[i][SQ_PTR_BITS-1:0]);
+        WAIT_WALK:
+        wake_now[i] = walk_event[0].valid && walk_event[0].id == wait_id_q[i][WALK_ID_BITS-1:0];
+        WAIT_WALK_SLOT: wake_now[i] = slot_event[0];
+        WAIT_MSHR: begin
+          wake_now[i]   = mshr_event[0].valid && mshr_event[0].id == wait_id_q[i][MSHR_ID_BITS-1:0];
+          wake_error[i] = mshr_event[0].error;
+        end
+        WAIT_MSHR_FULL: wake_now[i] = release_event[0];
+        // Barriers and head-only loads are safe to run at the ROB head
+        WAIT_BARRIER, WAIT_HEAD: wake_now[i] = rob_q[i] == commit_ptr_i;
+        default: wake_now[i] = 1'b0;
+      endcase
+      wake_now[i]   = wake_now[i] && state_q[i] == ENTRY_WAIT;
+      wake_error[i] = wake_error[i] && wake_now[i];
+      kill_now[i]   = flush_i.valid && valid_q[i] && !rob_older(rob_q[i], flush_i.rob);
+    end
+  end
+
+  always_comb begin
+    result_now = '0;
+    for (int unsigned pipe = 0; pipe < LOAD_PIPES; pipe++) begin
+      if (result_i[pipe].valid) begin
+        result_now[result_i[pipe].lq.idx[LQ_PTR_BITS-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  // FENCE, LR, SC and AMO entries are never replayed from here
+  always_comb begin
+    for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
+      ready[i] = valid_q[i] && !kill_now[i] && wake_now[i] && !result_now[i]
+               && uop_type_q[i] == UOP_LOAD;
+    end
+  end
+
+  // ===========================================================================
+  // Wake of a result as it is written
+  // ===========================================================================
+  logic [LOAD_PIPES-1:0] result_woken;
+  logic [LOAD_PIPES-1:0] result_error;
+
+  always_comb begin
+    logic [ SQ_PTR_BITS-1:0] store_id;
+    logic [WALK_ID_BITS-1:0] walk_id;
+    logic [MSHR_ID_BITS-1:0] mshr_id;
+    for (int unsigned pipe = 0; pipe < LOAD_PIPES; pipe++) begin
+      store_id           = result_i[pipe].wait_id[SQ_PTR_BITS-1:0];
+      walk_id            = result_i[pipe].wait_id[WALK_ID_BITS-1:0];
+      mshr_id            = result_i[pipe].wait_id[MSHR_ID_BITS-1:0];
+      result_woken[pipe] = 1'b0;
+      result_error[pipe] = 1'b0;
+      for (int unsigned age = 0; age <= EARLY_WINDOW; age++) begin
+        case (result_i[pipe].wait_reason)
+          WAIT_STORE_DATA:
+          result_woken[pipe] |= std_event[age].valid && std_event[age].index == store_id;
+          WAIT_STORE_ADDR:
+          result_woken[pipe] |= sta_event[age].valid && sta_event[age].index == store_id;
+          WAIT_WALK: result_woken[pipe] |= walk_event[age].valid && walk_event[age].id == walk_id;
+          WAIT_WALK_SLOT: result_woken[pipe] |= slot_event[age];
+          default: ;
+        endcase
+      end
+      for (int unsigned age = 0; age <= MISS_WINDOW; age++) begin
+        if (result_i[pipe].wait_reason == WAIT_MSHR && mshr_event[age].valid
+            && mshr_event[age].id == mshr_id) begin
+          result_woken[pipe] = 1'b1;
+          result_error[pipe] |= mshr_event[age].error;
+        end
+        if (result_i[pipe].wait_reason == WAIT_MSHR_FULL && release_event[age]) begin
+          result_woken[pipe] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Replay select
+  // ===========================================================================
+  logic [LOAD_PIPES-1:0]                  select;
+  logic [LOAD_PIPES-1:0][LQ_PTR_BITS-1:0] select_index;
+  logic [LOAD_PIPES-1:0]                  claim;
+  logic [LOAD_PIPES-1:0][LQ_PTR_BITS-1:0] claim_index;
+  logic [LOAD_PIPES-1:0]                  claim_split;
+  logic [LQ_ENTRIES-1:0]                  selected;
+
+  tnl_lq_sched #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .LOAD_PIPES(LOAD_PIPES)
+  ) u_sched (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ready_i       (ready),
+      .valid_i       (valid_q),
+      .kill_i        (kill_now),
+      .head_i        (lq_head_i.idx[LQ_PTR_BITS-1:0]),
+      .claim_split_i (claim_split),
+      .select_o      (select),
+      .select_index_o(select_index),
+      .claim_o       (claim),
+      .claim_index_o (claim_index)
+  );
+
+  always_comb begin
+    selected = '0;
+    for (int unsigned pipe = 0; pipe < LOAD_PIPES; pipe++) begin
+      if (select[pipe]) begin
+        selected[select_index[pipe]] = 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Replay payload, registered in the claim cycle
+  // ===========================================================================
+  // A claim whose entry was killed still produces its replay slot, with valid
+  // low, so the pipe never sees a stale replay.
+  lq_replay_t [LOAD_PIPES-1:0] replay_q, replay_d;
+  logic [LOAD_PIPES-1:0] claim_lost;
+
+  always_comb begin
+    logic [LQ_PTR_BITS-1:0] index;
+    logic [       XLEN-1:0] fault_addr;
+    for (int unsigned pipe = 0; pipe < LOAD_PIPES; pipe++) begin
+      index = claim_index[pipe];
+      fault_addr = wait_part_q[index] ? {vaddr_q[index][XLEN-1:3] + 1'b1, 3'b000} : vaddr_q[index];
+      claim_lost[pipe] = !valid_q[index] || kill_now[index];
+      claim_split[pipe] = claim[pipe] && two_pass(vaddr_q[index][2:0], size_q[index]);
+
+      replay_d[pipe].valid = claim[pipe] && !claim_lost[pipe];
+      replay_d[pipe].lq = '{wrap: wrap_q[index], idx: LQ_IDX_BITS'(index)};
+      replay_d[pipe].sq = sq_q[index];
+      replay_d[pipe].rob = rob_q[index];
+      replay_d[pipe].dest = dest_q[index];
+      replay_d[pipe].vaddr = vaddr_q[index];
+      replay_d[pipe].size = size_q[index];
+      replay_d[pipe].sign = sign_q[index];
+      replay_d[pipe].fp = fp_q[index];
+      replay_d[pipe].exc = exc_q[index];
+      replay_d[pipe].cause = cause_q[index];
+      replay_d[pipe].tval = exc_q[index] ? fault_addr : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_q <= '0;
+    end else begin
+      replay_q <= replay_d;
+    end
+  end
+
+  assign replay_claim_o = claim;
+  assign replay_o       = replay_q;
+
+  // ===========================================================================
+  // Entry update
+  // ===========================================================================
+  logic [LQ_ENTRIES-1:0] retired;
+
+  always_comb begin
+    for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
+      retired[i] = lq_between(LQ_PTR_BITS'(i), head_seen_q, lq_head_i);
+    end
+  end
+
+  always_comb begin
+    logic [LQ_PTR_BITS-1:0] index;
+
+    index         = '0;
+    valid_d       = valid_q & ~retired & ~kill_now;
+    uop_type_d    = uop_type_q;
+    state_d       = state_q;
+    reason_d      = reason_q;
+    wait_id_d     = wait_id_q;
+    wait_part_d   = wait_part_q;
+    exc_d         = exc_q;
+    cause_d       = cause_q;
+    fwd_valid_d   = fwd_valid_q;
+    fwd_oldest_d  = fwd_oldest_q;
+    read_memory_d = read_memory_q;
+    part_valid_d  = part_valid_q;
+    part_word_d   = part_word_q;
+    part_mask_d   = part_mask_q;
+    wrap_d        = wrap_q;
+    rob_d         = rob_q;
+    sq_d          = sq_q;
+    dest_d        = dest_q;
+    vaddr_d       = vaddr_q;
+    size_d        = size_q;
+    sign_d        = sign_q;
+    fp_d          = fp_q;
+
+    // Woken waiters become ready until picked
+    for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
+      if (wake_now[i]) begin
+        reason_d[i] = WAIT_RETRY;
+      end
+      if (wake_error[i]) begin
+        exc_d[i]   = 1'b1;
+        cause_d[i] = EXC_LOAD_ACCESS;
+      end
+      if (selected[i]) begin
+        state_d[i]       = ENTRY_PIPE;
+        part_valid_d[i]  = '0;
+        fwd_valid_d[i]   = 1'b0;
+        read_memory_d[i] = 1'b0;
+      end
+    end
+
+    // Issue, S1
+    for (int unsigned pipe = 0; pipe < LOAD_PIPES; pipe++) begin
+      if (issue_upd_i[pipe].valid) begin
+        index          = issue_upd_i[pipe].lq.idx[LQ_PTR_BITS-1:0];
+        state_d[index] = ENTRY_PIPE;
+        dest_d[index]  = issue_upd_i[pipe].dest;
+        vaddr_d[index] = issue_upd_i[pipe].vaddr;
+        size_d[index]  = issue_upd_i[pipe].size;
+        sign_d[index]  = issue_upd_i[pipe].sign;
+        fp_d[index]    = issue_upd_i[pipe].fp;
+      end
+    end
+
+    // Translated address, S2
+    for (int unsigned pipe = 0; pipe < LOAD_PIPES; pipe++) begin
+      if (probe_i[pipe].valid) begin
+        index                                   = probe_i[pipe].lq.idx[LQ_PTR_BITS-1:0];
+        part_valid_d[index][probe_i[pipe].part] = probe_i[pipe].addr.valid;
+        part_word_d[index][probe_i[pipe].part]  = probe_i[pipe].addr.word;
+        part_mask_d[index][probe_i[pipe].part]  = probe_i[pipe].addr.mask;
+      end
+    end
+
+    // Outcome of a pass, WB
+    for (int unsigned pipe = 0; pipe < LOAD_PIPES; pipe++) begin
+      if (result_i[pipe].valid) begin
+        index = result_i[pipe].lq.idx[LQ_PTR_BITS-1:0];
+        if (result_i[pipe].addr.valid) begin
+          part_valid_d[index][result_i[pipe].part] = 1'b1;
+          part_word_d[index][result_i[pipe].part]  = result_i[pipe].addr.word;
+          part_mask_d[index][result_i[pipe].part]  = result_i[pipe].addr.mask;
+        end
+        if (result_i[pipe].fwd_valid) begin
+          fwd_oldest_d[index] =
+              sq_oldest(fwd_valid_q[index], fwd_oldest_q[index], result_i[pipe].fwd_oldest);
+        end
+        fwd_valid_d[index]   = fwd_valid_q[index] || result_i[pipe].fwd_valid;
+        read_memory_d[index] = read_memory_q[index] || result_i[pipe].read_memory;
+        if (result_i[pipe].exc) begin
+          exc_d[index]   = 1'b1;
+          cause_d[index] = result_i[pipe].cause;
+        end
+        if (result_i[pipe].completed) begin
+          state_d[index] = ENTRY_DONE;
+        end else if (result_i[pipe].wait_reason != WAIT_NONE) begin
+          state_d[index]     = ENTRY_WAIT;
+          reason_d[index]    = result_woken[pipe] ? WAIT_RETRY : result_i[pipe].wait_reason;
+          wait_id_d[index]   = result_i[pipe].wait_id;
+          wait_part_d[index] = result_i[pipe].part;
+          if (result_error[pipe]) begin
+            exc_d[index]   = 1'b1;
+            cause_d[index] = EXC_LOAD_ACCESS;
+          end
+        end
+      end
+    end
+
+    // Allocation
+    for (int unsigned slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+      if (lq_alloc_i[slot].valid && !(flush_i.valid && !rob_older(
+              lq_alloc_i[slot].uop.rob, flush_i.rob
+          ))) begin
+        index                = lq_alloc_i[slot].lq.idx[LQ_PTR_BITS-1:0];
+        valid_d[index]       = 1'b1;
+        uop_type_d[index]    = lq_alloc_i[slot].uop.uop_type;
+        state_d[index]       = ENTRY_IDLE;
+        reason_d[index]      = WAIT_NONE;
+        exc_d[index]         = 1'b0;
+        fwd_valid_d[index]   = 1'b0;
+        read_memory_d[index] = 1'b0;
+        part_valid_d[index]  = '0;
+        wrap_d[index]        = lq_alloc_i[slot].lq.wrap;
+        rob_d[index]         = lq_alloc_i[slot].uop.rob;
+        sq_d[index]          = lq_alloc_i[slot].sq;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q       <= '0;
+      uop_type_q    <= {LQ_ENTRIES{UOP_LOAD}};
+      state_q       <= {LQ_ENTRIES{ENTRY_IDLE}};
+      reason_q      <= {LQ_ENTRIES{WAIT_NONE}};
+      wait_id_q     <= '0;
+      wait_part_q   <= '0;
+      exc_q         <= '0;
+      cause_q       <= {LQ_ENTRIES{EXC_LOAD_ACCESS}};
+      fwd_valid_q   <= '0;
+      fwd_oldest_q  <= '0;
+      read_memory_q <= '0;
+      part_valid_q  <= '0;
+      head_seen_q   <= '0;
+    end else begin
+      valid_q       <= valid_d;
+      uop_type_q    <= uop_type_d;
+      state_q       <= state_d;
+      reason_q      <= reason_d;
+      wait_id_q     <= wait_id_d;
+      wait_part_q   <= wait_part_d;
+      exc_q         <= exc_d;
+      cause_q       <= cause_d;
+      fwd_valid_q   <= fwd_valid_d;
+      fwd_oldest_q  <= fwd_oldest_d;
+      read_memory_q <= read_memory_d;
+      part_valid_q  <= part_valid_d;
+      head_seen_q   <= lq_head_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    wrap_q  <= wrap_d;
+    rob_q   <= rob_d;
+    sq_q    <= sq_d;
+    dest_q  <= dest_d;
+    vaddr_q <= vaddr_d;
+    size_q  <= size_d;
+    sign_q  <= sign_d;
+    fp_q    <= fp_d;
+    part_word_q <= part_word_d;
+    part_mask_q <= part_mask_d;
+  end
+
+  // ===========================================================================
+  // Store-address search
+  // ===========================================================================
+  logic [LQ_ENTRIES-1:0] in_pipe;
+  logic [LQ_ENTRIES-1:0] done;
+  logic [LQ_PTR_BITS-1:0] flush_index;
+  mem_part_t [LQ_ENTRIES-1:0][1:0] part;
+
+  always_comb begin
+    for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
+      in_pipe[i] = state_q[i] == ENTRY_PIPE;
+      done[i]    = state_q[i] == ENTRY_DONE;
+      for (int unsigned k = 0; k < 2; k++) begin
+        part[i][k] = '{
+            valid: part_valid_q[i][k],
+            word: part_word_q[i][k],
+            mask: part_mask_q[i][k]
+        };
+      end
+    end
+  end
+
+  tnl_lq_cam #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .LOAD_PIPES(LOAD_PIPES)
+  ) u_cam (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush_i),
+      .head_i         (lq_head_i.idx[LQ_PTR_BITS-1:0]),
+      .valid_i        (valid_q),
+      .kill_i         (kill_now),
+      .rob_i          (rob_q),
+      .part_i         (part),
+      .in_pipe_i      (in_pipe),
+      .done_i         (done),
+      .fwd_valid_i    (fwd_valid_q),
+      .fwd_oldest_i   (fwd_oldest_q),
+      .read_memory_i  (read_memory_q),
+      .probe_i        (probe_i),
+      .sta_i          (sta_i),
+      .sta_done_o     (sta_done_o),
+      .flush_request_o(flush_request_o),
+      .flush_index_o  (flush_index)
+  );
+
+  // Load-load ordering on snoops and evictions is not part of this build
+  logic unused_line_event;
+  assign unused_line_event = ^line_event_i;
+
+  // Only the index is compared, because the store is live in the SQ
+  logic unused_std_wrap;
+  assign unused_std_wrap = std_sq_i.wrap;
+
+  // Loads wait on the MSHR ID alone
+  logic unused_mshr_line;
+  assign unused_mshr_line = ^{mshr_wake_i.line, mshr_wake_i.state, mshr_wake_i.way};
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  logic [LQ_ENTRIES-1:0] in_window;
+
+  always_comb begin
+    for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
+      in_window[i] = lq_between(LQ_PTR_BITS'(i), head_seen_q, lq_tail_i);
+    end
+  end
+
+  logic [LQ_ENTRIES-1:0] is_load;
+
+  always_comb begin
+    for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
+      is_load[i] = uop_type_q[i] == UOP_LOAD;
+    end
+  end
+
+  `TNL_ASSERT(a_freed_once, (retired & ~valid_q) == '0)
+  `TNL_ASSERT(a_retire_done, (retired & is_load & ~done) == '0)
+  // the head moves one cycle before its entries are cleared
+  `TNL_ASSERT(a_valid_in_window, (valid_q & ~in_window) == '0)
+  `TNL_ASSERT(
+      a_flush_request_load,
+      flush_request_o.valid |-> (valid_q[flush_index] && rob_q[flush_index] == flush_request_o.rob && state_q[flush_index] != ENTRY_IDLE))
+
+  for (genvar slot = 0; slot < DISPATCH_WIDTH; slot++) begin : g_alloc_checks
+    `TNL_ASSERT(a_alloc_free_entry,
+                lq_alloc_i[slot].valid |-> !valid_q[lq_alloc_i[slot].lq.idx[LQ_PTR_BITS-1:0]])
+  end
+
+  for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_pipe_checks
+    `TNL_ASSERT(a_claim_then_replay,
+                claim[pipe] |=> (replay_o[pipe].valid || $past(claim_lost[pipe])))
+    `TNL_ASSERT(a_replay_after_claim, replay_o[pipe].valid |-> $past(claim[pipe]))
+    `TNL_ASSERT(a_replay_valid_entry,
+                replay_o[pipe].valid |-> valid_q[replay_o[pipe].lq.idx[LQ_PTR_BITS-1:0]])
+    `TNL_ASSERT(a_select_waiting_entry,
+                select[pipe] |-> (state_q[select_index[pipe]] == ENTRY_WAIT
+                                  && uop_type_q[select_index[pipe]] == UOP_LOAD))
+    logic         [LQ_PTR_BITS-1:0] result_index;
+    entry_state_e                   result_state;
+
+    assign result_index = result_i[pipe].lq.idx[LQ_PTR_BITS-1:0];
+    assign result_state = state_q[result_index];
+
+    `TNL_ASSERT(a_result_in_pipe,
+                result_i[pipe].valid |-> (result_state == ENTRY_PIPE
+                                          || (result_state == ENTRY_WAIT && result_i[pipe].part)))
+    `TNL_ASSERT(a_result_exc_completes,
+                (result_i[pipe].valid && result_i[pipe].exc) |-> result_i[pipe].completed)
+    `TNL_ASSERT(a_last_pass_settles,
+                (result_i[pipe].valid && result_i[pipe].part && result_state == ENTRY_PIPE)
+                |-> (result_i[pipe].completed || result_i[pipe].wait_reason != WAIT_NONE))
+    `TNL_ASSERT(a_open_pass_is_split,
+                (result_i[pipe].valid && !result_i[pipe].part && !result_i[pipe].completed
+                 && result_i[pipe].wait_reason == WAIT_NONE)
+                |-> two_pass(
+                    vaddr_q[result_index][2:0], size_q[result_index]
+                ))
+    for (genvar other = 0; other < LOAD_PIPES; other++) begin : g_pair
+      if (other != pipe) begin : g_distinct
+        `TNL_ASSERT(a_replay_one_pipe,
+                    (replay_o[pipe].valid && replay_o[other].valid)
+                    |-> (replay_o[pipe].lq.idx != replay_o[other].lq.idx))
+      end
+    end
+  end
+`endif
+
+endmodule

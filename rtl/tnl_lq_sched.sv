@@ -1,0 +1,115 @@
+// =============================================================================
+// tnl_lq_sched.sv : LQ replay select and slot claim
+// =============================================================================
+
+`include "tnl_assert.svh"
+
+module tnl_lq_sched
+  import tnl_pkg::*;
+#(
+    parameter  int unsigned LQ_ENTRIES  = DEF_LQ_ENTRIES,
+    parameter  int unsigned LOAD_PIPES  = DEF_LOAD_PIPES,
+    localparam int unsigned LQ_PTR_BITS = $clog2(LQ_ENTRIES)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Entries
+    input logic [ LQ_ENTRIES-1:0] ready_i,
+    input logic [ LQ_ENTRIES-1:0] valid_i,
+    input logic [ LQ_ENTRIES-1:0] kill_i,
+    input logic [LQ_PTR_BITS-1:0] head_i,
+
+    // Claimed entry needs a second pass next cycle
+    input logic [LOAD_PIPES-1:0] claim_split_i,
+
+    // Select stage
+    output logic [LOAD_PIPES-1:0]                  select_o,
+    output logic [LOAD_PIPES-1:0][LQ_PTR_BITS-1:0] select_index_o,
+
+    // Claim stage, one cycle before the replay
+    output logic [LOAD_PIPES-1:0]                  claim_o,
+    output logic [LOAD_PIPES-1:0][LQ_PTR_BITS-1:0] claim_index_o
+);
+
+  logic [LQ_ENTRIES-1:0]                  ready_q;
+  logic [LQ_ENTRIES-1:0]                  selected_q;
+  logic [LQ_ENTRIES-1:0]                  selected_d;
+  logic [LQ_ENTRIES-1:0]                  eligible;
+  logic [LOAD_PIPES-1:0]                  found;
+  logic [LOAD_PIPES-1:0][LQ_PTR_BITS-1:0] found_index;
+  logic [LOAD_PIPES-1:0]                  claim_q;
+  logic [LOAD_PIPES-1:0][LQ_PTR_BITS-1:0] claim_index_q;
+
+  // An entry picked last cycle still looks ready in ready_q, because its
+  // state changed only at the end of the select cycle.
+  assign eligible = ready_q & valid_i & ~kill_i & ~selected_q;
+
+  // ===========================================================================
+  // Oldest ready entry per pipe
+  // ===========================================================================
+  for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_pipe
+    logic [LQ_ENTRIES-1:0] pipe_request;
+
+    for (genvar i = 0; i < LQ_ENTRIES; i++) begin : g_entry
+      if (i % LOAD_PIPES == pipe) begin : g_own
+        assign pipe_request[i] = eligible[i];
+      end else begin : g_other
+        assign pipe_request[i] = 1'b0;
+      end
+    end
+
+    tnl_lq_oldest #(
+        .ENTRIES(LQ_ENTRIES)
+    ) u_oldest (
+        .request_i(pipe_request),
+        .head_i   (head_i),
+        .valid_o  (found[pipe]),
+        .index_o  (found_index[pipe])
+    );
+
+    // The slot after a two-pass replay belongs to its second pass
+    assign select_o[pipe]       = found[pipe] && !(claim_q[pipe] && claim_split_i[pipe]);
+    assign select_index_o[pipe] = found_index[pipe];
+  end
+
+  always_comb begin
+    selected_d = '0;
+    for (int unsigned pipe = 0; pipe < LOAD_PIPES; pipe++) begin
+      if (select_o[pipe]) begin
+        selected_d[select_index_o[pipe]] = 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q       <= '0;
+      selected_q    <= '0;
+      claim_q       <= '0;
+      claim_index_q <= '0;
+    end else begin
+      ready_q       <= ready_i;
+      selected_q    <= selected_d;
+      claim_q       <= select_o;
+      claim_index_q <= select_index_o;
+    end
+  end
+
+  assign claim_o       = claim_q;
+  assign claim_index_o = claim_index_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_checks
+    `TNL_ASSERT(a_select_own_pipe,
+                select_o[pipe] |-> (int'(select_index_o[pipe]) % LOAD_PIPES == pipe))
+    `TNL_ASSERT(a_select_in_range, select_o[pipe] |-> (int'(select_index_o[pipe]) < LQ_ENTRIES))
+    `TNL_ASSERT(a_select_eligible, select_o[pipe] |-> eligible[select_index_o[pipe]])
+  end
+
+endmodule
