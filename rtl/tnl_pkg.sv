@@ -504,6 +504,9 @@ package tnl_pkg;
     logic            exc;
     exc_cause_e      cause;
     logic [XLEN-1:0] tval;
+    logic            dirty_wait;      // translated, but D must be set once the store is oldest
+    logic [XLEN-1:0] vaddr;           // first byte, for the re-issue
+    mem_size_e       size;
   } sta_update_t;
 
   typedef struct packed {
@@ -567,6 +570,7 @@ package tnl_pkg;
     logic                    miss;    // wait on walk_id, or on any walk if no_slot
     logic                    no_slot;
     logic [WALK_ID_BITS-1:0] walk_id;
+    logic                    dirty_wait; // store hit a page with D clear and is not the oldest op
   } dtlb_rsp_t;
 
   // S2 PMP and PMA check, result in S3

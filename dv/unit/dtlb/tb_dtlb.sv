@@ -1,0 +1,881 @@
+// =============================================================================
+// tb_dtlb.sv : DTLB, walk slots, PMP and PMA unit test
+// =============================================================================
+
+module tb_dtlb;
+  import tnl_pkg::*;
+
+  parameter int unsigned DTLB_ENTRIES = 48;
+  parameter int unsigned PTW_WALKS = 4;
+  parameter int unsigned PMP_ENTRIES = 16;
+  parameter int unsigned PMA_REGIONS = 8;
+  parameter int unsigned PORTS = 3;
+
+  localparam int unsigned PMP_SLOTS = (PMP_ENTRIES == 0) ? 1 : PMP_ENTRIES;
+  localparam int unsigned MAPS = 24;
+  localparam int unsigned WATCHDOG = 400000;
+  localparam int unsigned LOOKUP_TIMEOUT = 4000;
+
+  // ===========================================================================
+  // Clock, reset, DUT
+  // ===========================================================================
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = !clk;
+
+  flush_t                                           flush;
+  rob_tag_t                                         commit_ptr;
+  satp_t                                            satp;
+  priv_e                                            priv;
+  logic                                             mxr;
+  logic                                             sum;
+  pmp_cfg_t    [  PMP_SLOTS-1:0]                    pmp_cfg;
+  logic        [  PMP_SLOTS-1:0][PMP_ADDR_BITS-1:0] pmp_addr;
+  pma_region_t [PMA_REGIONS-1:0]                    pma;
+  logic                                             sfence_valid;
+  sfence_t                                          sfence;
+  logic                                             sfence_ready;
+  logic                                             sb_empty;
+  logic                                             sq_committed_empty;
+  logic                                             sfence_wait;
+  dtlb_req_t   [      PORTS-1:0]                    req;
+  dtlb_rsp_t   [      PORTS-1:0]                    rsp;
+  pmp_req_t    [      PORTS-1:0]                    pmp_req;
+  pmp_rsp_t    [      PORTS-1:0]                    pmp_rsp;
+  logic                                             walk_req_valid;
+  logic                                             walk_req_ready;
+  walk_req_t                                        walk_req;
+  logic                                             walk_rsp_valid;
+  walk_rsp_t                                        walk_rsp;
+  logic                                             walk_sfence_valid;
+  sfence_t                                          walk_sfence;
+  walk_done_t                                       walk_done;
+  logic                                             walk_slot_free;
+
+  dtlb_req_t                                        req_drive          [PORTS];
+  pmp_req_t                                         pmp_drive          [PORTS];
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      req[p]     = req_drive[p];
+      pmp_req[p] = pmp_drive[p];
+    end
+  end
+
+  tnl_dtlb #(
+      .DTLB_ENTRIES(DTLB_ENTRIES),
+      .PTW_WALKS   (PTW_WALKS),
+      .PMP_ENTRIES (PMP_ENTRIES),
+      .PMA_REGIONS (PMA_REGIONS),
+      .PORTS       (PORTS)
+  ) u_dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .flush_i             (flush),
+      .commit_ptr_i        (commit_ptr),
+      .satp_i              (satp),
+      .priv_i              (priv),
+      .mxr_i               (mxr),
+      .sum_i               (sum),
+      .pmp_cfg_i           (pmp_cfg),
+      .pmp_addr_i          (pmp_addr),
+      .pma_i               (pma),
+      .sfence_valid_i      (sfence_valid),
+      .sfence_i            (sfence),
+      .sfence_ready_o      (sfence_ready),
+      .sb_empty_i          (sb_empty),
+      .sq_committed_empty_i(sq_committed_empty),
+      .sfence_wait_o       (sfence_wait),
+      .req_i               (req),
+      .rsp_o               (rsp),
+      .pmp_req_i           (pmp_req),
+      .pmp_rsp_o           (pmp_rsp),
+      .walk_req_valid_o    (walk_req_valid),
+      .walk_req_ready_i    (walk_req_ready),
+      .walk_req_o          (walk_req),
+      .walk_rsp_valid_i    (walk_rsp_valid),
+      .walk_rsp_i          (walk_rsp),
+      .walk_sfence_valid_o (walk_sfence_valid),
+      .walk_sfence_o       (walk_sfence),
+      .walk_done_o         (walk_done),
+      .walk_slot_free_o    (walk_slot_free)
+  );
+
+  // ===========================================================================
+  // Bookkeeping
+  // ===========================================================================
+  int unsigned cycle;
+  int unsigned errors;
+  int unsigned checks;
+
+  // One generator for every process, so +seed decides the whole run
+  logic [63:0] rng_state = 64'd1;
+
+  function automatic int unsigned rnd32();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state[47:16];
+  endfunction
+
+  function automatic int unsigned rnd(int unsigned a, int unsigned b);
+    int unsigned lo = (a < b) ? a : b;
+    int unsigned hi = (a < b) ? b : a;
+    return lo + (rnd32() % (hi - lo + 1));
+  endfunction
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors < 20) $display("ERROR cycle %0d: %s", cycle, msg);
+  endfunction
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  initial begin
+    #(WATCHDOG * 10);
+    $display("TEST FAILED tb_dtlb: watchdog");
+    $finish;
+  end
+
+  // ===========================================================================
+  // Page table model
+  // ===========================================================================
+  typedef struct {
+    bit          valid;
+    int          level;
+    logic [26:0] vpn;                    // aligned to the level
+    logic [15:0] asid;
+    bit          g;
+    logic [31:0] ppn;
+    bit          r,     w,  x, u, a, d;
+    bit          pf,    af;
+  } map_t;
+
+  map_t maps[MAPS];
+
+  // Every map owns its own 1 GiB index, so maps never overlap
+  function automatic int find_map(logic [26:0] vpn, logic [15:0] asid);
+    for (int i = 0; i < MAPS; i++) begin
+      if (maps[i].valid && vpn[26:18] == maps[i].vpn[26:18]
+          && (maps[i].level >= 2 || vpn[17:9] == maps[i].vpn[17:9])
+          && (maps[i].level >= 1 || vpn[8:0] == maps[i].vpn[8:0])
+          && (maps[i].g || maps[i].asid == asid))
+        return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic logic [31:0] compose(map_t m, logic [26:0] vpn);
+    logic [31:0] ppn = m.ppn;
+    if (m.level >= 1) ppn[8:0] = vpn[8:0];
+    if (m.level >= 2) ppn[17:9] = vpn[17:9];
+    return ppn;
+  endfunction
+
+  function automatic void random_map(int i, bit allow_fault);
+    maps[i].valid = 1;
+    maps[i].level = rnd(0, 2);
+    maps[i].vpn   = {9'(i + 1), 18'(rnd32())};
+    if (maps[i].level >= 1) maps[i].vpn[8:0] = '0;
+    if (maps[i].level >= 2) maps[i].vpn[17:9] = '0;
+    maps[i].asid = (rnd(0, 4) != 0) ? satp.asid : 16'(rnd(1, 3));
+    maps[i].g    = (rnd(0, 5) == 0);
+    maps[i].ppn  = 32'(rnd32());
+    if (maps[i].level >= 1) maps[i].ppn[8:0] = '0;
+    if (maps[i].level >= 2) maps[i].ppn[17:9] = '0;
+    maps[i].r = rnd(0, 7) != 0;
+    maps[i].w = maps[i].r && (rnd(0, 2) != 0);
+    maps[i].x = rnd(0, 1);
+    if (!maps[i].r && !maps[i].x) maps[i].x = 1;
+    maps[i].u  = (priv == PRIV_U) ? (rnd(0, 5) != 0) : (rnd(0, 3) == 0);
+    maps[i].a  = rnd(0, 1);
+    maps[i].d  = maps[i].a && maps[i].w && rnd(0, 1);
+    maps[i].pf = allow_fault && (rnd(0, 9) == 0);
+    maps[i].af = allow_fault && !maps[i].pf && (rnd(0, 14) == 0);
+  endfunction
+
+  // ===========================================================================
+  // Reference translation
+  // ===========================================================================
+  typedef enum int {
+    REF_HIT,
+    REF_PF,
+    REF_AF,
+    REF_WAIT_OLDEST
+  } ref_kind_e;
+
+  function automatic ref_kind_e ref_translate(logic [63:0] va, access_e access, bit oldest,
+                                              output logic [31:0] ppn);
+    int          i;
+    bit          store;
+    bit          allowed;
+    logic [26:0] vpn;
+    ppn   = '0;
+    store = access != ACCESS_LOAD;
+    if (satp.mode != 4'd8 || priv == PRIV_M) begin
+      if (va[63:44] != '0) return REF_AF;
+      ppn = va[43:12];
+      return REF_HIT;
+    end
+    if (va[63:38] != '0 && va[63:38] != '1) return REF_PF;
+    vpn = va[38:12];
+    i   = find_map(vpn, satp.asid);
+    if (i < 0) return REF_PF;
+    if (maps[i].pf) return REF_PF;
+    if (maps[i].af) return REF_AF;
+    allowed = store ? maps[i].w : (maps[i].r || (mxr && maps[i].x));
+    if (priv == PRIV_U && !maps[i].u) allowed = 0;
+    if (priv == PRIV_S && maps[i].u && !sum) allowed = 0;
+    if (!allowed) return REF_PF;
+    ppn = compose(maps[i], vpn);
+    if (store && !maps[i].d && !oldest) return REF_WAIT_OLDEST;
+    return REF_HIT;
+  endfunction
+
+  // ===========================================================================
+  // Walker model
+  // ===========================================================================
+  typedef struct {
+    walk_rsp_t   rsp;
+    int unsigned due;
+    logic [26:0] vpn;
+    logic [15:0] asid;
+  } walk_t;
+
+  walk_t       walk_queue            [$];
+  int unsigned walk_latency_min = 2;
+  int unsigned walk_latency_max = 30;
+  int unsigned ready_percent = 70;
+  int unsigned outstanding;
+  int unsigned max_outstanding;
+  int unsigned store_walks;
+  int unsigned responses;
+  int unsigned dones;
+  int unsigned done_count            [4];
+  int unsigned slot_free_count;
+  bit          oldest_vpn            [logic [26:0]];
+
+  function automatic walk_rsp_t walk_now(walk_req_t request);
+    walk_rsp_t r = '0;
+    int        i;
+    r.id = request.id;
+    i = find_map(request.vpn, request.asid);
+    if (i < 0 || maps[i].pf) begin
+      r.page_fault = 1;
+      return r;
+    end
+    if (maps[i].af) begin
+      r.access_fault = 1;
+      return r;
+    end
+    maps[i].a = 1;
+    if (request.access != ACCESS_LOAD && maps[i].w) maps[i].d = 1;
+    r.ppn   = maps[i].ppn;
+    r.level = 2'(maps[i].level);
+    r.r     = maps[i].r;
+    r.w     = maps[i].w;
+    r.x     = maps[i].x;
+    r.u     = maps[i].u;
+    r.g     = maps[i].g;
+    r.a     = maps[i].a;
+    r.d     = maps[i].d;
+    return r;
+  endfunction
+
+  always begin
+    @(posedge clk);
+    #1;
+    walk_req_ready = (rnd(1, 100) <= ready_percent);
+    walk_rsp_valid = 0;
+    walk_rsp       = '0;
+    for (int k = 0; k < walk_queue.size(); k++) begin
+      if (walk_queue[k].due <= cycle) begin
+        walk_rsp_valid = 1;
+        walk_rsp       = walk_queue[k].rsp;
+        walk_queue.delete(k);
+        break;
+      end
+    end
+    #3;
+    if (rst_n && walk_rsp_valid) begin
+      responses++;
+      outstanding--;
+    end
+    if (rst_n && walk_req_valid && walk_req_ready) begin
+      walk_t w;
+      foreach (walk_queue[k]) begin
+        if (walk_queue[k].rsp.id == walk_req.id) fail("walk ID reused while outstanding");
+        if (walk_queue[k].vpn == walk_req.vpn && walk_queue[k].asid == walk_req.asid)
+          fail("two walks to one page");
+      end
+      if (walk_req.access != ACCESS_LOAD) begin
+        store_walks++;
+        if (!oldest_vpn.exists(walk_req.vpn))
+          fail($sformatf("store walk for vpn %h without an oldest store", walk_req.vpn));
+      end
+      w.rsp  = walk_now(walk_req);
+      w.due  = cycle + rnd(walk_latency_min, walk_latency_max);
+      w.vpn  = walk_req.vpn;
+      w.asid = walk_req.asid;
+      walk_queue.push_back(w);
+      outstanding++;
+      if (outstanding > max_outstanding) max_outstanding = outstanding;
+      if (outstanding > PTW_WALKS) fail("more walks outstanding than slots");
+    end
+    if (rst_n && walk_done.valid) begin
+      dones++;
+      done_count[walk_done.id]++;
+    end
+    if (rst_n && walk_slot_free) slot_free_count++;
+  end
+
+  // ===========================================================================
+  // Lookup agents
+  // ===========================================================================
+  int unsigned lookups_done;
+  int unsigned hits_seen;
+  int unsigned faults_seen;
+  int unsigned first_try_hits;
+
+  task automatic drive_idle(int p);
+    req_drive[p] = '0;
+  endtask
+
+  // One lookup, retried after each walk until it resolves
+  task automatic lookup(int p, logic [63:0] va, access_e access, bit oldest,
+                        output dtlb_rsp_t result, output int tries);
+    ref_kind_e kind;
+    logic [31:0] ppn;
+    int unsigned start = cycle;
+    tries = 0;
+    forever begin
+      int unsigned done_before;
+      int unsigned free_before;
+      @(posedge clk);
+      #1;
+      req_drive[p]        = '0;
+      req_drive[p].valid  = 1;
+      req_drive[p].vaddr  = va;
+      req_drive[p].access = access;
+      req_drive[p].rob    = oldest ? commit_ptr : rob_tag_t'(commit_ptr + 10'd5);
+      if (oldest && access != ACCESS_LOAD) oldest_vpn[va[38:12]] = 1;
+      #3;
+      result      = rsp[p];
+      done_before = done_count[rsp[p].walk_id];
+      free_before = slot_free_count;
+      tries++;
+      kind = ref_translate(va, access, oldest, ppn);
+      checks++;
+      if (result.hit && result.dirty_wait) begin
+        if (kind != REF_WAIT_OLDEST)
+          fail($sformatf("port %0d va %h: dirty wait, expected kind %0d", p, va, kind));
+        else if (result.ppn != ppn)
+          fail($sformatf("port %0d va %h: ppn %h, expected %h", p, va, result.ppn, ppn));
+        hits_seen++;
+        break;
+      end
+      if (result.hit) begin
+        if (kind != REF_HIT) fail($sformatf("port %0d va %h: hit, expected kind %0d", p, va, kind));
+        else if (result.ppn != ppn)
+          fail($sformatf("port %0d va %h: ppn %h, expected %h", p, va, result.ppn, ppn));
+        hits_seen++;
+        break;
+      end
+      if (result.page_fault || result.access_fault) begin
+        if (result.page_fault && kind != REF_PF)
+          fail($sformatf("port %0d va %h: page fault, expected kind %0d", p, va, kind));
+        if (result.access_fault && kind != REF_AF)
+          fail($sformatf("port %0d va %h: access fault, expected kind %0d", p, va, kind));
+        faults_seen++;
+        break;
+      end
+      if (!result.miss) begin
+        fail("response is neither hit, fault nor miss");
+        break;
+      end
+      if (kind == REF_PF || kind == REF_AF) begin
+        // A fault is only found by walking, so a miss is allowed here
+      end
+      @(posedge clk);
+      #1;
+      req_drive[p] = '0;
+      if (result.no_slot) begin
+        while (slot_free_count == free_before) begin
+          @(posedge clk);
+          if (cycle - start > LOOKUP_TIMEOUT) break;
+        end
+      end else begin
+        while (done_count[result.walk_id] == done_before) begin
+          @(posedge clk);
+          if (cycle - start > LOOKUP_TIMEOUT) break;
+        end
+      end
+      if (cycle - start > LOOKUP_TIMEOUT) begin
+        fail($sformatf("port %0d va %h: lookup did not resolve", p, va));
+        break;
+      end
+    end
+    @(posedge clk);
+    #1;
+    req_drive[p] = '0;
+    lookups_done++;
+  endtask
+
+  function automatic logic [63:0] random_va();
+    int          i = rnd(0, MAPS);
+    logic [63:0] va;
+    if (i == MAPS || !maps[i].valid) begin
+      va = {25'd0, 9'(rnd(MAPS + 1, 511)), 30'(rnd32())};
+    end else begin
+      va = {25'd0, maps[i].vpn, 12'(rnd32())};
+      if (maps[i].level >= 1) va[20:12] = 9'(rnd32());
+      if (maps[i].level >= 2) va[29:21] = 9'(rnd32());
+    end
+    if (va[38]) va[63:39] = '1;
+    if (rnd(0, 40) == 0) va[63:39] = 25'(rnd32());
+    return va;
+  endfunction
+
+  task automatic agent(int p, int count, bit stores_oldest, int store_percent);
+    dtlb_rsp_t r;
+    int        tries;
+    repeat (count) begin
+      access_e access = (rnd(1, 100) <= store_percent) ? ACCESS_STORE : ACCESS_LOAD;
+      bit      oldest = stores_oldest && rnd(0, 1);
+      lookup(p, random_va(), access, oldest, r, tries);
+      repeat (rnd(0, 3)) @(posedge clk);
+    end
+  endtask
+
+  task automatic run_agents(int count, bit stores_oldest, int store_percent);
+    for (int p = 0; p < PORTS; p++) begin
+      automatic int port = p;
+      fork
+        agent(port, count, stores_oldest, store_percent);
+      join_none
+    end
+    wait fork;
+  endtask
+
+  // ===========================================================================
+  // Reference PMP and PMA
+  // ===========================================================================
+  function automatic bit ref_pmp_fault(logic [43:0] paddr, mem_size_e size, access_e access,
+                                       priv_e mode);
+    logic [63:0] first = 64'(paddr);
+    logic [63:0] last = first + (64'd1 << size) - 1;
+    if (last > (first | 64'd7)) last = first | 64'd7;
+    for (int i = 0; i < PMP_ENTRIES; i++) begin
+      logic [63:0] lo, hi;
+      int          any = 0;
+      int          all = 1;
+      logic [63:0] a = 64'(pmp_addr[i]);
+      case (pmp_cfg[i].mode)
+        2'd1: begin
+          lo = (i == 0) ? 0 : 64'(pmp_addr[i-1]) << 2;
+          hi = a << 2;
+        end
+        2'd2: begin
+          lo = a << 2;
+          hi = lo + 4;
+        end
+        2'd3: begin
+          int k = 0;
+          while (k < 42 && a[k]) k++;
+          lo = (a & ~((64'd1 << (k + 1)) - 1)) << 2;
+          hi = lo + (64'd1 << (k + 3));
+        end
+        default: continue;
+      endcase
+      for (logic [63:0] b = first; b <= last; b++) begin
+        if (b >= lo && b < hi) any = 1;
+        else all = 0;
+      end
+      if (any) begin
+        if (!all) return 1;
+        if (mode == PRIV_M && !pmp_cfg[i].lock) return 0;
+        return access == ACCESS_LOAD ? !pmp_cfg[i].r : !pmp_cfg[i].w;
+      end
+    end
+    return (PMP_ENTRIES > 0) && (mode != PRIV_M);
+  endfunction
+
+  function automatic pma_attr_e ref_pma(logic [43:0] paddr);
+    for (int r = 0; r < PMA_REGIONS; r++) begin
+      if (pma[r].valid && ((paddr[43:12] ^ pma[r].base) & pma[r].mask) == '0) return pma[r].attr;
+    end
+    return PMA_NONE;
+  endfunction
+
+  localparam logic [43:0] PMP_WINDOW = 44'h0_1000_0000;
+
+  task automatic random_pmp_config();
+    logic [41:0] base = 42'(PMP_WINDOW >> 2);
+    for (int i = 0; i < PMP_SLOTS; i++) begin
+      pmp_cfg[i]      = '0;
+      pmp_cfg[i].mode = 2'(rnd(0, 3));
+      pmp_cfg[i].lock = (rnd(0, 4) == 0);
+      pmp_cfg[i].r    = rnd(0, 1);
+      pmp_cfg[i].w    = rnd(0, 1);
+      pmp_cfg[i].x    = rnd(0, 1);
+      if (pmp_cfg[i].mode == 2'd3) begin
+        int k = rnd(0, 7);
+        pmp_addr[i] = base + 42'(rnd(0, 1023));
+        for (int b = 0; b < k; b++) pmp_addr[i][b] = 1'b1;
+        pmp_addr[i][k] = 1'b0;
+      end else begin
+        pmp_addr[i] = base + 42'(rnd(0, 1023));
+      end
+    end
+    for (int r = 0; r < PMA_REGIONS; r++) begin
+      pma[r].valid = rnd(0, 3) != 0;
+      pma[r].base  = 32'(PMP_WINDOW >> 12) + 32'(rnd(0, 3));
+      pma[r].mask  = (rnd(0, 1) != 0) ? 32'hffff_ffff : 32'hffff_fffe;
+      pma[r].attr  = pma_attr_e'(rnd(0, 2));
+    end
+  endtask
+
+  task automatic pmp_phase(int configs, int requests);
+    pmp_req_t    sent [PORTS];
+    int unsigned pmp_checks = 0;
+    for (int c = 0; c < configs; c++) begin
+      @(posedge clk);
+      #1;
+      random_pmp_config();
+      priv = priv_e'((rnd(0, 2) == 2) ? 3 : rnd(0, 1));
+      for (int n = 0; n <= requests; n++) begin
+        @(posedge clk);
+        #1;
+        for (int p = 0; p < PORTS; p++) begin
+          sent[p]             = pmp_drive[p];
+          pmp_drive[p]        = '0;
+          pmp_drive[p].valid  = (n < requests);
+          pmp_drive[p].paddr  = PMP_WINDOW + 44'(rnd(0, 4300));
+          pmp_drive[p].size   = mem_size_e'(rnd(0, 3));
+          pmp_drive[p].access = rnd(0, 1) ? ACCESS_STORE : ACCESS_LOAD;
+        end
+        #3;
+        if (n > 0) begin
+          for (int p = 0; p < PORTS; p++) begin
+            bit        exp_fault = ref_pmp_fault(sent[p].paddr, sent[p].size, sent[p].access, priv);
+            pma_attr_e exp_attr = ref_pma(sent[p].paddr);
+            pmp_checks++;
+            checks++;
+            if (pmp_rsp[p].fault != exp_fault || pmp_rsp[p].attr != exp_attr)
+              fail($sformatf(
+                   "pmp port %0d pa %h size %0d access %0d priv %0d: fault %0d attr %0d, expected %0d %0d",
+                   p,
+                   sent[p].paddr,
+                   sent[p].size,
+                   sent[p].access,
+                   priv,
+                   pmp_rsp[p].fault,
+                   pmp_rsp[p].attr,
+                   exp_fault,
+                   exp_attr
+                   ));
+          end
+        end
+      end
+    end
+    $display("pmp: %0d checks", pmp_checks);
+  endtask
+
+  // ===========================================================================
+  // sfence.vma
+  // ===========================================================================
+  task automatic do_sfence(bit vaddr_valid, logic [63:0] va, bit asid_valid, logic [15:0] asid);
+    int unsigned wait_cycles = rnd(2, 6);
+    bit          saw_wait = 0;
+    bit          saw_forward = 0;
+    @(posedge clk);
+    #1;
+    sb_empty           = 0;
+    sfence_valid       = 1;
+    sfence.vaddr_valid = vaddr_valid;
+    sfence.vaddr       = va[38:0];
+    sfence.asid_valid  = asid_valid;
+    sfence.asid        = asid;
+    repeat (wait_cycles) begin
+      @(posedge clk);
+      #3;
+      if (sfence_ready) fail("sfence completed before the store buffer drained");
+      if (sfence_wait) saw_wait = 1;
+    end
+    if (!saw_wait) fail("sfence_wait not raised while draining");
+    #1;
+    sb_empty = 1;
+    forever begin
+      @(posedge clk);
+      #3;
+      if (walk_sfence_valid) begin
+        saw_forward = 1;
+        if (walk_sfence != sfence) fail("sfence forwarded with a different payload");
+      end
+      if (sfence_ready) break;
+    end
+    #1;
+    sfence_valid = 0;
+    @(posedge clk);
+    #3;
+    if (walk_sfence_valid) begin
+      saw_forward = 1;
+      if (walk_sfence != sfence) fail("sfence forwarded with a different payload");
+    end
+    if (!saw_forward) fail("sfence not forwarded to the walker");
+    if (sfence_ready) fail("sfence_ready held");
+  endtask
+
+  // First lookup result without any retry
+  task automatic probe(int p, logic [63:0] va, output dtlb_rsp_t result);
+    @(posedge clk);
+    #1;
+    req_drive[p]        = '0;
+    req_drive[p].valid  = 1;
+    req_drive[p].vaddr  = va;
+    req_drive[p].access = ACCESS_LOAD;
+    req_drive[p].rob    = commit_ptr;
+    #3;
+    result = rsp[p];
+    @(posedge clk);
+    #1;
+    req_drive[p] = '0;
+  endtask
+
+  task automatic settle();
+    while (walk_queue.size() != 0 || walk_req_valid) @(posedge clk);
+    repeat (10) @(posedge clk);
+  endtask
+
+  function automatic logic [63:0] map_va(int i);
+    logic [63:0] va = {25'd0, maps[i].vpn, 12'h123};
+    if (va[38]) va[63:39] = '1;
+    return va;
+  endfunction
+
+  task automatic sfence_phase();
+    dtlb_rsp_t        r;
+    int               tries;
+    logic      [31:0] old_ppn;
+    // Three pages: own ASID, global, another ASID
+    for (int i = 0; i < MAPS; i++) maps[i].valid = 0;
+    for (int i = 0; i < 4; i++) begin
+      random_map(i, 0);
+      maps[i].level = 0;
+      maps[i].r = 1;
+      maps[i].a = 1;
+      maps[i].u = 0;
+      maps[i].g = 0;
+      maps[i].asid = 1;
+    end
+    maps[1].g    = 1;
+    maps[2].asid = 2;
+    priv         = PRIV_S;
+    satp.asid    = 1;
+    do_sfence(0, '0, 0, '0);
+
+    // Remap with a vaddr fence
+    lookup(0, map_va(0), ACCESS_LOAD, 1, r, tries);
+    probe(0, map_va(0), r);
+    if (!r.hit) fail("page 0 not held after its walk");
+    old_ppn = maps[0].ppn;
+    maps[0].ppn = old_ppn ^ 32'h55;
+    do_sfence(1, map_va(0), 1, 16'd1);
+    lookup(0, map_va(0), ACCESS_LOAD, 1, r, tries);
+    if (tries < 2) fail("vaddr fence left the old entry");
+
+    // ASID fence keeps global entries
+    lookup(0, map_va(1), ACCESS_LOAD, 1, r, tries);
+    lookup(0, map_va(3), ACCESS_LOAD, 1, r, tries);
+    satp.asid = 2;
+    lookup(0, map_va(2), ACCESS_LOAD, 1, r, tries);
+    satp.asid = 1;
+    do_sfence(0, '0, 1, 16'd1);
+    probe(0, map_va(1), r);
+    if (!r.hit) fail("ASID fence removed a global entry");
+    probe(0, map_va(3), r);
+    if (r.hit) fail("ASID fence kept an entry of its ASID");
+    satp.asid = 2;
+    probe(0, map_va(2), r);
+    if (!r.hit) fail("ASID fence removed an entry of another ASID");
+
+    // Global fence removes everything
+    do_sfence(0, '0, 0, '0);
+    probe(0, map_va(2), r);
+    if (r.hit) fail("full fence kept an entry");
+    satp.asid = 1;
+    probe(0, map_va(1), r);
+    if (r.hit) fail("full fence kept a global entry");
+    settle();
+
+    // Walk in flight while the page is remapped and fenced: its response is stale
+    walk_latency_min = 40;
+    walk_latency_max = 40;
+    probe(0, map_va(3), r);
+    if (!r.miss) fail("expected a miss to start the stale walk");
+    while (outstanding == 0) @(posedge clk);
+    maps[3].ppn = maps[3].ppn ^ 32'h0f0f;
+    do_sfence(0, '0, 0, '0);
+    settle();
+    walk_latency_min = 2;
+    walk_latency_max = 30;
+    lookup(0, map_va(3), ACCESS_LOAD, 1, r, tries);
+    if (tries < 2) fail("stale walk response was filled");
+  endtask
+
+  // ===========================================================================
+  // D rule
+  // ===========================================================================
+  task automatic d_rule_phase();
+    dtlb_rsp_t   r;
+    int          tries;
+    int unsigned store_walks_before;
+    for (int i = 0; i < MAPS; i++) begin
+      random_map(i, 0);
+      maps[i].r = 1;
+      maps[i].w = 1;
+      maps[i].u = 0;
+      maps[i].d = 0;
+      maps[i].asid = 1;
+    end
+    satp.asid = 1;
+    priv      = PRIV_S;
+    do_sfence(0, '0, 0, '0);
+    oldest_vpn.delete();
+    store_walks_before = store_walks;
+    for (int n = 0; n < 40; n++) begin
+      int i = rnd(0, MAPS - 1);
+      lookup(n % PORTS, map_va(i), ACCESS_STORE, 0, r, tries);
+      if (!r.hit || !r.dirty_wait) fail("speculative store to a page with D clear not flagged");
+    end
+    settle();
+    if (store_walks != store_walks_before) fail("speculative store caused a store walk");
+    for (int i = 0; i < MAPS; i++) if (maps[i].d) fail("walker set D for a speculative store");
+    lookup(0, map_va(5), ACCESS_STORE, 1, r, tries);
+    if (!r.hit || r.dirty_wait) fail("oldest store did not get its D bit");
+    if (store_walks == store_walks_before) fail("oldest store sent no store walk");
+    if (!maps[5].d) fail("walker model did not see the store walk");
+  endtask
+
+  // ===========================================================================
+  // Walk slot pressure
+  // ===========================================================================
+  task automatic pressure_phase();
+    for (int i = 0; i < MAPS; i++) begin
+      random_map(i, 0);
+      maps[i].r = 1;
+      maps[i].u = 0;
+      maps[i].asid = 1;
+      maps[i].level = 0;
+      maps[i].vpn[8:0] = 9'(rnd32());
+    end
+    satp.asid = 1;
+    priv      = PRIV_S;
+    do_sfence(0, '0, 0, '0);
+    max_outstanding  = 0;
+    walk_latency_min = 50;
+    walk_latency_max = 60;
+    ready_percent    = 100;
+    for (int n = 0; n < MAPS / PORTS; n++) begin
+      @(posedge clk);
+      #1;
+      for (int p = 0; p < PORTS; p++) begin
+        req_drive[p]        = '0;
+        req_drive[p].valid  = 1;
+        req_drive[p].vaddr  = map_va(n * PORTS + p);
+        req_drive[p].access = ACCESS_LOAD;
+        req_drive[p].rob    = commit_ptr;
+      end
+      #3;
+      for (int p = 0; p < PORTS; p++) begin
+        if (!rsp[p].miss) fail("cold lookup did not miss");
+        if (n * PORTS + p >= PTW_WALKS && !rsp[p].no_slot && rsp[p].walk_id >= PTW_WALKS)
+          fail("walk ID out of range");
+      end
+    end
+    @(posedge clk);
+    #1;
+    for (int p = 0; p < PORTS; p++) req_drive[p] = '0;
+    settle();
+    if (max_outstanding != PTW_WALKS)
+      fail($sformatf("at most %0d walks outstanding, expected %0d", max_outstanding, PTW_WALKS));
+    walk_latency_min = 2;
+    walk_latency_max = 30;
+    ready_percent    = 70;
+    run_agents(20, 0, 0);
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+  int unsigned seed;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state          = 64'(seed) * 64'h9e37_79b9_7f4a_7c15 + 64'd1;
+    flush              = '0;
+    commit_ptr         = '0;
+    satp               = '0;
+    priv               = PRIV_S;
+    mxr                = 0;
+    sum                = 0;
+    pmp_cfg            = '0;
+    pmp_addr           = '0;
+    pma                = '0;
+    sfence_valid       = 0;
+    sfence             = '0;
+    sb_empty           = 1;
+    sq_committed_empty = 1;
+    walk_req_ready     = 0;
+    walk_rsp_valid     = 0;
+    walk_rsp           = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      req_drive[p] = '0;
+      pmp_drive[p] = '0;
+    end
+    repeat (5) @(posedge clk);
+    #1;
+    rst_n = 1;
+    repeat (2) @(posedge clk);
+
+    pmp_phase(60, 80);
+
+    // Bare and M mode
+    satp.mode = 4'd0;
+    run_agents(30, 1, 30);
+    satp.mode = 4'd8;
+    priv      = PRIV_M;
+    run_agents(30, 1, 30);
+
+    // Sv39 with random privilege, MXR and SUM
+    for (int round = 0; round < 8; round++) begin
+      satp.mode = 4'd8;
+      satp.asid = 16'(rnd(1, 3));
+      priv      = rnd(0, 1) ? PRIV_S : PRIV_U;
+      for (int i = 0; i < MAPS; i++) random_map(i, 1);
+      mxr        = rnd(0, 1);
+      sum        = rnd(0, 1);
+      commit_ptr = rob_tag_t'(rnd32());
+      do_sfence(0, '0, 0, '0);
+      oldest_vpn.delete();
+      run_agents(60, 1, 30);
+      settle();
+    end
+
+    d_rule_phase();
+    settle();
+    pressure_phase();
+    sfence_phase();
+    settle();
+
+    $display(
+        "lookups %0d, hits %0d, faults %0d, walks %0d, store walks %0d, max outstanding %0d, checks %0d",
+        lookups_done, hits_seen, faults_seen, responses, store_walks, max_outstanding, checks);
+    if (dones != responses)
+      fail($sformatf("%0d walk_done pulses for %0d responses", dones, responses));
+    if (errors == 0) $display("TEST PASSED tb_dtlb");
+    else $display("TEST FAILED tb_dtlb: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
