@@ -1,0 +1,990 @@
+// =============================================================================
+// tb_mshr.sv : MSHR unit test with L2 home and cache models
+// =============================================================================
+
+module tb_mshr;
+  import tnl_pkg::*;
+
+  parameter int unsigned MSHR_ENTRIES = 16;
+  parameter int unsigned WBB_ENTRIES = 4;
+  parameter int unsigned LOAD_PIPES = 2;
+  parameter int unsigned DCACHE_WAYS = 4;
+  parameter int unsigned LATENCY = 40;  // L2 latency, the maximum in random mode
+  parameter int unsigned STREAM = 0;  // 1: streaming fill-rate measurement
+  parameter int unsigned CYCLES = 30000;
+
+  localparam int unsigned SB_ENTRIES = 16;
+  localparam int unsigned DCACHE_SETS = 64;
+  localparam int unsigned LINE_BITS = LINE_BYTES * 8;
+  localparam int unsigned USED_SETS = 4;
+  localparam int unsigned USED_TAGS = 6;
+  localparam int unsigned WATCHDOG = 4000;
+  localparam int unsigned DRAIN = 6000;
+  localparam int unsigned HOME_I = 0;
+  localparam int unsigned HOME_S = 1;
+  localparam int unsigned HOME_OWNER = 2;
+
+  typedef logic [LINE_ADDR_BITS-1:0] line_t;
+  typedef logic [LINE_BITS-1:0] data_t;
+
+  // ===========================================================================
+  // Clock, reset, DUT
+  // ===========================================================================
+  logic                        clk;
+  logic                        rst_n;
+
+  miss_req_t  [LOAD_PIPES-1:0] miss_req;
+  miss_rsp_t  [LOAD_PIPES-1:0] miss_rsp;
+  own_req_t                    own_req;
+  logic                        own_req_ready;
+  own_rsp_t                    own_rsp;
+  mshr_wake_t                  wake;
+  logic                        release_pulse;
+  coh_req_t                    coh_req;
+  logic                        coh_ready;
+  coh_rsp_t                    coh_rsp;
+  dc_fill_t                    fill;
+  logic                        req_valid;
+  logic                        req_ready;
+  l2_req_t                     req;
+  logic                        rsp_valid;
+  logic                        rsp_ready;
+  l2_rsp_t                     rsp;
+  logic                        snp_valid;
+  logic                        snp_ready;
+  l2_snp_t                     snp;
+  logic                        gnt_valid;
+  logic                        gnt_ready;
+  l2_gnt_t                     gnt;
+  bus_error_t                  bus_error;
+
+  tnl_mshr #(
+      .MSHR_ENTRIES(MSHR_ENTRIES),
+      .WBB_ENTRIES (WBB_ENTRIES),
+      .LOAD_PIPES  (LOAD_PIPES),
+      .DCACHE_WAYS (DCACHE_WAYS),
+      .DCACHE_SETS (DCACHE_SETS),
+      .SB_ENTRIES  (SB_ENTRIES)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .miss_req_i     (miss_req),
+      .miss_rsp_o     (miss_rsp),
+      .own_req_i      (own_req),
+      .own_req_ready_o(own_req_ready),
+      .own_rsp_o      (own_rsp),
+      .wake_o         (wake),
+      .release_o      (release_pulse),
+      .coh_req_o      (coh_req),
+      .coh_ready_i    (coh_ready),
+      .coh_rsp_i      (coh_rsp),
+      .fill_o         (fill),
+      .l2_req_valid_o (req_valid),
+      .l2_req_ready_i (req_ready),
+      .l2_req_o       (req),
+      .l2_rsp_valid_o (rsp_valid),
+      .l2_rsp_ready_i (rsp_ready),
+      .l2_rsp_o       (rsp),
+      .l2_snp_valid_i (snp_valid),
+      .l2_snp_ready_o (snp_ready),
+      .l2_snp_i       (snp),
+      .l2_gnt_valid_i (gnt_valid),
+      .l2_gnt_ready_o (gnt_ready),
+      .l2_gnt_i       (gnt),
+      .bus_error_o    (bus_error)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ===========================================================================
+  // Test state
+  // ===========================================================================
+  int unsigned cycle;
+  int unsigned errors;
+  int unsigned seed;
+  logic        stimulus_on;
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 10) begin
+      $display("[%0d] ERROR: %s", cycle, message);
+    end
+  endfunction
+
+  function automatic data_t random_line_data();
+    data_t value;
+    for (int unsigned k = 0; k < LINE_BITS / 32; k++) begin
+      value[k*32+:32] = $urandom;
+    end
+    return value;
+  endfunction
+
+  function automatic int unsigned chance(int unsigned percent);
+    return int'(($urandom % 100) < percent);
+  endfunction
+
+  function automatic line_t pool_line();
+    line_t line;
+    line      = '0;
+    line[5:0] = 6'($urandom % USED_SETS);
+    line[8:6] = 3'($urandom % USED_TAGS);
+    line[20]  = 1'b1;
+    return line;
+  endfunction
+
+  // ===========================================================================
+  // Reference memory and L2 home
+  // ===========================================================================
+  data_t       reference[line_t];
+  data_t       memory   [line_t];
+  int unsigned home_us  [line_t];  // HOME_I, HOME_S or HOME_OWNER
+  int unsigned others   [line_t];  // 0 none, 1 shared, 2 owned
+  int unsigned line_busy[line_t];  // 0 free, 1 grant not acknowledged, 2 snooping us
+
+  function automatic data_t ref_of(line_t line);
+    if (!reference.exists(line)) begin
+      reference[line] = {16{32'h0}} | {line, 26'h0};
+      memory[line]    = reference[line];
+      home_us[line]   = HOME_I;
+      others[line]    = 0;
+      line_busy[line] = 0;
+    end
+    return reference[line];
+  endfunction
+
+  typedef struct {
+    l2_req_op_e  op;
+    int unsigned id;
+    line_t       line;
+    int unsigned due;
+  } home_req_t;
+
+  typedef struct {l2_gnt_t msg;} gnt_msg_t;
+
+  typedef struct {
+    int unsigned id;
+    int unsigned due;
+  } wback_t;
+
+  typedef struct {
+    logic       write;
+    line_t      line;
+    logic [7:0] snoop_id;
+    logic       open;
+  } other_txn_t;
+
+  home_req_t                  home_reqs          [          $];
+  l2_gnt_t                    gnt_queue          [          $];
+  wback_t                     wbacks             [          $];
+  l2_snp_t                    snp_queue          [          $];
+  other_txn_t                 other_txn          [        256];
+  logic        [         7:0] next_snoop_id;
+  int unsigned                grant_pending_id   [     line_t];
+  logic                       grant_error        [int unsigned];
+  int unsigned                bus_errors_expected[     line_t];
+
+  // RSP message assembly
+  l2_rsp_t                    rsp_first;
+  logic                       rsp_have_first;
+
+  // ===========================================================================
+  // Cache model (coherence side)
+  // ===========================================================================
+  logic        [TAG_BITS-1:0] cache_tag          [DCACHE_SETS]  [DCACHE_WAYS];
+  mesi_e                      cache_st           [DCACHE_SETS]  [DCACHE_WAYS];
+  data_t                      cache_data         [DCACHE_SETS]  [DCACHE_WAYS];
+  int unsigned                cache_lock         [DCACHE_SETS]  [DCACHE_WAYS];
+  coh_rsp_t                   coh_pipe           [          2];
+  line_t                      last_victim;
+
+  function automatic int find_way(line_t line);
+    int unsigned set;
+    set = int'(line[5:0]);
+    for (int w = 0; w < DCACHE_WAYS; w++) begin
+      if (cache_st[set][w] != MESI_I && cache_tag[set][w] == line[LINE_ADDR_BITS-1:6]) begin
+        return w;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic coh_rsp_t coh_execute(coh_req_t op);
+    coh_rsp_t    result;
+    int unsigned set;
+    int          way;
+    int unsigned candidates[$];
+    set          = int'(op.line[5:0]);
+    result       = '0;
+    result.valid = 1'b1;
+    result.op    = op.op;
+    result.id    = op.id;
+    way          = find_way(op.line);
+    case (op.op)
+      COH_PROBE: begin
+        result.hit   = (way >= 0);
+        result.way   = (way >= 0) ? WAY_BITS'(way) : '0;
+        result.state = (way >= 0) ? cache_st[set][way] : MESI_I;
+      end
+      COH_SNP_SHARED, COH_SNP_INVAL: begin
+        if (way >= 0 && cache_lock[set][way] != 0) begin
+          result.retry = 1'b1;
+        end else if (way >= 0) begin
+          result.hit   = 1'b1;
+          result.way   = WAY_BITS'(way);
+          result.state = cache_st[set][way];
+          if (cache_st[set][way] == MESI_M) begin
+            result.data = cache_data[set][way];
+          end
+          cache_st[set][way] = (op.op == COH_SNP_SHARED) ? MESI_S : MESI_I;
+        end
+      end
+      COH_VICTIM: begin
+        if (way >= 0) begin
+          fail($sformatf("victim choice for line %h that is present", op.line));
+        end
+        for (int w = 0; w < DCACHE_WAYS; w++) begin
+          if (!op.exclude[w] && cache_lock[set][w] == 0) begin
+            candidates.push_back(w);
+          end
+        end
+        for (int w = DCACHE_WAYS; w < MAX_WAYS; w++) begin
+          if (!op.exclude[w]) begin
+            fail("victim exclude leaves a way that does not exist");
+          end
+        end
+        if (candidates.size() == 0) begin
+          result.retry = 1'b1;
+        end else begin
+          way          = int'(candidates[$urandom%candidates.size()]);
+          result.hit   = 1'b0;
+          result.way   = WAY_BITS'(way);
+          result.state = cache_st[set][way];
+          result.tag   = cache_tag[set][way];
+          if (cache_st[set][way] == MESI_M) begin
+            result.data = cache_data[set][way];
+            last_victim = {cache_tag[set][way], op.line[5:0]};
+          end
+          cache_st[set][way] = MESI_I;
+        end
+      end
+      COH_INSTALL: begin
+        if (cache_st[set][op.way] != MESI_I) begin
+          fail($sformatf("install of %h into a valid way %0d", op.line, op.way));
+        end
+        if (way >= 0) begin
+          fail($sformatf("install of %h that is already present", op.line));
+        end
+        cache_tag[set][op.way] = op.line[LINE_ADDR_BITS-1:6];
+        cache_st[set][op.way]  = op.state;
+        if (cache_data[set][op.way] != ref_of(op.line)) begin
+          fail($sformatf("installed data of %h differs from the reference", op.line));
+        end
+      end
+      COH_SET_STATE: begin
+        if (way != int'(op.way) || cache_st[set][op.way] != MESI_S) begin
+          fail($sformatf("set state of %h not held in S in way %0d", op.line, op.way));
+        end else begin
+          cache_st[set][op.way] = op.state;
+        end
+      end
+      default: fail("unknown coherence operation");
+    endcase
+    return result;
+  endfunction
+
+  // ===========================================================================
+  // Load and store-buffer models
+  // ===========================================================================
+  typedef struct {
+    line_t       line;
+    int unsigned id;
+    int unsigned since;
+  } waiter_t;
+
+  waiter_t     waiters       [         $];
+  line_t       pipe_line     [LOAD_PIPES];
+  logic        pipe_pending  [LOAD_PIPES];
+  logic        pipe_full     [LOAD_PIPES];
+  int unsigned pipe_since    [LOAD_PIPES];
+  line_t       stream_next;
+
+  logic        sb_busy       [SB_ENTRIES];
+  line_t       sb_line       [SB_ENTRIES];
+  int unsigned sb_since      [SB_ENTRIES];
+
+  int unsigned loads_sent;
+  int unsigned loads_woken;
+  int unsigned stores_done;
+  int unsigned own_errors;
+  int unsigned snoops_sent;
+  int unsigned snoop_data;
+  int unsigned fills;
+  int unsigned fills_window;
+  int unsigned writebacks;
+  int unsigned evicts;
+  int unsigned error_grants;
+  int unsigned upgrades;
+  int unsigned grants_nodata;
+
+  function automatic logic sb_any_busy();
+    for (int s = 0; s < SB_ENTRIES; s++) begin
+      if (sb_busy[s]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // ===========================================================================
+  // Cycle model
+  // ===========================================================================
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle   <= cycle + 1;
+
+      // ---- coherence port: response pipe and fills ----
+      // accepted at h, answered during h + COH_LATENCY
+      coh_rsp <= coh_pipe[1];
+      coh_pipe[1] = coh_pipe[0];
+      coh_pipe[0] = '0;
+      if (coh_req.valid && coh_ready) begin
+        coh_pipe[0] = coh_execute(coh_req);
+      end
+      coh_ready <= STREAM ? 1'b1 : logic'(chance(85));
+
+      if (fill.valid) begin
+        if (cache_st[fill.set][fill.way] != MESI_I) begin
+          fail($sformatf("fill beat into valid way set %0d way %0d", fill.set, fill.way));
+        end
+        if (fill.beat) begin
+          cache_data[fill.set][fill.way][LINE_BITS-1:BEAT_BITS] = fill.data;
+        end else begin
+          cache_data[fill.set][fill.way][BEAT_BITS-1:0] = fill.data;
+        end
+      end
+
+      for (int s = 0; s < DCACHE_SETS; s++) begin
+        for (int w = 0; w < DCACHE_WAYS; w++) begin
+          if (cache_lock[s][w] != 0) cache_lock[s][w]--;
+        end
+      end
+
+      // ---- store-buffer drain locks on owned lines ----
+      if (STREAM == 0 && chance(5) != 0) begin
+        int unsigned set;
+        int unsigned way;
+        set = $urandom % USED_SETS;
+        way = $urandom % DCACHE_WAYS;
+        if (cache_st[set][way] inside {MESI_E, MESI_M}) begin
+          cache_lock[set][way] = 1 + $urandom % 6;
+        end
+      end
+
+      // ---- wake ----
+      if (wake.valid) begin
+        for (int k = waiters.size() - 1; k >= 0; k--) begin
+          if (waiters[k].id == int'(wake.id)) begin
+            if (waiters[k].line != wake.line) begin
+              fail($sformatf(
+                   "wake id %0d for line %h, load waits on %h", wake.id, wake.line, waiters[k].line
+                   ));
+            end
+            if (cycle < waiters[k].since + 2) begin
+              fail($sformatf("wake id %0d less than 2 cycles after WAIT", wake.id));
+            end
+            waiters.delete(k);
+            loads_woken++;
+          end
+        end
+        if (!wake.error) begin
+          if (find_way(wake.line) != int'(wake.way)) begin
+            fail($sformatf("wake of %h but the line is not in way %0d", wake.line, wake.way));
+          end else if (cache_data[wake.line[5:0]][wake.way] != ref_of(wake.line)) begin
+            fail($sformatf("woken line %h holds stale data", wake.line));
+          end
+          fills++;
+          if (cycle >= 2000 && cycle < 12000) fills_window++;
+        end else if (!grant_error.exists(int'(wake.id)) || !grant_error[int'(wake.id)]) begin
+          fail($sformatf("error wake for id %0d without an error grant", wake.id));
+        end
+      end
+
+      // ---- load pipes: responses, then next requests ----
+      for (int p = 0; p < LOAD_PIPES; p++) begin
+        if (miss_req[p].valid) begin
+          case (miss_rsp[p].status)
+            MISS_WAIT: begin
+              waiters.push_back('{line: miss_req[p].line, id: int'(miss_rsp[p].id), since: cycle
+                                });
+              pipe_pending[p] = 1'b0;
+              loads_sent++;
+            end
+            MISS_FULL: pipe_full[p] = 1'b1;
+            default:   ;
+          endcase
+        end
+        if (release_pulse) pipe_full[p] = 1'b0;
+      end
+
+      for (int p = 0; p < LOAD_PIPES; p++) begin
+        miss_req[p] <= '0;
+        if (!pipe_pending[p] && stimulus_on) begin
+          if (STREAM != 0) begin
+            pipe_line[p]    = stream_next;
+            stream_next     = stream_next + 1;
+            pipe_pending[p] = 1'b1;
+            pipe_since[p]   = cycle;
+          end else if (chance(30) != 0) begin
+            pipe_line[p] = pool_line();
+            // a load misses only when the line is absent one cycle before S3
+            if (find_way(pipe_line[p]) < 0) begin
+              pipe_pending[p] = 1'b1;
+              pipe_since[p]   = cycle;
+            end
+          end
+        end
+        // a replayed load that now finds its line hits and leaves
+        if (pipe_pending[p] && find_way(pipe_line[p]) >= 0) begin
+          pipe_pending[p] = 1'b0;
+        end
+        if (pipe_pending[p] && !pipe_full[p]) begin
+          miss_req[p].valid <= 1'b1;
+          miss_req[p].line  <= pipe_line[p];
+        end
+        if (pipe_pending[p] && cycle > pipe_since[p] + WATCHDOG) begin
+          fail($sformatf("load to %h never accepted", pipe_line[p]));
+          pipe_pending[p] = 1'b0;
+        end
+      end
+
+      // ---- store buffer: ownership responses and requests ----
+      if (own_rsp.valid) begin
+        if (!sb_busy[own_rsp.entry] || sb_line[own_rsp.entry] != own_rsp.line) begin
+          fail($sformatf(
+               "own_rsp for SB entry %0d line %h not requested", own_rsp.entry, own_rsp.line));
+        end else if (own_rsp.error) begin
+          own_errors++;
+          if (!bus_errors_expected.exists(own_rsp.line)) begin
+            fail($sformatf("own_rsp error for %h without an error grant", own_rsp.line));
+          end
+        end else begin
+          int way;
+          int unsigned set;
+          way = find_way(own_rsp.line);
+          set = int'(own_rsp.line[5:0]);
+          if (way != int'(own_rsp.way) || !(cache_st[set][way] inside {MESI_E, MESI_M})) begin
+            fail($sformatf(
+                 "own_rsp owned for %h but the line is not M or E in way %0d",
+                 own_rsp.line,
+                 own_rsp.way
+                 ));
+          end else if (others[own_rsp.line] != 0) begin
+            fail($sformatf("line %h owned here while another hart holds it", own_rsp.line));
+          end else begin
+            data_t value;
+            int unsigned word;
+            value = cache_data[set][way];
+            word = $urandom % LINE_WORDS;
+            value[word*64+:64] = {$urandom, $urandom};
+            cache_data[set][way] = value;
+            cache_st[set][way] = MESI_M;
+            reference[own_rsp.line] = value;
+            cache_lock[set][way] = $urandom % 8;
+            stores_done++;
+          end
+        end
+        sb_busy[own_rsp.entry] = 1'b0;
+      end
+
+      if (own_req.valid && own_req_ready) begin
+        own_req <= '0;
+      end else if (!own_req.valid && stimulus_on && STREAM == 0 && chance(8) != 0) begin
+        int unsigned entry;
+        entry = $urandom % SB_ENTRIES;
+        if (!sb_busy[entry]) begin
+          line_t line;
+          line = pool_line();
+          void'(ref_of(line));
+          own_req.valid <= 1'b1;
+          own_req.entry <= SB_IDX_BITS'(entry);
+          own_req.line  <= line;
+          own_req.head  <= !sb_any_busy();
+          sb_busy[entry]  = 1'b1;
+          sb_line[entry]  = line;
+          sb_since[entry] = cycle;
+        end
+      end
+      for (int s = 0; s < SB_ENTRIES; s++) begin
+        if (sb_busy[s] && cycle > sb_since[s] + WATCHDOG) begin
+          fail($sformatf("ownership request of SB entry %0d never answered", s));
+          sb_busy[s] = 1'b0;
+        end
+      end
+
+      // ---- bus error ----
+      if (bus_error.valid) begin
+        line_t line;
+        line = bus_error.addr[PA_BITS-1:LINE_OFF_BITS];
+        if (bus_error.addr[LINE_OFF_BITS-1:0] != 0 || !bus_errors_expected.exists(
+                line
+            ) || bus_errors_expected[line] == 0) begin
+          fail($sformatf("unexpected bus error at %h", bus_error.addr));
+        end else begin
+          bus_errors_expected[line]--;
+        end
+      end
+
+      // ---- L2 home: REQ ----
+      if (req_valid && req_ready) begin
+        void'(ref_of(req.addr[PA_BITS-1:LINE_OFF_BITS]));
+        if (req.addr[LINE_OFF_BITS-1:0] != 0) fail("REQ address is not a line address");
+        home_reqs.push_back('{op: req.op, id: int'(req.id),
+                            line: req.addr[PA_BITS-1:LINE_OFF_BITS],
+                            due: cycle + ((STREAM != 0) ? LATENCY - 1 : ($urandom % LATENCY))});
+      end
+      req_ready <= (STREAM != 0) ? 1'b1 : logic'(chance(75));
+
+      for (int k = 0; k < home_reqs.size(); k++) begin
+        if (home_reqs[k].due <= cycle && line_busy[home_reqs[k].line] == 0) begin
+          home_req_t hr;
+          l2_gnt_t   msg;
+          logic      error;
+          hr    = home_reqs[k];
+          error = (STREAM == 0) && (chance(4) != 0);
+          home_reqs.delete(k);
+          line_busy[hr.line]        = 1;
+          grant_pending_id[hr.line] = hr.id;
+          grant_error[hr.id]        = error;
+          msg                       = '0;
+          msg.id                    = TXN_ID_BITS'(hr.id);
+          if (error) begin
+            error_grants++;
+            msg.op    = GNT_DATA;
+            msg.state = MESI_E;
+            msg.error = 1'b1;
+            if (hr.op != REQ_READ_SHARED) begin
+              if (!bus_errors_expected.exists(hr.line)) bus_errors_expected[hr.line] = 0;
+              bus_errors_expected[hr.line]++;
+            end
+          end else if (hr.op == REQ_UPGRADE && home_us[hr.line] == HOME_S) begin
+            grants_nodata++;
+            msg.op           = GNT_GRANT;
+            msg.state        = MESI_M;
+            msg.last         = 1'b1;
+            home_us[hr.line] = HOME_OWNER;
+            others[hr.line]  = 0;
+          end else begin
+            msg.op = GNT_DATA;
+            if (hr.op == REQ_UPGRADE) upgrades++;
+            if (home_us[hr.line] != HOME_I) begin
+              fail($sformatf("REQ for %h while the home sees a copy here", hr.line));
+            end
+            if (hr.op == REQ_READ_SHARED) begin
+              if (others[hr.line] == 0 && chance(75) != 0) begin
+                msg.state        = (chance(10) != 0) ? MESI_M : MESI_E;
+                home_us[hr.line] = HOME_OWNER;
+              end else begin
+                msg.state        = MESI_S;
+                home_us[hr.line] = HOME_S;
+                if (others[hr.line] == 2) others[hr.line] = 1;
+              end
+            end else begin
+              msg.state        = (hr.op == REQ_UPGRADE || chance(50) != 0) ? MESI_M : MESI_E;
+              home_us[hr.line] = HOME_OWNER;
+              others[hr.line]  = 0;
+            end
+          end
+          if (msg.op == GNT_DATA) begin
+            data_t value;
+            value    = error ? random_line_data() : memory[hr.line];
+            msg.beat = 1'b0;
+            msg.last = 1'b0;
+            msg.data = value[BEAT_BITS-1:0];
+            gnt_queue.push_back(msg);
+            msg.beat = 1'b1;
+            msg.last = 1'b1;
+            msg.data = value[LINE_BITS-1:BEAT_BITS];
+          end
+          gnt_queue.push_back(msg);
+          break;
+        end
+      end
+
+      for (int k = 0; k < wbacks.size(); k++) begin
+        if (wbacks[k].due <= cycle) begin
+          l2_gnt_t msg;
+          msg    = '0;
+          msg.op = GNT_WB_ACK;
+          msg.id = TXN_ID_BITS'(wbacks[k].id);
+          msg.last = 1'b1;
+          gnt_queue.push_back(msg);
+          wbacks.delete(k);
+          break;
+        end
+      end
+
+      // ---- L2 home: GNT (never waits) ----
+      if (gnt_valid && !gnt_ready) fail("GNT not ready out of reset");
+      if (gnt_queue.size() != 0) begin
+        gnt_valid <= 1'b1;
+        gnt       <= gnt_queue.pop_front();
+      end else begin
+        gnt_valid <= 1'b0;
+        gnt       <= '0;
+      end
+
+      // ---- L2 home: other harts ----
+      if (stimulus_on && STREAM == 0 && chance(4) != 0) begin
+        line_t line;
+        logic  write;
+        // half of the other-hart traffic chases the latest dirty victim
+        line  = (chance(50) != 0) ? last_victim : pool_line();
+        write = logic'(chance(50));
+        void'(ref_of(line));
+        if (line_busy[line] == 0 && !other_txn[next_snoop_id].open) begin
+          logic need;
+          need = write ? (home_us[line] != HOME_I) : (home_us[line] == HOME_OWNER);
+          if (need) begin
+            line_busy[line] = 2;
+            other_txn[next_snoop_id] = '{
+                write: write,
+                line: line,
+                snoop_id: next_snoop_id,
+                open: 1'b1
+            };
+            snp_queue.push_back('{op: write ? SNP_INVALIDATE : SNP_SHARED,
+                                snoop_id: next_snoop_id, line: line});
+            next_snoop_id++;
+            snoops_sent++;
+          end else if (write) begin
+            memory[line]    = random_line_data();
+            reference[line] = memory[line];
+            others[line]    = 2;
+          end else if (others[line] == 0) begin
+            others[line] = 1;
+          end
+        end
+      end
+
+      if (snp_valid && snp_ready) begin
+        void'(snp_queue.pop_front());
+      end
+      snp_valid <= (snp_queue.size() != 0);
+      if (snp_queue.size() != 0) begin
+        snp <= snp_queue[0];
+      end
+
+      // ---- L2 home: RSP ----
+      if (rsp_valid && rsp_ready) begin
+        if (rsp.beat && !rsp_have_first) fail("RSP second flit without a first");
+        if (!rsp.last) begin
+          if (rsp_have_first || rsp.beat) fail("RSP flit order");
+          rsp_first      = rsp;
+          rsp_have_first = 1'b1;
+        end else begin
+          data_t value;
+          value = '0;
+          if (rsp.has_data) begin
+            if (!rsp_have_first || !rsp.beat || rsp_first.op != rsp.op ||
+                rsp_first.line != rsp.line) begin
+              fail("RSP data flits not contiguous");
+            end
+            value = {rsp.data, rsp_first.data};
+          end
+          rsp_have_first = 1'b0;
+          void'(ref_of(rsp.line));
+          case (rsp.op)
+            RSP_SNOOP: begin
+              other_txn_t txn;
+              txn = other_txn[rsp.snoop_id];
+              if (!txn.open || txn.line != rsp.line) begin
+                fail($sformatf("snoop response %0d not expected", rsp.snoop_id));
+              end else begin
+                if (rsp.has_data) begin
+                  snoop_data++;
+                  if (value != reference[rsp.line]) begin
+                    fail($sformatf("snoop data of %h differs from the reference", rsp.line));
+                  end
+                  memory[rsp.line] = value;
+                end
+                if (txn.write && rsp.shared) fail("SnpInvalidate answered with S");
+                home_us[rsp.line] = rsp.shared ? HOME_S : HOME_I;
+                if (memory[rsp.line] != reference[rsp.line] && find_way(rsp.line) < 0) begin
+                  fail($sformatf("snoop of %h lost dirty data", rsp.line));
+                end
+                if (txn.write) begin
+                  if (find_way(rsp.line) >= 0) begin
+                    fail($sformatf("line %h still cached after SnpInvalidate", rsp.line));
+                  end
+                  memory[rsp.line]    = random_line_data();
+                  reference[rsp.line] = memory[rsp.line];
+                  others[rsp.line]    = 2;
+                end else begin
+                  int way;
+                  way = find_way(rsp.line);
+                  if (way >= 0 && cache_st[rsp.line[5:0]][way] != MESI_S) begin
+                    fail($sformatf("line %h still owned after SnpShared", rsp.line));
+                  end
+                  others[rsp.line] = 1;
+                end
+                line_busy[rsp.line]          = 0;
+                other_txn[rsp.snoop_id].open = 1'b0;
+              end
+            end
+            RSP_GRANT_ACK: begin
+              if (line_busy[rsp.line] != 1 || grant_pending_id[rsp.line] != int'(rsp.id)) begin
+                fail($sformatf("GrantAck for %h id %0d not expected", rsp.line, rsp.id));
+              end
+              line_busy[rsp.line] = 0;
+            end
+            RSP_WRITEBACK: begin
+              writebacks++;
+              if (home_us[rsp.line] != HOME_OWNER) begin
+                fail($sformatf("WriteBack of %h not owned here", rsp.line));
+              end
+              if (value != reference[rsp.line]) begin
+                fail($sformatf("WriteBack data of %h differs from the reference", rsp.line));
+              end
+              memory[rsp.line]  = value;
+              home_us[rsp.line] = HOME_I;
+              wbacks.push_back('{id: int'(rsp.id),
+                               due: cycle + ((STREAM != 0) ? LATENCY : ($urandom % LATENCY))});
+            end
+            default: begin
+              evicts++;
+              if (memory[rsp.line] != reference[rsp.line]) begin
+                fail($sformatf("Evict of %h loses dirty data", rsp.line));
+              end
+              home_us[rsp.line] = HOME_I;
+              wbacks.push_back('{id: int'(rsp.id),
+                               due: cycle + ((STREAM != 0) ? LATENCY : ($urandom % LATENCY))});
+            end
+          endcase
+        end
+      end
+      rsp_ready <= (STREAM != 0) ? 1'b1 : logic'(chance(70));
+
+      // ---- watchdog on waiting loads ----
+      if (waiters.size() != 0 && cycle > waiters[0].since + WATCHDOG) begin
+        fail($sformatf("load to %h waits on id %0d forever", waiters[0].line, waiters[0].id));
+        void'(waiters.pop_front());
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Event trace (+trace)
+  // ===========================================================================
+  logic        trace_on;
+  int unsigned cover_wbb_claim;
+  int unsigned cover_snoop_on_mshr;
+  int unsigned cover_snoop_retry;
+  int unsigned cover_blocked;
+  int unsigned cover_full;
+
+  // Race coverage, read from the design for reporting only
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.wbb_claim) cover_wbb_claim++;
+      if (coh_rsp.valid && coh_rsp.retry && coh_rsp.op inside {COH_SNP_SHARED, COH_SNP_INVAL}) begin
+        cover_snoop_retry++;
+      end
+      if (snp_valid && snp_ready) begin
+        for (int i = 0; i < MSHR_ENTRIES; i++) begin
+          if (dut.entry_q[i].valid && dut.entry_q[i].line == snp.line) cover_snoop_on_mshr++;
+        end
+      end
+      for (int i = 0; i < MSHR_ENTRIES; i++) begin
+        if (dut.entry_q[i].valid && dut.entry_q[i].blocked) cover_blocked++;
+      end
+      for (int p = 0; p < LOAD_PIPES; p++) begin
+        if (miss_req[p].valid && miss_rsp[p].status == MISS_FULL) cover_full++;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && trace_on) begin
+      if (coh_req.valid && coh_ready) begin
+        $display("[%0d] COH %s id %0d line %h way %0d st %s excl %h", cycle, coh_req.op.name(),
+                 coh_req.id, coh_req.line, coh_req.way, coh_req.state.name(), coh_req.exclude);
+      end
+      if (coh_rsp.valid) begin
+        $display("[%0d] COHRSP %s id %0d retry %0d hit %0d way %0d st %s tag %h", cycle,
+                 coh_rsp.op.name(), coh_rsp.id, coh_rsp.retry, coh_rsp.hit, coh_rsp.way,
+                 coh_rsp.state.name(), coh_rsp.tag);
+      end
+      if (req_valid && req_ready) begin
+        $display("[%0d] REQ %s id %0d line %h", cycle, req.op.name(), req.id,
+                 req.addr[PA_BITS-1:6]);
+      end
+      if (gnt_valid) begin
+        $display("[%0d] GNT %s id %0d st %s err %0d beat %0d", cycle, gnt.op.name(), gnt.id,
+                 gnt.state.name(), gnt.error, gnt.beat);
+      end
+      if (rsp_valid && rsp_ready) begin
+        $display("[%0d] RSP %s id %0d snp %0d line %h sh %0d data %0d beat %0d", cycle,
+                 rsp.op.name(), rsp.id, rsp.snoop_id, rsp.line, rsp.shared, rsp.has_data, rsp.beat);
+      end
+      if (snp_valid && snp_ready) begin
+        $display("[%0d] SNP %s snp %0d line %h", cycle, snp.op.name(), snp.snoop_id, snp.line);
+      end
+      if (wake.valid) begin
+        $display("[%0d] WAKE id %0d line %h way %0d st %s err %0d", cycle, wake.id, wake.line,
+                 wake.way, wake.state.name(), wake.error);
+      end
+      if (own_rsp.valid) begin
+        $display("[%0d] OWNRSP entry %0d line %h way %0d owned %0d err %0d", cycle, own_rsp.entry,
+                 own_rsp.line, own_rsp.way, own_rsp.owned, own_rsp.error);
+      end
+      if (own_req.valid && own_req_ready) begin
+        $display("[%0d] OWNREQ entry %0d line %h head %0d", cycle, own_req.entry, own_req.line,
+                 own_req.head);
+      end
+      for (int p = 0; p < LOAD_PIPES; p++) begin
+        if (miss_req[p].valid) begin
+          $display("[%0d] MISS p%0d line %h -> %s %0d", cycle, p, miss_req[p].line,
+                   miss_rsp[p].status.name(), miss_rsp[p].id);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Sequence and final checks
+  // ===========================================================================
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    trace_on            = $test$plusargs("trace");
+    cover_wbb_claim     = 0;
+    cover_snoop_on_mshr = 0;
+    cover_snoop_retry   = 0;
+    cover_blocked       = 0;
+    cover_full          = 0;
+    void'($urandom(seed));
+    rst_n          = 1'b0;
+    cycle          = 0;
+    errors         = 0;
+    stimulus_on    = 1'b0;
+    miss_req       = '0;
+    own_req        = '0;
+    coh_ready      = 1'b0;
+    coh_rsp        = '0;
+    req_ready      = 1'b0;
+    rsp_ready      = 1'b0;
+    snp_valid      = 1'b0;
+    snp            = '0;
+    gnt_valid      = 1'b0;
+    gnt            = '0;
+    next_snoop_id  = '0;
+    rsp_have_first = 1'b0;
+    rsp_first      = '0;
+    stream_next    = {1'b1, 25'h0, 6'h0};
+    last_victim    = pool_line();
+    for (int k = 0; k < 2; k++) coh_pipe[k] = '0;
+    for (int k = 0; k < 256; k++)
+    other_txn[k] = '{write: 1'b0, line: '0, snoop_id: '0, open: 1'b0};
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      pipe_pending[p] = 1'b0;
+      pipe_full[p]    = 1'b0;
+      pipe_line[p]    = '0;
+      pipe_since[p]   = 0;
+    end
+    for (int s = 0; s < SB_ENTRIES; s++) begin
+      sb_busy[s]  = 1'b0;
+      sb_line[s]  = '0;
+      sb_since[s] = 0;
+    end
+
+    // Start with every way valid: M lines in the streaming run, a mix otherwise
+    for (int s = 0; s < DCACHE_SETS; s++) begin
+      for (int w = 0; w < DCACHE_WAYS; w++) begin
+        line_t line;
+        line             = '0;
+        line[5:0]        = 6'(s);
+        line[9:6]        = 4'(w);
+        line[30]         = 1'b1;
+        cache_lock[s][w] = 0;
+        cache_tag[s][w]  = line[LINE_ADDR_BITS-1:6];
+        void'(ref_of(line));
+        reference[line] = random_line_data();
+        home_us[line]   = HOME_OWNER;
+        if (STREAM != 0 || (w % 2) == 0) begin
+          cache_st[s][w] = MESI_M;
+        end else begin
+          cache_st[s][w] = (w % 4 == 1) ? MESI_E : MESI_S;
+          memory[line]   = reference[line];
+          if (cache_st[s][w] == MESI_S) home_us[line] = HOME_S;
+        end
+        cache_data[s][w] = reference[line];
+      end
+    end
+
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    stimulus_on = 1'b1;
+    wait (cycle >= CYCLES);
+    stimulus_on = 1'b0;
+    wait (cycle >= CYCLES + DRAIN);
+
+    // Everything answered and freed
+    if (waiters.size() != 0) fail($sformatf("%0d loads never woken", waiters.size()));
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      if (pipe_pending[p]) fail($sformatf("pipe %0d request never accepted", p));
+    end
+    if (sb_any_busy()) fail("ownership request never answered");
+    if (home_reqs.size() != 0 || gnt_queue.size() != 0 || wbacks.size() != 0 ||
+        snp_queue.size() != 0) begin
+      fail("L2 home still has work after the drain");
+    end
+    foreach (line_busy[line]) begin
+      if (line_busy[line] != 0) fail($sformatf("line %h still busy at the home", line));
+    end
+    for (int i = 0; i < MSHR_ENTRIES; i++) begin
+      if (dut.entry_q[i].valid) fail($sformatf("MSHR %0d still busy after the drain", i));
+    end
+    if (dut.u_wbb.entry_q != '0) fail("WBB entry still busy after the drain");
+
+    // Memory image: cache copies and home memory agree with the reference
+    foreach (reference[line]) begin
+      int way;
+      way = find_way(line);
+      if (way >= 0) begin
+        if (cache_data[line[5:0]][way] != reference[line]) begin
+          fail($sformatf("cached line %h differs from the reference", line));
+        end
+        if (cache_st[line[5:0]][way] != MESI_M && memory[line] != reference[line]) begin
+          fail($sformatf("clean line %h differs from home memory", line));
+        end
+      end else if (memory[line] != reference[line]) begin
+        fail($sformatf("home memory of %h differs from the reference", line));
+      end
+    end
+
+    $display("loads %0d woken %0d stores %0d own errors %0d snoops %0d (data %0d)", loads_sent,
+             loads_woken, stores_done, own_errors, snoops_sent, snoop_data);
+    $display(
+        "fills %0d writebacks %0d evicts %0d error grants %0d upgrades-with-data %0d grants %0d",
+        fills, writebacks, evicts, error_grants, upgrades, grants_nodata);
+    $display(
+        "cover: snoop took WBB data %0d, snoop to MSHR line %0d, snoop retry %0d, blocked %0d, FULL %0d",
+        cover_wbb_claim, cover_snoop_on_mshr, cover_snoop_retry, cover_blocked, cover_full);
+    if (STREAM != 0) begin
+      $display("fill rate %0.3f line fills per cycle (cycles 2000 to 12000, L2 latency %0d)",
+               real'(fills_window) / 10000.0, LATENCY);
+    end
+    if (errors == 0 && loads_woken == 0) fail("no load completed");
+    if (errors == 0) begin
+      $display("TEST PASSED tb_mshr");
+    end else begin
+      $display("TEST FAILED tb_mshr: %0d errors", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    #((CYCLES + DRAIN + 2000) * 10 * 2);
+    $display("TEST FAILED tb_mshr: cycle watchdog");
+    $finish;
+  end
+
+endmodule
