@@ -1,0 +1,1149 @@
+// =============================================================================
+// tb_dcache.sv : data cache unit test against a line model
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_dcache;
+  import tnl_pkg::*;
+
+  parameter int unsigned DCACHE_WAYS = 8;
+  parameter int unsigned DCACHE_SETS = 64;
+  parameter int unsigned LOAD_PIPES = 2;
+
+  // ===========================================================================
+  // Sizes and knobs
+  // ===========================================================================
+  localparam int unsigned SET_W = $clog2(DCACHE_SETS);
+  localparam int unsigned LEVELS = $clog2(DCACHE_WAYS);
+  localparam int unsigned LEAVES = 1 << LEVELS;
+  localparam int unsigned AGENTS = 4;
+  localparam int unsigned SHADOW = 6;
+  localparam int unsigned TAG_POOL = 3 * DCACHE_WAYS;
+  localparam int unsigned WATCHDOG = 400000;
+
+  typedef enum int {
+    KIND_MSHR,
+    KIND_SNOOP,
+    KIND_UPGRADE
+  } kind_e;
+
+  typedef struct {
+    coh_op_e     op;
+    logic [37:0] line;
+    int unsigned way;
+    logic [15:0] extra_exclude;
+    mesi_e       state;
+    kind_e       kind;
+    int          agent;
+  } coh_item_t;
+
+  typedef struct {
+    int unsigned due;
+    coh_op_e     op;
+    logic [4:0]  id;
+    logic        retry;
+    logic        hit;
+    int unsigned way;
+    mesi_e       state;
+    logic [31:0] tag;
+    logic [511:0] data;
+    coh_item_t   item;
+  } coh_expect_t;
+
+  typedef struct {
+    int unsigned due;
+    line_event_e kind;
+    logic [37:0] line;
+  } event_expect_t;
+
+  typedef struct {
+    int unsigned pipe;
+    logic [5:0]  index;
+    logic [31:0] ppn;
+    logic [63:0] words[DCACHE_WAYS];
+  } load_s2_t;
+
+  typedef struct {
+    int unsigned due;
+    int unsigned set;
+    int unsigned way;
+    bit          install;
+  } touch_t;
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+  logic                                     clk_i;
+  logic                                     rst_ni;
+  dc_load_req_t  [LOAD_PIPES-1:0]           load_req;
+  logic          [LOAD_PIPES-1:0]           load_gnt;
+  logic          [LOAD_PIPES-1:0][PPN_BITS-1:0] load_ppn;
+  dc_load_rsp_t  [LOAD_PIPES-1:0]           load_rsp;
+  dc_fill_t                                 fill;
+  dc_drain_req_t                            drain;
+  logic          [DC_BANKS-1:0]             drain_gnt;
+  dc_lock_t                                 sb_lock;
+  coh_req_t                                 coh_req;
+  logic                                     coh_ready;
+  coh_rsp_t                                 coh_rsp;
+  line_event_t                              line_event;
+
+  tnl_dcache #(
+    .DCACHE_WAYS (DCACHE_WAYS),
+    .DCACHE_SETS (DCACHE_SETS),
+    .LOAD_PIPES  (LOAD_PIPES)
+  ) u_dut (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .load_req_i   (load_req),
+    .load_gnt_o   (load_gnt),
+    .load_ppn_i   (load_ppn),
+    .load_rsp_o   (load_rsp),
+    .fill_i       (fill),
+    .drain_i      (drain),
+    .drain_gnt_o  (drain_gnt),
+    .sb_lock_i    (sb_lock),
+    .coh_req_i    (coh_req),
+    .coh_ready_o  (coh_ready),
+    .coh_rsp_o    (coh_rsp),
+    .line_event_o (line_event)
+  );
+
+  initial clk_i = 1'b0;
+  always #5 clk_i = ~clk_i;
+
+  // ===========================================================================
+  // Reference model
+  // ===========================================================================
+  mesi_e       m_state [DCACHE_SETS][DCACHE_WAYS];
+  logic [37:0] m_line  [DCACHE_SETS][DCACHE_WAYS];
+  logic [63:0] m_data  [DCACHE_SETS][DCACHE_WAYS][DC_BANKS];
+  bit          m_tree  [DCACHE_SETS][LEAVES];
+  touch_t      touches[$];
+  touch_t      shadow[$];
+
+  int unsigned cycle;
+  int unsigned errors;
+  bit          active;
+  bit          install_pending;
+  logic [37:0] install_line;
+
+  // Counters
+  int unsigned n_load_hit, n_load_miss, n_load_refused, n_drain_words, n_fill_beats;
+  int unsigned n_victim, n_victim_dirty, n_victim_retry, n_install, n_snoop_data;
+  int unsigned n_snoop_retry, n_snoop_hit, n_snoop_miss, n_probe, n_upgrade, n_events;
+  int unsigned n_install_pairs, last_install_cycle, last_install_set;
+
+  function automatic int unsigned set_of(logic [37:0] line);
+    return int'(line[SET_W-1:0]);
+  endfunction
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 20) begin
+      $display("ERROR cycle %0d: %s", cycle, message);
+    end
+  endfunction
+
+  // Tree PLRU, heap order, node value 1 sends the victim walk right
+  function automatic void tree_touch(int unsigned set, int unsigned way);
+    int unsigned node = 0;
+    for (int level = LEVELS - 1; level >= 0; level--) begin
+      bit right = way[level];
+      m_tree[set][node] = !right;
+      node = 2 * node + 1 + right;
+    end
+  endfunction
+
+  function automatic bit range_allowed(logic [15:0] allowed, int unsigned first,
+                                       int unsigned count);
+    for (int unsigned way = first; way < first + count; way++) begin
+      if (way < DCACHE_WAYS && allowed[way]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int tree_pick(int unsigned set, logic [15:0] allowed);
+    int unsigned node = 0;
+    int unsigned first = 0;
+    int unsigned span = LEAVES;
+    if (!range_allowed(allowed, 0, LEAVES)) return -1;
+    while (span > 1) begin
+      bit right = m_tree[set][node];
+      span = span / 2;
+      if (right && !range_allowed(allowed, first + span, span)) right = 0;
+      else if (!right && !range_allowed(allowed, first, span)) right = 1;
+      if (right) first += span;
+      node = 2 * node + 1 + right;
+    end
+    return int'(first);
+  endfunction
+
+  function automatic void model_clear();
+    foreach (m_state[set, way]) m_state[set][way] = MESI_I;
+    foreach (m_tree[set, node]) m_tree[set][node] = 1'b0;
+    touches.delete();
+    shadow.delete();
+  endfunction
+
+  function automatic int find_line(logic [37:0] line);
+    int unsigned set = set_of(line);
+    for (int unsigned way = 0; way < DCACHE_WAYS; way++) begin
+      if (m_state[set][way] != MESI_I && m_line[set][way] == line) return int'(way);
+    end
+    return -1;
+  endfunction
+
+  // ===========================================================================
+  // Stimulus state
+  // ===========================================================================
+  typedef enum int {
+    AGENT_IDLE,
+    AGENT_VICTIM,
+    AGENT_FILL,
+    AGENT_HOLD,
+    AGENT_INSTALL
+  } agent_state_e;
+
+  agent_state_e a_state [AGENTS];
+  logic [37:0]  a_line  [AGENTS];
+  int unsigned  a_way   [AGENTS];
+  bit           a_group [AGENTS];
+  logic [63:0]  a_words [AGENTS][DC_BANKS];
+
+  coh_item_t    coh_queue[$];
+  logic [37:0]  upgrade_lines[$];
+  bit           coh_present;
+  coh_item_t    coh_item;
+  logic [4:0]   coh_id;
+  bit           b_valid;
+  coh_item_t    b_item;
+  logic [15:0]  b_exclude;
+  logic [4:0]   b_id;
+  coh_expect_t  rsp_expect[$];
+  event_expect_t event_expect[$];
+  bit           c_change;
+  int unsigned  c_set;
+
+  dc_fill_t     fill_queue[$];
+  int unsigned  fill_agent_queue[$];
+
+  load_s2_t     s2_loads[$];
+
+  // Store-buffer drainer
+  bit           d_active;
+  logic [37:0]  d_line;
+  int unsigned  d_set;
+  int unsigned  d_way;
+  logic [7:0]   d_remaining;
+  logic [7:0]   d_mask [DC_BANKS];
+  logic [63:0]  d_word [DC_BANKS];
+  bit           d_locked;
+  bit           d_unlock_next;
+  logic [7:0]   w_valid;
+  int unsigned  w_set;
+  int unsigned  w_way;
+  logic [7:0]   w_mask [DC_BANKS];
+  logic [63:0]  w_word [DC_BANKS];
+
+  // Plain line lock
+  int unsigned  l_cycles;
+  int unsigned  l_set;
+  int unsigned  l_way;
+
+  // Knobs by phase
+  int unsigned  p_load;
+  int unsigned  p_snoop;
+  int unsigned  p_mshr;
+  int unsigned  p_drain;
+  int unsigned  p_lock;
+  int unsigned  hot_sets;
+
+  function automatic logic [31:0] pool_tag(int unsigned index);
+    return 32'h0001_0000 + 32'(index * 32'h0000_1001);
+  endfunction
+
+  function automatic logic [5:0] random_index();
+    logic [5:0] index = 6'($urandom);
+    if (hot_sets != 0) begin
+      index[SET_W-1:0] = SET_W'($urandom_range(hot_sets - 1));
+    end
+    return index;
+  endfunction
+
+  function automatic logic [37:0] random_line();
+    return {pool_tag($urandom_range(TAG_POOL - 1)), random_index()};
+  endfunction
+
+  function automatic bit line_busy(logic [37:0] line);
+    for (int agent = 0; agent < AGENTS; agent++) begin
+      if (a_state[agent] != AGENT_IDLE && a_line[agent] == line) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic [15:0] reserved_ways(int unsigned set);
+    logic [15:0] ways = '0;
+    for (int agent = 0; agent < AGENTS; agent++) begin
+      bit holds = a_state[agent] inside {AGENT_FILL, AGENT_HOLD, AGENT_INSTALL};
+      if (holds && set_of(a_line[agent]) == set) ways[a_way[agent]] = 1'b1;
+    end
+    return ways;
+  endfunction
+
+  function automatic bit random_present(output int unsigned set, output int unsigned way);
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      set = $urandom_range(DCACHE_SETS - 1);
+      if (hot_sets != 0) set = $urandom_range(hot_sets - 1);
+      way = $urandom_range(DCACHE_WAYS - 1);
+      if (m_state[set][way] != MESI_I) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // ===========================================================================
+  // Coherence stage B of the model
+  // ===========================================================================
+  function automatic void coh_stage_b(ref mesi_e new_state[DCACHE_WAYS], output bit update,
+                                      output int unsigned update_way);
+    coh_expect_t wanted;
+    int unsigned set = set_of(b_item.line);
+    logic [15:0] lock_vec = '0;
+    logic [15:0] hit_vec = '0;
+    logic [15:0] valid_vec = '0;
+    logic [15:0] shadow_vec = '0;
+    logic [15:0] allowed;
+    logic [15:0] free_ways;
+    int          hit_way = -1;
+    mesi_e       old_state;
+    mesi_e       next_state;
+    bit          changes = 0;
+    int unsigned way = 0;
+
+    for (int unsigned index = 0; index < DCACHE_WAYS; index++) begin
+      valid_vec[index] = (m_state[set][index] != MESI_I);
+      hit_vec[index]   = valid_vec[index] && (m_line[set][index] == b_item.line);
+      if (hit_vec[index]) hit_way = int'(index);
+      lock_vec[index]  = (sb_lock.valid && int'(sb_lock.set[SET_W-1:0]) == set
+                          && int'(sb_lock.way) == index)
+                         || (w_valid != 0 && w_set == set && w_way == index);
+    end
+    foreach (shadow[slot]) begin
+      if (int'(cycle) - int'(shadow[slot].due) inside {[0 : SHADOW - 1]}
+          && shadow[slot].set == set) begin
+        shadow_vec[shadow[slot].way] = 1'b1;
+      end
+    end
+
+    wanted.retry = 0;
+    wanted.hit   = 0;
+    wanted.way   = 0;
+    wanted.data  = '0;
+    wanted.due   = cycle + 2;
+    wanted.op    = b_item.op;
+    wanted.id    = b_id;
+    wanted.tag   = b_item.line[37:6];
+    wanted.item  = b_item;
+    wanted.state = MESI_I;
+    update       = 0;
+    update_way   = 0;
+
+    case (b_item.op)
+      COH_PROBE: begin
+        n_probe++;
+        wanted.hit = (hit_way >= 0);
+        if (hit_way >= 0) begin
+          wanted.way   = hit_way;
+          wanted.state = m_state[set][hit_way];
+        end
+      end
+      COH_SNP_SHARED, COH_SNP_INVAL: begin
+        wanted.hit = (hit_way >= 0);
+        if (hit_way < 0) begin
+          n_snoop_miss++;
+        end else begin
+          wanted.way   = hit_way;
+          wanted.state = m_state[set][hit_way];
+          if (lock_vec[hit_way]) begin
+            wanted.retry = 1;
+            n_snoop_retry++;
+          end else begin
+            n_snoop_hit++;
+            next_state = (b_item.op == COH_SNP_SHARED) ? MESI_S : MESI_I;
+            if (wanted.state == MESI_M) begin
+              n_snoop_data++;
+              for (int bank = 0; bank < DC_BANKS; bank++) begin
+                wanted.data[bank*64+:64] = m_data[set][hit_way][bank];
+              end
+            end
+            new_state[hit_way] = next_state;
+            update             = 1;
+            update_way         = hit_way;
+            if (next_state == MESI_I) begin
+              event_expect.push_back('{cycle + 1, LINE_EVENT_INVAL, b_item.line});
+            end else if (wanted.state inside {MESI_M, MESI_E}) begin
+              event_expect.push_back('{cycle + 1, LINE_EVENT_DOWNGRADE, b_item.line});
+            end
+          end
+        end
+      end
+      COH_VICTIM: begin
+        int pick;
+        allowed = ~lock_vec & ~shadow_vec & ~hit_vec & ~b_exclude;
+        for (int unsigned index = DCACHE_WAYS; index < 16; index++) allowed[index] = 1'b0;
+        free_ways = allowed & ~valid_vec;
+        pick      = tree_pick(set, (free_ways != 0) ? free_ways : allowed);
+        if (pick < 0) begin
+          wanted.retry = 1;
+          n_victim_retry++;
+        end else begin
+          n_victim++;
+          wanted.way   = pick;
+          wanted.state = m_state[set][pick];
+          wanted.hit   = (wanted.state != MESI_I);
+          wanted.tag   = m_line[set][pick][37:6];
+          if (wanted.state == MESI_M) begin
+            n_victim_dirty++;
+            for (int bank = 0; bank < DC_BANKS; bank++) begin
+              wanted.data[bank*64+:64] = m_data[set][pick][bank];
+            end
+          end
+          if (wanted.state != MESI_I) begin
+            event_expect.push_back('{cycle + 1, LINE_EVENT_INVAL, m_line[set][pick]});
+          end
+          new_state[pick] = MESI_I;
+          update          = 1;
+          update_way      = pick;
+          shadow.push_back('{cycle + 1, set, pick, 0});
+        end
+      end
+      COH_INSTALL: begin
+        n_install++;
+        if (last_install_cycle + 2 == cycle && last_install_set == set) n_install_pairs++;
+        last_install_cycle = cycle;
+        last_install_set   = set;
+        way          = b_item.way;
+        wanted.way   = way;
+        wanted.hit   = hit_vec[way];
+        wanted.state = m_state[set][way];
+        if ((hit_vec & ~(16'(1) << way)) != 0) fail("install would duplicate a line");
+        new_state[way] = b_item.state;
+        install_pending = 1;
+        install_line    = b_item.line;
+        update         = 1;
+        update_way     = way;
+        touches.push_back('{cycle + 1, set, way, 1});
+      end
+      COH_SET_STATE: begin
+        n_upgrade++;
+        way          = b_item.way;
+        wanted.way   = way;
+        wanted.hit   = hit_vec[way];
+        wanted.state = m_state[set][way];
+        if (hit_vec[way]) begin
+          new_state[way] = b_item.state;
+          update         = 1;
+          update_way     = way;
+          changes        = 1;
+        end
+      end
+      default: fail("bad op in model");
+    endcase
+    c_change = update && (b_item.op != COH_INSTALL);
+    rsp_expect.push_back(wanted);
+  endfunction
+
+  function automatic string rsp_summary(logic retry, logic hit, int unsigned way, mesi_e state,
+                                        logic [31:0] tag);
+    return $sformatf("retry %b hit %b way %0d %s tag %h", retry, hit, way, state.name(), tag);
+  endfunction
+
+  // A retried victim reports nothing else, and the tag of an invalid victim
+  // is whatever the RAM held
+  function automatic bit rsp_matches(coh_expect_t wanted);
+    bit full = !wanted.retry || wanted.item.kind != KIND_MSHR;
+    bit tag_known = wanted.hit || wanted.op != COH_VICTIM;
+    if (!coh_rsp.valid || coh_rsp.op != wanted.op || coh_rsp.id != wanted.id) return 0;
+    if (coh_rsp.retry != wanted.retry) return 0;
+    if (full && (coh_rsp.hit != wanted.hit || coh_rsp.state != wanted.state)) return 0;
+    if (wanted.retry) return 1;
+    if (int'(coh_rsp.way) != wanted.way || coh_rsp.data != wanted.data) return 0;
+    return !tag_known || coh_rsp.tag == wanted.tag;
+  endfunction
+
+  // ===========================================================================
+  // Agents
+  // ===========================================================================
+  function automatic coh_item_t new_item(coh_op_e op, logic [37:0] line, int unsigned way,
+                                         mesi_e state, kind_e kind, int agent);
+    coh_item_t item;
+    item.op            = op;
+    item.line          = line;
+    item.way           = way;
+    item.extra_exclude = '0;
+    item.state         = state;
+    item.kind          = kind;
+    item.agent         = agent;
+    return item;
+  endfunction
+
+  function automatic void push_victim(int agent);
+    coh_item_t item;
+    item = new_item(COH_VICTIM, a_line[agent], 0, MESI_I, KIND_MSHR, agent);
+    if ($urandom_range(3) == 0) item.extra_exclude = 16'($urandom);
+    coh_queue.push_back(item);
+  endfunction
+
+  function automatic void agents_start();
+    for (int agent = 0; agent < AGENTS; agent++) begin
+      if (a_state[agent] == AGENT_IDLE && $urandom_range(99) < p_mshr) begin
+        logic [37:0] line = random_line();
+        if (find_line(line) < 0 && !line_busy(line)) begin
+          a_line[agent]  = line;
+          a_state[agent] = AGENT_VICTIM;
+          a_group[agent] = 1'b0;
+          push_victim(agent);
+        end
+      end
+    end
+  endfunction
+
+  // Several agents fill one set and send their installs back to back
+  function automatic void agents_group(int unsigned set);
+    for (int agent = 0; agent < AGENTS && agent < DCACHE_WAYS; agent++) begin
+      logic [37:0] line;
+      int          attempt = 0;
+      bit          taken;
+      do begin
+        line = {pool_tag($urandom_range(TAG_POOL - 1)), 6'($urandom)};
+        line[SET_W-1:0] = SET_W'(set);
+        attempt++;
+        taken = (find_line(line) >= 0) || line_busy(line);
+      end while (taken && attempt < 50);
+      if (attempt < 50) begin
+        a_line[agent]  = line;
+        a_state[agent] = AGENT_VICTIM;
+        a_group[agent] = 1'b1;
+        push_victim(agent);
+      end
+    end
+  endfunction
+
+  function automatic void agent_response(int agent, coh_rsp_t rsp);
+    if (a_state[agent] == AGENT_VICTIM) begin
+      if (rsp.retry) begin
+        push_victim(agent);
+      end else begin
+        a_way[agent]   = int'(rsp.way);
+        a_state[agent] = AGENT_FILL;
+        for (int bank = 0; bank < DC_BANKS; bank++) a_words[agent][bank] = {$urandom, $urandom};
+        for (int order = 0; order < 2; order++) begin
+          dc_fill_t beat;
+          beat       = '0;
+          beat.valid = 1'b1;
+          beat.set   = SET_BITS'(set_of(a_line[agent]));
+          beat.way   = WAY_BITS'(a_way[agent]);
+          beat.beat  = (order == 0) ? 1'($urandom) : !fill_queue[$].beat;
+          for (int word = 0; word < 4; word++) begin
+            beat.data[word*64+:64] = a_words[agent][beat.beat*4+word];
+          end
+          fill_queue.push_back(beat);
+          fill_agent_queue.push_back(agent);
+        end
+      end
+    end else if (a_state[agent] == AGENT_INSTALL) begin
+      a_state[agent] = AGENT_IDLE;
+    end
+  endfunction
+
+  function automatic void agent_install(int agent);
+    coh_item_t item;
+    mesi_e     state;
+    int unsigned choice = $urandom_range(2);
+    case (choice)
+      0:       state = MESI_S;
+      1:       state = MESI_E;
+      default: state = MESI_M;
+    endcase
+    item = new_item(COH_INSTALL, a_line[agent], a_way[agent], state, KIND_MSHR, agent);
+    coh_queue.push_back(item);
+    a_state[agent] = AGENT_INSTALL;
+  endfunction
+
+  function automatic void agents_release_group();
+    bit ready = 1;
+    bit any = 0;
+    for (int agent = 0; agent < AGENTS; agent++) begin
+      if (a_group[agent] && a_state[agent] != AGENT_IDLE) begin
+        any = 1;
+        if (a_state[agent] != AGENT_HOLD) ready = 0;
+      end
+    end
+    if (any && ready) begin
+      for (int agent = 0; agent < AGENTS; agent++) begin
+        if (a_group[agent] && a_state[agent] == AGENT_HOLD) agent_install(agent);
+      end
+    end
+  endfunction
+
+  function automatic void snoop_start();
+    coh_item_t   item;
+    int unsigned set;
+    int unsigned way;
+    int unsigned choice = $urandom_range(9);
+    bit          upgrade;
+    item = new_item(COH_PROBE, random_line(), 0, MESI_I, KIND_SNOOP, -1);
+    if (choice < 7 && random_present(set, way)) item.line = m_line[set][way];
+    choice = $urandom_range(4);
+    case (choice)
+      0:       item.op = COH_PROBE;
+      1, 2:    item.op = COH_SNP_SHARED;
+      default: item.op = COH_SNP_INVAL;
+    endcase
+    upgrade = ($urandom_range(5) == 0) && random_present(set, way);
+    // One Upgrade per line, as there is one MSHR per line
+    if (upgrade && m_state[set][way] == MESI_S && !line_busy(m_line[set][way])) begin
+      foreach (upgrade_lines[index]) if (upgrade_lines[index] == m_line[set][way]) upgrade = 0;
+    end
+    if (upgrade && m_state[set][way] == MESI_S && !line_busy(m_line[set][way])) begin
+      upgrade_lines.push_back(m_line[set][way]);
+      item.op    = COH_SET_STATE;
+      item.line  = m_line[set][way];
+      item.way   = way;
+      item.state = MESI_M;
+      item.kind  = KIND_UPGRADE;
+    end
+    coh_queue.push_back(item);
+  endfunction
+
+  // ===========================================================================
+  // One cycle
+  // ===========================================================================
+  logic [7:0] drain_gnt_expect;
+
+  task automatic drive();
+    bit present;
+    // Coherence request, exclude taken when first presented
+    present = coh_queue.size() != 0 && !coh_present;
+    if (present && coh_queue[0].op != COH_INSTALL) present = $urandom_range(3) != 0;
+    if (present) begin
+      coh_item    = coh_queue.pop_front();
+      coh_present = 1'b1;
+      coh_id      = 5'(coh_id + 1);
+      coh_req     = '0;
+      coh_req.valid   = 1'b1;
+      coh_req.op      = coh_item.op;
+      coh_req.id      = coh_id;
+      coh_req.line    = coh_item.line;
+      coh_req.way     = WAY_BITS'(coh_item.way);
+      coh_req.state   = coh_item.state;
+      if (coh_item.op == COH_VICTIM) begin
+        coh_req.exclude = reserved_ways(set_of(coh_item.line)) | coh_item.extra_exclude;
+      end
+    end else if (!coh_present) begin
+      coh_req = '0;
+      if ($urandom_range(1) == 0) begin
+        coh_req.line = 38'({$urandom, $urandom});
+      end
+    end
+
+    // Loads
+    s2_load_ppn();
+    for (int pipe = 0; pipe < LOAD_PIPES; pipe++) begin
+      load_req[pipe] = '0;
+      if ($urandom_range(99) < p_load) begin
+        int unsigned set;
+        int unsigned way;
+        load_req[pipe].valid = 1'b1;
+        load_req[pipe].bank  = 3'($urandom);
+        if ($urandom_range(1) == 0 && random_present(set, way)) begin
+          load_req[pipe].set = m_line[set][way][5:0];
+        end else begin
+          load_req[pipe].set = random_index();
+        end
+      end
+    end
+
+    // Fill beats
+    fill = '0;
+    if (fill_queue.size() != 0 && $urandom_range(2) != 0) begin
+      int agent;
+      fill  = fill_queue.pop_front();
+      agent = fill_agent_queue.pop_front();
+      n_fill_beats++;
+      if (fill_agent_queue.size() == 0 || fill_agent_queue[0] != agent) begin
+        if (a_group[agent]) a_state[agent] = AGENT_HOLD;
+        else agent_install(agent);
+      end
+    end
+
+    // Drain and locks
+    if (!d_active && !d_unlock_next && l_cycles == 0 && $urandom_range(99) < p_drain) begin
+      int unsigned set;
+      int unsigned way;
+      if (random_present(set, way) && m_state[set][way] inside {MESI_M, MESI_E}) begin
+        d_active    = 1'b1;
+        d_set       = set;
+        d_way       = way;
+        d_line      = m_line[set][way];
+        d_remaining = 8'($urandom) | 8'h01;
+        d_locked    = 1'b0;
+        for (int bank = 0; bank < DC_BANKS; bank++) begin
+          d_mask[bank] = 8'($urandom) | 8'h01;
+          d_word[bank] = {$urandom, $urandom};
+        end
+      end
+    end
+    if (!d_active && !d_unlock_next && l_cycles == 0 && $urandom_range(99) < p_lock) begin
+      int unsigned set;
+      int unsigned way;
+      if (random_present(set, way)) begin
+        l_cycles = $urandom_range(2, 12);
+        l_set    = set;
+        l_way    = way;
+      end
+    end
+    drain = '0;
+    if (d_active) begin
+      drain.valid = d_remaining;
+      drain.set   = SET_BITS'(d_line[5:0]);
+      drain.way   = WAY_BITS'(d_way);
+      drain.urgent = 1'($urandom);
+      for (int bank = 0; bank < DC_BANKS; bank++) begin
+        drain.mask[bank] = d_mask[bank];
+        drain.data[bank] = d_word[bank];
+      end
+    end
+    sb_lock = '0;
+    if (d_locked || d_unlock_next) begin
+      sb_lock.valid = 1'b1;
+      sb_lock.set   = SET_BITS'(d_line[5:0]);
+      sb_lock.way   = WAY_BITS'(d_way);
+    end else if (l_cycles != 0) begin
+      sb_lock.valid = 1'b1;
+      sb_lock.set   = SET_BITS'(l_set);
+      sb_lock.way   = WAY_BITS'(l_way);
+    end
+  endtask
+
+  task automatic s2_load_ppn();
+    load_ppn = '0;
+    foreach (s2_loads[index]) begin
+      load_ppn[s2_loads[index].pipe] = s2_loads[index].ppn;
+    end
+  endtask
+
+  function automatic void check_and_update();
+    bit          expect_data_read;
+    bit          expect_tag_write;
+    bit          ready_expect;
+    int unsigned b_set;
+    bit          claimed[DC_BANKS];
+    int unsigned row[DC_BANKS];
+    load_s2_t    next_loads[$];
+    mesi_e       new_state[DCACHE_WAYS];
+    bit          update = 0;
+    int unsigned update_way = 0;
+    bit          block;
+
+    // Coherence stage B
+    install_pending  = 0;
+    b_set            = set_of(b_item.line);
+    expect_data_read = 0;
+    expect_tag_write = b_valid && b_item.op == COH_INSTALL;
+    if (b_valid && b_item.op inside {COH_SNP_SHARED, COH_SNP_INVAL, COH_VICTIM}) begin
+      for (int way = 0; way < DCACHE_WAYS; way++) begin
+        if (m_state[b_set][way] == MESI_M) expect_data_read = 1;
+      end
+    end
+    foreach (new_state[way]) new_state[way] = m_state[b_set][way];
+    block = c_change && (c_set == int'(drain.set[SET_W-1:0]));
+    c_change = 0;
+    if (b_valid) begin
+      coh_stage_b(new_state, update, update_way);
+      if (b_item.op inside {COH_SNP_SHARED, COH_SNP_INVAL, COH_VICTIM, COH_SET_STATE}
+          && b_set == int'(drain.set[SET_W-1:0])) begin
+        block = 1;
+      end
+    end
+    c_set = b_set;
+
+    // Coherence handshake
+    ready_expect = active && !expect_tag_write;
+    if (coh_ready !== ready_expect)
+      fail($sformatf("coh_ready %b, expected %b", coh_ready, ready_expect));
+    b_valid = coh_present && coh_ready;
+    if (b_valid) begin
+      b_item      = coh_item;
+      b_exclude   = coh_req.exclude;
+      b_id        = coh_req.id;
+      coh_present = 1'b0;
+    end
+
+    // Coherence response and line events
+    if (rsp_expect.size() != 0 && rsp_expect[0].due == cycle) begin
+      coh_expect_t wanted = rsp_expect.pop_front();
+      if (!rsp_matches(wanted)) begin
+        fail($sformatf(
+             "coh rsp %s line %h: got %s, expected %s",
+             wanted.op.name(),
+             wanted.item.line,
+             rsp_summary(
+               coh_rsp.retry, coh_rsp.hit, coh_rsp.way, coh_rsp.state, coh_rsp.tag
+             ),
+             rsp_summary(
+               wanted.retry, wanted.hit, wanted.way, wanted.state, wanted.tag
+             )
+             ));
+      end
+      if (wanted.item.kind == KIND_UPGRADE) begin
+        foreach (upgrade_lines[index]) begin
+          if (upgrade_lines[index] == wanted.item.line) upgrade_lines.delete(index);
+        end
+      end
+      if (wanted.item.kind == KIND_MSHR) begin
+        agent_response(wanted.item.agent, coh_rsp);
+      end else if (wanted.retry) begin
+        coh_queue.push_back(wanted.item);
+      end
+    end else if (coh_rsp.valid) begin
+      fail("unexpected coh response");
+    end
+    if (event_expect.size() != 0 && event_expect[0].due == cycle) begin
+      event_expect_t wanted = event_expect.pop_front();
+      n_events++;
+      if (!line_event.valid || line_event.kind != wanted.kind || line_event.line != wanted.line) begin
+        fail($sformatf(
+             "line event got v%b %s %h, expected %s %h",
+             line_event.valid,
+             line_event.kind.name(),
+             line_event.line,
+             wanted.kind.name(),
+             wanted.line
+             ));
+      end
+      if (d_active && wanted.line == d_line) d_active = 0;
+    end else if (line_event.valid) begin
+      fail($sformatf("unexpected line event %h", line_event.line));
+    end
+
+    // Load S2
+    foreach (s2_loads[index]) begin
+      load_s2_t    load = s2_loads[index];
+      int unsigned set = int'(load.index[SET_W-1:0]);
+      logic [37:0] line = {load.ppn, load.index};
+      int          way = find_line(line);
+      dc_load_rsp_t rsp = load_rsp[load.pipe];
+      if (way >= 0) begin
+        n_load_hit++;
+        if (!rsp.hit || int'(rsp.way) != way || rsp.state != m_state[set][way]
+            || rsp.data != load.words[way]) begin
+          fail($sformatf(
+               "load pipe %0d line %h: got %p, expected way %0d %s %h",
+               load.pipe,
+               line,
+               rsp,
+               way,
+               m_state[set][way].name(),
+               load.words[way]
+               ));
+        end
+        touches.push_back('{cycle + 1, set, way, 0});
+      end else begin
+        n_load_miss++;
+        if (rsp.hit) fail($sformatf("load pipe %0d line %h hit, expected miss", load.pipe, line));
+      end
+    end
+
+    // Load S1
+    foreach (claimed[bank]) begin
+      claimed[bank] = expect_data_read;
+      row[bank]     = b_set;
+    end
+    for (int pipe = 0; pipe < LOAD_PIPES; pipe++) begin
+      if (load_req[pipe].valid && !claimed[load_req[pipe].bank]) begin
+        claimed[load_req[pipe].bank] = 1;
+        row[load_req[pipe].bank]     = int'(load_req[pipe].set[SET_W-1:0]);
+      end
+    end
+    for (int pipe = 0; pipe < LOAD_PIPES; pipe++) begin
+      bit gnt = active && load_req[pipe].valid && !expect_tag_write
+                && row[load_req[pipe].bank] == int'(load_req[pipe].set[SET_W-1:0]);
+      if (load_gnt[pipe] !== gnt)
+        fail($sformatf("load_gnt[%0d] %b, expected %b", pipe, load_gnt[pipe], gnt));
+      if (load_req[pipe].valid && !gnt) n_load_refused++;
+      if (gnt) begin
+        load_s2_t load;
+        int unsigned set = int'(load_req[pipe].set[SET_W-1:0]);
+        int unsigned way;
+        load.pipe  = pipe;
+        load.index = load_req[pipe].set;
+        load.ppn   = pool_tag($urandom_range(TAG_POOL - 1));
+        if ($urandom_range(3) != 0) begin
+          way = $urandom_range(DCACHE_WAYS - 1);
+          load.ppn = m_line[set][way][37:6];
+        end
+        for (int index = 0; index < DCACHE_WAYS; index++) begin
+          load.words[index] = m_data[set][index][load_req[pipe].bank];
+        end
+        next_loads.push_back(load);
+      end
+    end
+    s2_loads = next_loads;
+
+    // Drain grants
+    for (int bank = 0; bank < DC_BANKS; bank++) begin
+      drain_gnt_expect[bank] = active && drain.valid[bank] && !block
+                               && !(fill.valid && fill.beat == 1'(bank / 4));
+    end
+    if (drain_gnt !== drain_gnt_expect) begin
+      fail($sformatf("drain_gnt %b, expected %b", drain_gnt, drain_gnt_expect));
+    end
+
+    // Array writes landing at this edge
+    if (w_valid != 0) begin
+      for (int bank = 0; bank < DC_BANKS; bank++) begin
+        if (w_valid[bank]) begin
+          for (int byte_index = 0; byte_index < 8; byte_index++) begin
+            if (w_mask[bank][byte_index]) begin
+              m_data[w_set][w_way][bank][byte_index*8+:8] = w_word[bank][byte_index*8+:8];
+            end
+          end
+          n_drain_words++;
+        end
+      end
+      m_state[w_set][w_way] = MESI_M;
+    end
+    if (update) begin
+      m_state[b_set][update_way] = new_state[update_way];
+    end
+    if (install_pending) begin
+      m_line[b_set][update_way] = install_line;
+    end
+    for (int pass = 0; pass < 2; pass++) begin
+      foreach (touches[index]) begin
+        if (touches[index].due == cycle && touches[index].install == (pass == 1)) begin
+          tree_touch(touches[index].set, touches[index].way);
+        end
+      end
+    end
+    while (touches.size() != 0 && touches[0].due <= cycle) void'(touches.pop_front());
+    while (shadow.size() != 0 && int'(cycle) - int'(shadow[0].due) >= int'(SHADOW) - 1) begin
+      void'(shadow.pop_front());
+    end
+  endfunction
+
+  // Fill beat driven now lands at the next edge, so it is applied one cycle
+  // later than the checks above
+  dc_fill_t fill_pending;
+
+  function automatic void apply_fill();
+    if (fill_pending.valid) begin
+      for (int word = 0; word < 4; word++) begin
+        int unsigned set = int'(fill_pending.set[SET_W-1:0]);
+        int unsigned bank = int'(fill_pending.beat) * 4 + word;
+        m_data[set][fill_pending.way][bank] = fill_pending.data[word*64+:64];
+      end
+    end
+  endfunction
+
+  function automatic void drainer_update();
+    // Words granted now are written at the next edge
+    w_valid = drain_gnt_expect & {8{active}};
+    w_set   = int'(drain.set[SET_W-1:0]);
+    w_way   = int'(drain.way);
+    for (int bank = 0; bank < DC_BANKS; bank++) begin
+      w_mask[bank] = drain.mask[bank];
+      w_word[bank] = drain.data[bank];
+    end
+    if (d_unlock_next) d_unlock_next = 0;
+    if (d_active) begin
+      d_remaining &= ~drain_gnt;
+      if (drain_gnt != 0) d_locked = 1;
+      if (d_remaining == 0) begin
+        d_active      = 0;
+        d_unlock_next = d_locked && ($urandom_range(1) == 0);
+        d_locked      = 0;
+      end
+    end else if (d_locked) begin
+      d_locked      = 0;
+      d_unlock_next = 1;
+    end
+    if (l_cycles != 0) l_cycles--;
+  endfunction
+
+  // ===========================================================================
+  // Phases
+  // ===========================================================================
+  task automatic reset_all(int unsigned cycles);
+    rst_ni = 1'b0;
+    model_clear();
+    coh_queue.delete();
+    upgrade_lines.delete();
+    rsp_expect.delete();
+    event_expect.delete();
+    fill_queue.delete();
+    fill_agent_queue.delete();
+    s2_loads.delete();
+    foreach (a_state[agent]) a_state[agent] = AGENT_IDLE;
+    coh_present   = 0;
+    b_valid       = 0;
+    c_change      = 0;
+    d_active      = 0;
+    d_locked      = 0;
+    d_unlock_next = 0;
+    w_valid       = 0;
+    l_cycles      = 0;
+    fill_pending  = '0;
+    active        = 0;
+    load_req      = '0;
+    load_ppn      = '0;
+    fill          = '0;
+    drain         = '0;
+    sb_lock       = '0;
+    coh_req       = '0;
+    repeat (cycles) @(posedge clk_i);
+    #1 rst_ni = 1'b1;
+  endtask
+
+  task automatic run(int unsigned cycles, bit group);
+    for (int unsigned step = 0; step < cycles; step++) begin
+      @(negedge clk_i);
+      if (!group) agents_start();
+      agents_release_group();
+      if ($urandom_range(99) < p_snoop && coh_queue.size() < 4) snoop_start();
+      drive();
+      #1;
+      check_and_update();
+      apply_fill();
+      fill_pending = fill;
+      drainer_update();
+      cycle++;
+      active = 1'b1;
+      if (cycle > WATCHDOG) begin
+        $display("TEST FAILED tb_dcache: watchdog");
+        $finish;
+      end
+    end
+  endtask
+
+  // Let the queues and agents run dry with no new work
+  task automatic settle();
+    int unsigned saved_mshr = p_mshr;
+    int unsigned saved_snoop = p_snoop;
+    int unsigned saved_drain = p_drain;
+    int unsigned saved_lock = p_lock;
+    int unsigned guard = 0;
+    p_mshr  = 0;
+    p_snoop = 0;
+    p_drain = 0;
+    p_lock  = 0;
+    while ((coh_queue.size() != 0 || coh_present || rsp_expect.size() != 0
+            || fill_queue.size() != 0 || d_active || busy_agents() != 0) && guard < 2000) begin
+      run(1, 1'b1);
+      guard++;
+    end
+    run(4, 1'b1);
+    if (guard >= 2000) fail("traffic did not drain");
+    p_mshr  = saved_mshr;
+    p_snoop = saved_snoop;
+    p_drain = saved_drain;
+    p_lock  = saved_lock;
+  endtask
+
+  function automatic int busy_agents();
+    int count = 0;
+    foreach (a_state[agent]) if (a_state[agent] != AGENT_IDLE) count++;
+    return count;
+  endfunction
+
+  // Probe and load every line of the model
+  task automatic sweep();
+    int unsigned saved_load = p_load;
+    p_load = 0;
+    for (int unsigned set = 0; set < DCACHE_SETS; set++) begin
+      for (int unsigned way = 0; way < DCACHE_WAYS; way++) begin
+        if (m_state[set][way] != MESI_I) begin
+          coh_queue.push_back(new_item(COH_PROBE, m_line[set][way], 0, MESI_I, KIND_SNOOP, -1));
+        end
+      end
+    end
+    settle();
+    p_load = saved_load;
+  endtask
+
+  int unsigned seed;
+  int unsigned cycles;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+    void'($urandom(seed));
+    cycle  = 0;
+    errors = 0;
+    coh_id = '0;
+    foreach (m_line[set, way]) m_line[set][way] = '0;
+
+    // Random traffic on a few hot sets
+    p_load = 70;
+    p_snoop = 8;
+    p_mshr = 25;
+    p_drain = 20;
+    p_lock = 3;
+    hot_sets = 2;
+    reset_all(3);
+    run(cycles / 4, 1'b0);
+    settle();
+    sweep();
+
+    // Back-to-back installs into one set
+    p_snoop = 0;
+    p_drain = 0;
+    p_lock = 0;
+    for (int round = 0; round < 6; round++) begin
+      agents_group($urandom_range(DCACHE_SETS - 1));
+      settle();
+    end
+    sweep();
+
+    // Random traffic across every set
+    p_load = 80;
+    p_snoop = 12;
+    p_mshr = 40;
+    p_drain = 25;
+    p_lock = 4;
+    hot_sets = 0;
+    run(cycles / 4, 1'b0);
+
+    // Reset in mid-traffic, then traffic again from the first cycle
+    reset_all(2);
+    p_load = 70;
+    p_snoop = 10;
+    p_mshr = 30;
+    p_drain = 20;
+    p_lock = 3;
+    hot_sets = 4;
+    run(cycles / 2, 1'b0);
+    settle();
+    sweep();
+
+    $display("loads hit %0d miss %0d refused %0d, drain words %0d, fill beats %0d", n_load_hit,
+             n_load_miss, n_load_refused, n_drain_words, n_fill_beats);
+    $display("victims %0d dirty %0d retry %0d, installs %0d, upgrades %0d, probes %0d", n_victim,
+             n_victim_dirty, n_victim_retry, n_install, n_upgrade, n_probe);
+    $display("installs two cycles apart in one set %0d", n_install_pairs);
+    $display("snoops hit %0d miss %0d retry %0d with data %0d, line events %0d", n_snoop_hit,
+             n_snoop_miss, n_snoop_retry, n_snoop_data, n_events);
+    if (errors == 0 && n_load_hit != 0 && n_victim_dirty != 0 && n_snoop_data != 0
+        && n_snoop_retry != 0 && n_drain_words != 0 && n_install_pairs != 0) begin
+      $display("TEST PASSED tb_dcache");
+    end else if (errors == 0) begin
+      $display("TEST FAILED tb_dcache: a traffic class was never seen");
+    end else begin
+      $display("TEST FAILED tb_dcache: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
