@@ -126,10 +126,13 @@ therefore not commit.
 
 A store that misses the DTLB while it is not the oldest uncommitted op is
 walked with the load access type, so that a store which is later flushed does
-not make the walker set D. When the page has D clear, the store keeps the translated
-address but does not complete. The DTLB sends a store-type walk once the
-commit pointer reaches the store, and the store completes, or takes a store
-page fault, when that walk returns.
+not make the walker set D. A store that hits an entry with D clear while it is
+not the oldest is translated anyway and writes its SQ entry with the address
+and a flag that holds its completion. It forwards and is searched like any
+other store. Once the commit pointer reaches it, the SQ issues it again
+through the store-address pipe, whose DTLB lookup now walks with the store
+access type. The walker sets D, and the store completes, or completes with a
+store page fault, when that walk returns.
 
 Once the commit pointer passes a store, the SQ hands it to the SB, one store
 per cycle in order. The store merges into an SB entry of the same line that is
@@ -174,8 +177,9 @@ predicted dependence    The SSIT gives a store set at dispatch and the LFST name
                         last store. A load that would issue before that store has an
                         address waits for it.
 same-address load-load  Snoop invalidations and evictions mark executed loads of the      no
-                        line. A younger marked load that executed before an older one to
-                        the same line is flushed.
+                        line, including the load in S3 and one reading the line in S2. A
+                        load reaching S3 flushes the oldest younger load to its line
+                        whose registered mark is set.
 FENCE                   An LQ barrier entry that completes at the ROB head. Predecessor   no
                         W also waits until drained. Successor R holds younger loads.
 AMO, LR, SC             Executed at the ROB head once drained. An AMO or SC address       no
@@ -213,14 +217,15 @@ state  MESI state, PLRU bits, way reservations and line locks              flops
 =====  ==================================================================  ======================
 
 The four banks of the Tonbridge-LSU requirements are kept, and each is split
-into two halves because a bank of one-port macros cannot take a fill's two
-beats, its dirty victim and the store drain at 0.3 lines per cycle: with four
+into two halves because a bank of one-port macros cannot take the fill beats,
+the dirty victim read and the store drain of 0.3 lines per cycle. With four
 one-port banks, fills were capped below 0.25 lines per cycle once victims were
 dirty. The only ASAP7 macro with separate read and write ports and a write mask
 holds 64 words of 64 bits, which is one word for each set, so a half-bank holds
 exactly one word of each line per way. The write mask also removes the
 read-merge-write that partial-word drains needed before. In the RTL and in the
-rest of this document each half-bank is called a bank, numbered by PA[5:3].
+rest of this document each half-bank is called a bank, numbered by PA[5:3], so
+bank *k* of the requirements is made of banks *k* and *k*\ +4.
 
 6.2 Port arbitration
 --------------------------------------------------------------------------------
@@ -246,8 +251,11 @@ hit a line that is being filled), and by SB forwarding (a load that reads a row
 during its drain takes the new bytes from the SB). A load that loses its bank
 or tag port replays without a wakeup. Because loads only read and the drain
 only writes, a spinning load cannot hold off the drain. The drain yields only
-to fill beats and AMO writes, and the fill beats in flight are bounded by the
-MSHR count.
+to fill beats, AMO writes and a snoop, victim or state change on its set in the
+same cycle. Fill beats in flight are bounded by the MSHR count, and a
+coherence operation blocks the drain for one cycle. When that operation takes
+the head's own line, which it can do only before the lock is set, the head
+requests the line again.
 
 A tag write is a read-merge-write because the tag macros have no write mask.
 The row is read from the coherence copy, the new tag is merged, and every copy
@@ -261,9 +269,9 @@ invalidation does not write a tag RAM.
 A load that misses in S2 asks the MSHRs in S3. A line has at most one MSHR.
 Misses to one line in the same cycle, from several pipes or from the SB, are
 compared and the younger joins the older. A request that needs ownership the
-pending request will not give sets a flag, and the MSHR follows its grant with
-an Upgrade. One allocation per set is made per cycle. The MSHR chooses a victim
-by PLRU among ways that are not locked, not reserved and do not hold the line,
+pending request will not give sets a flag, and the MSHR follows a grant in S
+with an Upgrade. One allocation per set is made per cycle. The MSHR chooses a
+victim by PLRU among ways that are not locked, not reserved and do not hold the line,
 and reserves it. An Upgrade reserves the way of its S copy, which stays
 reserved if a snoop invalidates it. One MSHR is kept for the oldest
 non-speculative requester (the SB head, and later the AMO unit).
@@ -290,10 +298,11 @@ a fixed latency of three cycles. Because the home serializes each line and
 never snoops before GrantAck, a snoop that finds an MSHR for its line was
 ordered ahead of that grant and is answered from the present state. A snoop to
 a victim whose WriteBack has not been sent takes the data from the WBB and
-answers I, and the WriteBack becomes an Evict. A snoop to a victim already sent
-answers I without data, because RSP is in order and the home already has the
-data. A snoop to a locked or just-filled line waits. Locks and holds are
-bounded, so the snoop queue always drains. GNT and RSP never wait on REQ.
+answers I, and the WriteBack becomes an Evict, which is still sent and
+acknowledged. A snoop to a clean victim, or to a victim already sent, answers I
+without data. RSP is in order, so the home has any data sent before. A snoop
+to a locked or just-filled line waits. Locks and holds are bounded, so the
+snoop queue always drains. GNT and RSP never wait on REQ.
 
 7 Translation
 ================================================================================
@@ -301,12 +310,14 @@ bounded, so the snoop queue always drains. GNT and RSP never wait on REQ.
 The DTLB holds VPN, ASID, global bit, page size, PPN and permission bits in
 flops and is looked up in S1 by each pipe. A miss allocates one of
 ``PTW_WALKS`` walk slots, and later misses to the same page wait on its walk
-ID. An access to a page with A clear, or a store to a page with D clear, is
-walked again. PMP and PMA are compared on the physical address in S2 for all
-accesses, including Bare mode, and applied in S3. sfence.vma waits until the
-block is drained, invalidates the matching entries (keeping global entries for
-an ASID-specific fence), marks the walks in flight stale so that their
-responses are dropped, and is forwarded to the walker.
+ID. An entry with A clear is not used and the access walks again. A store
+that finds D clear walks with the store type when it is the oldest uncommitted
+op, and is otherwise held as described in section 4. PMP and PMA are compared
+on the physical address in S2 for all accesses, including Bare mode, and
+applied in S3. sfence.vma waits until the block is drained, invalidates the
+matching entries (keeping global entries for an ASID-specific fence), marks the
+walks in flight stale so that their responses are dropped, and is forwarded to
+the walker.
 
 8 Flush, kill and reset
 ================================================================================

@@ -50,6 +50,12 @@ a word 8 bytes, and a beat on the L2 data channels 256 bits. Data is
 little-endian everywhere, so byte *n* of a word or beat is bits
 [8\ *n*\ +7:8\ *n*].
 
+The data array keeps the four banks of the requirements, selected by PA[4:3],
+and splits each into two halves by PA[5]. The halves are arbitrated on their
+own and are numbered 0 to 7 by PA[5:3], so bank *k* of the requirements is
+made of halves *k* and *k*\ +4. In this specification, as in the RTL, a bank
+means one such half.
+
 1.2 Conventions
 --------------------------------------------------------------------------------
 
@@ -285,7 +291,8 @@ A load completes on ``completion_o[p]`` in the cycle and on the port of its data
 writeback, or alone with ``exc`` set. A store completes on
 ``completion_o[LOAD_PIPES]`` once its address, its data and its ordering search
 (section 4) are all done, or at once with an exception, for which its data is
-not needed. Each op completes exactly once unless a flush or kill removes it
+not needed. A store to a page whose D bit is clear completes later, as given in
+section 3.6. Each op completes exactly once unless a flush or kill removes it
 first. At most one store completes per cycle, and completions come in any
 order.
 
@@ -438,10 +445,18 @@ waiting on it takes the fault of its own access type.
 The walker sets A in the PTE on each successful walk, and D as well when the
 access is a store. A store-type walk is requested only for the oldest
 uncommitted op, whose ROB tag equals ``commit_ptr_i``. A store that misses the
-DTLB before that point walks with the load access type, and a store whose page
-has D clear is held, without completing, until it is the oldest uncommitted op
-and a store-type walk has set D. A page with A clear, or with D clear for a
-store, is walked again rather than used.
+DTLB while it is not the oldest uncommitted op walks with the load access type.
+A DTLB entry with A clear is not used, and the access walks again.
+
+A store that finds its page with D clear while it is not the oldest uncommitted
+op is translated and written to the SQ with its address. It forwards to
+younger loads and makes the ordering search of section 4 like any other store,
+but its completion is held. Once it is the oldest uncommitted op, the SQ issues
+it again through the store-address pipe, whose DTLB lookup then walks with the
+store access type. The walker sets D and the store completes, or the store
+completes with the store page fault or store access fault that the walk
+reports. A store that is the oldest uncommitted op and finds D clear walks with
+the store access type at once.
 
 3.7 sfence.vma
 --------------------------------------------------------------------------------
@@ -555,30 +570,67 @@ The block keeps these rules:
 
 * At most one request per line is in flight, and no request is sent for a line
   whose WriteBack or Evict has not yet had its WbAck.
+* No request is sent for a line the block holds in E or M, and no ReadShared or
+  ReadUnique for a line it holds in S. A line in S is made unique with an
+  Upgrade.
+* An Upgrade is never turned into another request, also when a snoop has
+  invalidated the S copy while the Upgrade is in flight. Grant is accepted only
+  while the S copy is present, and GrantData for an Upgrade only once the line
+  is I.
+* A store that merges onto a pending ReadShared is handled after the grant.
+  After GrantData in S the MSHR sends an Upgrade for the line, and after
+  GrantData in E or M it sends none.
+* While a store-buffer entry exists whose line is not in M or E and no request
+  for that line is in flight, a request for ownership is sent (ReadUnique, or
+  Upgrade from S). This covers the early request of a new entry and the second
+  request of a head entry that lost its line.
 * An MSHR ID is used again on REQ only after its grant has been answered with
   GrantAck and any WriteBack or Evict it sent has had its WbAck.
 * Each GrantData and Grant, with or without error, is answered with
-  one GrantAck, sent after the line has been written.
+  one GrantAck, sent after the line has been written. GrantAck is sent only
+  for a grant.
+* WriteBack is sent only for a line held in M, and snoop data only by the
+  owner of the line (a line in M, or an M victim whose WriteBack has not been
+  sent). A snoop response is sent only for a snoop.
 * RSP is sent in order, and the flits of one message follow each other with no
   other flit between them.
-* Snoops are answered in the order they arrive, each exactly once.
+* Snoops are answered in the order they arrive, each exactly once, from the
+  state of the line when the snoop is performed.
 * ``l2_gnt_ready_o`` is high in every cycle out of reset. RSP and GNT never
   wait on REQ.
 
 The home must keep these rules:
 
-* Requests to one line are serialized.
+* Requests to one line are serialized. The home may hold REQ off for any time,
+  also while the request at its head waits for a line that is busy.
 * A core is never snooped for a line whose grant it has not yet acknowledged
   with GrantAck.
-* RSP is taken in order and is accepted without waiting on REQ.
-* ReadShared is answered with GrantData in S, E or M, and ReadUnique with
-  GrantData in E or M.
-* Upgrade is answered with Grant while the core still holds the line in S, and
-  with GrantData in E or M when a snoop has invalidated that copy since.
+* ReadShared snoops only the owner, with SnpShared. ReadUnique and Upgrade send
+  SnpInvalidate to the owner and to every other core that holds the line. The
+  grant is sent after every snoop response of the transaction.
+* ReadShared is answered with GrantData in S, or in E or M when no other core
+  keeps a copy after the snoops. ReadUnique is answered with GrantData in E or
+  M.
+* Upgrade is answered with Grant while the home still lists the core as a
+  sharer, and with GrantData in E or M when it does not, because a snoop has
+  invalidated that copy since. GrantData in S never answers ReadUnique or
+  Upgrade.
+* RSP is taken in order and is accepted without waiting on REQ. The home may
+  take RSP one message at a time, with any delay between messages.
+* A WriteBack or Evict is taken while a transaction on its line is open and
+  waits for a snoop response from the same core. Memory and directory are
+  updated at once and WbAck is sent. The later snoop response, I without data,
+  then closes the snoop. An Evict from a core that the home no longer lists is
+  also taken and acknowledged.
 * Each WriteBack and Evict receives a WbAck carrying its id, including one for
   a line that a snoop has meanwhile taken away.
 * The beats of a GrantData come in order, beat 0 first. Beats of different
   grants and other GNT messages may come between them.
+
+WbAck and snoops travel on different channels and are not ordered with each
+other. A WbAck can arrive before a snoop that the home sent earlier, and the
+block may then already have sent a new request for the line. The snoop is
+answered from the present state of the line, which is I.
 
 A snoop at the head of SNP is answered on RSP within 128 cycles while RSP is
 accepted. The wait covers the short hold after a fill (section 4) and a line
@@ -624,21 +676,54 @@ Store address after a younger load executed        A flush request names the loa
                                                    forwarded from. The request may therefore name a load whose bytes were
                                                    right. It is raised no later than the store completion, and of several
                                                    such loads the oldest is named. No other case raises a request.
-Snoop and fill of one line                         A snoop that finds a request for its line still in flight was ordered
-                                                   before that grant and is answered from the present state. Without a
-                                                   copy it is answered I without data. A copy in S with an Upgrade
-                                                   pending stays S on SnpShared and is invalidated on SnpInvalidate, and
-                                                   the Upgrade then receives GrantData. A snoop and a grant beat in the
-                                                   same cycle are handled snoop first.
-Snoop and WriteBack or Evict                       Before the WriteBack of an M victim is sent, a snoop is answered with
-                                                   the data and final state I, and the WriteBack is replaced by an Evict.
-                                                   After a WriteBack or Evict is sent, or for a clean victim, a snoop is
-                                                   answered I without data. The victim still gets its WbAck.
-Snoop and a line locked by the store-buffer drain  The snoop waits until the drain has written its last word to the line,
-                                                   within the bound of section 3.8, and its response carries the new
-                                                   data.
+Store address and store data                       The order is free. The store completes when both, and its ordering
+                                                   search, are done.
+Two stores to one byte                             Memory and later loads see the younger store. Committed stores drain
+                                                   in program order.
+Two loads to one data bank                         Loads to the same bank and the same set share one read. Loads to the
+                                                   same bank and different sets conflict, and the older is served and the
+                                                   younger is replayed, without a wakeup, and returns later.
+Load miss in the last cycle of its fill            A load that misses in the cycle in which the fill of its line
+                                                   completes replays at once, without waiting on that MSHR, and then hits
+                                                   or misses again.
+Store-buffer drain and loads                       Loads use the read port of a bank and the drain its write port, so
+                                                   loads never refuse the drain and no load replays because of it. A
+                                                   drain word is refused only by a fill beat to its bank, by a coherence
+                                                   operation on its set, and by an AMO write once atomics are built. The
+                                                   head entry counts the cycles in which it held its line and was refused
+                                                   at least one bank it still needs, and the count is cleared only when
+                                                   the entry leaves. At 8 the drain becomes urgent, and it is also urgent
+                                                   in every cycle in which a snoop waits on its lock. Where the drain
+                                                   shares a port with loads, an urgent drain takes it from the load in
+                                                   S1, which replays as a bank conflict. The present array has no such
+                                                   shared port.
+Snoop and a line locked by the store-buffer drain  The line is locked from the first granted word of the head entry to
+                                                   its last. A snoop to the locked line waits, and its response carries
+                                                   the new data. The lock drops with the last word and is not carried
+                                                   over to the next head entry, even one for the same line, so a waiting
+                                                   snoop is performed before the next entry writes. A snoop or victim
+                                                   capture that takes the line in a cycle in which it is not yet locked
+                                                   is performed first, the drain is refused in every bank in that cycle,
+                                                   and the head entry requests the line again (section 3.8). The snoop is
+                                                   answered within the bound of section 3.8.
 Snoop just after a fill                            The snoop is held for a few cycles so that the loads woken by the fill
                                                    can hit, within the bound of section 3.8.
+Snoop and fill of one line                         The home does not snoop a line before its GrantAck, so a snoop that
+                                                   finds a request for its line still in flight was ordered before that
+                                                   grant. It is answered from the present state without waiting for the
+                                                   grant, and without a copy it is answered I without data. A copy in S
+                                                   with an Upgrade pending is invalidated by SnpInvalidate, the Upgrade
+                                                   then receives GrantData, and the line is installed from that data. A
+                                                   snoop and a grant for one line meet only when the home breaks the
+                                                   GrantAck rule, and a snoop and a grant beat of that line in the same
+                                                   cycle are then handled snoop first.
+Snoop and WriteBack or Evict                       A snoop, SnpShared or SnpInvalidate, to an M victim whose WriteBack
+                                                   has not been sent is answered I with the data, and the WriteBack is
+                                                   replaced by an Evict. The Evict is still sent and acknowledged, and
+                                                   the MSHR waits for its WbAck. A snoop to a clean victim whose Evict
+                                                   has not been sent is answered I without data, and the Evict is still
+                                                   sent. After a WriteBack or Evict has been sent, a snoop is answered I
+                                                   without data.
 Fill and the flush of its only waiter              The fill completes, the line is installed in the granted state and
                                                    GrantAck is sent. The flushed load writes back no data and does not
                                                    complete. A wakeup it had already sent is closed by a cancel.
@@ -648,17 +733,10 @@ Flush during recovery                              The free counts read 0 during
 Second flush in recovery                           Recovery starts again from the second flush, and the counts read 0
                                                    until two cycles after it. Each flush removes its own ops, so the
                                                    union of both is removed.
+Flush and kill in one cycle                        The kill applies.
 sfence.vma with walks in flight                    sfence.vma may complete before those walks answer. Their responses are
                                                    taken and not written into the DTLB, and ops waiting on them walk
                                                    again.
-Two loads to one data bank                         Loads to the same bank and the same set share one read. Loads to the
-                                                   same bank and different sets conflict, and the older is served and the
-                                                   younger is replayed, without a wakeup, and returns later.
-Store address and store data                       The order is free. The store completes when both, and its ordering
-                                                   search, are done.
-Two stores to one byte                             Memory and later loads see the younger store. Committed stores drain
-                                                   in program order.
-Flush and kill in one cycle                        The kill applies.
 =================================================  ======================================================================
 
 5 Errors
@@ -682,9 +760,13 @@ GrantData with error for a load miss                      the line is not instal
 GrantData or Grant with error for store-buffer ownership  GrantAck is sent, the entry is dropped and bus_error_o pulses (section
                                                           3.9)
 WbAck with error                                          ignored, because the data has already been sent
-Unexpected GNT message                                    a GrantData, Grant or WbAck whose id has nothing in flight, or any
-                                                          ReadData or WriteAck, fails an assertion, and the behaviour is not
-                                                          defined
+SnpShared to a line held in S                             not sent by a home that keeps the rules of section 3.8. The block
+                                                          answers S without data.
+Unexpected GNT message                                    GrantData or Grant for an id with no request sent, Grant for a request
+                                                          other than an Upgrade or after its S copy is gone, GrantData for an
+                                                          Upgrade while the S copy is present, WbAck for an id with no WriteBack
+                                                          or Evict sent, and any ReadData or WriteAck. The behaviour is not
+                                                          defined, and assertions in the block flag the id and type cases.
 ========================================================  ======================================================================
 
 6 Features not in this build
@@ -705,6 +787,18 @@ Load-load ordering search on snoops and evictions  no load-load flush request (c
 Non-interruptible window                           nonint_o is always 0
 =================================================  ================================================================
 
+6.1 Load-load ordering
+--------------------------------------------------------------------------------
+
+The load-load search, when it is built, keeps these rules. An invalidation or
+eviction of a line marks the executed loads of that line in the LQ, the load
+in S3, and a load that reads the line in S2 in that same cycle, because S2
+reads the state from before the invalidation. When a load reaches S3 it checks
+the registered marks of the executed younger loads to the same line, and the
+oldest marked one is named in a flush request with cause 1. A mark set in the
+same cycle as that check raises no flush, because the older load read the line
+before the invalidation.
+
 7 Registers
 ================================================================================
 
@@ -722,11 +816,65 @@ AMO, LR, SC and I/O accesses will use the same rule when they are built.
 9 Protocol model results
 ================================================================================
 
-Two Murphi models are checked with rumur. The first models the L1-L2 messages
-of two caches and two lines, treats any message that a state does not expect as
-an error, and checks the single-writer rule, that every copy and every grant
-holds the last written data, that memory is current when no cache owns the
-line, that a victim address is held until its WbAck, that no snoop meets an
-unacknowledged grant, and freedom from deadlock. The second models the load
-pipe, load queue, store buffer and snoop path cycle by cycle and checks
-ownership, data, order and deadlock.
+The L1-L2 messages and the load and store-buffer pipeline are each checked by
+a Murphi model with rumur (model/tnl_msg.m and model/tnl_pipe.m). ``make
+model`` generates, compiles (``-O2 -mcx16``) and runs both, outside CI. It
+fails when rumur is missing, when a model reports an error, when a liveness
+property fails or when a cover is not hit. The rules that the models settle
+are stated in sections 3.8, 4 and 6.1.
+
+The two models and the result of the last run (rumur 2025.02.02, 8 threads)
+are listed below.
+
+========  ==================================================  ==================================================
+Item      tnl_msg                                             tnl_pipe
+========  ==================================================  ==================================================
+Models    L1-L2 MESI messages on REQ, RSP, SNP and GNT        Load pipe S1 to S3, LQ replay on invalidation,
+          between the caches and a home with a directory. A   store-buffer drain with its lock and refusal
+          message that a state does not expect is an error.   count, and the snoop queue head, with one rule per
+                                                              clock cycle. The home is a free environment that
+                                                              snoops, evicts, grants and writes from another
+                                                              hart.
+Size      3 caches, 1 line, 2 data values, RSP depth 3        2 loads, 2 SB entries, 2 banks, line X for stores
+                                                              and line Y for loads
+States    114,566 (535,554 rules fired)                       166,032 (1,422,144 rules fired)
+Run time  22.5 s to generate, compile and run, of which 8 s   28.7 s to generate, compile and run, of which 23 s
+          checking                                            checking
+Result    no error, 7 of 7 covers hit, liveness holds         no error, 7 of 7 covers hit, liveness holds
+Checks    One writer at a time. Every S, E or M copy and      A drain writes only a line held in M or E at the
+          every GrantData in flight holds the last write.     start and end of its cycle. Stores leave the SB in
+          Memory is current when the home lists no owner. A   order. Two loads to one address keep CoRR. The
+          victim is I and its address is held, with no        lock is held only while the head drains a line it
+          request sent, until its WbAck. A snoop and a grant  holds. A snoop to the SB line waits at most one
+          for one line never meet at one cache. 13            cycle on the lock (a limit of 0 fails). A head
+          unexpected-message errors on both sides, 4          that holds its line leaves within 9 cycles, 8
+          channel-overflow assertions, deadlock, and that     without progress and the cycle it leaves (a limit
+          every MSHR and victim slot can become idle again.   of 7 fails). The SB drains, snoops complete and
+                                                              loads retire.
+Covers    A snoop finds an unsent WriteBack, a snoop finds a  A younger marked load is flushed, a load reading
+          sent WriteBack, a snoop takes the S copy of a       in S2 is marked, a miss meets its fill, an urgent
+          pending Upgrade, an Upgrade takes GrantData, a      drain bumps a load, a snoop waits on the drain
+          WriteBack reaches the home ahead of a snoop         lock, the drain becomes urgent after refusals, the
+          response, a request is held for WbAck, a merged     head loses its line before its first write.
+          store follows with an Upgrade.
+Left out  More than one line, so the order of REQ, RSP and    SQ and SB forwarding and store-load order within
+          SNP across lines and head-of-line blocking on REQ.  the hart, SB merging, the post-fill hold, the LR
+          MSHR and WBB counts, line locks and the post-fill   window and the AMO lock, S0, the DTLB and the tag
+          hold, uncached requests, grant errors and beats,    ports, and MSHR and WBB counts. Two banks stand
+          and GrantData in M for ReadShared. A victim is      for eight. The drain shares a bank port with
+          taken from any valid line without an MSHR at any    loads, which the present array does not (section
+          time, standing for the miss of another line.        4), and the other loads on that bank appear as one
+                                                              spinning load.
+========  ==================================================  ==================================================
+
+Two further runs of the message model found no error: RSP depth 1, which holds
+off RSP behind every message (85,238 states), and 2 caches with 1 line (7,994
+states). The message model with 2 caches and 2 lines did not finish. It was
+stopped at a 45-minute limit after about 71 million states with no error
+found, so that size is not checked.
+
+The liveness properties show that completion stays reachable from every state,
+not that it happens under every schedule. Starvation is bounded only by the two
+limits checked in the pipeline model. Faults planted in copies of the models
+and rejected alternative rules each gave a counterexample, and each of these is
+a directed test in the Tonbridge-LSU test plan.

@@ -1,0 +1,343 @@
+================================================================================
+Tonbridge-LSU test plan
+================================================================================
+
+1 Testbenches
+================================================================================
+
+The block is verified by unit testbenches for the units with the most state
+and by one top-level testbench around ``tnl_top``. Every testbench is
+self-checking. Its expected values come from a reference model written from
+the Tonbridge-LSU interface specification, or from the models of the
+environment, and never from the design. Each has a cycle watchdog, keeps its
+assertions on, takes a seed through ``+seed=N`` and sizes through ``-G``, and
+ends with one line ``TEST PASSED <name>`` or ``TEST FAILED <name>: <reason>``.
+
+1.1 Unit testbenches
+--------------------------------------------------------------------------------
+
+The unit testbenches are listed below. Each is one top module in its own
+directory.
+
+==============  =========  =================  ============================================================
+Directory       Top        Unit               Reference
+==============  =========  =================  ============================================================
+dv/unit/alloc   tb_alloc   tnl_alloc          queue model that counts positions without wrap
+dv/unit/pipe    tb_pipe    tnl_pipe           pipeline model written from the port contract, with
+                                              translation, tag and forwarding responders
+dv/unit/dtlb    tb_dtlb    tnl_dtlb           page table, translation, PMP and PMA models and a walker
+                                              model
+dv/unit/lq      tb_lq      tnl_lq             load state model with scheduled pipe events
+dv/unit/sq      tb_sq      tnl_sq             byte-level store model
+dv/unit/sb      tb_sb      tnl_sb             line and memory model that keeps retired entries
+dv/unit/dcache  tb_dcache  tnl_dcache         line model with MESI state and a tree PLRU
+dv/unit/mshr    tb_mshr    tnl_mshr           L2 home, cache and reference memory models
+==============  =========  =================  ============================================================
+
+1.2 Top-level testbench
+--------------------------------------------------------------------------------
+
+The top-level testbench in dv/tb/ drives one ``tnl_top`` through a
+bus-functional core model, answers it with an L2 home and a walker model, and
+checks every committed load and the final memory with a reference model. A
+test is chosen with ``+test=<name>``. Its files are listed below.
+
+====================  ================================================================================
+File                  Contents
+====================  ================================================================================
+tb_top.sv             top module, build parameters, and the plusargs ``+test``, ``+seed``, ``+ops``,
+                      ``+max_cycles`` and ``+trace``
+tnl_tb_if.sv          signal bundle of the ``tnl_top`` ports
+tnl_tb_sva.sv         concurrent assertions on the ports: outputs quiet in reset and in the first
+                      cycle after it, dispatch within the free counts, each wakeup closed by a
+                      writeback or cancel, valid/ready stability and payload ranges
+tnl_tb_pkg.sv         classes, failure reporting, a private random generator seeded from ``+seed``,
+                      initial memory contents
+tnl_tb_cfg.svh        build sizes and stimulus rates (dispatch, issue, commit, flush, kill, L2 latency
+                      and stalls, grant errors, other-hart traffic, spurious snoops, walker latency)
+tnl_tb_op.svh         one memory op as the core sees it, with its expected translation and exception
+tnl_core_model.svh    core model that dispatches groups within the free counts, issues in random order
+                      at least two cycles after dispatch, commits up to four ops per cycle, flushes on
+                      ordering requests, at random or on demand, kills and traps, fetches flushed ops
+                      again, and checks cause and tval of each exception
+tnl_l2_home.svh       L2 home with a MESI directory per line, per-line serialization, latency and
+                      channel stalls, grant errors, requests from other harts and spurious snoops. It
+                      fails a run on a request the block must not send, a missing GrantAck, a snoop
+                      not answered within 128 cycles, a missing or unexpected bus error, or an
+                      uncached request.
+tnl_walker_model.svh  L2 TLB and walker that answers after a latency, sets A and D, and logs
+                      store-type walks
+tnl_xlate_model.svh   Sv39 page tables, PMP and PMA, and the expected translation and fault of every
+                      op
+tnl_ref_model.svh     memory reference model with a per-byte history of own stores in commit order and
+                      other harts' writes in home order. It checks each committed load and the data of
+                      every line leaving the block, and logs events for an RVWMO axiom checker that is
+                      not written yet.
+tnl_tb_env.svh        environment, address maps, cycle loop, end-of-test drain and memory compare, and
+                      the tests
+====================  ================================================================================
+
+1.3 Protocol models
+--------------------------------------------------------------------------------
+
+The Murphi models model/tnl_msg.m and model/tnl_pipe.m are checked by
+``make model`` outside CI. Their sizes, checks and results are given in the
+Tonbridge-LSU interface specification, section 9.
+
+2 Running the tests
+================================================================================
+
+``make test`` builds each testbench listed in dv/tests.mk with Verilator
+(``--binary --timing --assert``), runs it with a timeout of 300 s unless the
+entry sets another, and passes a run when its log has a line that begins
+with ``TEST PASSED`` and no ``TEST FAILED``. dv/known_failures.txt lists the
+runs that are expected to fail, each with a reason. A build failure, a crash,
+a timeout or a missing line fails the run.
+
+dv/tests.mk does not register any run yet, so ``make test`` runs none of the
+tests below and this plan records no result.
+
+3 Tests
+================================================================================
+
+The tests that exist are listed below with the sizes and plusargs they take
+and what each checks.
+
+=====================  ==========================  ==================================================================
+Test                   Sizes and plusargs          Checks
+=====================  ==========================  ==================================================================
+tb_alloc               LQ_ENTRIES, SQ_ENTRIES,     LQ and SQ tags, free counts and pointers against the queue model
+                       CYCLES, +seed               under random dispatch, commit, flush and kill, with a reset in
+                                                   mid-traffic. Fails on too little traffic.
+tb_pipe                +seed                       Random loads against the reference pipeline: stage timing, wakeup
+                                                   in t+3 and writeback or cancel in t+4, replay claims, split
+                                                   passes, flushes in flight and PMP faults. Store-address cases:
+                                                   aligned, split in a page, split into a faulting page, PMP fault
+                                                   and DTLB miss.
+tb_dtlb                DTLB_ENTRIES, PTW_WALKS,    Translation in Bare, M mode and Sv39 with random privilege, MXR
+                       PMP_ENTRIES, PMA_REGIONS,   and SUM on all page sizes. PMP and PMA under random
+                       PORTS, +seed                configurations. sfence.vma by address, by ASID (global entries
+                                                   kept), global, and with a walk in flight. The D rule: a younger
+                                                   store with D clear is translated and flagged with no store-type
+                                                   walk, and the oldest store gets a store-type walk that sets D.
+                                                   Walk slots fill to PTW_WALKS.
+tb_lq                  LQ_ENTRIES, SQ_ENTRIES,     Replay choice, wake-up on each wait reason, and the store-address
+                       LOAD_PIPES, CYCLES, +seed,  search under random traffic and flushes. Directed cases: the DR-1
+                       +trace                      sequence, an older store over a load that read the cache, a store
+                                                   older than every source, a load in S2 one cycle after the S3 of
+                                                   the store, and a flush between search and select.
+tb_sq                  SQ_ENTRIES, LOAD_PIPES,     Per-byte forwarding from the youngest older store, waits on the
+                       CYCLES, +seed               blocking store, store completion only after address, data and
+                                                   search, in-order hand-over to the SB, flush and kill, and a reset
+                                                   in mid-traffic. Directed case: two older partial stores, one with
+                                                   an unresolved address.
+tb_sb                  SB_ENTRIES, LOAD_PIPES,     Merging, drain in allocation order, ownership requests and line
+                       CYCLES, +seed               events, the refusal count and urgency, the lock, forwarding
+                                                   including the entry that lingers for a cycle after its last write,
+                                                   and a reset in mid-traffic. Memory must end with the youngest
+                                                   store to each byte that was not dropped.
+tb_dcache              DCACHE_WAYS, DCACHE_SETS,   Loads, fill beats, drains, locks and coherence operations against
+                       LOAD_PIPES, +seed, +cycles  the line model and PLRU, in phases on a few hot sets, back-to-back
+                                                   installs into one set, all sets, and a reset in mid-traffic. Drain
+                                                   grants must follow fill beats and coherence operations on the set.
+                                                   Fails unless hits, dirty victims, snoop data, snoop retries, drain
+                                                   words and back-to-back installs were all seen.
+tb_mshr                MSHR_ENTRIES, WBB_ENTRIES,  Misses, ownership requests, snoops and other-hart traffic against
+                       LOAD_PIPES, DCACHE_WAYS,    the L2 home and cache models. Every request is answered and every
+                       LATENCY, STREAM, CYCLES,    MSHR and WBB entry freed, and cache and home memory agree with the
+                       +seed, +trace               reference. Counts of snoop races are printed. STREAM 1 measures
+                                                   the fill rate.
+tb_top smoke           +test=smoke                 Stores of 1 to 8 bytes in Bare mode, loads of them with sign and
+                                                   zero extension, and hits on every word of the line.
+tb_top latency         +test=latency               Wakeup at issue+3 and writeback at issue+4 for an aligned DTLB and
+                                                   L1 hit on each pipe and for loads forwarded from the SQ. Prints
+                                                   the measured load-to-use.
+tb_top random          +test=random, +ops, +seed   Sv39 random traffic with flushes, kills, L2 latency from 3 to 60
+                                                   cycles, channel stalls, grant errors, other-hart traffic, spurious
+                                                   snoops, walker stalls and page remaps.
+tb_top reset           +test=reset, +ops, +seed    As random, with resets in mid-traffic.
+tb_top dr1             +test=dr1                   The DR-1 sequence in three variants. The reference model checks
+                                                   the load value and the flush requests are logged.
+tb_top split_fault     +test=split_fault           Loads and stores split across pages where one part faults. The
+                                                   trap count, cause and tval must match the translation model.
+tb_top snoop_loadload  +test=snoop_loadload        A snoop invalidation between two same-address loads run out of
+                                                   order, with another hart writing the line. The reference model
+                                                   checks both values.
+tb_top fill_flush      +test=fill_flush            A fill landing from two cycles before to six cycles after the
+                                                   flush of its only waiter. The line must be requested once and held
+                                                   after its fill.
+tb_top sta_violation   +test=sta_violation         Four store and load overlaps with the load executed first. A flush
+                                                   request must name the load for each overlap, no later than the
+                                                   store completion, and none must be raised without overlap.
+tb_top dbit            +test=dbit                  A younger store to a page with D clear must not complete, and once
+                                                   flushed must leave D clear with no store-type walk. A later oldest
+                                                   store must set D through a store-type walk.
+tb_top store_error     +test=store_error           A refused ownership grant must pulse bus_error_o once for the
+                                                   line, and later accesses to the line must still work.
+tb_top tput_hit        +test=tput_hit              Measures loads and stores per cycle on an L1-resident triad
+                                                   against the targets 1.9 and 0.95, and prints a missed target.
+tb_top tput_miss       +test=tput_miss             Measures line fills per cycle on a streaming miss triad at an L2
+                                                   latency of 40 against the target 0.3, and prints a missed target.
+tnl_msg                make model                  L1-L2 message model (interface specification, section 9).
+tnl_pipe               make model                  Load pipe and store-buffer model (interface specification, section
+                                                   9).
+=====================  ==========================  ==================================================================
+
+Every top-level test also runs the port assertions, checks each committed load
+with the reference model, and at the end drains the block, takes every line
+back through the home, compares memory with the reference model and checks
+that the free counts are full again.
+
+4 Planned tests
+================================================================================
+
+None of the tests in this section has been written yet. Each is named by the
+counterexample or review finding it comes from, and each has a cover point
+that must be hit for the test to pass. Unless a row says otherwise, a test is
+a directed test of the top-level testbench, in which other harts are played by
+the L2 home. A test of a feature that is not built will fail until the feature
+is built, and is listed in dv/known_failures.txt until then.
+
+4.1 Tests from the protocol models
+--------------------------------------------------------------------------------
+
+Each counterexample of the protocol models gives the directed test listed
+below. The source names the model and, where there is one, the review finding.
+
+====================  ===============  ============================================================  ==============================
+Name                  Source           Stimulus and expected outcome                                 Cover point
+====================  ===============  ============================================================  ==============================
+snoop_sent_evict      tnl_msg          The block holds a line in E, evicts it and sends the Evict.   snoop to a line whose Evict is
+                                       Another hart's ReadShared reaches the home first and the      sent and not yet acknowledged
+                                       home snoops the block. The block answers I without data, the
+                                       home takes the Evict and then the response, and the other
+                                       hart gets GrantData E with the memory data.
+snoop_unsent_wb       tnl_msg          The block holds a line in M, the line is captured as a        snoop takes data from the WBB
+                                       victim, and RSP is held off so that the WriteBack is not
+                                       sent. Another hart's ReadShared makes the home snoop the
+                                       block. The response is I with the dirty data, then an Evict
+                                       is sent in place of the WriteBack, then WbAck arrives, and
+                                       the other hart reads the stored value.
+upgrade_takes_data    tnl_msg          The block holds S with an Upgrade in flight. Another hart's   Upgrade answered with
+                                       ReadUnique is ordered first, the block answers its            GrantData
+                                       SnpInvalidate with I, and the other hart stores. The Upgrade
+                                       receives GrantData, and the block installs that data, with
+                                       the other hart's value, in M.
+upgrade_way_kept      tnl_msg, DR-5    The block holds S with an Upgrade sent, and a miss to         allocation in a set with an
+                                       another line of the set allocates while PLRU points at the S  Upgrade pending and PLRU on
+                                       way. The S way is not chosen, Grant finds the S copy and the  its way
+                                       line becomes M.
+request_after_wback   tnl_msg, DR-13   The block evicts an S line and misses on it at once. No       request held for WbAck
+                                       request for the line appears on REQ before its WbAck, and a
+                                       ReadShared then gets a normal grant.
+snoop_on_upgrade      tnl_msg          The block holds S with an Upgrade sent. Another hart's        snoop to a line with an
+                                       ReadUnique is ordered first and its SnpInvalidate arrives     Upgrade in flight
+                                       before the grant of the Upgrade. The snoop is answered I at
+                                       once, and the Upgrade then receives GrantData.
+grant_ack_order       tnl_msg          An Upgrade grant is followed by another hart's request for    request of another hart held
+                                       the line. GrantAck follows every Grant and GrantData, and     at the home for a GrantAck
+                                       the other transaction then proceeds.
+corr_s2_invalidate    tnl_pipe         Line Y is valid. The younger load L1 reads Y in S2 in the     invalidation or eviction in
+                                       cycle Y is evicted or invalidated, another hart writes Y,     the cycle a load of the line
+                                       and the older load L0 misses, refills and reads the new       is in S2
+                                       value. A flush request with cause 1 names L1, which then
+                                       returns the new value. Needs the load-load search.
+corr_marked_load      tnl_pipe         As corr_s2_invalidate, with the invalidation after L1 has     younger marked load flushed
+                                       executed. The same flush request is expected. Needs the
+                                       load-load search.
+drain_spin_snoop      tnl_pipe, DR-4   Line X is in M with the SB head part way through its drain,   snoop waits on the drain lock
+                                       a load to the same bank issues every cycle, and
+                                       SnpInvalidate to X arrives. The drain finishes, the snoop is
+                                       answered with the stored data and the watchdog never fires.
+                                       With no fill beat to its banks and no other coherence
+                                       operation on its set, the head leaves within 9 cycles of
+                                       first holding its line.
+drain_snoop_wait      tnl_pipe         As drain_spin_snoop, with the snoop arriving before the head  snoop waits on the lock before
+                                       has been refused 8 times. With no fill beat to the banks the  the refusal count reaches 8
+                                       head still needs, the snoop waits on the lock for at most
+                                       one cycle, and not until the refusal count reaches 8.
+first_drain_write     tnl_pipe, DR-21  X has just been granted M, the head has not started, and a    coherence operation on the
+                                       load to the same bank is in S1. A victim capture or snoop of  head's set before its first
+                                       X comes in the cycle of the first drain write. The drain is   granted write
+                                       refused in that cycle, the head requests X again and writes,
+                                       and the home sees the store in the final value.
+lock_between_entries  tnl_pipe         Two SB entries for X, the second made by a store that         snoop waiting on the lock
+                                       commits while the first drains, X in M, and SnpInvalidate to  while the next head is for the
+                                       X while entry 0 drains. The snoop is performed after the      same line
+                                       last write of entry 0 and before entry 1 writes, and entry 1
+                                       then requests X again.
+head_rerequest        tnl_pipe, DR-5   An SB entry gets M by its early ReadUnique, and a             head loses its line before its
+                                       SnpInvalidate or an eviction takes X before the first write.  first write
+                                       The head sends ReadUnique again through the reserved MSHR
+                                       and drains.
+miss_at_fill_end      tnl_pipe         A load to Y misses in S2 in the cycle the fill of Y           miss meets its fill
+                                       completes. The load replays at once (MISS_RETRY) and
+                                       completes.
+drain_from_s          tnl_pipe         The SB head has its line X in S. No drain write happens       SB head waiting on an Upgrade
+                                       before the Grant of the Upgrade, and the line is then M.
+====================  ===============  ============================================================  ==============================
+
+4.2 Tests from the design review
+--------------------------------------------------------------------------------
+
+Each finding of the Tonbridge-LSU design review whose cover is not yet written
+gives the test or run listed below. DR-4, DR-5 and DR-13 are covered by the
+tests of section 4.1, and the first part of DR-21 by first_drain_write.
+
+====================  ======  =================================================================  ==================================
+Name                  Source  Stimulus and expected outcome                                      Cover point
+====================  ======  =================================================================  ==================================
+forwarding_proof      DR-1    SymbiYosys proof at the proof configuration that per-byte          load taking bytes from two stores
+                              forwarding is correct, with its depth stated.                      while a third older store is
+                                                                                                 unresolved
+same_line_misses      DR-2    A load miss to X followed by a committed store to X, two pipes     same-cycle misses to one line
+                              missing X in one cycle, and two misses to one set in one cycle. X  merged, upgrade flag set
+                              has one MSHR, the store sets the upgrade flag and an Upgrade
+                              follows a grant in S, one allocation is made per set per cycle,
+                              and X is never in two ways.
+mp_fence              DR-3    MP litmus test with fence r,r on the reader under random           reader's older load still missing
+                              latencies. The outcome y=1, x=0 fails. Needs FENCE.                when the fence reaches the ROB
+                                                                                                 head
+nonint_kill           DR-6    An interrupt kill inside the non-interruptible window of an SC,    kill_i while nonint_o is high
+                              an AMO and an I/O access. Each is performed once. Needs atomics
+                              and I/O.
+wbb_full_snoop        DR-7    The WBB is full of dirty victims, a further miss needs a dirty     miss waiting on a full WBB while a
+                              victim, and a snoop to that victim's line arrives. The allocation  snoop hits its victim line
+                              waits for a free WBB entry, and the snoop is answered with the
+                              data from the cache or the WBB.
+alloc_proof           DR-9    SymbiYosys allocation proof at LQ 4 and SQ 4, with its depth       dispatch into a partly full queue
+                              stated.
+dcache_ways           DR-10   tb_dcache at DCACHE_WAYS 4, 8 and 16. Back-to-back installs into   installs two cycles apart in one
+                              one set keep the tags of the other ways.                           set
+synth_pmp             DR-11   make synth at PMP_ENTRIES 16 and 64. No negative slack on the S2   timing report of both PMP paths
+                              PMP compare or the S3 apply.
+mdp_training          DR-14   make synth macro count, and a unit test of predictor training      lookup that meets a training write
+                              against lookups. Needs the predictor.
+lr_spinlock           DR-16   One hart loops on LR without SC while another hart stores to       snoop waiting on an LR hold when
+                              release the lock, under a watchdog. The snoop for the releasing    the hold ends
+                              store is served and the loop ends. Needs atomics.
+amo_sc_search         DR-17   An AMO and an SC whose addresses resolve after a younger           AMO or SC search that flags a load
+                              overlapping load executed. A flush request names the load. Needs
+                              atomics.
+sfence_after_stores   DR-18   sfence.vma presented right after stores commit, while they are     sfence.vma waiting with the SB
+                              still in the SQ. sfence_ready_o rises only once the SB is empty    empty and committed stores in the
+                              and no committed store is left in the SQ.                          SQ
+draining_line_loads   DR-21   Loads to every word of a line while the SB head drains it. Each    load reading a row in the cycle
+                              load returns the stored bytes and never the old word.              the drain writes it
+dcache_same_row       DR-21   A tb_dcache phase in which a load reads a row in the cycle a       same-row read and write in one
+                              drain writes it. The load receives the old word.                   cycle
+====================  ======  =================================================================  ==================================
+
+5 Not covered
+================================================================================
+
+The items below are not covered by any test or model yet.
+
+* The features that are not built (AMO, LR, SC, FENCE, the I/O path, the
+  store-set predictor, the load-load search and the non-interruptible
+  window), beyond the planned tests above.
+* Two or more lines with two or more caches in the message model.
+* Starvation under every schedule, which the models bound only through the
+  two limits of the pipeline model.
+* The RVWMO axiom checker, the litmus tests, trace replay from an
+  instruction-set simulator, the SymbiYosys proofs, coverage and mutants.
