@@ -74,6 +74,7 @@ $(BUILD)/test/$(1)/V$(1): $$($(1)_SRC) $(RTL_FILES) $(MACRO_FILES)
 	@mkdir -p $(BUILD)/test/$(1)
 	@echo "build $(1)"
 	@$(VERILATOR) $(VFLAGS) -j 2 --top-module $$($(1)_TOP) $$($(1)_PARAMS) \
+	  -MAKEFLAGS "OPT_FAST=$$(or $$($(1)_OPT),-O0) OPT_SLOW=-O0" \
 	  -Mdir $(BUILD)/test/$(1) -o V$(1) $$($(1)_SRC) \
 	  > $(BUILD)/test/$(1).build.log 2>&1 || \
 	  { echo "build $(1) FAILED, see $(BUILD)/test/$(1).build.log"; rm -f $$@; exit 1; }

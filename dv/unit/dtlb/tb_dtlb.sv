@@ -366,8 +366,10 @@ module tb_dtlb;
       tries++;
       kind = ref_translate(va, access, oldest, ppn);
       checks++;
+      // A cached entry may still hold D clear after another port's store walk
+      // set D in memory, so a flagged store is also legal for a plain hit.
       if (result.hit && result.dirty_wait) begin
-        if (kind != REF_WAIT_OLDEST)
+        if (kind != REF_WAIT_OLDEST && !(kind == REF_HIT && access != ACCESS_LOAD && !oldest))
           fail($sformatf("port %0d va %h: dirty wait, expected kind %0d", p, va, kind));
         else if (result.ppn != ppn)
           fail($sformatf("port %0d va %h: ppn %h, expected %h", p, va, result.ppn, ppn));
