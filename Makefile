@@ -50,8 +50,7 @@ lint-slang:
 elab:
 	@mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/elab.log \
-	  -p "read_slang -D SYNTHESIS -Irtl --top tnl_top $(RTL_FILES) syn/macros_bb.v" \
-	  -s syn/elab.ys
+	  -p "read_slang -D SYNTHESIS -Irtl --top tnl_top $(RTL_FILES) syn/macros_bb.v; script syn/elab.ys"
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
 # =============================================================================

@@ -4,7 +4,123 @@
 # A build is one Verilator binary: <build>_TOP, <build>_SRC, <build>_PARAMS.
 # A run executes a build: <run>_BUILD, <run>_ARGS, optional <run>_TIMEOUT.
 
-PKG := rtl/tnl_pkg.sv
+PKG    := rtl/tnl_pkg.sv
+MACROS := dv/macros/fakeram7_64x256.sv dv/macros/fakeregfile_64x64.sv
 
 BUILDS :=
 RUNS   :=
+
+# -----------------------------------------------------------------------------
+# Unit: allocation
+# -----------------------------------------------------------------------------
+ALLOC_SRC := $(PKG) rtl/tnl_alloc.sv dv/unit/alloc/tb_alloc.sv
+define alloc_build
+BUILDS += alloc_$(1)_$(2)
+alloc_$(1)_$(2)_TOP    := tb_alloc
+alloc_$(1)_$(2)_SRC    := $(ALLOC_SRC)
+alloc_$(1)_$(2)_PARAMS := -GLQ_ENTRIES=$(1) -GSQ_ENTRIES=$(2)
+RUNS += alloc_$(1)_$(2)
+alloc_$(1)_$(2)_BUILD  := alloc_$(1)_$(2)
+alloc_$(1)_$(2)_ARGS   := +seed=1
+endef
+$(eval $(call alloc_build,4,4))
+$(eval $(call alloc_build,16,12))
+$(eval $(call alloc_build,64,48))
+$(eval $(call alloc_build,128,96))
+
+# -----------------------------------------------------------------------------
+# Unit: load queue
+# -----------------------------------------------------------------------------
+LQ_SRC := $(PKG) rtl/tnl_lq_oldest.sv rtl/tnl_lq_sched.sv rtl/tnl_lq_cam.sv rtl/tnl_lq.sv \
+          dv/unit/lq/tb_lq.sv
+define lq_build
+BUILDS += lq_$(1)_$(2)_$(3)
+lq_$(1)_$(2)_$(3)_TOP    := tb_lq
+lq_$(1)_$(2)_$(3)_SRC    := $(LQ_SRC)
+lq_$(1)_$(2)_$(3)_PARAMS := -GLQ_ENTRIES=$(1) -GSQ_ENTRIES=$(2) -GLOAD_PIPES=$(3)
+RUNS += lq_$(1)_$(2)_$(3)
+lq_$(1)_$(2)_$(3)_BUILD  := lq_$(1)_$(2)_$(3)
+lq_$(1)_$(2)_$(3)_ARGS   := +seed=1
+endef
+$(eval $(call lq_build,16,12,1))
+$(eval $(call lq_build,64,48,2))
+$(eval $(call lq_build,128,96,3))
+
+# -----------------------------------------------------------------------------
+# Unit: pipe and DTLB
+# -----------------------------------------------------------------------------
+BUILDS += pipe
+pipe_TOP    := tb_pipe
+pipe_SRC    := $(PKG) rtl/tnl_pipe.sv dv/unit/pipe/tb_pipe.sv
+pipe_PARAMS :=
+RUNS += pipe_seed1 pipe_seed2
+pipe_seed1_BUILD := pipe
+pipe_seed1_ARGS  := +seed=1
+pipe_seed2_BUILD := pipe
+pipe_seed2_ARGS  := +seed=2
+
+DTLB_SRC := $(PKG) rtl/tnl_pmp.sv rtl/tnl_dtlb.sv dv/unit/dtlb/tb_dtlb.sv
+define dtlb_build
+BUILDS += dtlb_$(1)_$(2)
+dtlb_$(1)_$(2)_TOP    := tb_dtlb
+dtlb_$(1)_$(2)_SRC    := $(DTLB_SRC)
+dtlb_$(1)_$(2)_PARAMS := -GDTLB_ENTRIES=$(1) -GPTW_WALKS=$(2)
+RUNS += dtlb_$(1)_$(2)
+dtlb_$(1)_$(2)_BUILD  := dtlb_$(1)_$(2)
+dtlb_$(1)_$(2)_ARGS   := +seed=1
+endef
+$(eval $(call dtlb_build,16,1))
+$(eval $(call dtlb_build,48,4))
+$(eval $(call dtlb_build,64,4))
+
+# -----------------------------------------------------------------------------
+# Unit: data cache
+# -----------------------------------------------------------------------------
+DCACHE_SRC := $(PKG) rtl/tnl_ram_1rw.sv rtl/tnl_ram_1r1w.sv $(MACROS) rtl/tnl_plru.sv \
+              rtl/tnl_dcache_data.sv rtl/tnl_dcache_tags.sv rtl/tnl_dcache_coh.sv \
+              rtl/tnl_dcache.sv dv/unit/dcache/tb_dcache.sv
+define dcache_build
+BUILDS += dcache_$(1)_$(2)_$(3)
+dcache_$(1)_$(2)_$(3)_TOP    := tb_dcache
+dcache_$(1)_$(2)_$(3)_SRC    := $(DCACHE_SRC)
+dcache_$(1)_$(2)_$(3)_PARAMS := -GDCACHE_WAYS=$(1) -GDCACHE_SETS=$(2) -GLOAD_PIPES=$(3)
+RUNS += dcache_$(1)_$(2)_$(3)
+dcache_$(1)_$(2)_$(3)_BUILD  := dcache_$(1)_$(2)_$(3)
+dcache_$(1)_$(2)_$(3)_ARGS   := +seed=1
+endef
+$(eval $(call dcache_build,4,64,1))
+$(eval $(call dcache_build,8,64,2))
+$(eval $(call dcache_build,16,64,3))
+$(eval $(call dcache_build,8,2,1))
+
+# -----------------------------------------------------------------------------
+# Unit: MSHRs
+# -----------------------------------------------------------------------------
+MSHR_SRC := $(PKG) rtl/tnl_mshr_pkg.sv rtl/tnl_rr_arb.sv rtl/tnl_wbb.sv rtl/tnl_mshr_snoop.sv \
+            rtl/tnl_mshr_intake.sv rtl/tnl_mshr_entry.sv rtl/tnl_mshr_l2.sv rtl/tnl_mshr.sv \
+            dv/unit/mshr/tb_mshr.sv
+define mshr_build
+BUILDS += mshr_$(1)_$(2)_$(3)_$(4)
+mshr_$(1)_$(2)_$(3)_$(4)_TOP    := tb_mshr
+mshr_$(1)_$(2)_$(3)_$(4)_SRC    := $(MSHR_SRC)
+mshr_$(1)_$(2)_$(3)_$(4)_PARAMS := -GMSHR_ENTRIES=$(1) -GWBB_ENTRIES=$(2) -GLOAD_PIPES=$(3) \
+                                   -GDCACHE_SETS=$(4)
+RUNS += mshr_$(1)_$(2)_$(3)_$(4)
+mshr_$(1)_$(2)_$(3)_$(4)_BUILD  := mshr_$(1)_$(2)_$(3)_$(4)
+mshr_$(1)_$(2)_$(3)_$(4)_ARGS   := +seed=1
+endef
+$(eval $(call mshr_build,2,1,1,64))
+$(eval $(call mshr_build,16,4,2,64))
+$(eval $(call mshr_build,32,4,3,64))
+$(eval $(call mshr_build,2,1,1,2))
+
+# Fill rate of the MSHRs alone on a streaming miss pattern, 40-cycle L2
+BUILDS += mshr_stream
+mshr_stream_TOP    := tb_mshr
+mshr_stream_SRC    := $(MSHR_SRC)
+mshr_stream_PARAMS := -GSTREAM=1 -GLATENCY=40 -GMSHR_ENTRIES=16 -GWBB_ENTRIES=4 -GLOAD_PIPES=2 \
+                      -GDCACHE_WAYS=8 -GCYCLES=14000
+mshr_stream_OPT    := -O1
+RUNS += mshr_stream
+mshr_stream_BUILD  := mshr_stream
+mshr_stream_ARGS   := +seed=1

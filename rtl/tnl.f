@@ -1,4 +1,5 @@
 rtl/tnl_pkg.sv
+rtl/tnl_mshr_pkg.sv
 rtl/tnl_ram_1rw.sv
 rtl/tnl_ram_1r1w.sv
 rtl/tnl_rr_arb.sv
@@ -21,5 +22,8 @@ rtl/tnl_dcache_coh.sv
 rtl/tnl_dcache.sv
 rtl/tnl_wbb.sv
 rtl/tnl_mshr_snoop.sv
+rtl/tnl_mshr_intake.sv
+rtl/tnl_mshr_entry.sv
+rtl/tnl_mshr_l2.sv
 rtl/tnl_mshr.sv
 rtl/tnl_top.sv

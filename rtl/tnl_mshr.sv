@@ -4,6 +4,7 @@
 
 module tnl_mshr
   import tnl_pkg::*;
+  import tnl_mshr_pkg::*;
 #(
     parameter int unsigned MSHR_ENTRIES = DEF_MSHR_ENTRIES,
     parameter int unsigned WBB_ENTRIES  = DEF_WBB_ENTRIES,
@@ -64,66 +65,11 @@ module tnl_mshr
   localparam int unsigned WBB_W = (WBB_ENTRIES > 1) ? $clog2(WBB_ENTRIES) : 1;
   localparam int unsigned SET_W = $clog2(DCACHE_SETS);
   localparam int unsigned SB_W = $clog2(SB_ENTRIES);
-  localparam int unsigned REQUESTERS = LOAD_PIPES + 1;  // own request first, then pipes
+  localparam int unsigned REQUESTERS = LOAD_PIPES + 1;
   localparam int unsigned SNOOP_DEPTH = 2;
-  localparam int unsigned HOLD_CYCLES = 8;
   localparam int unsigned LINE_BITS = LINE_BYTES * 8;
-  localparam int unsigned IN_PAGE_BITS = PAGE_BITS - LINE_OFF_BITS;
-
-  // ===========================================================================
-  // Entry state
-  // ===========================================================================
-  typedef enum logic [3:0] {
-    PHASE_PROBE        = 4'd0,
-    PHASE_PROBE_BUSY   = 4'd1,
-    PHASE_VICTIM       = 4'd2,
-    PHASE_VICTIM_BUSY  = 4'd3,
-    PHASE_REQUEST      = 4'd4,
-    PHASE_GRANT        = 4'd5,
-    PHASE_INSTALL      = 4'd6,
-    PHASE_INSTALL_BUSY = 4'd7,
-    PHASE_DONE         = 4'd8
-  } phase_e;
-
-  typedef enum logic [1:0] {
-    VICTIM_NONE      = 2'd0,
-    VICTIM_WRITEBACK = 2'd1,
-    VICTIM_EVICT     = 2'd2,
-    VICTIM_SENT      = 2'd3
-  } victim_e;
-
-  typedef struct packed {
-    logic                      valid;
-    phase_e                    phase;
-    l2_req_op_e                op;
-    logic [LINE_ADDR_BITS-1:0] line;
-    logic                      way_valid;     // way is reserved by this entry
-    logic [WAY_BITS-1:0]       way;
-    mesi_e                     state;
-    logic                      error;
-    logic                      no_data;       // Grant: set the state only
-    logic                      ack_pending;
-    logic                      wake_pending;
-    logic                      follow;        // request again with op after ack and wake
-    logic                      own_ready;
-    logic                      own_error;
-    logic [SB_ENTRIES-1:0]     owners;
-    victim_e                   victim;
-    logic [LINE_ADDR_BITS-1:0] victim_line;
-    logic [WBB_W-1:0]          victim_wbb;
-    logic                      blocked;       // line is the victim of blocker until its WbAck
-    logic [ID_W-1:0]           blocker;
-  } entry_t;
-
-  typedef enum logic [1:0] {
-    INTAKE_NONE  = 2'd0,
-    INTAKE_ALLOC = 2'd1,
-    INTAKE_MERGE = 2'd2
-  } intake_e;
-
-  entry_t [MSHR_ENTRIES-1:0] entry_q;
-  entry_t [MSHR_ENTRIES-1:0] entry_d;
-  logic                      active_q;
+  localparam int unsigned HIGH_BITS = SET_BITS - SET_W;
+  localparam int unsigned EARLY_SLOTS = (MSHR_ENTRIES < MAX_SLOTS) ? MSHR_ENTRIES : MAX_SLOTS;
 
   // Only the set index of the line is read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -133,288 +79,129 @@ module tnl_mshr
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
-  // Entry views
+  // Entry table
   // ===========================================================================
-  logic [MSHR_ENTRIES-1:0] entry_valid;
-  logic [MSHR_ENTRIES-1:0] merge_ok;
-  logic [MSHR_ENTRIES-1:0] line_locked;
-  logic [MSHR_ENTRIES-1:0] free_ready;
-  logic [ DCACHE_SETS-1:0] set_busy;
-  logic [          ID_W:0] free_count;
+  mshr_entry_t  [  MSHR_ENTRIES-1:0]                     entry_q;
+  logic         [  MSHR_ENTRIES-1:0]                     merge_ok;
+  logic         [  MSHR_ENTRIES-1:0]                     line_locked;
+  logic         [   DCACHE_SETS-1:0]                     set_busy;
+  logic         [   DCACHE_SETS-1:0]                     victim_busy;
+  logic         [            ID_W:0]                     free_count;
+  logic                                                  slot_free;
+  logic         [  MSHR_ENTRIES-1:0]                     free_now;
 
-  always_comb begin
-    set_busy   = '0;
-    free_count = '0;
-    for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
-      entry_valid[i] = entry_q[i].valid;
-      merge_ok[i]    = entry_q[i].valid && (entry_q[i].phase != PHASE_INSTALL_BUSY) &&
-                       (entry_q[i].phase != PHASE_DONE);
-      line_locked[i] = entry_q[i].valid &&
-                       ((entry_q[i].phase == PHASE_PROBE_BUSY) ||
-                        (entry_q[i].phase == PHASE_INSTALL_BUSY) ||
-                        ((entry_q[i].phase == PHASE_DONE) &&
-                         (entry_q[i].wake_pending || entry_q[i].own_ready)));
-      free_ready[i]  = entry_q[i].valid && (entry_q[i].phase == PHASE_DONE) &&
-                       !entry_q[i].ack_pending && !entry_q[i].wake_pending &&
-                       !entry_q[i].follow && !entry_q[i].own_ready &&
-                       (entry_q[i].victim == VICTIM_NONE);
-      if (!entry_q[i].valid) begin
-        free_count = free_count + 1'b1;
-      end
-
-      // A probe or victim choice in flight hides a way not yet reserved
-      if (entry_q[i].valid && ((entry_q[i].phase == PHASE_PROBE_BUSY) ||
-                               (entry_q[i].phase == PHASE_VICTIM_BUSY))) begin
-        set_busy[set_of(entry_q[i].line)] = 1'b1;
-      end
-    end
-  end
+  mshr_intake_e [    REQUESTERS-1:0]                     intake_kind;
+  logic         [    REQUESTERS-1:0][          ID_W-1:0] intake_id;
+  logic         [    REQUESTERS-1:0][LINE_ADDR_BITS-1:0] intake_line;
+  logic         [   SB_IDX_BITS-1:0]                     own_req_entry;
+  logic                                                  own_blocked;
+  logic         [          ID_W-1:0]                     own_blocker;
 
   // ===========================================================================
   // Post-fill hold
   // ===========================================================================
   // A filled line shifts through HOLD_CYCLES stages. Snoops to it wait, misses
   // to it replay, and its way is kept out of victim choice.
-  logic [HOLD_CYCLES-1:0]                     hold_valid_q;
-  logic [HOLD_CYCLES-1:0][LINE_ADDR_BITS-1:0] hold_line_q;
-  logic [HOLD_CYCLES-1:0][      WAY_BITS-1:0] hold_way_q;
-  logic                                       hold_push;
-
-  function automatic logic hold_hit(logic [HOLD_CYCLES-1:0] valid,
-                                    logic [HOLD_CYCLES-1:0][LINE_ADDR_BITS-1:0] lines,
-                                    logic [LINE_ADDR_BITS-1:0] line);
-    logic hit;
-    hit = 1'b0;
-    for (int unsigned i = 0; i < HOLD_CYCLES; i++) begin
-      hit |= valid[i] && (lines[i] == line);
-    end
-    return hit;
-  endfunction
+  logic         [   HOLD_CYCLES-1:0]                     hold_valid_q;
+  logic         [   HOLD_CYCLES-1:0][LINE_ADDR_BITS-1:0] hold_line_q;
+  logic         [   HOLD_CYCLES-1:0][      WAY_BITS-1:0] hold_way_q;
+  logic                                                  hold_push;
 
   // ===========================================================================
   // Coherence responses
   // ===========================================================================
-  logic                      rsp_mshr;
-  logic [          ID_W-1:0] rsp_id;
-  logic                      victim_now;
-  logic [LINE_ADDR_BITS-1:0] victim_now_line;
+  logic                                                  rsp_mshr;
+  logic         [          ID_W-1:0]                     rsp_id;
+  logic                                                  victim_now;
+  logic         [LINE_ADDR_BITS-1:0]                     victim_now_line;
+  logic         [      SET_BITS-1:0]                     victim_index;
+  logic                                                  install_done;
 
   assign rsp_mshr        = coh_rsp_i.valid && (coh_rsp_i.op != COH_SNP_SHARED) &&
                            (coh_rsp_i.op != COH_SNP_INVAL);
   assign rsp_id = coh_rsp_i.id[ID_W-1:0];
   assign victim_now      = rsp_mshr && (coh_rsp_i.op == COH_VICTIM) && !coh_rsp_i.retry &&
                            (coh_rsp_i.state != MESI_I);
-  assign victim_now_line = {coh_rsp_i.tag, entry_q[rsp_id].line[IN_PAGE_BITS-1:0]};
+  assign victim_now_line = {coh_rsp_i.tag, victim_index};
+
+  // A finished install wakes its loads and sends GrantAck straight from the
+  // response, one cycle ahead of the arbiters
+  assign install_done    = rsp_mshr && !coh_rsp_i.retry &&
+                           ((coh_rsp_i.op == COH_INSTALL) || (coh_rsp_i.op == COH_SET_STATE));
+
+  // ===========================================================================
+  // Victim line address
+  // ===========================================================================
+  // A victim response names the tag PA[43:12] and nothing of the index above
+  // the set. With fewer than 64 sets those bits are kept here per way, written
+  // by every install as the dcache writes its own copy, because the victim
+  // need not share them with the line that chose it.
+  if (HIGH_BITS > 0) begin : g_high
+    logic [DCACHE_SETS-1:0][DCACHE_WAYS-1:0][HIGH_BITS-1:0] high_q;
+    logic [      SET_W-1:0]                                 rsp_set;
+    logic                                                   install_line;
+
+    assign rsp_set      = set_of(entry_q[rsp_id].line);
+    assign install_line = install_done && (coh_rsp_i.op == COH_INSTALL);
+    assign victim_index = {high_q[rsp_set][coh_rsp_i.way], rsp_set};
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        high_q <= '0;
+      end else if (install_line) begin
+        high_q[rsp_set][entry_q[rsp_id].way] <= entry_q[rsp_id].line[SET_BITS-1:SET_W];
+      end
+    end
+  end else begin : g_no_high
+    assign victim_index = entry_q[rsp_id].line[SET_BITS-1:0];
+  end
 
   // ===========================================================================
   // L2 grant decode
   // ===========================================================================
   logic            gnt_ready_q;
   logic            gnt_fire;
+  logic            gnt_data;
   logic [ID_W-1:0] gnt_id;
   logic            wback_now;
 
   assign l2_gnt_ready_o = gnt_ready_q;
   assign gnt_fire       = l2_gnt_valid_i && gnt_ready_q;
+  assign gnt_data       = gnt_fire && (l2_gnt_i.op == GNT_DATA);
   assign gnt_id         = l2_gnt_i.id[ID_W-1:0];
   assign wback_now      = gnt_fire && (l2_gnt_i.op == GNT_WB_ACK);
 
   // ===========================================================================
   // Request intake
   // ===========================================================================
-  // Requester 0 is the registered ownership request, requesters 1 and up are
-  // the load pipes in S3. Earlier requesters allocate first, and a later one
-  // to the same line joins their outcome.
-  own_req_t                                          own_q;
-  logic                                              own_consume;
-  logic                                              load_full;
-  logic                                              load_alloc;
-
-  logic         [REQUESTERS-1:0]                     intake_valid;
-  logic         [REQUESTERS-1:0][LINE_ADDR_BITS-1:0] intake_line;
-  logic         [REQUESTERS-1:0][               1:0] intake_need;
-  miss_status_e [REQUESTERS-1:0]                     intake_status;
-  logic         [REQUESTERS-1:0][          ID_W-1:0] intake_id;
-  intake_e      [REQUESTERS-1:0]                     intake_kind;
-  logic         [REQUESTERS-1:0]                     intake_victim_hit;
-  logic         [      ID_W-1:0]                     own_blocker;
-
-  // After a FULL answer a freed MSHR is left to the loads, which replay only
-  // some cycles after release_o. An ownership request that has waited
-  // OWN_PATIENCE cycles may take the reserved MSHR, because every MSHR
-  // completes without help from the store buffer.
-  localparam int unsigned OWN_PATIENCE = 32;
-  localparam int unsigned WAIT_W = $clog2(OWN_PATIENCE + 1);
-
-  logic              full_seen_q;
-  logic [WAIT_W-1:0] own_wait_q;
-  logic              own_urgent;
-  logic [       1:0] own_need;
-
-  assign own_urgent = own_q.head || (own_wait_q == WAIT_W'(OWN_PATIENCE));
-  assign own_need   = own_urgent ? 2'd1 : (full_seen_q ? 2'd3 : 2'd2);
-
-  always_comb begin
-    intake_valid[0] = own_q.valid;
-    intake_line[0]  = own_q.line;
-    intake_need[0]  = own_need;
-    for (int unsigned p = 0; p < LOAD_PIPES; p++) begin
-      intake_valid[p+1] = miss_req_i[p].valid;
-      intake_line[p+1]  = miss_req_i[p].line;
-      intake_need[p+1]  = 2'd2;
-    end
-  end
-
-  always_comb begin
-    logic [        MSHR_ENTRIES-1:0] avail;
-    logic [                  ID_W:0] free_left;
-    logic [          REQUESTERS-1:0] took_set;
-    logic                            hit;
-    logic [                ID_W-1:0] hit_id;
-    logic                            held;
-    logic                            same;
-    logic [$clog2(REQUESTERS+1)-1:0] same_index;
-    logic                            set_taken;
-    logic                            found;
-
-    avail      = ~entry_valid;
-    free_left  = free_count;
-    took_set   = '0;
-    hit        = 1'b0;
-    hit_id     = '0;
-    held       = 1'b0;
-    same       = 1'b0;
-    same_index = '0;
-    set_taken  = 1'b0;
-    found      = 1'b0;
-
-    for (int unsigned r = 0; r < REQUESTERS; r++) begin
-      intake_status[r]     = MISS_RETRY;
-      intake_id[r]         = '0;
-      intake_kind[r]       = INTAKE_NONE;
-      intake_victim_hit[r] = 1'b0;
-
-      hit                  = 1'b0;
-      hit_id               = '0;
-      for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
-        if (entry_q[i].valid && entry_q[i].line == intake_line[r]) begin
-          hit    = 1'b1;
-          hit_id = ID_W'(i);
-        end
-        if (entry_q[i].valid && entry_q[i].victim != VICTIM_NONE &&
-            entry_q[i].victim_line == intake_line[r] &&
-            !(wback_now && gnt_id == ID_W'(i))) begin
-          intake_victim_hit[r] = 1'b1;
-        end
-      end
-      if (victim_now && victim_now_line == intake_line[r]) begin
-        intake_victim_hit[r] = 1'b1;
-      end
-      held       = hold_hit(hold_valid_q, hold_line_q, intake_line[r]);
-
-      same       = 1'b0;
-      same_index = '0;
-      set_taken  = 1'b0;
-      for (int unsigned q = 0; q < r; q++) begin
-        if (intake_valid[q] && intake_line[q] == intake_line[r] && !same) begin
-          same       = 1'b1;
-          same_index = ($clog2(REQUESTERS + 1))'(q);
-        end
-        if (took_set[q] && set_of(intake_line[q]) == set_of(intake_line[r])) begin
-          set_taken = 1'b1;
-        end
-      end
-
-      if (intake_valid[r]) begin
-        if (same) begin
-          if (intake_kind[same_index] != INTAKE_NONE) begin
-            intake_status[r] = MISS_WAIT;
-            intake_id[r]     = intake_id[same_index];
-          end
-        end else if (hit) begin
-          if (merge_ok[hit_id]) begin
-            intake_status[r] = MISS_WAIT;
-            intake_id[r]     = hit_id;
-            intake_kind[r]   = INTAKE_MERGE;
-          end
-        end else if (r != 0 && (intake_victim_hit[r] || held)) begin
-          intake_status[r] = MISS_RETRY;
-        end else if (set_taken) begin
-          intake_status[r] = MISS_RETRY;
-        end else if (free_left < (ID_W + 1)'(intake_need[r])) begin
-          intake_status[r] = MISS_FULL;
-        end else begin
-          found = 1'b0;
-          for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
-            if (avail[i] && !found) begin
-              found        = 1'b1;
-              intake_id[r] = ID_W'(i);
-            end
-          end
-          avail[intake_id[r]] = 1'b0;
-          free_left           = free_left - 1'b1;
-          took_set[r]         = 1'b1;
-          intake_status[r]    = MISS_WAIT;
-          intake_kind[r]      = INTAKE_ALLOC;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    own_blocker = '0;
-    for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
-      if (entry_q[i].valid && entry_q[i].victim != VICTIM_NONE &&
-          entry_q[i].victim_line == own_q.line) begin
-        own_blocker = ID_W'(i);
-      end
-    end
-    if (victim_now && victim_now_line == own_q.line) begin
-      own_blocker = rsp_id;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned p = 0; p < LOAD_PIPES; p++) begin
-      miss_rsp_o[p].status = intake_status[p+1];
-      miss_rsp_o[p].id     = MSHR_ID_BITS'(intake_id[p+1]);
-    end
-  end
-
-  // Ownership request register
-  assign own_req_ready_o = active_q && !own_q.valid;
-  assign own_consume     = own_q.valid && (intake_kind[0] != INTAKE_NONE);
-
-  always_comb begin
-    load_full  = 1'b0;
-    load_alloc = 1'b0;
-    for (int unsigned r = 1; r < REQUESTERS; r++) begin
-      load_full |= intake_valid[r] && (intake_status[r] == MISS_FULL);
-      load_alloc |= intake_kind[r] == INTAKE_ALLOC;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      own_q       <= '0;
-      active_q    <= 1'b0;
-      full_seen_q <= 1'b0;
-      own_wait_q  <= '0;
-    end else begin
-      active_q    <= 1'b1;
-      full_seen_q <= (full_seen_q || load_full) && !load_alloc;
-      if (!own_q.valid || own_consume) begin
-        own_wait_q <= '0;
-      end else if (own_wait_q != WAIT_W'(OWN_PATIENCE)) begin
-        own_wait_q <= own_wait_q + 1'b1;
-      end
-      if (own_req_i.valid && own_req_ready_o) begin
-        own_q <= own_req_i;
-      end else if (own_consume) begin
-        own_q.valid <= 1'b0;
-      end
-    end
-  end
+  tnl_mshr_intake #(
+      .MSHR_ENTRIES(MSHR_ENTRIES),
+      .LOAD_PIPES  (LOAD_PIPES),
+      .DCACHE_SETS (DCACHE_SETS)
+  ) u_intake (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .miss_req_i       (miss_req_i),
+      .miss_rsp_o       (miss_rsp_o),
+      .own_req_i        (own_req_i),
+      .own_req_ready_o  (own_req_ready_o),
+      .own_entry_o      (own_req_entry),
+      .entry_i          (entry_q),
+      .merge_ok_i       (merge_ok),
+      .free_count_i     (free_count),
+      .hold_valid_i     (hold_valid_q),
+      .hold_line_i      (hold_line_q),
+      .victim_now_i     (victim_now),
+      .victim_now_id_i  (rsp_id),
+      .victim_now_line_i(victim_now_line),
+      .wback_now_i      (wback_now),
+      .wback_id_i       (gnt_id),
+      .kind_o           (intake_kind),
+      .id_o             (intake_id),
+      .line_o           (intake_line),
+      .own_blocked_o    (own_blocked),
+      .own_blocker_o    (own_blocker)
+  );
 
   // ===========================================================================
   // Snoop engine
@@ -452,7 +239,10 @@ module tnl_mshr
   logic    [   WBB_ENTRIES-1:0]                     wbb_release_mask;
 
   always_comb begin
-    snoop_blocked = hold_hit(hold_valid_q, hold_line_q, snoop_issue_line);
+    snoop_blocked = 1'b0;
+    for (int unsigned k = 0; k < HOLD_CYCLES; k++) begin
+      snoop_blocked |= hold_valid_q[k] && (hold_line_q[k] == snoop_issue_line);
+    end
     for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
       snoop_blocked |= line_locked[i] && (entry_q[i].line == snoop_issue_line);
     end
@@ -531,7 +321,7 @@ module tnl_mshr
   );
 
   // Victim response: capture a dirty line, return the reservation otherwise
-  assign wbb_fill_index = entry_q[rsp_id].victim_wbb;
+  assign wbb_fill_index = entry_q[rsp_id].victim_wbb[WBB_W-1:0];
   assign wbb_fill       = rsp_mshr && (coh_rsp_i.op == COH_VICTIM) && !coh_rsp_i.retry &&
                           (coh_rsp_i.state == MESI_M);
   assign wbb_cancel     = rsp_mshr && (coh_rsp_i.op == COH_VICTIM) &&
@@ -636,182 +426,76 @@ module tnl_mshr
   assign coh_req_o = coh_q;
 
   // ===========================================================================
-  // REQ channel
+  // L2 channels
   // ===========================================================================
-  l2_req_t                    req_q;
-  logic                       req_valid_q;
-  logic                       req_load;
-  logic    [MSHR_ENTRIES-1:0] req_want;
-  logic                       req_arb_valid;
-  logic    [        ID_W-1:0] req_arb_index;
-  logic    [MSHR_ENTRIES-1:0] req_arb_grant;
-  logic                       req_take_any;
-  logic    [MSHR_ENTRIES-1:0] req_take;
+  logic [MSHR_ENTRIES-1:0] req_take;
+  logic                    req_direct;
+  logic [        ID_W-1:0] req_direct_id;
+  logic                    ack_direct;
+  logic                    victim_direct;
+  logic [MSHR_ENTRIES-1:0] ack_take;
+  logic [MSHR_ENTRIES-1:0] victim_take;
+  logic                    gnt_park;
+  logic [MSHR_ENTRIES-1:0] copy_take;
+  logic                    copy_beat;
 
-  assign req_load = !req_valid_q || l2_req_ready_i;
-
-  always_comb begin
-    for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
-      req_want[i] = entry_q[i].valid && (entry_q[i].phase == PHASE_REQUEST) && !entry_q[i].blocked;
-    end
-  end
-
-  tnl_rr_arb #(
-      .N(MSHR_ENTRIES)
-  ) u_req_arb (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (req_want),
-      .take_i (req_take_any),
-      .valid_o(req_arb_valid),
-      .index_o(req_arb_index),
-      .grant_o(req_arb_grant)
+  tnl_mshr_l2 #(
+      .MSHR_ENTRIES(MSHR_ENTRIES),
+      .WBB_ENTRIES (WBB_ENTRIES),
+      .LOAD_PIPES  (LOAD_PIPES),
+      .DCACHE_SETS (DCACHE_SETS),
+      .EARLY_SLOTS (EARLY_SLOTS)
+  ) u_l2 (
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
+      .entry_i                  (entry_q),
+      .victim_busy_i            (victim_busy),
+      .slot_free_i              (slot_free),
+      .intake_kind_i            (intake_kind),
+      .intake_id_i              (intake_id),
+      .intake_line_i            (intake_line),
+      .l2_req_valid_o           (l2_req_valid_o),
+      .l2_req_ready_i           (l2_req_ready_i),
+      .l2_req_o                 (l2_req_o),
+      .req_take_o               (req_take),
+      .req_direct_o             (req_direct),
+      .req_direct_id_o          (req_direct_id),
+      .l2_rsp_valid_o           (l2_rsp_valid_o),
+      .l2_rsp_ready_i           (l2_rsp_ready_i),
+      .l2_rsp_o                 (l2_rsp_o),
+      .snoop_rsp_valid_i        (snoop_rsp_valid),
+      .snoop_rsp_i              (snoop_rsp),
+      .snoop_rsp_release_i      (snoop_rsp_release),
+      .snoop_rsp_release_index_i(snoop_rsp_release_index),
+      .snoop_rsp_take_o         (snoop_rsp_take),
+      .install_done_i           (install_done),
+      .victim_now_i             (victim_now),
+      .rsp_id_i                 (rsp_id),
+      .victim_now_line_i        (victim_now_line),
+      .victim_dirty_i           (coh_rsp_i.state == MESI_M),
+      .victim_data_i            (coh_rsp_i.data[BEAT_BITS-1:0]),
+      .ack_direct_o             (ack_direct),
+      .victim_direct_o          (victim_direct),
+      .ack_take_o               (ack_take),
+      .victim_take_o            (victim_take),
+      .wbb_fill_index_i         (wbb_fill_index),
+      .wbb_claimed_i            (wbb_claimed),
+      .wbb_read_data_i          (wbb_read_data),
+      .wbb_start_o              (wbb_start),
+      .wbb_start_index_o        (wbb_start_index),
+      .wbb_read_index_o         (wbb_read_index),
+      .wbb_release_o            (wbb_release),
+      .wbb_release_index_o      (wbb_release_index),
+      .gnt_data_i               (gnt_data),
+      .gnt_id_i                 (gnt_id),
+      .gnt_error_i              (l2_gnt_i.error),
+      .gnt_beat_i               (l2_gnt_i.beat),
+      .gnt_payload_i            (l2_gnt_i.data),
+      .gnt_park_o               (gnt_park),
+      .copy_take_o              (copy_take),
+      .copy_beat_o              (copy_beat),
+      .fill_o                   (fill_o)
   );
-
-  assign req_take_any = req_load && req_arb_valid;
-  assign req_take     = req_take_any ? req_arb_grant : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_valid_q <= 1'b0;
-      req_q       <= '0;
-    end else if (req_load) begin
-      req_valid_q <= req_take_any;
-      if (req_take_any) begin
-        req_q      <= '0;
-        req_q.op   <= entry_q[req_arb_index].op;
-        req_q.id   <= TXN_ID_BITS'(req_arb_index);
-        req_q.addr <= {entry_q[req_arb_index].line, {LINE_OFF_BITS{1'b0}}};
-        req_q.size <= SIZE_8;
-      end
-    end
-  end
-
-  assign l2_req_valid_o = req_valid_q;
-  assign l2_req_o       = req_q;
-
-  // ===========================================================================
-  // RSP channel
-  // ===========================================================================
-  // Priority: second WriteBack flit, snoop response, then GrantAck, WriteBack
-  // or Evict of one entry in round-robin order.
-  l2_rsp_t                    rsp_q;
-  logic                       rsp_valid_q;
-  logic                       rsp_release_q;
-  logic    [       WBB_W-1:0] rsp_release_index_q;
-  logic                       wb_second_q;
-  logic    [       WBB_W-1:0] wb_index_q;
-  l2_rsp_t                    wb_head_q;
-  logic                       rsp_load;
-  logic    [MSHR_ENTRIES-1:0] rsp_want;
-  logic                       rsp_arb_valid;
-  logic    [        ID_W-1:0] rsp_arb_index;
-  logic    [MSHR_ENTRIES-1:0] rsp_arb_grant;
-  logic                       rsp_mshr_take;
-  logic    [MSHR_ENTRIES-1:0] ack_take;
-  logic    [MSHR_ENTRIES-1:0] victim_take;
-  // Only the RSP fields of the chosen entry are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  entry_t                     rsp_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign rsp_load = !rsp_valid_q || l2_rsp_ready_i;
-
-  always_comb begin
-    for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
-      rsp_want[i] = entry_q[i].valid &&
-                    (entry_q[i].ack_pending || (entry_q[i].victim == VICTIM_EVICT) ||
-                     ((entry_q[i].victim == VICTIM_WRITEBACK) &&
-                      !wbb_claimed[entry_q[i].victim_wbb]));
-    end
-  end
-
-  tnl_rr_arb #(
-      .N(MSHR_ENTRIES)
-  ) u_rsp_arb (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (rsp_want),
-      .take_i (rsp_mshr_take),
-      .valid_o(rsp_arb_valid),
-      .index_o(rsp_arb_index),
-      .grant_o(rsp_arb_grant)
-  );
-
-  assign rsp_entry = entry_q[rsp_arb_index];
-  assign snoop_rsp_take = rsp_load && !wb_second_q && snoop_rsp_valid;
-  assign rsp_mshr_take = rsp_load && !wb_second_q && !snoop_rsp_valid && rsp_arb_valid;
-  assign wbb_start       = rsp_mshr_take && !rsp_entry.ack_pending &&
-                           (rsp_entry.victim == VICTIM_WRITEBACK);
-  assign wbb_start_index = rsp_entry.victim_wbb;
-  assign wbb_read_index = wb_second_q ? wb_index_q : rsp_entry.victim_wbb;
-  assign wbb_release = rsp_valid_q && l2_rsp_ready_i && rsp_release_q;
-  assign wbb_release_index = rsp_release_index_q;
-
-  always_comb begin
-    for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
-      ack_take[i]    = rsp_mshr_take && rsp_arb_grant[i] && entry_q[i].ack_pending;
-      victim_take[i] = rsp_mshr_take && rsp_arb_grant[i] && !entry_q[i].ack_pending;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_q               <= '0;
-      rsp_valid_q         <= 1'b0;
-      rsp_release_q       <= 1'b0;
-      rsp_release_index_q <= '0;
-      wb_second_q         <= 1'b0;
-      wb_index_q          <= '0;
-      wb_head_q           <= '0;
-    end else if (rsp_load) begin
-      rsp_valid_q   <= 1'b0;
-      rsp_release_q <= 1'b0;
-      if (wb_second_q) begin
-        rsp_valid_q         <= 1'b1;
-        rsp_q               <= wb_head_q;
-        rsp_q.beat          <= 1'b1;
-        rsp_q.last          <= 1'b1;
-        rsp_q.data          <= wbb_read_data[LINE_BITS-1:BEAT_BITS];
-        rsp_release_q       <= 1'b1;
-        rsp_release_index_q <= wb_index_q;
-        wb_second_q         <= 1'b0;
-      end else if (snoop_rsp_take) begin
-        rsp_valid_q         <= 1'b1;
-        rsp_q               <= snoop_rsp;
-        rsp_release_q       <= snoop_rsp_release;
-        rsp_release_index_q <= snoop_rsp_release_index;
-      end else if (rsp_mshr_take) begin
-        rsp_valid_q <= 1'b1;
-        rsp_q       <= '0;
-        rsp_q.id    <= TXN_ID_BITS'(rsp_arb_index);
-        rsp_q.last  <= 1'b1;
-        if (rsp_entry.ack_pending) begin
-          rsp_q.op   <= RSP_GRANT_ACK;
-          rsp_q.line <= rsp_entry.line;
-        end else if (rsp_entry.victim == VICTIM_WRITEBACK) begin
-          rsp_q.op           <= RSP_WRITEBACK;
-          rsp_q.line         <= rsp_entry.victim_line;
-          rsp_q.has_data     <= 1'b1;
-          rsp_q.last         <= 1'b0;
-          rsp_q.data         <= wbb_read_data[BEAT_BITS-1:0];
-          wb_second_q        <= 1'b1;
-          wb_index_q         <= rsp_entry.victim_wbb;
-          wb_head_q          <= '0;
-          wb_head_q.op       <= RSP_WRITEBACK;
-          wb_head_q.id       <= TXN_ID_BITS'(rsp_arb_index);
-          wb_head_q.line     <= rsp_entry.victim_line;
-          wb_head_q.has_data <= 1'b1;
-        end else begin
-          rsp_q.op   <= RSP_EVICT;
-          rsp_q.line <= rsp_entry.victim_line;
-        end
-      end
-    end
-  end
-
-  assign l2_rsp_valid_o = rsp_valid_q;
-  assign l2_rsp_o       = rsp_q;
 
   // ===========================================================================
   // Wake, ownership response, release, bus error
@@ -833,7 +517,6 @@ module tnl_mshr
 
   logic                          release_q;
   bus_error_t                    bus_error_q;
-  logic       [MSHR_ENTRIES-1:0] free_now;
 
   always_comb begin
     for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
@@ -848,7 +531,7 @@ module tnl_mshr
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .req_i  (wake_want),
-      .take_i (1'b1),
+      .take_i (!install_done),
       .valid_o(wake_arb_valid),
       .index_o(wake_arb_index),
       .grant_o(wake_arb_grant)
@@ -866,8 +549,11 @@ module tnl_mshr
       .grant_o(own_arb_grant)
   );
 
-  assign wake_take = wake_arb_valid ? wake_arb_grant : '0;
-  assign hold_push = wake_arb_valid && !entry_q[wake_arb_index].error;
+  logic [ID_W-1:0] wake_index;
+
+  assign wake_take  = (wake_arb_valid && !install_done) ? wake_arb_grant : '0;
+  assign wake_index = install_done ? rsp_id : wake_arb_index;
+  assign hold_push  = install_done || (wake_arb_valid && !entry_q[wake_arb_index].error);
 
   // Lowest waiting store-buffer entry of the chosen MSHR
   always_comb begin
@@ -884,8 +570,6 @@ module tnl_mshr
     end
   end
 
-  assign free_now = free_ready;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wake_q       <= '0;
@@ -901,13 +585,13 @@ module tnl_mshr
       release_q <= |free_now;
 
       wake_q <= '0;
-      if (wake_arb_valid) begin
+      if (install_done || wake_arb_valid) begin
         wake_q.valid <= 1'b1;
-        wake_q.id    <= MSHR_ID_BITS'(wake_arb_index);
-        wake_q.error <= entry_q[wake_arb_index].error;
-        wake_q.line  <= entry_q[wake_arb_index].line;
-        wake_q.state <= entry_q[wake_arb_index].error ? MESI_I : entry_q[wake_arb_index].state;
-        wake_q.way   <= entry_q[wake_arb_index].way;
+        wake_q.id    <= MSHR_ID_BITS'(wake_index);
+        wake_q.error <= entry_q[wake_index].error;
+        wake_q.line  <= entry_q[wake_index].line;
+        wake_q.state <= entry_q[wake_index].error ? MESI_I : entry_q[wake_index].state;
+        wake_q.way   <= entry_q[wake_index].way;
       end
 
       own_rsp_q <= '0;
@@ -928,8 +612,8 @@ module tnl_mshr
       end
 
       hold_valid_q <= {hold_valid_q[HOLD_CYCLES-2:0], hold_push};
-      hold_line_q  <= {hold_line_q[HOLD_CYCLES-2:0], entry_q[wake_arb_index].line};
-      hold_way_q   <= {hold_way_q[HOLD_CYCLES-2:0], entry_q[wake_arb_index].way};
+      hold_line_q  <= {hold_line_q[HOLD_CYCLES-2:0], entry_q[wake_index].line};
+      hold_way_q   <= {hold_way_q[HOLD_CYCLES-2:0], entry_q[wake_index].way};
     end
   end
 
@@ -939,288 +623,79 @@ module tnl_mshr
   assign bus_error_o = bus_error_q;
 
   // ===========================================================================
-  // Fill beats
+  // Entry table
   // ===========================================================================
-  dc_fill_t fill_q;
+  logic [MSHR_ENTRIES-1:0] own_take;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_q <= '0;
-    end else begin
-      fill_q       <= '0;
-      fill_q.valid <= gnt_fire && (l2_gnt_i.op == GNT_DATA) && !l2_gnt_i.error;
-      fill_q.set   <= SET_BITS'(set_of(entry_q[gnt_id].line));
-      fill_q.way   <= entry_q[gnt_id].way;
-      fill_q.beat  <= l2_gnt_i.beat;
-      fill_q.data  <= l2_gnt_i.data;
-    end
-  end
+  assign own_take = own_arb_valid ? own_arb_grant : '0;
 
-  assign fill_o = fill_q;
-
-  // ===========================================================================
-  // Entry next state
-  // ===========================================================================
-  always_comb begin
-    entry_d = entry_q;
-
-    for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
-
-      // Merge of an ownership request
-      if (intake_kind[0] == INTAKE_MERGE && intake_id[0] == ID_W'(i)) begin
-        entry_d[i].owners[own_q.entry[SB_W-1:0]] = 1'b1;
-        if (entry_q[i].phase == PHASE_VICTIM || entry_q[i].phase == PHASE_VICTIM_BUSY) begin
-          entry_d[i].op = REQ_READ_UNIQUE;
-        end
-      end
-
-      // Coherence operation sent
-      if (coh_take[i]) begin
-        case (entry_q[i].phase)
-          PHASE_PROBE: entry_d[i].phase = PHASE_PROBE_BUSY;
-          PHASE_VICTIM: begin
-            entry_d[i].phase      = PHASE_VICTIM_BUSY;
-            entry_d[i].victim_wbb = wbb_free_index;
-          end
-          default:     entry_d[i].phase = PHASE_INSTALL_BUSY;
-        endcase
-      end
-
-      // Coherence response
-      if (rsp_mshr && rsp_id == ID_W'(i)) begin
-        case (entry_q[i].phase)
-          PHASE_PROBE_BUSY: begin
-            if (coh_rsp_i.retry) begin
-              entry_d[i].phase = PHASE_PROBE;
-            end else if (coh_rsp_i.hit && (coh_rsp_i.state == MESI_M ||
-                                          coh_rsp_i.state == MESI_E)) begin
-              entry_d[i].phase        = PHASE_DONE;
-              entry_d[i].way_valid    = 1'b1;
-              entry_d[i].way          = coh_rsp_i.way;
-              entry_d[i].state        = coh_rsp_i.state;
-              entry_d[i].wake_pending = 1'b1;
-              entry_d[i].own_ready    = 1'b1;
-            end else if (coh_rsp_i.hit && coh_rsp_i.state == MESI_S) begin
-              entry_d[i].phase     = PHASE_REQUEST;
-              entry_d[i].op        = REQ_UPGRADE;
-              entry_d[i].way_valid = 1'b1;
-              entry_d[i].way       = coh_rsp_i.way;
-            end else begin
-              entry_d[i].phase = PHASE_VICTIM;
-              entry_d[i].op    = REQ_READ_UNIQUE;
-            end
-          end
-          PHASE_VICTIM_BUSY: begin
-            if (coh_rsp_i.retry) begin
-              entry_d[i].phase = PHASE_VICTIM;
-            end else begin
-              entry_d[i].phase       = PHASE_REQUEST;
-              entry_d[i].way_valid   = 1'b1;
-              entry_d[i].way         = coh_rsp_i.way;
-              entry_d[i].victim_line = victim_now_line;
-              case (coh_rsp_i.state)
-                MESI_M:         entry_d[i].victim = VICTIM_WRITEBACK;
-                MESI_E, MESI_S: entry_d[i].victim = VICTIM_EVICT;
-                default:        entry_d[i].victim = VICTIM_NONE;
-              endcase
-            end
-          end
-          default: begin
-            if (coh_rsp_i.retry) begin
-              entry_d[i].phase = PHASE_INSTALL;
-            end else begin
-              entry_d[i].phase        = PHASE_DONE;
-              entry_d[i].ack_pending  = 1'b1;
-              entry_d[i].wake_pending = 1'b1;
-              if (entry_q[i].owners != '0) begin
-                if (entry_q[i].state == MESI_S) begin
-                  entry_d[i].follow = 1'b1;
-                  entry_d[i].op     = REQ_UPGRADE;
-                end else begin
-                  entry_d[i].own_ready = 1'b1;
-                end
-              end
-            end
-          end
-        endcase
-      end
-
-      // Another entry's victim is this line: hold the request until its WbAck
-      if (victim_now && rsp_id != ID_W'(i) && entry_q[i].valid &&
-          entry_q[i].line == victim_now_line) begin
-        entry_d[i].blocked = 1'b1;
-        entry_d[i].blocker = rsp_id;
-      end
-      if (wback_now && entry_q[i].blocked && entry_q[i].blocker == gnt_id) begin
-        entry_d[i].blocked = 1'b0;
-      end
-
-      // Request sent
-      if (req_take[i]) begin
-        entry_d[i].phase = PHASE_GRANT;
-      end
-
-      // Grant
-      if (gnt_fire && gnt_id == ID_W'(i)) begin
-        case (l2_gnt_i.op)
-          GNT_DATA: begin
-            entry_d[i].error = entry_q[i].error || l2_gnt_i.error;
-            entry_d[i].state = l2_gnt_i.state;
-            if (l2_gnt_i.last) begin
-              if (entry_d[i].error) begin
-                entry_d[i].phase        = PHASE_DONE;
-                entry_d[i].ack_pending  = 1'b1;
-                entry_d[i].wake_pending = 1'b1;
-                if (entry_q[i].op == REQ_READ_SHARED) begin
-                  if (entry_d[i].owners != '0) begin
-                    entry_d[i].follow = 1'b1;
-                    entry_d[i].op     = REQ_READ_UNIQUE;
-                  end
-                end else begin
-                  entry_d[i].own_ready = entry_d[i].owners != '0;
-                  entry_d[i].own_error = 1'b1;
-                end
-              end else begin
-                entry_d[i].phase   = PHASE_INSTALL;
-                entry_d[i].no_data = 1'b0;
-              end
-            end
-          end
-          GNT_GRANT: begin
-            entry_d[i].phase   = PHASE_INSTALL;
-            entry_d[i].no_data = 1'b1;
-            entry_d[i].state   = MESI_M;
-          end
-          GNT_WB_ACK: begin
-            entry_d[i].victim = VICTIM_NONE;
-          end
-          default: ;
-        endcase
-      end
-
-      // RSP messages
-      if (ack_take[i]) begin
-        entry_d[i].ack_pending = 1'b0;
-      end
-      if (victim_take[i]) begin
-        entry_d[i].victim = VICTIM_SENT;
-      end
-
-      // A snoop took the write-back data: the line leaves as an Evict
-      if (entry_q[i].victim == VICTIM_WRITEBACK && wbb_release_mask[entry_q[i].victim_wbb] &&
-          wbb_claimed[entry_q[i].victim_wbb]) begin
-        entry_d[i].victim = VICTIM_EVICT;
-      end
-
-      // Wake and ownership response sent
-      if (wake_take[i]) begin
-        entry_d[i].wake_pending = 1'b0;
-      end
-      if (own_arb_valid && own_arb_grant[i]) begin
-        entry_d[i].owners = entry_q[i].owners & ~own_bit;
-        if ((entry_q[i].owners & ~own_bit) == '0) begin
-          entry_d[i].own_ready = 1'b0;
-          entry_d[i].own_error = 1'b0;
-        end
-      end
-
-      // Further request after the grant was acknowledged
-      if (entry_q[i].valid && entry_q[i].phase == PHASE_DONE && entry_q[i].follow &&
-          !entry_q[i].ack_pending && !entry_q[i].wake_pending) begin
-        entry_d[i].phase  = PHASE_REQUEST;
-        entry_d[i].follow = 1'b0;
-        entry_d[i].error  = 1'b0;
-      end
-
-      if (free_now[i]) begin
-        entry_d[i] = '0;
-      end
-
-      // Allocation
-      if (entry_q[i].valid == 1'b0) begin
-        for (int unsigned r = 0; r < REQUESTERS; r++) begin
-          if (intake_kind[r] == INTAKE_ALLOC && intake_id[r] == ID_W'(i)) begin
-            entry_d[i]       = '0;
-            entry_d[i].valid = 1'b1;
-            entry_d[i].line  = intake_line[r];
-            if (r == 0) begin
-              entry_d[i].phase                         = PHASE_PROBE;
-              entry_d[i].op                            = REQ_READ_UNIQUE;
-              entry_d[i].owners[own_q.entry[SB_W-1:0]] = 1'b1;
-              entry_d[i].blocked                       = intake_victim_hit[0];
-              entry_d[i].blocker                       = own_blocker;
-            end else begin
-              entry_d[i].phase = PHASE_VICTIM;
-              entry_d[i].op    = REQ_READ_SHARED;
-            end
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      entry_q <= '0;
-    end else begin
-      entry_q <= entry_d;
-    end
-  end
+  tnl_mshr_entry #(
+      .MSHR_ENTRIES(MSHR_ENTRIES),
+      .WBB_ENTRIES (WBB_ENTRIES),
+      .LOAD_PIPES  (LOAD_PIPES),
+      .DCACHE_SETS (DCACHE_SETS),
+      .SB_ENTRIES  (SB_ENTRIES),
+      .EARLY_SLOTS (EARLY_SLOTS)
+  ) u_entry (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .entry_o           (entry_q),
+      .merge_ok_o        (merge_ok),
+      .line_locked_o     (line_locked),
+      .set_busy_o        (set_busy),
+      .victim_busy_o     (victim_busy),
+      .free_count_o      (free_count),
+      .slot_free_o       (slot_free),
+      .free_o            (free_now),
+      .intake_kind_i     (intake_kind),
+      .intake_id_i       (intake_id),
+      .intake_line_i     (intake_line),
+      .own_entry_i       (own_req_entry),
+      .own_blocked_i     (own_blocked),
+      .own_blocker_i     (own_blocker),
+      .coh_take_i        (coh_take),
+      .wbb_free_index_i  (wbb_free_index),
+      .rsp_mshr_i        (rsp_mshr),
+      .rsp_id_i          (rsp_id),
+      .rsp_retry_i       (coh_rsp_i.retry),
+      .rsp_hit_i         (coh_rsp_i.hit),
+      .rsp_way_i         (coh_rsp_i.way),
+      .rsp_state_i       (coh_rsp_i.state),
+      .victim_now_i      (victim_now),
+      .victim_now_line_i (victim_now_line),
+      .req_take_i        (req_take),
+      .req_direct_i      (req_direct),
+      .req_direct_id_i   (req_direct_id),
+      .gnt_fire_i        (gnt_fire),
+      .gnt_id_i          (gnt_id),
+      .gnt_op_i          (l2_gnt_i.op),
+      .gnt_error_i       (l2_gnt_i.error),
+      .gnt_state_i       (l2_gnt_i.state),
+      .gnt_beat_i        (l2_gnt_i.beat),
+      .gnt_last_i        (l2_gnt_i.last),
+      .gnt_park_i        (gnt_park),
+      .copy_take_i       (copy_take),
+      .copy_beat_i       (copy_beat),
+      .ack_direct_i      (ack_direct),
+      .victim_direct_i   (victim_direct),
+      .ack_take_i        (ack_take),
+      .victim_take_i     (victim_take),
+      .wbb_claimed_i     (wbb_claimed),
+      .wbb_release_mask_i(wbb_release_mask),
+      .wake_take_i       (wake_take),
+      .own_take_i        (own_take),
+      .own_bit_i         (own_bit)
+  );
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
-`ifndef SYNTHESIS
-  logic [MSHR_ENTRIES-1:0] alloc_mask;
-  logic [MSHR_ENTRIES-1:0] line_unique;
-
-  always_comb begin
-    alloc_mask = '0;
-    for (int unsigned r = 0; r < REQUESTERS; r++) begin
-      if (intake_kind[r] == INTAKE_ALLOC) begin
-        alloc_mask[intake_id[r]] = 1'b1;
-      end
-    end
-    for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
-      line_unique[i] = 1'b1;
-      for (int unsigned j = 0; j < MSHR_ENTRIES; j++) begin
-        if (i != j && entry_q[i].valid && entry_q[j].valid &&
-            entry_q[i].line == entry_q[j].line) begin
-          line_unique[i] = 1'b0;
-        end
-      end
-    end
-  end
-
-  `TNL_ASSERT(a_one_mshr_per_line, &line_unique)
-  `TNL_ASSERT(a_alloc_free_entry, (alloc_mask & entry_valid) == '0)
-  `TNL_ASSERT(a_free_busy_entry, (free_now & ~entry_valid) == '0)
-  `TNL_ASSERT(a_gnt_ready_out_of_reset, active_q |-> l2_gnt_ready_o)
+  `TNL_ASSERT(a_gnt_ready_out_of_reset, $past(rst_ni) |-> l2_gnt_ready_o)
   `TNL_ASSERT(
       a_gnt_known_op,
       gnt_fire |-> (l2_gnt_i.op == GNT_DATA || l2_gnt_i.op == GNT_GRANT || l2_gnt_i.op == GNT_WB_ACK))
-  `TNL_ASSERT(
-      a_gnt_id_busy,
-      gnt_fire |-> ({{(TXN_ID_BITS - ID_W) {1'b0}}, gnt_id} == l2_gnt_i.id && entry_q[gnt_id].valid))
-  `TNL_ASSERT(a_grant_expected,
-              (gnt_fire && l2_gnt_i.op != GNT_WB_ACK) |-> (entry_q[gnt_id].phase == PHASE_GRANT))
-  `TNL_ASSERT(
-      a_grant_upgrade_only,
-      (gnt_fire && l2_gnt_i.op == GNT_GRANT) |-> (entry_q[gnt_id].op == REQ_UPGRADE && entry_q[gnt_id].way_valid))
-  `TNL_ASSERT(a_wback_expected, wback_now |-> (entry_q[gnt_id].victim == VICTIM_SENT))
-  `TNL_ASSERT(
-      a_coh_rsp_expected,
-      rsp_mshr |-> (entry_q[rsp_id].valid && (entry_q[rsp_id].phase == PHASE_PROBE_BUSY || entry_q[rsp_id].phase == PHASE_VICTIM_BUSY || entry_q[rsp_id].phase == PHASE_INSTALL_BUSY)))
-  `TNL_ASSERT(
-      a_rsp_flits_contiguous,
-      (rsp_valid_q && l2_rsp_ready_i && !rsp_q.last) |=> (rsp_valid_q && rsp_q.beat && rsp_q.op == $past
-      (rsp_q.op) && rsp_q.line == $past(rsp_q.line)))
-  `TNL_ASSERT_HANDSHAKE(a_req_stable, l2_req_valid_o, l2_req_ready_i, l2_req_o)
-  `TNL_ASSERT_HANDSHAKE(a_rsp_stable, l2_rsp_valid_o, l2_rsp_ready_i, l2_rsp_o)
+  `TNL_ASSERT(a_gnt_id_range, gnt_fire |-> ({{(TXN_ID_BITS - ID_W) {1'b0}}, gnt_id} == l2_gnt_i.id))
   `TNL_ASSERT_HANDSHAKE(a_coh_stable, coh_req_o.valid, coh_ready_i, coh_req_o)
   `TNL_ASSERT(a_own_rsp_owner, own_arb_valid |-> (own_bit != '0))
-  `TNL_ASSERT(a_no_fill_unreserved,
-              (gnt_fire && l2_gnt_i.op == GNT_DATA) |-> entry_q[gnt_id].way_valid)
-`endif
 
 endmodule

@@ -153,6 +153,6 @@ module tnl_wbb
   `TNL_ASSERT(a_claim_hit, claim_i |-> search_hit_o)
   `TNL_ASSERT(
       a_start_unclaimed,
-      start_i |-> (entry_q[start_index_i].full && !entry_q[start_index_i].claimed && !entry_q[start_index_i].started))
+      start_i |-> ((entry_q[start_index_i].full || (fill_i && fill_index_i == start_index_i)) && !entry_q[start_index_i].claimed && !entry_q[start_index_i].started))
 
 endmodule

@@ -12,9 +12,9 @@ module tb_mshr;
   parameter int unsigned LATENCY = 40;  // L2 latency, the maximum in random mode
   parameter int unsigned STREAM = 0;  // 1: streaming fill-rate measurement
   parameter int unsigned CYCLES = 30000;
+  parameter int unsigned DCACHE_SETS = 64;  // below 64 only for the proof configuration
 
   localparam int unsigned SB_ENTRIES = 16;
-  localparam int unsigned DCACHE_SETS = 64;
   localparam int unsigned LINE_BITS = LINE_BYTES * 8;
   localparam int unsigned USED_SETS = 4;
   localparam int unsigned USED_TAGS = 6;
@@ -26,6 +26,10 @@ module tb_mshr;
 
   typedef logic [LINE_ADDR_BITS-1:0] line_t;
   typedef logic [LINE_BITS-1:0] data_t;
+
+  function automatic int unsigned set_of(logic [LINE_ADDR_BITS-1:0] line);
+    return int'(line) % DCACHE_SETS;
+  endfunction
 
   // ===========================================================================
   // Clock, reset, DUT
@@ -174,35 +178,40 @@ module tb_mshr;
     logic       open;
   } other_txn_t;
 
-  home_req_t                  home_reqs          [          $];
-  l2_gnt_t                    gnt_queue          [          $];
-  wback_t                     wbacks             [          $];
-  l2_snp_t                    snp_queue          [          $];
-  other_txn_t                 other_txn          [        256];
-  logic        [         7:0] next_snoop_id;
-  int unsigned                grant_pending_id   [     line_t];
-  logic                       grant_error        [int unsigned];
-  int unsigned                bus_errors_expected[     line_t];
+  home_req_t home_reqs[$];
+  l2_gnt_t gnt_queue[$];
+  wback_t wbacks[$];
+  l2_snp_t snp_queue[$];
+  other_txn_t other_txn[256];
+  logic [7:0] next_snoop_id;
+  int unsigned grant_pending_id[line_t];
+  logic grant_error[int unsigned];
+  int unsigned bus_errors_expected[line_t];
+
+  // Interface rules on IDs and lines, tracked from the messages
+  int unsigned evicting_id[line_t];  // victim line -> id until WbAck
+  line_t victim_of_id[int unsigned];
+  logic ack_owed[int unsigned];  // grant given, GrantAck not seen
 
   // RSP message assembly
-  l2_rsp_t                    rsp_first;
-  logic                       rsp_have_first;
+  l2_rsp_t rsp_first;
+  logic rsp_have_first;
 
   // ===========================================================================
   // Cache model (coherence side)
   // ===========================================================================
-  logic        [TAG_BITS-1:0] cache_tag          [DCACHE_SETS]  [DCACHE_WAYS];
-  mesi_e                      cache_st           [DCACHE_SETS]  [DCACHE_WAYS];
-  data_t                      cache_data         [DCACHE_SETS]  [DCACHE_WAYS];
-  int unsigned                cache_lock         [DCACHE_SETS]  [DCACHE_WAYS];
-  coh_rsp_t                   coh_pipe           [          2];
-  line_t                      last_victim;
+  line_t cache_line[DCACHE_SETS][DCACHE_WAYS];
+  mesi_e cache_st[DCACHE_SETS][DCACHE_WAYS];
+  data_t cache_data[DCACHE_SETS][DCACHE_WAYS];
+  int unsigned cache_lock[DCACHE_SETS][DCACHE_WAYS];
+  coh_rsp_t coh_pipe[2];
+  line_t last_victim;
 
   function automatic int find_way(line_t line);
     int unsigned set;
-    set = int'(line[5:0]);
+    set = set_of(line);
     for (int w = 0; w < DCACHE_WAYS; w++) begin
-      if (cache_st[set][w] != MESI_I && cache_tag[set][w] == line[LINE_ADDR_BITS-1:6]) begin
+      if (cache_st[set][w] != MESI_I && cache_line[set][w] == line) begin
         return w;
       end
     end
@@ -214,7 +223,7 @@ module tb_mshr;
     int unsigned set;
     int          way;
     int unsigned candidates[$];
-    set          = int'(op.line[5:0]);
+    set          = set_of(op.line);
     result       = '0;
     result.valid = 1'b1;
     result.op    = op.op;
@@ -260,10 +269,19 @@ module tb_mshr;
           result.hit   = 1'b0;
           result.way   = WAY_BITS'(way);
           result.state = cache_st[set][way];
-          result.tag   = cache_tag[set][way];
+          result.tag   = cache_line[set][way][LINE_ADDR_BITS-1:6];
           if (cache_st[set][way] == MESI_M) begin
             result.data = cache_data[set][way];
-            last_victim = {cache_tag[set][way], op.line[5:0]};
+            last_victim = cache_line[set][way];
+          end
+          if (cache_st[set][way] != MESI_I) begin
+            line_t victim;
+            victim = cache_line[set][way];
+            if (victim_of_id.exists(int'(op.id))) begin
+              fail($sformatf("id %0d chose a second victim before its WbAck", op.id));
+            end
+            evicting_id[victim]       = int'(op.id);
+            victim_of_id[int'(op.id)] = victim;
           end
           cache_st[set][way] = MESI_I;
         end
@@ -275,8 +293,8 @@ module tb_mshr;
         if (way >= 0) begin
           fail($sformatf("install of %h that is already present", op.line));
         end
-        cache_tag[set][op.way] = op.line[LINE_ADDR_BITS-1:6];
-        cache_st[set][op.way]  = op.state;
+        cache_line[set][op.way] = op.line;
+        cache_st[set][op.way]   = op.state;
         if (cache_data[set][op.way] != ref_of(op.line)) begin
           fail($sformatf("installed data of %h differs from the reference", op.line));
         end
@@ -372,7 +390,7 @@ module tb_mshr;
       if (STREAM == 0 && chance(5) != 0) begin
         int unsigned set;
         int unsigned way;
-        set = $urandom % USED_SETS;
+        set = ($urandom % USED_SETS) % DCACHE_SETS;
         way = $urandom % DCACHE_WAYS;
         if (cache_st[set][way] inside {MESI_E, MESI_M}) begin
           cache_lock[set][way] = 1 + $urandom % 6;
@@ -398,7 +416,7 @@ module tb_mshr;
         if (!wake.error) begin
           if (find_way(wake.line) != int'(wake.way)) begin
             fail($sformatf("wake of %h but the line is not in way %0d", wake.line, wake.way));
-          end else if (cache_data[wake.line[5:0]][wake.way] != ref_of(wake.line)) begin
+          end else if (cache_data[set_of(wake.line)][wake.way] != ref_of(wake.line)) begin
             fail($sformatf("woken line %h holds stale data", wake.line));
           end
           fills++;
@@ -470,7 +488,7 @@ module tb_mshr;
           int way;
           int unsigned set;
           way = find_way(own_rsp.line);
-          set = int'(own_rsp.line[5:0]);
+          set = set_of(own_rsp.line);
           if (way != int'(own_rsp.way) || !(cache_st[set][way] inside {MESI_E, MESI_M})) begin
             fail($sformatf(
                  "own_rsp owned for %h but the line is not M or E in way %0d",
@@ -535,8 +553,18 @@ module tb_mshr;
 
       // ---- L2 home: REQ ----
       if (req_valid && req_ready) begin
-        void'(ref_of(req.addr[PA_BITS-1:LINE_OFF_BITS]));
+        line_t line;
+        line = req.addr[PA_BITS-1:LINE_OFF_BITS];
+        void'(ref_of(line));
         if (req.addr[LINE_OFF_BITS-1:0] != 0) fail("REQ address is not a line address");
+        if (evicting_id.exists(line)) begin
+          fail($sformatf(
+               "REQ for %h before the WbAck of its eviction by id %0d", line, evicting_id[line]));
+        end
+        if (ack_owed.exists(int'(req.id)) && ack_owed[int'(req.id)]) begin
+          fail($sformatf("REQ reuses id %0d before its GrantAck", req.id));
+        end
+
         home_reqs.push_back('{op: req.op, id: int'(req.id),
                             line: req.addr[PA_BITS-1:LINE_OFF_BITS],
                             due: cycle + ((STREAM != 0) ? LATENCY - 1 : ($urandom % LATENCY))});
@@ -624,6 +652,18 @@ module tb_mshr;
 
       // ---- L2 home: GNT (never waits) ----
       if (gnt_valid && !gnt_ready) fail("GNT not ready out of reset");
+      if (gnt_valid && gnt_ready) begin
+        if (gnt.op == GNT_WB_ACK) begin
+          if (!victim_of_id.exists(int'(gnt.id))) begin
+            fail($sformatf("WbAck for id %0d without a victim", gnt.id));
+          end else begin
+            evicting_id.delete(victim_of_id[int'(gnt.id)]);
+            victim_of_id.delete(int'(gnt.id));
+          end
+        end else if (gnt.last) begin
+          ack_owed[int'(gnt.id)] = 1'b1;
+        end
+      end
       if (gnt_queue.size() != 0) begin
         gnt_valid <= 1'b1;
         gnt       <= gnt_queue.pop_front();
@@ -721,7 +761,7 @@ module tb_mshr;
                 end else begin
                   int way;
                   way = find_way(rsp.line);
-                  if (way >= 0 && cache_st[rsp.line[5:0]][way] != MESI_S) begin
+                  if (way >= 0 && cache_st[set_of(rsp.line)][way] != MESI_S) begin
                     fail($sformatf("line %h still owned after SnpShared", rsp.line));
                   end
                   others[rsp.line] = 1;
@@ -731,6 +771,10 @@ module tb_mshr;
               end
             end
             RSP_GRANT_ACK: begin
+              if (!ack_owed.exists(int'(rsp.id)) || !ack_owed[int'(rsp.id)]) begin
+                fail($sformatf("GrantAck for id %0d without a grant", rsp.id));
+              end
+              ack_owed[int'(rsp.id)] = 1'b0;
               if (line_busy[rsp.line] != 1 || grant_pending_id[rsp.line] != int'(rsp.id)) begin
                 fail($sformatf("GrantAck for %h id %0d not expected", rsp.line, rsp.id));
               end
@@ -904,7 +948,7 @@ module tb_mshr;
         line[9:6]        = 4'(w);
         line[30]         = 1'b1;
         cache_lock[s][w] = 0;
-        cache_tag[s][w]  = line[LINE_ADDR_BITS-1:6];
+        cache_line[s][w] = line;
         void'(ref_of(line));
         reference[line] = random_line_data();
         home_us[line]   = HOME_OWNER;
@@ -949,10 +993,10 @@ module tb_mshr;
       int way;
       way = find_way(line);
       if (way >= 0) begin
-        if (cache_data[line[5:0]][way] != reference[line]) begin
+        if (cache_data[set_of(line)][way] != reference[line]) begin
           fail($sformatf("cached line %h differs from the reference", line));
         end
-        if (cache_st[line[5:0]][way] != MESI_M && memory[line] != reference[line]) begin
+        if (cache_st[set_of(line)][way] != MESI_M && memory[line] != reference[line]) begin
           fail($sformatf("clean line %h differs from home memory", line));
         end
       end else if (memory[line] != reference[line]) begin

@@ -1,0 +1,462 @@
+// =============================================================================
+// tnl_mshr_entry.sv : MSHR entry table and next state
+// =============================================================================
+
+module tnl_mshr_entry
+  import tnl_pkg::*;
+  import tnl_mshr_pkg::*;
+#(
+    parameter  int unsigned MSHR_ENTRIES = DEF_MSHR_ENTRIES,
+    parameter  int unsigned WBB_ENTRIES  = DEF_WBB_ENTRIES,
+    parameter  int unsigned LOAD_PIPES   = DEF_LOAD_PIPES,
+    parameter  int unsigned DCACHE_SETS  = DEF_DCACHE_SETS,
+    parameter  int unsigned SB_ENTRIES   = DEF_SB_ENTRIES,
+    parameter  int unsigned EARLY_SLOTS  = MAX_SLOTS,
+    localparam int unsigned ID_W         = $clog2(MSHR_ENTRIES),
+    localparam int unsigned WBB_W        = (WBB_ENTRIES > 1) ? $clog2(WBB_ENTRIES) : 1,
+    localparam int unsigned SLOT_W       = (EARLY_SLOTS > 1) ? $clog2(EARLY_SLOTS) : 1,
+    localparam int unsigned REQUESTERS   = LOAD_PIPES + 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Table and views
+    output mshr_entry_t [MSHR_ENTRIES-1:0] entry_o,
+    output logic        [MSHR_ENTRIES-1:0] merge_ok_o,
+    output logic        [MSHR_ENTRIES-1:0] line_locked_o,
+    output logic        [ DCACHE_SETS-1:0] set_busy_o,
+    output logic        [ DCACHE_SETS-1:0] victim_busy_o,
+    output logic        [          ID_W:0] free_count_o,
+    output logic                           slot_free_o,
+    output logic        [MSHR_ENTRIES-1:0] free_o,
+
+    // Intake
+    input mshr_intake_e [ REQUESTERS-1:0]                     intake_kind_i,
+    input logic         [ REQUESTERS-1:0][          ID_W-1:0] intake_id_i,
+    input logic         [ REQUESTERS-1:0][LINE_ADDR_BITS-1:0] intake_line_i,
+    input logic         [SB_IDX_BITS-1:0]                     own_entry_i,
+    input logic                                               own_blocked_i,
+    input logic         [       ID_W-1:0]                     own_blocker_i,
+
+    // Coherence port
+    input logic  [  MSHR_ENTRIES-1:0] coh_take_i,
+    input logic  [         WBB_W-1:0] wbb_free_index_i,
+    input logic                       rsp_mshr_i,
+    input logic  [          ID_W-1:0] rsp_id_i,
+    input logic                       rsp_retry_i,
+    input logic                       rsp_hit_i,
+    input logic  [      WAY_BITS-1:0] rsp_way_i,
+    input mesi_e                      rsp_state_i,
+    input logic                       victim_now_i,
+    input logic  [LINE_ADDR_BITS-1:0] victim_now_line_i,
+
+    // L2 channels
+    input logic       [MSHR_ENTRIES-1:0] req_take_i,
+    input logic                          req_direct_i,
+    input logic       [        ID_W-1:0] req_direct_id_i,
+    input logic                          gnt_fire_i,
+    input logic       [        ID_W-1:0] gnt_id_i,
+    input l2_gnt_op_e                    gnt_op_i,
+    input logic                          gnt_error_i,
+    input mesi_e                         gnt_state_i,
+    input logic                          gnt_beat_i,
+    input logic                          gnt_last_i,
+    input logic                          gnt_park_i,
+    input logic       [MSHR_ENTRIES-1:0] copy_take_i,
+    input logic                          copy_beat_i,
+    input logic                          ack_direct_i,
+    input logic                          victim_direct_i,
+    input logic       [MSHR_ENTRIES-1:0] ack_take_i,
+    input logic       [MSHR_ENTRIES-1:0] victim_take_i,
+    input logic       [ WBB_ENTRIES-1:0] wbb_claimed_i,
+    input logic       [ WBB_ENTRIES-1:0] wbb_release_mask_i,
+
+    // Wake and ownership responses sent
+    input logic [MSHR_ENTRIES-1:0] wake_take_i,
+    input logic [MSHR_ENTRIES-1:0] own_take_i,
+    input logic [  SB_ENTRIES-1:0] own_bit_i
+);
+
+  `include "tnl_assert.svh"
+
+  localparam int unsigned SET_W = $clog2(DCACHE_SETS);
+  localparam int unsigned SB_W = $clog2(SB_ENTRIES);
+
+  mshr_entry_t [MSHR_ENTRIES-1:0] entry_q;
+  mshr_entry_t [MSHR_ENTRIES-1:0] entry_d;
+  logic                           wback_now;
+
+  // Only the set index of the line is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [SET_W-1:0] set_of(logic [LINE_ADDR_BITS-1:0] line);
+    return line[SET_W-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign entry_o   = entry_q;
+  assign wback_now = gnt_fire_i && (gnt_op_i == GNT_WB_ACK);
+
+  // ===========================================================================
+  // Entry views
+  // ===========================================================================
+  logic [EARLY_SLOTS-1:0] slot_used;
+  logic [     SLOT_W-1:0] slot_free_index;
+
+  always_comb begin
+    set_busy_o    = '0;
+    victim_busy_o = '0;
+    slot_used     = '0;
+    free_count_o  = '0;
+    for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
+      merge_ok_o[i]    = entry_q[i].valid && (entry_q[i].phase != PHASE_INSTALL_BUSY) &&
+                         (entry_q[i].phase != PHASE_DONE);
+      line_locked_o[i] = entry_q[i].valid &&
+                         ((entry_q[i].phase == PHASE_PROBE_BUSY) ||
+                          (entry_q[i].phase == PHASE_INSTALL_BUSY) ||
+                          ((entry_q[i].phase == PHASE_DONE) &&
+                           (entry_q[i].wake_pending || entry_q[i].own_ready)));
+      if (!entry_q[i].valid) begin
+        free_count_o = free_count_o + 1'b1;
+      end
+
+      // A probe or victim choice in flight hides a way not yet reserved
+      if (entry_q[i].valid && ((entry_q[i].phase == PHASE_PROBE_BUSY) ||
+                               (entry_q[i].phase == PHASE_VICTIM_BUSY))) begin
+        set_busy_o[set_of(entry_q[i].line)] = 1'b1;
+      end
+      if (entry_q[i].valid && (entry_q[i].phase == PHASE_VICTIM_BUSY)) begin
+        victim_busy_o[set_of(entry_q[i].line)] = 1'b1;
+      end
+      if (entry_q[i].valid && entry_q[i].slot_valid) begin
+        slot_used[entry_q[i].slot[SLOT_W-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    slot_free_o     = 1'b0;
+    slot_free_index = '0;
+    for (int unsigned k = 0; k < EARLY_SLOTS; k++) begin
+      if (!slot_used[k] && !slot_free_o) begin
+        slot_free_o     = 1'b1;
+        slot_free_index = SLOT_W'(k);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Next state
+  // ===========================================================================
+  always_comb begin
+    entry_d = entry_q;
+    free_o  = '0;
+
+    for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
+
+      // Merge of an ownership request
+      if (intake_kind_i[0] == INTAKE_MERGE && intake_id_i[0] == ID_W'(i)) begin
+        entry_d[i].owners[own_entry_i[SB_W-1:0]] = 1'b1;
+        if (entry_q[i].op == REQ_READ_SHARED && !entry_q[i].sent && !entry_q[i].granted &&
+            !req_take_i[i]) begin
+          entry_d[i].op = REQ_READ_UNIQUE;
+        end
+      end
+
+      // Coherence operation sent
+      if (coh_take_i[i]) begin
+        case (entry_q[i].phase)
+          PHASE_PROBE: entry_d[i].phase = PHASE_PROBE_BUSY;
+          PHASE_VICTIM: begin
+            entry_d[i].phase      = PHASE_VICTIM_BUSY;
+            entry_d[i].victim_wbb = WBB_ID_BITS'(wbb_free_index_i);
+          end
+          default:     entry_d[i].phase = PHASE_INSTALL_BUSY;
+        endcase
+      end
+
+      // Request sent, early ones take a slot
+      if (req_take_i[i]) begin
+        entry_d[i].sent = 1'b1;
+        if (entry_q[i].phase == PHASE_REQUEST) begin
+          entry_d[i].phase = PHASE_GRANT;
+        end else if (!entry_q[i].slot_valid) begin
+          entry_d[i].slot_valid = 1'b1;
+          entry_d[i].slot       = SLOT_BITS'(slot_free_index);
+        end
+      end
+
+      // Grant
+      if (gnt_fire_i && gnt_id_i == ID_W'(i)) begin
+        case (gnt_op_i)
+          GNT_DATA: begin
+            entry_d[i].error = entry_q[i].error || gnt_error_i;
+            entry_d[i].state = gnt_state_i;
+            if (gnt_park_i) begin
+              entry_d[i].held[gnt_beat_i] = 1'b1;
+            end
+            if (gnt_last_i) begin
+              entry_d[i].sent    = 1'b0;
+              entry_d[i].granted = 1'b1;
+              entry_d[i].no_data = 1'b0;
+            end
+          end
+          GNT_GRANT: begin
+            entry_d[i].sent    = 1'b0;
+            entry_d[i].granted = 1'b1;
+            entry_d[i].no_data = 1'b1;
+            entry_d[i].state   = MESI_M;
+          end
+          GNT_WB_ACK: begin
+            entry_d[i].victim = VICTIM_NONE;
+          end
+          default: ;
+        endcase
+      end
+
+      // Coherence response
+      if (rsp_mshr_i && rsp_id_i == ID_W'(i)) begin
+        case (entry_q[i].phase)
+          PHASE_PROBE_BUSY: begin
+            if (rsp_retry_i) begin
+              entry_d[i].phase = PHASE_PROBE;
+            end else if (rsp_hit_i && (rsp_state_i == MESI_M || rsp_state_i == MESI_E)) begin
+              entry_d[i].phase        = PHASE_DONE;
+              entry_d[i].way_valid    = 1'b1;
+              entry_d[i].way          = rsp_way_i;
+              entry_d[i].state        = rsp_state_i;
+              entry_d[i].wake_pending = 1'b1;
+              entry_d[i].own_ready    = 1'b1;
+            end else if (rsp_hit_i && rsp_state_i == MESI_S) begin
+              entry_d[i].phase     = PHASE_REQUEST;
+              entry_d[i].op        = REQ_UPGRADE;
+              entry_d[i].way_valid = 1'b1;
+              entry_d[i].way       = rsp_way_i;
+            end else begin
+              entry_d[i].phase = PHASE_VICTIM;
+              entry_d[i].op    = REQ_READ_UNIQUE;
+            end
+          end
+          PHASE_VICTIM_BUSY: begin
+            if (rsp_retry_i) begin
+              entry_d[i].phase = PHASE_VICTIM;
+            end else begin
+              entry_d[i].phase       = (entry_d[i].sent || entry_d[i].granted) ? PHASE_GRANT :
+                                                                                 PHASE_REQUEST;
+              entry_d[i].way_valid = 1'b1;
+              entry_d[i].way = rsp_way_i;
+              entry_d[i].victim_line = victim_now_line_i;
+              case (rsp_state_i)
+                MESI_M:         entry_d[i].victim = VICTIM_WRITEBACK;
+                MESI_E, MESI_S: entry_d[i].victim = VICTIM_EVICT;
+                default:        entry_d[i].victim = VICTIM_NONE;
+              endcase
+              if (victim_direct_i) begin
+                entry_d[i].victim = VICTIM_SENT;
+              end
+            end
+          end
+          default: begin
+            if (rsp_retry_i) begin
+              entry_d[i].phase = PHASE_INSTALL;
+            end else begin
+              entry_d[i].phase       = PHASE_DONE;
+              entry_d[i].ack_pending = !ack_direct_i;
+              if (entry_q[i].owners != '0) begin
+                if (entry_q[i].state == MESI_S) begin
+                  entry_d[i].follow = 1'b1;
+                  entry_d[i].op     = REQ_UPGRADE;
+                end else begin
+                  entry_d[i].own_ready = 1'b1;
+                end
+              end
+            end
+          end
+        endcase
+      end
+
+      // Another entry's victim is this line: hold the request until its WbAck
+      if (victim_now_i && rsp_id_i != ID_W'(i) && entry_q[i].valid &&
+          entry_q[i].line == victim_now_line_i) begin
+        entry_d[i].blocked = 1'b1;
+        entry_d[i].blocker = MSHR_ID_BITS'(rsp_id_i);
+      end
+      if (wback_now && entry_q[i].blocked && entry_q[i].blocker == MSHR_ID_BITS'(gnt_id_i)) begin
+        entry_d[i].blocked = 1'b0;
+      end
+
+      // Parked beat copied into the way
+      if (copy_take_i[i]) begin
+        entry_d[i].held[copy_beat_i] = 1'b0;
+      end
+
+      // RSP messages
+      if (ack_take_i[i]) begin
+        entry_d[i].ack_pending = 1'b0;
+      end
+      if (victim_take_i[i]) begin
+        entry_d[i].victim = VICTIM_SENT;
+      end
+
+      // A snoop took the write-back data: the line leaves as an Evict
+      if (entry_q[i].victim == VICTIM_WRITEBACK &&
+          wbb_release_mask_i[entry_q[i].victim_wbb[WBB_W-1:0]] &&
+          wbb_claimed_i[entry_q[i].victim_wbb[WBB_W-1:0]]) begin
+        entry_d[i].victim = VICTIM_EVICT;
+      end
+
+      // Wake and ownership response sent
+      if (wake_take_i[i]) begin
+        entry_d[i].wake_pending = 1'b0;
+      end
+      if (own_take_i[i]) begin
+        entry_d[i].owners = entry_q[i].owners & ~MAX_OWNERS'(own_bit_i);
+        if ((entry_q[i].owners & ~MAX_OWNERS'(own_bit_i)) == '0) begin
+          entry_d[i].own_ready = 1'b0;
+          entry_d[i].own_error = 1'b0;
+        end
+      end
+
+      // Further request after the grant was acknowledged
+      if (entry_q[i].valid && entry_q[i].phase == PHASE_DONE && entry_q[i].follow &&
+          !entry_q[i].ack_pending && !entry_q[i].wake_pending) begin
+        entry_d[i].phase  = PHASE_REQUEST;
+        entry_d[i].follow = 1'b0;
+        entry_d[i].error  = 1'b0;
+      end
+
+      // Slot released once the way is reserved and nothing is left to copy
+      if (entry_d[i].slot_valid && entry_d[i].way_valid &&
+          (entry_d[i].held == '0 || entry_d[i].error)) begin
+        entry_d[i].slot_valid = 1'b0;
+        entry_d[i].held       = '0;
+      end
+
+      // Grant complete and every beat in the way
+      if (entry_d[i].valid && entry_d[i].phase == PHASE_GRANT && entry_d[i].granted &&
+          !entry_d[i].slot_valid) begin
+        entry_d[i].granted = 1'b0;
+        if (entry_d[i].error) begin
+          entry_d[i].phase        = PHASE_DONE;
+          entry_d[i].ack_pending  = 1'b1;
+          entry_d[i].wake_pending = 1'b1;
+          if (entry_q[i].op == REQ_READ_SHARED) begin
+            if (entry_d[i].owners != '0) begin
+              entry_d[i].follow = 1'b1;
+              entry_d[i].op     = REQ_READ_UNIQUE;
+            end
+          end else begin
+            entry_d[i].own_ready = entry_d[i].owners != '0;
+            entry_d[i].own_error = 1'b1;
+          end
+        end else begin
+          entry_d[i].phase = PHASE_INSTALL;
+        end
+      end
+
+      // Free as soon as the last message is out
+      if (entry_d[i].valid && entry_d[i].phase == PHASE_DONE && !entry_d[i].ack_pending &&
+          !entry_d[i].wake_pending && !entry_d[i].follow && !entry_d[i].own_ready &&
+          entry_d[i].victim == VICTIM_NONE) begin
+        free_o[i]  = 1'b1;
+        entry_d[i] = '0;
+      end
+
+      // Allocation
+      if (entry_q[i].valid == 1'b0) begin
+        for (int unsigned r = 0; r < REQUESTERS; r++) begin
+          if (intake_kind_i[r] == INTAKE_ALLOC && intake_id_i[r] == ID_W'(i)) begin
+            entry_d[i]       = '0;
+            entry_d[i].valid = 1'b1;
+            entry_d[i].line  = intake_line_i[r];
+            if (r == 0) begin
+              entry_d[i].phase                         = PHASE_PROBE;
+              entry_d[i].op                            = REQ_READ_UNIQUE;
+              entry_d[i].owners[own_entry_i[SB_W-1:0]] = 1'b1;
+              entry_d[i].blocked                       = own_blocked_i;
+              entry_d[i].blocker                       = MSHR_ID_BITS'(own_blocker_i);
+            end else begin
+              entry_d[i].phase = PHASE_VICTIM;
+              entry_d[i].op    = REQ_READ_SHARED;
+            end
+            if (req_direct_i && req_direct_id_i == ID_W'(i)) begin
+              entry_d[i].sent       = 1'b1;
+              entry_d[i].slot_valid = 1'b1;
+              entry_d[i].slot       = SLOT_BITS'(slot_free_index);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_q <= '0;
+    end else begin
+      entry_q <= entry_d;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  logic [MSHR_ENTRIES-1:0] line_unique;
+  logic [MSHR_ENTRIES-1:0] valid_vector;
+  logic [MSHR_ENTRIES-1:0] slot_single;
+  logic [MSHR_ENTRIES-1:0] victim_single;
+
+  always_comb begin
+    for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
+      line_unique[i]   = 1'b1;
+      valid_vector[i]  = entry_q[i].valid;
+      slot_single[i]   = 1'b1;
+      victim_single[i] = 1'b1;
+      for (int unsigned j = 0; j < MSHR_ENTRIES; j++) begin
+        if (i != j && entry_q[i].valid && entry_q[j].valid) begin
+          if (entry_q[i].line == entry_q[j].line) begin
+            line_unique[i] = 1'b0;
+          end
+          if (entry_q[i].slot_valid && entry_q[j].slot_valid &&
+              entry_q[i].slot == entry_q[j].slot) begin
+            slot_single[i] = 1'b0;
+          end
+          if (entry_q[i].phase == PHASE_VICTIM_BUSY && entry_q[j].phase == PHASE_VICTIM_BUSY &&
+              set_of(
+                  entry_q[i].line
+              ) == set_of(
+                  entry_q[j].line
+              )) begin
+            victim_single[i] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  `TNL_ASSERT(a_one_mshr_per_line, &line_unique)
+  `TNL_ASSERT(a_slot_owner_unique, &slot_single)
+  `TNL_ASSERT(a_victim_one_per_set, &victim_single)
+  `TNL_ASSERT(a_gnt_id_busy, gnt_fire_i |-> entry_q[gnt_id_i].valid)
+  `TNL_ASSERT(a_grant_expected, (gnt_fire_i && !wback_now) |-> entry_q[gnt_id_i].sent)
+  `TNL_ASSERT(
+      a_grant_upgrade_only,
+      (gnt_fire_i && gnt_op_i == GNT_GRANT) |-> (entry_q[gnt_id_i].op == REQ_UPGRADE && entry_q[gnt_id_i].way_valid))
+  `TNL_ASSERT(a_wback_expected, wback_now |-> (entry_q[gnt_id_i].victim == VICTIM_SENT))
+  `TNL_ASSERT(
+      a_beat_has_room,
+      (gnt_fire_i && gnt_op_i == GNT_DATA) |-> (entry_q[gnt_id_i].way_valid || entry_q[gnt_id_i].slot_valid))
+  `TNL_ASSERT(
+      a_coh_rsp_expected,
+      rsp_mshr_i |-> (entry_q[rsp_id_i].valid && (entry_q[rsp_id_i].phase == PHASE_PROBE_BUSY || entry_q[rsp_id_i].phase == PHASE_VICTIM_BUSY || entry_q[rsp_id_i].phase == PHASE_INSTALL_BUSY)))
+  `TNL_ASSERT(a_direct_slot_free, req_direct_i |-> slot_free_o)
+  `TNL_ASSERT(a_free_busy_entry, (free_o & ~valid_vector) == '0)
+  for (genvar g = 0; g < MSHR_ENTRIES; g++) begin : g_early
+    `TNL_ASSERT(a_early_slot_free,
+                (req_take_i[g] && entry_q[g].phase != PHASE_REQUEST && !entry_q[g].slot_valid) |->
+                slot_free_o)
+    `TNL_ASSERT(a_done_without_slot, (entry_q[g].phase == PHASE_DONE) |-> !entry_q[g].slot_valid)
+  end
+`endif
+
+endmodule

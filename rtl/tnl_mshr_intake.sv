@@ -1,0 +1,293 @@
+// =============================================================================
+// tnl_mshr_intake.sv : miss and ownership request intake
+// =============================================================================
+
+module tnl_mshr_intake
+  import tnl_pkg::*;
+  import tnl_mshr_pkg::*;
+#(
+    parameter  int unsigned MSHR_ENTRIES = DEF_MSHR_ENTRIES,
+    parameter  int unsigned LOAD_PIPES   = DEF_LOAD_PIPES,
+    parameter  int unsigned DCACHE_SETS  = DEF_DCACHE_SETS,
+    localparam int unsigned ID_W         = $clog2(MSHR_ENTRIES),
+    localparam int unsigned REQUESTERS   = LOAD_PIPES + 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Load misses
+    input  miss_req_t [LOAD_PIPES-1:0] miss_req_i,
+    output miss_rsp_t [LOAD_PIPES-1:0] miss_rsp_o,
+
+    // Store-buffer ownership
+    input  own_req_t                   own_req_i,
+    output logic                       own_req_ready_o,
+    output logic     [SB_IDX_BITS-1:0] own_entry_o,
+
+    // Entries
+    input mshr_entry_t [MSHR_ENTRIES-1:0] entry_i,
+    input logic        [MSHR_ENTRIES-1:0] merge_ok_i,
+    input logic        [          ID_W:0] free_count_i,
+
+    // Lines held after a fill, and victims not yet acknowledged
+    input logic [   HOLD_CYCLES-1:0]                     hold_valid_i,
+    input logic [   HOLD_CYCLES-1:0][LINE_ADDR_BITS-1:0] hold_line_i,
+    input logic                                          victim_now_i,
+    input logic [          ID_W-1:0]                     victim_now_id_i,
+    input logic [LINE_ADDR_BITS-1:0]                     victim_now_line_i,
+    input logic                                          wback_now_i,
+    input logic [          ID_W-1:0]                     wback_id_i,
+
+    // Outcome per requester: the ownership request first, then the pipes
+    output mshr_intake_e [REQUESTERS-1:0]                     kind_o,
+    output logic         [REQUESTERS-1:0][          ID_W-1:0] id_o,
+    output logic         [REQUESTERS-1:0][LINE_ADDR_BITS-1:0] line_o,
+    output logic                                              own_blocked_o,
+    output logic         [      ID_W-1:0]                     own_blocker_o
+);
+
+  `include "tnl_assert.svh"
+
+  localparam int unsigned SET_W = $clog2(DCACHE_SETS);
+
+  // After a FULL answer a freed MSHR is left to the loads, which replay only
+  // some cycles after release_o. An ownership request that has waited
+  // OWN_PATIENCE cycles may take the reserved MSHR, because every MSHR
+  // completes without help from the store buffer.
+  localparam int unsigned OWN_PATIENCE = 32;
+  localparam int unsigned WAIT_W = $clog2(OWN_PATIENCE + 1);
+
+  // Only the set index of the line is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [SET_W-1:0] set_of(logic [LINE_ADDR_BITS-1:0] line);
+    return line[SET_W-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ===========================================================================
+  // Ownership request register
+  // ===========================================================================
+  own_req_t              own_q;
+  logic                  active_q;
+  logic                  full_seen_q;
+  logic     [WAIT_W-1:0] own_wait_q;
+  logic                  own_consume;
+  logic                  own_urgent;
+  logic     [       1:0] own_need;
+  logic                  load_full;
+  logic                  load_alloc;
+
+  assign own_urgent      = own_q.head || (own_wait_q == WAIT_W'(OWN_PATIENCE));
+  assign own_need        = own_urgent ? 2'd1 : (full_seen_q ? 2'd3 : 2'd2);
+  assign own_req_ready_o = active_q && !own_q.valid;
+  assign own_consume     = own_q.valid && (kind_o[0] != INTAKE_NONE);
+  assign own_entry_o     = own_q.entry;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_q       <= '0;
+      active_q    <= 1'b0;
+      full_seen_q <= 1'b0;
+      own_wait_q  <= '0;
+    end else begin
+      active_q    <= 1'b1;
+      full_seen_q <= (full_seen_q || load_full) && !load_alloc;
+      if (!own_q.valid || own_consume) begin
+        own_wait_q <= '0;
+      end else if (own_wait_q != WAIT_W'(OWN_PATIENCE)) begin
+        own_wait_q <= own_wait_q + 1'b1;
+      end
+      if (own_req_i.valid && own_req_ready_o) begin
+        own_q <= own_req_i;
+      end else if (own_consume) begin
+        own_q.valid <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Requesters
+  // ===========================================================================
+  logic         [REQUESTERS-1:0]      intake_valid;
+  logic         [REQUESTERS-1:0][1:0] intake_need;
+  miss_status_e [REQUESTERS-1:0]      intake_status;
+  logic         [REQUESTERS-1:0]      victim_hit;
+
+  always_comb begin
+    intake_valid[0] = own_q.valid;
+    line_o[0]       = own_q.line;
+    intake_need[0]  = own_need;
+    for (int unsigned p = 0; p < LOAD_PIPES; p++) begin
+      intake_valid[p+1] = miss_req_i[p].valid;
+      line_o[p+1]       = miss_req_i[p].line;
+      intake_need[p+1]  = 2'd2;
+    end
+  end
+
+  // ===========================================================================
+  // Allocate or merge
+  // ===========================================================================
+  // Earlier requesters allocate first, and a later one to the same line joins
+  // their outcome. One allocation per set is made per cycle.
+  always_comb begin
+    logic [MSHR_ENTRIES-1:0] avail;
+    logic [          ID_W:0] free_left;
+    logic [  REQUESTERS-1:0] took_set;
+    logic                    hit;
+    logic [        ID_W-1:0] hit_id;
+    logic                    held;
+    logic                    same;
+    logic                    same_joined;
+    logic [        ID_W-1:0] same_id;
+    logic                    set_taken;
+    logic                    found;
+
+    free_left   = free_count_i;
+    took_set    = '0;
+    hit         = 1'b0;
+    hit_id      = '0;
+    held        = 1'b0;
+    same        = 1'b0;
+    same_joined = 1'b0;
+    same_id     = '0;
+    set_taken   = 1'b0;
+    found       = 1'b0;
+    for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
+      avail[i] = !entry_i[i].valid;
+    end
+
+    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      intake_status[r] = MISS_RETRY;
+      id_o[r]          = '0;
+      kind_o[r]        = INTAKE_NONE;
+      victim_hit[r]    = 1'b0;
+
+      hit              = 1'b0;
+      hit_id           = '0;
+      for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
+        if (entry_i[i].valid && entry_i[i].line == line_o[r]) begin
+          hit    = 1'b1;
+          hit_id = ID_W'(i);
+        end
+        if (entry_i[i].valid && entry_i[i].victim != VICTIM_NONE &&
+            entry_i[i].victim_line == line_o[r] && !(wback_now_i && wback_id_i == ID_W'(i))) begin
+          victim_hit[r] = 1'b1;
+        end
+      end
+      if (victim_now_i && victim_now_line_i == line_o[r]) begin
+        victim_hit[r] = 1'b1;
+      end
+      held = 1'b0;
+      for (int unsigned k = 0; k < HOLD_CYCLES; k++) begin
+        held |= hold_valid_i[k] && (hold_line_i[k] == line_o[r]);
+      end
+
+      same        = 1'b0;
+      same_joined = 1'b0;
+      same_id     = '0;
+      set_taken   = 1'b0;
+      for (int unsigned q = 0; q < r; q++) begin
+        if (intake_valid[q] && line_o[q] == line_o[r] && !same) begin
+          same        = 1'b1;
+          same_joined = kind_o[q] != INTAKE_NONE;
+          same_id     = id_o[q];
+        end
+        if (took_set[q] && set_of(line_o[q]) == set_of(line_o[r])) begin
+          set_taken = 1'b1;
+        end
+      end
+
+      if (intake_valid[r]) begin
+        if (same) begin
+          if (same_joined) begin
+            intake_status[r] = MISS_WAIT;
+            id_o[r]          = same_id;
+          end
+        end else if (hit) begin
+          if (merge_ok_i[hit_id]) begin
+            intake_status[r] = MISS_WAIT;
+            id_o[r]          = hit_id;
+            kind_o[r]        = INTAKE_MERGE;
+          end
+        end else if (r != 0 && (victim_hit[r] || held)) begin
+          intake_status[r] = MISS_RETRY;
+        end else if (set_taken) begin
+          intake_status[r] = MISS_RETRY;
+        end else if (free_left < (ID_W + 1)'(intake_need[r])) begin
+          intake_status[r] = MISS_FULL;
+        end else begin
+          found = 1'b0;
+          for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
+            if (avail[i] && !found) begin
+              found   = 1'b1;
+              id_o[r] = ID_W'(i);
+            end
+          end
+          avail[id_o[r]]   = 1'b0;
+          free_left        = free_left - 1'b1;
+          took_set[r]      = 1'b1;
+          intake_status[r] = MISS_WAIT;
+          kind_o[r]        = INTAKE_ALLOC;
+        end
+      end
+    end
+  end
+
+  // An ownership request whose line is still a victim allocates, but sends
+  // nothing until that WbAck
+  assign own_blocked_o = victim_hit[0];
+
+  always_comb begin
+    own_blocker_o = '0;
+    for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
+      if (entry_i[i].valid && entry_i[i].victim != VICTIM_NONE &&
+          entry_i[i].victim_line == own_q.line) begin
+        own_blocker_o = ID_W'(i);
+      end
+    end
+    if (victim_now_i && victim_now_line_i == own_q.line) begin
+      own_blocker_o = victim_now_id_i;
+    end
+  end
+
+  // ===========================================================================
+  // Responses
+  // ===========================================================================
+  always_comb begin
+    for (int unsigned p = 0; p < LOAD_PIPES; p++) begin
+      miss_rsp_o[p].status = intake_status[p+1];
+      miss_rsp_o[p].id     = MSHR_ID_BITS'(id_o[p+1]);
+    end
+  end
+
+  always_comb begin
+    load_full  = 1'b0;
+    load_alloc = 1'b0;
+    for (int unsigned r = 1; r < REQUESTERS; r++) begin
+      load_full |= intake_valid[r] && (intake_status[r] == MISS_FULL);
+      load_alloc |= kind_o[r] == INTAKE_ALLOC;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  logic [MSHR_ENTRIES-1:0] alloc_mask;
+
+  always_comb begin
+    alloc_mask = '0;
+    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      if (kind_o[r] == INTAKE_ALLOC) begin
+        alloc_mask[id_o[r]] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar g = 0; g < MSHR_ENTRIES; g++) begin : g_alloc_free
+    `TNL_ASSERT(a_alloc_free_entry, alloc_mask[g] |-> !entry_i[g].valid)
+  end
+  `TNL_ASSERT(a_own_consumed_valid, own_consume |-> own_q.valid)
+`endif
+
+endmodule

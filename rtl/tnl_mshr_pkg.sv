@@ -1,0 +1,72 @@
+// =============================================================================
+// tnl_mshr_pkg.sv : MSHR entry types
+// =============================================================================
+
+package tnl_mshr_pkg;
+  import tnl_pkg::*;
+
+  // ===========================================================================
+  // Widths sized for the largest configuration
+  // ===========================================================================
+  localparam int unsigned SLOT_BITS = 2;  // early-grant slots up to 4
+  localparam int unsigned MAX_SLOTS = 4;
+  localparam int unsigned MAX_OWNERS = 1 << SB_IDX_BITS;
+  localparam int unsigned HOLD_CYCLES = 8;
+
+  // ===========================================================================
+  // Entry state
+  // ===========================================================================
+  typedef enum logic [3:0] {
+    PHASE_PROBE        = 4'd0,
+    PHASE_PROBE_BUSY   = 4'd1,
+    PHASE_VICTIM       = 4'd2,
+    PHASE_VICTIM_BUSY  = 4'd3,
+    PHASE_REQUEST      = 4'd4,  // way reserved, REQ not sent
+    PHASE_GRANT        = 4'd5,  // way reserved, grant or copies outstanding
+    PHASE_INSTALL      = 4'd6,
+    PHASE_INSTALL_BUSY = 4'd7,
+    PHASE_DONE         = 4'd8
+  } mshr_phase_e;
+
+  typedef enum logic [1:0] {
+    VICTIM_NONE      = 2'd0,
+    VICTIM_WRITEBACK = 2'd1,
+    VICTIM_EVICT     = 2'd2,
+    VICTIM_SENT      = 2'd3
+  } mshr_victim_e;
+
+  typedef enum logic [1:0] {
+    INTAKE_NONE  = 2'd0,
+    INTAKE_ALLOC = 2'd1,
+    INTAKE_MERGE = 2'd2
+  } mshr_intake_e;
+
+  typedef struct packed {
+    logic                      valid;
+    mshr_phase_e               phase;
+    l2_req_op_e                op;
+    logic [LINE_ADDR_BITS-1:0] line;
+    logic                      way_valid;     // way is reserved by this entry
+    logic [WAY_BITS-1:0]       way;
+    logic                      sent;          // REQ sent, grant not complete
+    logic                      granted;       // grant complete, not yet installed
+    logic                      slot_valid;    // early-grant slot held
+    logic [SLOT_BITS-1:0]      slot;
+    logic [LINE_BEATS-1:0]     held;          // beats in the slot not yet copied
+    mesi_e                     state;
+    logic                      error;
+    logic                      no_data;       // Grant: set the state only
+    logic                      ack_pending;
+    logic                      wake_pending;
+    logic                      follow;        // request again with op after ack and wake
+    logic                      own_ready;
+    logic                      own_error;
+    logic [MAX_OWNERS-1:0]     owners;
+    mshr_victim_e              victim;
+    logic [LINE_ADDR_BITS-1:0] victim_line;
+    logic [WBB_ID_BITS-1:0]    victim_wbb;
+    logic                      blocked;       // line is the victim of blocker until its WbAck
+    logic [MSHR_ID_BITS-1:0]   blocker;
+  } mshr_entry_t;
+
+endpackage
