@@ -74,6 +74,38 @@ $(eval $(call dtlb_build,48,4))
 $(eval $(call dtlb_build,64,4))
 
 # -----------------------------------------------------------------------------
+# Unit: store queue and store buffer
+# -----------------------------------------------------------------------------
+SQ_SRC := $(PKG) rtl/tnl_sq_fwd.sv rtl/tnl_sq.sv dv/unit/sq/tb_sq.sv
+define sq_build
+BUILDS += sq_$(1)_$(2)
+sq_$(1)_$(2)_TOP    := tb_sq
+sq_$(1)_$(2)_SRC    := $(SQ_SRC)
+sq_$(1)_$(2)_PARAMS := -GSQ_ENTRIES=$(1) -GLOAD_PIPES=$(2)
+RUNS += sq_$(1)_$(2)
+sq_$(1)_$(2)_BUILD  := sq_$(1)_$(2)
+sq_$(1)_$(2)_ARGS   := +seed=1
+endef
+$(eval $(call sq_build,4,1))
+$(eval $(call sq_build,12,2))
+$(eval $(call sq_build,48,2))
+$(eval $(call sq_build,96,3))
+
+SB_SRC := $(PKG) rtl/tnl_sb_fwd.sv rtl/tnl_sb.sv dv/unit/sb/tb_sb.sv
+define sb_build
+BUILDS += sb_$(1)_$(2)
+sb_$(1)_$(2)_TOP    := tb_sb
+sb_$(1)_$(2)_SRC    := $(SB_SRC)
+sb_$(1)_$(2)_PARAMS := -GSB_ENTRIES=$(1) -GLOAD_PIPES=$(2)
+RUNS += sb_$(1)_$(2)
+sb_$(1)_$(2)_BUILD  := sb_$(1)_$(2)
+sb_$(1)_$(2)_ARGS   := +seed=1
+endef
+$(eval $(call sb_build,2,1))
+$(eval $(call sb_build,4,3))
+$(eval $(call sb_build,16,2))
+
+# -----------------------------------------------------------------------------
 # Unit: data cache
 # -----------------------------------------------------------------------------
 DCACHE_SRC := $(PKG) rtl/tnl_ram_1rw.sv rtl/tnl_ram_1r1w.sv $(MACROS) rtl/tnl_plru.sv \

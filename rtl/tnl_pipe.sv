@@ -181,6 +181,15 @@ module tnl_pipe
   assign issue_fire    = issue_valid_i && issue_ready_q;
   assign issue_ready_o = issue_ready_q;
 
+  // A store re-issued by the SQ can meet the second pass of a split store or a
+  // stall, and the store pipe has no retry path, so it waits here instead of
+  // bouncing. Loads bounce and replay from the LQ.
+  lq_replay_t replay_buf_q;
+  lq_replay_t replay_buf_d;
+  lq_replay_t replay;
+
+  assign replay = (IS_STORE && replay_buf_q.valid) ? replay_buf_q : replay_i;
+
   always_comb begin
     s0 = '0;
     if (next_q.valid) begin
@@ -188,21 +197,21 @@ module tnl_pipe
       if (next_step_q) begin
         s0.vaddr = {next_q.vaddr[XLEN-1:WORD_OFF_BITS] + 1'b1, {WORD_OFF_BITS{1'b0}}};
       end
-    end else if (replay_i.valid) begin
+    end else if (replay.valid) begin
       s0.valid  = 1'b1;
-      s0.lq     = replay_i.lq;
-      s0.sq     = replay_i.sq;
-      s0.rob    = replay_i.rob;
-      s0.dest   = replay_i.dest;
-      s0.vaddr  = replay_i.vaddr;
-      s0.offset = replay_i.vaddr[2:0];
-      s0.size   = replay_i.size;
-      s0.sign   = replay_i.sign;
-      s0.fp     = replay_i.fp;
-      s0.exc    = replay_i.exc;
-      s0.cause  = replay_i.cause;
-      s0.tval   = replay_i.tval;
-      s0.split  = !replay_i.exc && crosses_word(replay_i.vaddr[2:0], replay_i.size);
+      s0.lq     = replay.lq;
+      s0.sq     = replay.sq;
+      s0.rob    = replay.rob;
+      s0.dest   = replay.dest;
+      s0.vaddr  = replay.vaddr;
+      s0.offset = replay.vaddr[2:0];
+      s0.size   = replay.size;
+      s0.sign   = replay.sign;
+      s0.fp     = replay.fp;
+      s0.exc    = replay.exc;
+      s0.cause  = replay.cause;
+      s0.tval   = replay.tval;
+      s0.split  = !replay.exc && crosses_word(replay.vaddr[2:0], replay.size);
     end else if (issue_fire) begin
       s0.valid = 1'b1;
       if (IS_STORE) begin
@@ -226,8 +235,26 @@ module tnl_pipe
 
     // A claimed replay needs the slot the second pass would take, so the first
     // pass is sent on as a retry and the whole access replays later.
-    if (!next_q.valid && s0.split && replay_claim_i) begin
+    if (!IS_STORE && !next_q.valid && s0.split && replay_claim_i) begin
       s0.bounce = 1'b1;
+    end
+  end
+
+  always_comb begin
+    replay_buf_d = replay_buf_q;
+    if (IS_STORE) begin
+      if (replay_buf_q.valid) begin
+        if (!next_q.valid) begin
+          replay_buf_d = '0;
+        end
+      end else if (replay_i.valid && next_q.valid) begin
+        replay_buf_d = replay_i;
+      end
+      if (killed(replay_buf_d.valid, replay_buf_d.rob, flush_i)) begin
+        replay_buf_d = '0;
+      end
+    end else begin
+      replay_buf_d = '0;
     end
   end
 
@@ -254,11 +281,13 @@ module tnl_pipe
       next_step_q   <= 1'b0;
       claim_q       <= 1'b0;
       issue_ready_q <= 1'b0;
+      replay_buf_q  <= '0;
     end else begin
       next_q        <= next_d;
       next_step_q   <= next_step_d;
       claim_q       <= replay_claim_i;
-      issue_ready_q <= !next_d.valid && !replay_claim_i;
+      issue_ready_q <= !next_d.valid && !replay_claim_i && !replay_buf_d.valid;
+      replay_buf_q  <= replay_buf_d;
     end
   end
 
@@ -662,7 +691,8 @@ module tnl_pipe
     assign result_o     = result_q;
     assign sta_o        = '0;
 
-    `TNL_ASSERT(replay_when_claimed, replay_i.valid |-> claim_q && !next_q.valid)
+    `TNL_ASSERT(replay_when_claimed, replay_i.valid |-> claim_q)
+    `TNL_ASSERT(replay_single, replay_i.valid |-> !replay_buf_q.valid)
     `TNL_ASSERT(writeback_after_wakeup,
                 wakeup_o.valid |=> writeback_o.valid && writeback_o.dest == $past(wakeup_o.dest))
     `TNL_ASSERT(writeback_only_after_wakeup, writeback_o.valid |-> $past(wakeup_o.valid))
@@ -672,7 +702,7 @@ module tnl_pipe
     `TNL_ASSERT(miss_needs_translation, miss_req_o.valid |-> s3_translated_q)
 
     logic unused_load_role;
-    assign unused_load_role = ^{issue_sta_i, s3_q.sq, dc_rsp_i.way, dc_rsp_i.state, hold_q.exc,
+    assign unused_load_role = ^{issue_sta_i, s3_q.sq, hold_q.dirty_wait, replay_buf_q, dc_rsp_i.way, dc_rsp_i.state, hold_q.exc,
                                 hold_q.cause, hold_q.tval, hold_q.addr, hold_q.attr};
   end else begin : g_store
     sta_update_t sta;

@@ -187,17 +187,18 @@ package tnl_pkg;
   // Small helpers
   // ===========================================================================
 
-  // a older than b
+  // a older than b. The same index with the other wrap bit counts as older,
+  // because b is then a boundary (a tail or a pointer) one full lap ahead.
   function automatic logic rob_older(rob_tag_t a, rob_tag_t b);
-    return (a.wrap == b.wrap) ? (a.idx < b.idx) : (a.idx > b.idx);
+    return (a.wrap == b.wrap) ? (a.idx < b.idx) : (a.idx >= b.idx);
   endfunction
 
   function automatic logic lq_older(lq_tag_t a, lq_tag_t b);
-    return (a.wrap == b.wrap) ? (a.idx < b.idx) : (a.idx > b.idx);
+    return (a.wrap == b.wrap) ? (a.idx < b.idx) : (a.idx >= b.idx);
   endfunction
 
   function automatic logic sq_older(sq_tag_t a, sq_tag_t b);
-    return (a.wrap == b.wrap) ? (a.idx < b.idx) : (a.idx > b.idx);
+    return (a.wrap == b.wrap) ? (a.idx < b.idx) : (a.idx >= b.idx);
   endfunction
 
   // Byte mask of an access inside its 8-byte word, before any split

@@ -122,6 +122,8 @@ module tnl_top
   // Store-address pipe
   sta_update_t                            sta_update;
   sta_search_done_t                       sta_done;
+  logic                                   sta_reissue_claim;
+  lq_replay_t                             sta_reissue;
 
   // Translation
   dtlb_req_t        [TLB_PORTS-1:0]       dtlb_req;
@@ -264,8 +266,8 @@ module tnl_top
     .issue_load_i   ('0),
     .issue_sta_i    (issue_sta_i),
     .issue_ready_o  (issue_sta_ready_o),
-    .replay_claim_i (1'b0),
-    .replay_i       ('0),
+    .replay_claim_i (sta_reissue_claim),
+    .replay_i       (sta_reissue),
     .issue_upd_o    (),
     .probe_o        (),
     .result_o       (),
@@ -386,6 +388,9 @@ module tnl_top
     .sta_i              (sta_update),
     .sta_done_i         (sta_done),
     .completion_o       (completion_o[STA_PORT]),
+    .commit_ptr_i       (commit_ptr_i),
+    .reissue_claim_o    (sta_reissue_claim),
+    .reissue_o          (sta_reissue),
     .fwd_req_i          (fwd_req),
     .fwd_ppn_i          (fwd_ppn),
     .fwd_rsp_o          (sq_fwd_rsp),

@@ -1,0 +1,782 @@
+// =============================================================================
+// tb_sb.sv : store buffer testbench with line and memory model
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_sb;
+  import tnl_pkg::*;
+
+  parameter int unsigned SB_ENTRIES = 16;
+  parameter int unsigned LOAD_PIPES = 2;
+  parameter int unsigned CYCLES     = 20000;
+
+  localparam int unsigned WATCHDOG = CYCLES * 4 + 40000;
+  localparam int unsigned STALL    = 3000;
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+  logic                                        clk;
+  logic                                        rst_n;
+  sq_commit_t                                  commit;
+  logic                                        commit_ready;
+  fwd_req_t    [LOAD_PIPES-1:0]                fwd_req;
+  logic        [LOAD_PIPES-1:0][PPN_BITS-1:0]  fwd_ppn;
+  sb_fwd_rsp_t [LOAD_PIPES-1:0]                fwd_rsp;
+  own_req_t                                    own_req;
+  logic                                        own_req_ready;
+  own_rsp_t                                    own_rsp;
+  line_event_t                                 line_event;
+  dc_drain_req_t                               drain;
+  logic        [DC_BANKS-1:0]                  drain_gnt;
+  dc_lock_t                                    lock;
+  logic                                        sfence_wait;
+  logic                                        barrier_wait;
+  logic                                        empty;
+
+  tnl_sb #(
+    .SB_ENTRIES (SB_ENTRIES),
+    .LOAD_PIPES (LOAD_PIPES)
+  ) dut (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .commit_i        (commit),
+    .commit_ready_o  (commit_ready),
+    .fwd_req_i       (fwd_req),
+    .fwd_ppn_i       (fwd_ppn),
+    .fwd_rsp_o       (fwd_rsp),
+    .own_req_o       (own_req),
+    .own_req_ready_i (own_req_ready),
+    .own_rsp_i       (own_rsp),
+    .line_event_i    (line_event),
+    .drain_o         (drain),
+    .drain_gnt_i     (drain_gnt),
+    .lock_o          (lock),
+    .sfence_wait_i   (sfence_wait),
+    .barrier_wait_i  (barrier_wait),
+    .empty_o         (empty)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ===========================================================================
+  // Reference model
+  // ===========================================================================
+  // Line entries are kept by a unique id in allocation order. Retired entries
+  // stay in the table, so a load that sampled one still finds its bytes.
+  typedef struct {
+    logic [37:0]  line;
+    int           slot;
+    bit           closed;
+    bit           dropped;
+    bit           owned;
+    bit           asked;
+    bit           outstanding;
+    logic [3:0]   way;
+    logic [63:0]  has;
+    logic [7:0]   value [64];
+    logic [7:0]   written;
+    bit           retired;
+    int           stores [$];
+  } entry_t;
+
+  typedef struct {
+    int          nbytes;
+    logic [43:0] pa    [8];
+    logic [7:0]  value [8];
+    bit          dropped [8];
+  } store_t;
+
+  typedef struct {
+    bit          valid;
+    logic [43:0] word_pa;
+    logic [7:0]  mask;
+    int          ids  [$];
+    logic [7:0]  has  [$];
+  } load_t;
+
+  typedef struct {
+    int          slot;
+    logic [37:0] line;
+    int          due;
+  } pending_t;
+
+  entry_t      ent      [$];
+  store_t      st       [$];
+  int          active   [$];
+  int          linger_id;
+  int          tail_slot;
+  int          cycle;
+  int          errors;
+  logic [7:0]  mem      [logic [43:0]];
+
+  // Timing state that the interface exposes
+  int          refused;
+  bit          started;
+  bit          exp_urgent;
+  dc_lock_t    exp_lock;
+  load_t       s1       [LOAD_PIPES];
+  load_t       s2       [LOAD_PIPES];
+  pending_t    pend     [$];
+  int          last_progress;
+
+  // Address pools
+  logic [37:0] store_lines [5];
+  logic [37:0] load_lines  [8];
+
+  // Outputs sampled before the edge
+  logic        seen_commit_ready;
+  own_req_t    seen_own_req;
+
+  // Stimulus state
+  bit          commit_hold;
+  int          p_commit;
+  int          p_gnt;
+  int          p_event;
+  int          p_error;
+  int          hot_bank;
+
+  // Counters
+  int n_stores;
+  int n_merges;
+  int n_words;
+  int n_fwd_bytes;
+  int n_linger_fwd;
+  int n_events;
+  int n_rerequests;
+  int n_errors;
+  int n_urgent;
+  int n_splits;
+  int n_barriers;
+  int n_resets;
+  bit first_after_reset;
+
+  function automatic void fail(string what);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, what);
+  endfunction
+
+  function automatic logic [37:0] next_line(logic [37:0] line);
+    if (line == store_lines[3]) return store_lines[4];
+    return line + 1'b1;
+  endfunction
+
+  function automatic int head_id();
+    return (active.size() > 0) ? active[0] : -1;
+  endfunction
+
+  // A store with bytes in two lines needs room for two entries
+  function automatic bit two_lines();
+    return commit.part1.valid && (commit.part1.word[40:3] != commit.part0.word[40:3]);
+  endfunction
+
+  function automatic int occupancy();
+    return active.size() + ((linger_id >= 0) ? 1 : 0);
+  endfunction
+
+  function automatic logic [7:0] pending_words(int id);
+    logic [7:0] need;
+    for (int w = 0; w < 8; w++) need[w] = |ent[id].has[8*w+:8];
+    return need & ~ent[id].written;
+  endfunction
+
+  function automatic logic [7:0] expected_drain();
+    int h;
+    h = head_id();
+    if (h < 0 || !ent[h].owned) return '0;
+    return pending_words(h);
+  endfunction
+
+  // ===========================================================================
+  // Checks of the cycle's outputs
+  // ===========================================================================
+  task automatic check_outputs();
+    int h;
+    logic [7:0] want;
+    h = head_id();
+    want = expected_drain();
+
+    if (commit_ready !== (!first_after_reset && (SB_ENTRIES - occupancy() >= (two_lines() ? 2 : 1)))) begin
+      fail("commit_ready");
+    end
+    if (empty !== (occupancy() == 0)) fail("empty");
+    if (drain.valid !== want) fail($sformatf("drain valid %02x expected %02x", drain.valid, want));
+    if (drain.urgent !== exp_urgent) fail($sformatf("urgent %0b expected %0b", drain.urgent, exp_urgent));
+    if (lock.valid !== exp_lock.valid) fail($sformatf("lock %0b expected %0b", lock.valid, exp_lock.valid));
+    if (exp_lock.valid && (lock.set !== exp_lock.set || lock.way !== exp_lock.way)) fail("lock line");
+    if (want != 0) begin
+      if (drain.set !== ent[h].line[5:0]) fail("drain set");
+      if (drain.way !== ent[h].way) fail("drain way");
+      for (int w = 0; w < 8; w++) begin
+        if (!want[w]) continue;
+        if (drain.mask[w] !== ent[h].has[8*w+:8]) fail($sformatf("drain mask word %0d", w));
+        for (int b = 0; b < 8; b++) begin
+          if (ent[h].has[8*w+b] && drain.data[w][8*b+:8] !== ent[h].value[8*w+b]) begin
+            fail($sformatf("drain data word %0d byte %0d", w, b));
+          end
+        end
+      end
+    end
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      if (s2[p].valid) check_load(p);
+    end
+  endtask
+
+  // Per byte the youngest entry that held it at S1, its value now
+  task automatic check_load(int p);
+    logic [7:0] mask;
+    logic [7:0] value [8];
+    mask = '0;
+    for (int b = 0; b < 8; b++) begin
+      int best;
+      int idx;
+      value[b] = 'x;
+      best = -1;
+      if (!s2[p].mask[b]) continue;
+      idx = int'(s2[p].word_pa[5:0]) + b;
+      foreach (s2[p].ids[i]) begin
+        int id;
+        id = s2[p].ids[i];
+        if (ent[id].line == s2[p].word_pa[43:6] && s2[p].has[i][b] && id > best) best = id;
+      end
+      if (best >= 0) begin
+        mask[b]  = 1'b1;
+        value[b] = ent[best].value[idx];
+        if (ent[best].retired) n_linger_fwd++;
+      end
+    end
+    if (fwd_rsp[p].mask !== mask) fail($sformatf("pipe %0d fwd mask %02x expected %02x", p, fwd_rsp[p].mask, mask));
+    for (int b = 0; b < 8; b++) begin
+      if (mask[b]) begin
+        n_fwd_bytes++;
+        if (fwd_rsp[p].data[8*b+:8] !== value[b]) fail($sformatf("pipe %0d fwd byte %0d", p, b));
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Model update at the clock edge
+  // ===========================================================================
+  task automatic model_edge();
+    int         h;
+    logic [7:0] offered;
+    logic [7:0] granted;
+    bit         head_done;
+    bit         accept;
+
+    h = head_id();
+    offered = expected_drain();
+    first_after_reset = 0;
+    granted = offered & drain_gnt;
+    accept = commit.valid && seen_commit_ready;
+
+    // Drain writes go to memory in allocation order
+    head_done = 0;
+    if (h >= 0) begin
+      if (granted != 0 && !ent[h].owned) fail("write to a line not owned");
+      for (int w = 0; w < 8; w++) begin
+        if (!granted[w]) continue;
+        n_words++;
+        for (int b = 0; b < 8; b++) begin
+          if (ent[h].has[8*w+b]) mem[{ent[h].line, 3'(w), 3'(b)}] = ent[h].value[8*w+b];
+        end
+      end
+      ent[h].written |= granted;
+      head_done = (pending_words(h) == 0) && (ent[h].owned || offered == 0);
+      if (ent[h].owned) ent[h].closed = 1;
+    end
+
+    // Urgency and lock
+    if (head_done) begin
+      refused = 0;
+    end else if ((offered & ~drain_gnt) != 0 && refused < 8) begin
+      refused++;
+    end
+    exp_urgent = (refused == 8) || sfence_wait || barrier_wait;
+    exp_lock.valid = (granted != 0) || (started && !head_done);
+    if (granted != 0) begin
+      exp_lock.set = ent[h].line[5:0];
+      exp_lock.way = ent[h].way;
+    end
+    started = !head_done && (started || granted != 0);
+
+    // Ownership request accepted
+    if (seen_own_req.valid && own_req_ready) begin
+      int id;
+      id = -1;
+      foreach (active[i]) if (ent[active[i]].slot == int'(seen_own_req.entry)) id = active[i];
+      if (id < 0) begin
+        fail("ownership request for no entry");
+      end else begin
+        if (ent[id].line !== seen_own_req.line) fail("ownership request line");
+        if (ent[id].outstanding) fail("second outstanding ownership request");
+        if (seen_own_req.head && id != h) fail("head request not for the head");
+        if (!seen_own_req.head && ent[id].asked) fail("second early request");
+        if (ent[id].asked) n_rerequests++;
+        ent[id].asked = 1;
+        ent[id].outstanding = 1;
+        pend.push_back('{slot: int'(seen_own_req.entry), line: seen_own_req.line,
+                         due: cycle + 1 + $urandom_range(25)});
+      end
+    end
+
+    // Committed store: merge into an open entry of its line or allocate
+    if (accept) begin
+      model_commit(h);
+    end
+
+    // Retire: the head lingers for one cycle
+    linger_id = -1;
+    if (head_done) begin
+      linger_id = active.pop_front();
+      ent[linger_id].retired = 1;
+      last_progress = cycle;
+    end
+
+    // Ownership response and line event (never for the same line in one cycle)
+    if (own_rsp.valid) begin
+      foreach (active[i]) begin
+        int id;
+        id = active[i];
+        if (ent[id].slot == int'(own_rsp.entry)) begin
+          ent[id].outstanding = 0;
+          if (own_rsp.error) begin
+            ent[id].dropped = 1;
+            ent[id].closed  = 1;
+            ent[id].has     = '0;
+            foreach (ent[id].stores[k]) begin
+              int sid;
+              sid = ent[id].stores[k];
+              for (int j = 0; j < st[sid].nbytes; j++) begin
+                if (st[sid].pa[j][43:6] == ent[id].line) st[sid].dropped[j] = 1;
+              end
+            end
+          end else begin
+            ent[id].owned = 1;
+            ent[id].way   = own_rsp.way;
+          end
+        end
+      end
+    end
+    if (line_event.valid) begin
+      foreach (active[i]) begin
+        if (ent[active[i]].line == line_event.line) ent[active[i]].owned = 0;
+      end
+    end
+
+  endtask
+
+  // The head that may drain in this cycle takes no merge
+  function automatic bit is_open(int id, int head);
+    return !ent[id].closed && !(id == head && ent[id].owned);
+  endfunction
+
+  task automatic place(int sid, logic [37:0] line, logic [63:0] bytes, logic [7:0] value [64], bit barrier,
+                       int head);
+    int target;
+    target = -1;
+    if (!barrier) begin
+      foreach (active[i]) begin
+        if (ent[active[i]].line == line && is_open(active[i], head)) target = active[i];
+      end
+    end
+    if (target < 0) begin
+      entry_t e;
+      e.line = line;
+      e.slot = tail_slot;
+      e.closed = 0;
+      e.dropped = 0;
+      e.owned = 0;
+      e.asked = 0;
+      e.outstanding = 0;
+      e.way = '0;
+      e.has = '0;
+      e.written = '0;
+      e.retired = 0;
+      for (int b = 0; b < 64; b++) e.value[b] = 'x;
+      ent.push_back(e);
+      target = ent.size() - 1;
+      active.push_back(target);
+      tail_slot = (tail_slot + 1) % SB_ENTRIES;
+    end else begin
+      n_merges++;
+    end
+    ent[target].stores.push_back(sid);
+    for (int b = 0; b < 64; b++) begin
+      if (bytes[b]) begin
+        ent[target].has[b]   = 1'b1;
+        ent[target].value[b] = value[b];
+      end
+    end
+  endtask
+
+  task automatic model_commit(int head);
+    int          sid;
+    logic [37:0] line0;
+    logic [37:0] line1;
+    logic [63:0] bytes0;
+    logic [63:0] bytes1;
+    logic [7:0]  value0 [64];
+    logic [7:0]  value1 [64];
+
+    sid = st.size() - 1;
+    n_stores++;
+    if (commit.barrier) begin
+      n_barriers++;
+      foreach (active[i]) ent[active[i]].closed = 1;
+    end
+    line0 = commit.part0.word[40:3];
+    line1 = commit.part1.word[40:3];
+    bytes0 = '0;
+    bytes1 = '0;
+    for (int k = 0; k < st[sid].nbytes; k++) begin
+      logic [43:0] pa;
+      pa = st[sid].pa[k];
+      if (pa[43:6] == line0) begin
+        bytes0[pa[5:0]] = 1'b1;
+        value0[pa[5:0]] = st[sid].value[k];
+      end else begin
+        bytes1[pa[5:0]] = 1'b1;
+        value1[pa[5:0]] = st[sid].value[k];
+      end
+    end
+    if (bytes1 != 0 && line1 == line0) fail("model: parts in one line counted twice");
+    place(sid, line0, bytes0, value0, commit.barrier, head);
+    if (bytes1 != 0) begin
+      n_splits++;
+      place(sid, line1, bytes1, value1, 1'b0, head);
+    end
+  endtask
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+  task automatic new_store();
+    store_t      s;
+    logic [37:0] line;
+    int          first;
+    int          size;
+    int          sizes [4] = '{1, 2, 4, 8};
+    logic [40:0] word0;
+
+    line  = store_lines[$urandom_range(4)];
+    first = $urandom_range(63);
+    size  = sizes[$urandom_range(3)];
+    s.nbytes = size;
+    for (int k = 0; k < 8; k++) begin
+      s.pa[k] = '0;
+      s.value[k] = '0;
+      s.dropped[k] = 0;
+    end
+    for (int k = 0; k < size; k++) begin
+      int at;
+      at = first + k;
+      s.pa[k]    = (at >= 64) ? {next_line(line), 6'(at - 64)} : {line, 6'(at)};
+      s.value[k] = 8'($urandom);
+    end
+    st.push_back(s);
+
+    commit = '0;
+    commit.valid   = 1'b1;
+    commit.attr    = PMA_MEM;
+    commit.barrier = ($urandom_range(11) == 0);
+    commit.data0   = {$urandom, $urandom};
+    commit.data1   = {$urandom, $urandom};
+    word0 = s.pa[0][43:3];
+    commit.part0.valid = 1'b1;
+    commit.part0.word  = word0;
+    for (int k = 0; k < size; k++) begin
+      if (s.pa[k][43:3] == word0) begin
+        commit.part0.mask[s.pa[k][2:0]] = 1'b1;
+        commit.data0[8*s.pa[k][2:0]+:8] = s.value[k];
+      end else begin
+        commit.part1.valid = 1'b1;
+        commit.part1.word  = s.pa[k][43:3];
+        commit.part1.mask[s.pa[k][2:0]] = 1'b1;
+        commit.data1[8*s.pa[k][2:0]+:8] = s.value[k];
+      end
+    end
+  endtask
+
+  function automatic logic [7:0] random_mask();
+    int first;
+    int last;
+    first = $urandom_range(7);
+    last  = $urandom_range(7);
+    if (last < first) begin
+      int t;
+      t = first;
+      first = last;
+      last = t;
+    end
+    return 8'(((1 << (last + 1)) - 1) & ~((1 << first) - 1));
+  endfunction
+
+  task automatic drive_cycle(bit traffic);
+    int h;
+    h = head_id();
+
+    // Committed stores, held until taken
+    if (!commit_hold) begin
+      commit = '0;
+      if (traffic && $urandom_range(99) < p_commit) begin
+        new_store();
+        commit_hold = 1;
+      end
+    end
+
+    // Drain grants: a busy bank refuses unless the drain is urgent
+    for (int w = 0; w < 8; w++) begin
+      drain_gnt[w] = ($urandom_range(99) < p_gnt);
+      if (w == hot_bank && !drain.urgent) drain_gnt[w] = 1'b0;
+    end
+
+    // Ownership answers after their delay, oldest first
+    own_rsp = '0;
+    if (pend.size() > 0 && pend[0].due <= cycle) begin
+      own_rsp.valid = 1'b1;
+      own_rsp.entry = SB_IDX_BITS'(pend[0].slot);
+      own_rsp.line  = pend[0].line;
+      own_rsp.error = ($urandom_range(999) < p_error);
+      own_rsp.owned = !own_rsp.error;
+      own_rsp.way   = 4'($urandom);
+      if (own_rsp.error) n_errors++;
+      void'(pend.pop_front());
+    end
+    own_req_ready = ($urandom_range(3) != 0);
+
+    // Line events, never while the head line is being written
+    line_event = '0;
+    if ($urandom_range(999) < p_event) begin
+      logic [37:0] line;
+      bit          writing;
+      line = store_lines[$urandom_range(4)];
+      writing = (h >= 0) && (ent[h].line == line) && (started || (drain.valid & drain_gnt) != 0);
+      if (!writing && !(own_rsp.valid && own_rsp.line == line)) begin
+        line_event.valid = 1'b1;
+        line_event.kind  = ($urandom_range(1) != 0) ? LINE_EVENT_INVAL : LINE_EVENT_DOWNGRADE;
+        line_event.line  = line;
+        n_events++;
+      end
+    end
+
+    sfence_wait  = ($urandom_range(199) == 0);
+    barrier_wait = ($urandom_range(199) == 0);
+
+    // Loads
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      fwd_req[p] = '0;
+      if ($urandom_range(99) < 80) begin
+        logic [37:0] line;
+        logic [2:0]  word;
+        line = load_lines[$urandom_range(7)];
+        word = 3'($urandom);
+        fwd_req[p].valid    = 1'b1;
+        fwd_req[p].sq       = sq_tag_t'(8'($urandom));
+        fwd_req[p].word_off = {line[5:0], word};
+        fwd_req[p].mask     = random_mask();
+        s1[p].word_pa       = {line, word, 3'b000};
+        s1[p].mask          = fwd_req[p].mask;
+      end
+    end
+  endtask
+
+  task automatic tick();
+    #2;
+    check_outputs();
+    seen_commit_ready = commit_ready;
+    seen_own_req      = own_req;
+    if (drain.urgent && drain.valid != 0) n_urgent++;
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      s1[p].valid = fwd_req[p].valid;
+      s1[p].ids   = {};
+      s1[p].has   = {};
+      if (fwd_req[p].valid) begin
+        foreach (active[i]) s1[p].ids.push_back(active[i]);
+        if (linger_id >= 0) s1[p].ids.push_back(linger_id);
+        foreach (s1[p].ids[i]) s1[p].has.push_back(ent[s1[p].ids[i]].has[8*s1[p].word_pa[5:3]+:8]);
+      end
+    end
+    @(posedge clk);
+    #1;
+    cycle++;
+    if (commit.valid && seen_commit_ready) commit_hold = 0;
+    model_edge();
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      s2[p] = s1[p];
+      fwd_ppn[p] = s2[p].word_pa[43:12];
+    end
+    if (cycle - last_progress > STALL && active.size() > 0) begin
+      fail("drain made no progress");
+      last_progress = cycle;
+    end
+  endtask
+
+  // ===========================================================================
+  // Reset in mid-traffic
+  // ===========================================================================
+  // Called one time unit after an edge. Bytes of words not yet written are
+  // lost with the buffer, and so is a store still waiting to be taken.
+  task automatic mid_reset();
+    rst_n = 1'b0;
+    #1;
+    if (commit_ready !== 1'b0 || own_req.valid !== 1'b0 || drain.valid !== '0 || lock.valid !== 1'b0) begin
+      fail("outputs active in reset");
+    end
+    foreach (active[i]) begin
+      int id;
+      id = active[i];
+      foreach (ent[id].stores[k]) begin
+        int sid;
+        sid = ent[id].stores[k];
+        for (int j = 0; j < st[sid].nbytes; j++) begin
+          if (st[sid].pa[j][43:6] == ent[id].line && !ent[id].written[st[sid].pa[j][5:3]]) begin
+            st[sid].dropped[j] = 1;
+          end
+        end
+      end
+      ent[id].retired = 1;
+    end
+    if (commit_hold) begin
+      for (int j = 0; j < 8; j++) st[st.size() - 1].dropped[j] = 1;
+      commit_hold = 0;
+    end
+    active = {};
+    linger_id = -1;
+    tail_slot = 0;
+    pend = {};
+    refused = 0;
+    started = 0;
+    exp_urgent = 0;
+    exp_lock = '0;
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      s1[p].valid = 0;
+      s2[p].valid = 0;
+    end
+    commit = '0;
+    fwd_req = '0;
+    own_rsp = '0;
+    line_event = '0;
+    drain_gnt = '0;
+    repeat (2) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    cycle += 2;
+    last_progress = cycle;
+    first_after_reset = 1;
+    n_resets++;
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+  initial begin : main
+    int unsigned seed;
+    logic [31:0] ppn_a;
+    logic [31:0] ppn_b;
+    logic [31:0] ppn_c;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    ppn_a = $urandom;
+    ppn_b = $urandom;
+    ppn_c = $urandom;
+    store_lines = '{{ppn_a, 6'd5}, {ppn_a, 6'd6}, {ppn_b, 6'd5}, {ppn_b, 6'd63}, {ppn_c, 6'd0}};
+    load_lines  = '{{ppn_a, 6'd5}, {ppn_a, 6'd6}, {ppn_a, 6'd7}, {ppn_b, 6'd5},
+                    {ppn_b, 6'd6}, {ppn_b, 6'd63}, {ppn_c, 6'd0}, {ppn_c, 6'd1}};
+
+    linger_id = -1;
+    tail_slot = 0;
+    cycle = 0;
+    errors = 0;
+    refused = 0;
+    started = 0;
+    exp_urgent = 0;
+    exp_lock = '0;
+    last_progress = 0;
+    commit_hold = 0;
+    first_after_reset = 0;
+    hot_bank = -1;
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      s1[p].valid = 0;
+      s2[p].valid = 0;
+    end
+
+    commit = '0;
+    fwd_req = '0;
+    fwd_ppn = '0;
+    own_req_ready = 1'b0;
+    own_rsp = '0;
+    line_event = '0;
+    drain_gnt = '0;
+    sfence_wait = 1'b0;
+    barrier_wait = 1'b0;
+
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    @(posedge clk);
+    #1;
+
+    for (int phase = 0; phase < 4; phase++) begin
+      p_commit = (phase == 1) ? 95 : 60;
+      p_gnt    = (phase == 2) ? 25 : 70;
+      p_event  = (phase == 3) ? 60 : 15;
+      p_error  = 15;
+      hot_bank = (phase == 2) ? 3 : -1;
+      if (phase >= 2) mid_reset();
+      for (int i = 0; i < CYCLES / 4; i++) begin
+        drive_cycle(1'b1);
+        tick();
+      end
+    end
+
+    // Drain what is left
+    hot_bank = -1;
+    p_gnt = 70;
+    p_event = 5;
+    for (int i = 0; i < 4000 && (occupancy() > 0 || commit_hold); i++) begin
+      drive_cycle(1'b0);
+      tick();
+    end
+    if (occupancy() > 0 || !empty) fail("store buffer did not drain");
+
+    // Every byte holds the youngest store to it that was not dropped
+    begin
+      logic [7:0] want [logic [43:0]];
+      foreach (st[i]) begin
+        for (int k = 0; k < st[i].nbytes; k++) begin
+          if (!st[i].dropped[k]) want[st[i].pa[k]] = st[i].value[k];
+        end
+      end
+      foreach (want[a]) begin
+        if (!mem.exists(a)) fail($sformatf("byte %011x never written", a));
+        else if (mem[a] !== want[a]) fail($sformatf("byte %011x holds %02x expected %02x", a, mem[a], want[a]));
+      end
+      if (mem.num() != want.num()) fail("memory has bytes no store wrote");
+    end
+
+    $display("sb %0d pipes %0d: stores %0d merges %0d splits %0d barriers %0d words %0d",
+             SB_ENTRIES, LOAD_PIPES, n_stores, n_merges, n_splits, n_barriers, n_words);
+    $display("fwd bytes %0d lingering %0d events %0d re-requests %0d errors %0d urgent %0d resets %0d",
+             n_fwd_bytes, n_linger_fwd, n_events, n_rerequests, n_errors, n_urgent, n_resets);
+    if (n_merges == 0 || n_splits == 0 || n_events == 0 || n_rerequests == 0 || n_errors == 0
+        || n_urgent == 0 || n_linger_fwd == 0 || n_fwd_bytes == 0) begin
+      fail("a stimulus class never occurred");
+    end
+    if (errors == 0) $display("TEST PASSED tb_sb");
+    else $display("TEST FAILED tb_sb: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin : watchdog
+    repeat (WATCHDOG) @(posedge clk);
+    $display("TEST FAILED tb_sb: watchdog");
+    $finish;
+  end
+
+endmodule

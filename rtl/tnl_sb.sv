@@ -1,0 +1,460 @@
+// =============================================================================
+// tnl_sb.sv : committed store buffer
+// =============================================================================
+
+`include "tnl_assert.svh"
+
+module tnl_sb
+  import tnl_pkg::*;
+#(
+  parameter int unsigned SB_ENTRIES = DEF_SB_ENTRIES,
+  parameter int unsigned LOAD_PIPES = DEF_LOAD_PIPES
+) (
+  input  logic                                           clk_i,
+  input  logic                                           rst_ni,
+
+  // From the SQ head
+  input  sq_commit_t                                     commit_i,
+  output logic                                           commit_ready_o,
+
+  // Forwarding to the load pipes
+  input  fwd_req_t     [LOAD_PIPES-1:0]                  fwd_req_i,
+  input  logic         [LOAD_PIPES-1:0][PPN_BITS-1:0]    fwd_ppn_i,
+  output sb_fwd_rsp_t  [LOAD_PIPES-1:0]                  fwd_rsp_o,
+
+  // Ownership
+  output own_req_t                                       own_req_o,
+  input  logic                                           own_req_ready_i,
+  input  own_rsp_t                                       own_rsp_i,
+  input  line_event_t                                    line_event_i,
+
+  // Drain into the data array
+  output dc_drain_req_t                                  drain_o,
+  input  logic         [DC_BANKS-1:0]                    drain_gnt_i,
+  output dc_lock_t                                       lock_o,
+
+  // Waiters on the drain
+  input  logic                                           sfence_wait_i,
+  input  logic                                           barrier_wait_i,
+  output logic                                           empty_o
+);
+
+  localparam int unsigned IDX_BITS      = (SB_ENTRIES > 1) ? $clog2(SB_ENTRIES) : 1;
+  localparam int unsigned CNT_BITS      = $clog2(SB_ENTRIES + 1);
+  localparam int unsigned URGENT_CYCLES = 8;
+  localparam int unsigned REFUSE_BITS   = $clog2(URGENT_CYCLES + 1);
+  localparam int unsigned LINE_BITS     = LINE_BYTES * 8;
+
+  typedef logic [SB_ENTRIES-1:0] vec_t;
+  typedef logic [IDX_BITS-1:0]   idx_t;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+  function automatic vec_t lowest_one(vec_t vec);
+    vec_t lower;
+    lower = vec << 1;
+    for (int step = 1; step < SB_ENTRIES; step = step * 2) begin
+      lower = lower | (lower << step);
+    end
+    return vec & ~lower;
+  endfunction
+
+  function automatic idx_t next_idx(idx_t idx);
+    return (idx == idx_t'(SB_ENTRIES - 1)) ? '0 : idx + 1'b1;
+  endfunction
+
+  function automatic logic [DC_BANKS-1:0] words_of(logic [LINE_BYTES-1:0] mask);
+    logic [DC_BANKS-1:0] words;
+    for (int w = 0; w < DC_BANKS; w++) begin
+      words[w] = |mask[8*w+:8];
+    end
+    return words;
+  endfunction
+
+  // ===========================================================================
+  // Entry state
+  // ===========================================================================
+  vec_t                                   valid_q;
+  vec_t                                   linger_q;
+  vec_t                                   closed_q;
+  vec_t                                   owned_q;
+  vec_t                                   busy_q;
+  vec_t                                   asked_q;
+  logic [SB_ENTRIES-1:0][WAY_BITS-1:0]    way_q;
+  logic [SB_ENTRIES-1:0][DC_BANKS-1:0]    written_q;
+  logic [SB_ENTRIES-1:0][LINE_ADDR_BITS-1:0] line_q;
+  logic [SB_ENTRIES-1:0][LINE_BYTES-1:0]  mask_q;
+  logic [SB_ENTRIES-1:0][LINE_BITS-1:0]   data_q;
+
+  idx_t                                   head_q;
+  idx_t                                   tail_q;
+  logic [CNT_BITS-1:0]                    count_q;
+  logic                                   room_one_q;
+  logic                                   room_two_q;
+  logic [REFUSE_BITS-1:0]                 refused_q;
+  logic                                   urgent_q;
+  logic                                   started_q;
+  dc_lock_t                               lock_q;
+  own_req_t                               own_req_q;
+
+  // ===========================================================================
+  // Head and drain
+  // ===========================================================================
+  logic                head_live;
+  logic [DC_BANKS-1:0] head_pending;
+  logic                drain_ok;
+  logic [DC_BANKS-1:0] drain_valid;
+  logic [DC_BANKS-1:0] grant;
+  logic                head_done;
+  vec_t                head_vec;
+
+  assign head_live    = valid_q[head_q] && !linger_q[head_q];
+  assign head_pending = words_of(mask_q[head_q]) & ~written_q[head_q];
+  assign drain_ok     = head_live && owned_q[head_q];
+  assign drain_valid  = drain_ok ? head_pending : '0;
+  assign grant        = drain_valid & drain_gnt_i;
+
+  // The head pointer moves in the cycle of the last grant, so an owned next
+  // entry offers its words in the following cycle without a gap. An entry
+  // whose data was dropped after an ownership error leaves without a write.
+  assign head_done = head_live && ((head_pending & ~grant) == '0)
+                  && (drain_ok || (head_pending == '0));
+
+  for (genvar e = 0; e < SB_ENTRIES; e++) begin : g_head_vec
+    assign head_vec[e] = (head_q == idx_t'(e));
+  end
+
+  always_comb begin
+    drain_o.valid  = drain_valid;
+    drain_o.set    = line_q[head_q][SET_BITS-1:0];
+    drain_o.way    = way_q[head_q];
+    drain_o.urgent = urgent_q;
+    for (int w = 0; w < DC_BANKS; w++) begin
+      drain_o.mask[w] = mask_q[head_q][8*w+:8];
+      drain_o.data[w] = data_q[head_q][64*w+:64];
+    end
+  end
+
+  // ===========================================================================
+  // Merge or allocate
+  // ===========================================================================
+  logic                      crosses_line;
+  logic                      accept;
+  logic                      closes;
+  logic [LINE_ADDR_BITS-1:0] line0;
+  logic [LINE_ADDR_BITS-1:0] line1;
+  logic                      second;
+  logic                      same_line;
+  vec_t                      open_entry;
+  vec_t                      merge0;
+  vec_t                      merge1;
+  logic                      new0;
+  logic                      new1;
+  idx_t                      slot0;
+  idx_t                      slot1;
+  vec_t                      target0;
+  vec_t                      target1;
+  vec_t                      fresh;
+  logic [LINE_BYTES-1:0]     bytes0;
+  logic [LINE_BYTES-1:0]     bytes1;
+  logic [LINE_BITS-1:0]      line_data;
+  logic [1:0]                allocs;
+
+  // A store whose second part lies in the next line may need two entries. The
+  // check uses the word offset only, so commit_ready_o stays a short path.
+  assign crosses_line   = commit_i.part1.valid
+                       && (commit_i.part0.word[WORD_OFF_BITS-1:0] == WORD_OFF_BITS'(LINE_WORDS - 1));
+  assign commit_ready_o = room_one_q && (room_two_q || !crosses_line);
+
+  assign accept    = commit_i.valid && commit_ready_o;
+  assign closes    = commit_i.barrier || (commit_i.attr == PMA_IO);
+  assign line0     = commit_i.part0.word[WORD_ADDR_BITS-1:WORD_OFF_BITS];
+  assign line1     = commit_i.part1.word[WORD_ADDR_BITS-1:WORD_OFF_BITS];
+  assign second    = commit_i.part1.valid;
+  assign same_line = second && (line1 == line0);
+
+  assign bytes0 = LINE_BYTES'(commit_i.part0.mask) << (8 * commit_i.part0.word[WORD_OFF_BITS-1:0]);
+  assign bytes1 = second ? LINE_BYTES'(commit_i.part1.mask) << (8 * commit_i.part1.word[WORD_OFF_BITS-1:0])
+                         : '0;
+
+  // The two parts never share a byte, so each byte lane takes one source
+  for (genvar b = 0; b < LINE_BYTES; b++) begin : g_line_data
+    assign line_data[8*b+:8] = bytes1[b] ? commit_i.data1[8*(b%8)+:8] : commit_i.data0[8*(b%8)+:8];
+  end
+
+  // The head stops taking merges once it may drain, because a word granted
+  // in the same cycle would miss the merged bytes.
+  assign open_entry = valid_q & ~linger_q & ~closed_q & ~(head_vec & owned_q);
+
+  for (genvar e = 0; e < SB_ENTRIES; e++) begin : g_match
+    assign merge0[e] = accept && !closes && open_entry[e] && (line_q[e] == line0);
+    assign merge1[e] = accept && !closes && second && !same_line && open_entry[e]
+                    && (line_q[e] == line1);
+  end
+
+  assign new0   = accept && (merge0 == '0);
+  assign new1   = accept && second && !same_line && (merge1 == '0);
+  assign slot0  = tail_q;
+  assign slot1  = new0 ? next_idx(tail_q) : tail_q;
+  assign allocs = {1'b0, new0} + {1'b0, new1};
+
+  for (genvar e = 0; e < SB_ENTRIES; e++) begin : g_target
+    logic fresh0;
+    logic fresh1;
+
+    assign fresh0     = new0 && (slot0 == idx_t'(e));
+    assign fresh1     = new1 && (slot1 == idx_t'(e));
+    assign fresh[e]   = fresh0 || fresh1;
+    assign target0[e] = merge0[e] || fresh0;
+    assign target1[e] = second && (same_line ? target0[e] : (merge1[e] || fresh1));
+  end
+
+  // ===========================================================================
+  // Ownership requests
+  // ===========================================================================
+  vec_t     from_head;
+  vec_t     early_need;
+  logic     head_ask;
+  logic     own_load;
+  vec_t     ask_pick;
+  idx_t     ask_idx;
+  own_req_t own_req_d;
+
+  for (genvar e = 0; e < SB_ENTRIES; e++) begin : g_from_head
+    assign early_need[e] = valid_q[e] && !linger_q[e] && !asked_q[e] && !busy_q[e]
+                        && !owned_q[e] && (mask_q[e] != '0);
+  end
+
+  assign from_head = ~((vec_t'(1) << head_q) - vec_t'(1));
+
+  assign head_ask = head_live && !owned_q[head_q] && !busy_q[head_q] && (head_pending != '0);
+  assign own_load = !own_req_q.valid || own_req_ready_i;
+
+  always_comb begin
+    if (head_ask) begin
+      ask_pick = head_vec;
+    end else if (|(early_need & from_head)) begin
+      ask_pick = lowest_one(early_need & from_head);
+    end else begin
+      ask_pick = lowest_one(early_need);
+    end
+    if (!own_load) begin
+      ask_pick = '0;
+    end
+  end
+
+  always_comb begin
+    ask_idx = '0;
+    for (int e = 0; e < SB_ENTRIES; e++) begin
+      if (ask_pick[e]) begin
+        ask_idx = ask_idx | idx_t'(e);
+      end
+    end
+  end
+
+  always_comb begin
+    own_req_d       = own_req_q;
+    if (own_load) begin
+      own_req_d.valid = |ask_pick;
+      own_req_d.entry = SB_IDX_BITS'(ask_idx);
+      own_req_d.line  = line_q[ask_idx];
+      own_req_d.head  = (ask_idx == head_q);
+    end
+  end
+
+  // ===========================================================================
+  // Per-entry update
+  // ===========================================================================
+  vec_t event_hit;
+  vec_t rsp_hit;
+  logic unused_event_kind;
+
+  // A downgrade and an invalidation both end M or E, so both clear owned
+  assign unused_event_kind = line_event_i.kind;
+
+  for (genvar e = 0; e < SB_ENTRIES; e++) begin : g_entry
+    logic [LINE_BYTES-1:0] write_bytes;
+
+    assign event_hit[e] = line_event_i.valid && valid_q[e] && (line_q[e] == line_event_i.line);
+    assign rsp_hit[e]   = own_rsp_i.valid && (own_rsp_i.entry[IDX_BITS-1:0] == idx_t'(e));
+    assign write_bytes  = (target0[e] ? bytes0 : '0) | (target1[e] ? bytes1 : '0);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q[e]   <= 1'b0;
+        linger_q[e]  <= 1'b0;
+        closed_q[e]  <= 1'b0;
+        owned_q[e]   <= 1'b0;
+        busy_q[e]    <= 1'b0;
+        asked_q[e]   <= 1'b0;
+        written_q[e] <= '0;
+        mask_q[e]    <= '0;
+      end else if (fresh[e]) begin
+        valid_q[e]   <= 1'b1;
+        linger_q[e]  <= 1'b0;
+        closed_q[e]  <= 1'b0;
+        owned_q[e]   <= 1'b0;
+        busy_q[e]    <= 1'b0;
+        asked_q[e]   <= 1'b0;
+        written_q[e] <= '0;
+        mask_q[e]    <= write_bytes;
+      end else begin
+        if (linger_q[e]) begin
+          valid_q[e]  <= 1'b0;
+          linger_q[e] <= 1'b0;
+        end else if (head_vec[e] && head_done) begin
+          linger_q[e] <= 1'b1;
+        end
+
+        if ((accept && closes) || (head_vec[e] && drain_ok)) begin
+          closed_q[e] <= 1'b1;
+        end
+
+        if (head_vec[e]) begin
+          written_q[e] <= written_q[e] | grant;
+        end
+
+        mask_q[e] <= mask_q[e] | write_bytes;
+
+        if (ask_pick[e]) begin
+          busy_q[e]  <= 1'b1;
+          asked_q[e] <= 1'b1;
+        end
+
+        // A line event in the same cycle as the grant wins, and the head
+        // simply asks again.
+        if (rsp_hit[e]) begin
+          busy_q[e] <= 1'b0;
+          if (own_rsp_i.error) begin
+            mask_q[e]   <= '0;
+            closed_q[e] <= 1'b1;
+          end else if (own_rsp_i.owned && !event_hit[e]) begin
+            owned_q[e] <= 1'b1;
+          end
+        end
+        if (event_hit[e]) begin
+          owned_q[e] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (fresh[e]) begin
+        line_q[e] <= (new0 && (slot0 == idx_t'(e))) ? line0 : line1;
+      end
+      if (rsp_hit[e] && own_rsp_i.owned) begin
+        way_q[e] <= own_rsp_i.way;
+      end
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        if (write_bytes[b]) begin
+          data_q[e][8*b+:8] <= line_data[8*b+:8];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Queue pointers, urgency and lock
+  // ===========================================================================
+  logic                   any_grant;
+  logic                   freeing;
+  logic [CNT_BITS-1:0]    count_d;
+  logic [REFUSE_BITS-1:0] refused_d;
+  idx_t                   tail_d;
+
+  assign any_grant = |grant;
+  assign freeing   = |linger_q;
+  assign count_d   = count_q + CNT_BITS'(allocs) - CNT_BITS'(freeing);
+  assign tail_d    = (allocs == 2'd2) ? next_idx(next_idx(tail_q))
+                   : (allocs == 2'd1) ? next_idx(tail_q) : tail_q;
+
+  always_comb begin
+    refused_d = refused_q;
+    if (head_done) begin
+      refused_d = '0;
+    end else if (((drain_valid & ~drain_gnt_i) != '0) && (refused_q != REFUSE_BITS'(URGENT_CYCLES))) begin
+      refused_d = refused_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q    <= '0;
+      tail_q    <= '0;
+      count_q    <= '0;
+      room_one_q <= 1'b0;
+      room_two_q <= 1'b0;
+      refused_q <= '0;
+      urgent_q  <= 1'b0;
+      started_q <= 1'b0;
+      lock_q    <= '0;
+      own_req_q <= '0;
+    end else begin
+      tail_q    <= tail_d;
+      count_q    <= count_d;
+      room_one_q <= (32'(count_d) + 1 <= SB_ENTRIES);
+      room_two_q <= (32'(count_d) + 2 <= SB_ENTRIES);
+      refused_q <= refused_d;
+      urgent_q  <= (refused_d == REFUSE_BITS'(URGENT_CYCLES)) || sfence_wait_i || barrier_wait_i;
+      started_q <= !head_done && (started_q || any_grant);
+      own_req_q <= own_req_d;
+      if (head_done) begin
+        head_q <= next_idx(head_q);
+      end
+      lock_q.valid <= any_grant || (started_q && !head_done);
+      if (any_grant) begin
+        lock_q.set <= line_q[head_q][SET_BITS-1:0];
+        lock_q.way <= way_q[head_q];
+      end
+    end
+  end
+
+  assign own_req_o      = own_req_q;
+  assign lock_o         = lock_q;
+  assign empty_o        = (count_q == '0);
+
+  // ===========================================================================
+  // Forwarding
+  // ===========================================================================
+  // An entry stays visible for one cycle after its last grant (linger_q),
+  // because the array takes the write one cycle after the grant and a load
+  // reading the row in that cycle still gets the old word.
+  for (genvar p = 0; p < LOAD_PIPES; p++) begin : g_fwd
+    tnl_sb_fwd #(
+      .SB_ENTRIES (SB_ENTRIES)
+    ) u_fwd (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .fwd_req_i (fwd_req_i[p]),
+      .fwd_ppn_i (fwd_ppn_i[p]),
+      .fwd_rsp_o (fwd_rsp_o[p]),
+      .visible_i (valid_q),
+      .tail_i    (SB_IDX_BITS'(tail_q)),
+      .line_i    (line_q),
+      .mask_i    (mask_q),
+      .data_i    (data_q)
+    );
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `TNL_ASSERT_HANDSHAKE(a_own_req_hold, own_req_o.valid, own_req_ready_i, own_req_o)
+  `TNL_ASSERT_HANDSHAKE(a_commit_hold, commit_i.valid, commit_ready_o, commit_i)
+  `TNL_ASSERT(a_no_io, commit_i.valid |-> (commit_i.attr == PMA_MEM))
+  `TNL_ASSERT(a_cross_line, (commit_i.valid && second) |-> (crosses_line == !same_line))
+  `TNL_ASSERT(a_count_range, 32'(count_q) <= SB_ENTRIES)
+  `TNL_ASSERT(a_room, accept |-> (32'(count_q) + 32'(allocs) <= SB_ENTRIES))
+  `TNL_ASSERT(a_fresh_free, (fresh & valid_q) == '0)
+  `TNL_ASSERT_ONEHOT0(a_merge0_onehot, merge0)
+  `TNL_ASSERT_ONEHOT0(a_merge1_onehot, merge1)
+  `TNL_ASSERT_ONEHOT0(a_linger_onehot, linger_q)
+  `TNL_ASSERT(a_rsp_busy, own_rsp_i.valid |-> (|(rsp_hit & busy_q & valid_q)))
+  `TNL_ASSERT(a_rsp_line, own_rsp_i.valid |-> (own_rsp_i.line == line_q[own_rsp_i.entry[IDX_BITS-1:0]]))
+  `TNL_ASSERT(a_owned_while_draining,
+              (line_event_i.valid && head_live && (line_event_i.line == line_q[head_q]))
+              |-> !(started_q || any_grant))
+  `TNL_ASSERT(a_empty_count, empty_o == (valid_q == '0))
+
+endmodule

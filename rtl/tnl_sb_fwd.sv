@@ -1,0 +1,119 @@
+// =============================================================================
+// tnl_sb_fwd.sv : store-buffer forwarding select for one pipe
+// =============================================================================
+
+`include "tnl_assert.svh"
+
+module tnl_sb_fwd
+  import tnl_pkg::*;
+#(
+  parameter int unsigned SB_ENTRIES = DEF_SB_ENTRIES
+) (
+  input  logic                                          clk_i,
+  input  logic                                          rst_ni,
+
+  // Load pipe
+  input  fwd_req_t                                      fwd_req_i,
+  input  logic [PPN_BITS-1:0]                           fwd_ppn_i,
+  output sb_fwd_rsp_t                                   fwd_rsp_o,
+
+  // Entry state
+  input  logic [SB_ENTRIES-1:0]                         visible_i,
+  input  logic [SB_IDX_BITS-1:0]                        tail_i,
+  input  logic [SB_ENTRIES-1:0][LINE_ADDR_BITS-1:0]     line_i,
+  input  logic [SB_ENTRIES-1:0][LINE_BYTES-1:0]         mask_i,
+  input  logic [SB_ENTRIES-1:0][LINE_BYTES*8-1:0]       data_i
+);
+
+  localparam int unsigned SET_LOW = PAGE_BITS - LINE_OFF_BITS;
+
+  typedef logic [SB_ENTRIES-1:0] vec_t;
+
+  // ===========================================================================
+  // Age helpers
+  // ===========================================================================
+  function automatic vec_t highest_one(vec_t vec);
+    vec_t upper;
+    upper = vec >> 1;
+    for (int step = 1; step < SB_ENTRIES; step = step * 2) begin
+      upper = upper | (upper >> step);
+    end
+    return vec & ~upper;
+  endfunction
+
+  // Entries below the tail are the younger half when the queue wraps
+  function automatic vec_t youngest(vec_t vec, vec_t below);
+    return (|(vec & below)) ? highest_one(vec & below) : highest_one(vec);
+  endfunction
+
+  // ===========================================================================
+  // S1: page-offset and byte compare
+  // ===========================================================================
+  logic [SB_ENTRIES-1:0][7:0] overlap_d;
+  logic [SB_ENTRIES-1:0][7:0] overlap_q;
+  vec_t                       below_d;
+  vec_t                       below_q;
+  logic [2:0]                 word;
+  logic [2:0]                 word_q;
+
+  assign word = fwd_req_i.word_off[WORD_OFF_BITS-1:0];
+
+  for (genvar e = 0; e < SB_ENTRIES; e++) begin : g_s1
+    logic hit;
+
+    assign hit = fwd_req_i.valid && visible_i[e]
+              && (line_i[e][SET_LOW-1:0] == fwd_req_i.word_off[PAGE_BITS-4:WORD_OFF_BITS]);
+
+    assign overlap_d[e] = hit ? (mask_i[e][8*word+:8] & fwd_req_i.mask) : 8'h00;
+  end
+
+  assign below_d = (vec_t'(1) << tail_i) - vec_t'(1);
+
+  // The SB holds committed stores only, so the load's SQ boundary is not needed
+  logic unused_sq;
+  assign unused_sq = ^fwd_req_i.sq;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      overlap_q <= '0;
+      below_q   <= '0;
+      word_q    <= '0;
+    end else begin
+      overlap_q <= overlap_d;
+      below_q   <= below_d;
+      word_q    <= word;
+    end
+  end
+
+  // ===========================================================================
+  // S2: PPN confirm and youngest entry per byte
+  // ===========================================================================
+  logic [7:0][SB_ENTRIES-1:0] covering;
+  logic [7:0][SB_ENTRIES-1:0] pick;
+
+  for (genvar e = 0; e < SB_ENTRIES; e++) begin : g_s2
+    logic ppn_match;
+
+    assign ppn_match = (line_i[e][LINE_ADDR_BITS-1:SET_LOW] == fwd_ppn_i);
+
+    for (genvar b = 0; b < 8; b++) begin : g_byte
+      assign covering[b][e] = overlap_q[e][b] && ppn_match;
+    end
+  end
+
+  for (genvar b = 0; b < 8; b++) begin : g_pick
+    assign pick[b]           = youngest(covering[b], below_q);
+    assign fwd_rsp_o.mask[b] = |covering[b];
+
+    always_comb begin
+      fwd_rsp_o.data[8*b+:8] = 8'h00;
+      for (int e = 0; e < SB_ENTRIES; e++) begin
+        fwd_rsp_o.data[8*b+:8] = fwd_rsp_o.data[8*b+:8]
+                               | ({8{pick[b][e]}} & data_i[e][64*word_q+8*b+:8]);
+      end
+    end
+
+    `TNL_ASSERT_ONEHOT0(a_pick_onehot, pick[b])
+  end
+
+endmodule
