@@ -102,3 +102,7 @@ include syn/syn.mk
 
 clean:
 	rm -rf $(BUILD)
+
+# Build description of a run, for the mutant runner
+print-run-%:
+	@echo "$($($*_BUILD)_TOP)|$($($*_BUILD)_SRC)|$($($*_BUILD)_PARAMS)|$($*_ARGS)"

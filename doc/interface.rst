@@ -584,8 +584,13 @@ The block keeps these rules:
   for that line is in flight, a request for ownership is sent (ReadUnique, or
   Upgrade from S). This covers the early request of a new entry and the second
   request of a head entry that lost its line.
-* An MSHR ID is used again on REQ only after its grant has been answered with
-  GrantAck and any WriteBack or Evict it sent has had its WbAck.
+* One allocation of an MSHR ID carries one request and at most one WriteBack
+  or Evict of its victim, in either order. Where a store merged onto a
+  ReadShared, a follow-up request for the same line may follow its GrantAck
+  under the same ID: an Upgrade after GrantData in S, or a ReadUnique after
+  GrantData with error. The ID is allocated again
+  only after the grant has been answered with GrantAck and the WriteBack or
+  Evict has had its WbAck.
 * Each GrantData and Grant, with or without error, is answered with
   one GrantAck, sent after the line has been written. GrantAck is sent only
   for a grant.

@@ -156,3 +156,48 @@ mshr_stream_OPT    := -O1
 RUNS += mshr_stream
 mshr_stream_BUILD  := mshr_stream
 mshr_stream_ARGS   := +seed=1
+
+# -----------------------------------------------------------------------------
+# Top level
+# -----------------------------------------------------------------------------
+TB_SRC := $(RTL_FILES) $(MACRO_FILES) dv/tb/tnl_tb_if.sv dv/tb/tnl_tb_pkg.sv dv/tb/tnl_tb_sva.sv \
+          dv/tb/tb_top.sv
+
+BUILDS += top
+top_TOP    := tb_top
+top_SRC    := $(TB_SRC)
+top_PARAMS :=
+top_OPT    := -O1
+
+# Smallest shipped sizes and the largest ones
+BUILDS += top_min
+top_min_TOP    := tb_top
+top_min_SRC    := $(TB_SRC)
+top_min_PARAMS := -GLQ_ENTRIES=16 -GSQ_ENTRIES=12 -GLOAD_PIPES=1 -GDCACHE_WAYS=4 -GMSHR_ENTRIES=2 \
+                  -GDTLB_ENTRIES=16
+top_min_OPT    := -O1
+
+BUILDS += top_max
+top_max_TOP    := tb_top
+top_max_SRC    := $(TB_SRC)
+top_max_PARAMS := -GLQ_ENTRIES=128 -GSQ_ENTRIES=96 -GLOAD_PIPES=3 -GDCACHE_WAYS=16 -GMSHR_ENTRIES=32 \
+                  -GDTLB_ENTRIES=64
+top_max_OPT    := -O1
+
+define top_run
+RUNS += top_$(1)
+top_$(1)_BUILD := top
+top_$(1)_ARGS  := +test=$(1) +seed=1
+endef
+$(foreach test,smoke latency random reset dr1 split_fault snoop_loadload fill_flush \
+  sta_violation dbit store_error tput_hit tput_miss,$(eval $(call top_run,$(test))))
+
+RUNS += top_random_seed2 top_random_seed3 top_min_random top_max_random
+top_random_seed2_BUILD := top
+top_random_seed2_ARGS  := +test=random +seed=2
+top_random_seed3_BUILD := top
+top_random_seed3_ARGS  := +test=random +seed=3
+top_min_random_BUILD   := top_min
+top_min_random_ARGS    := +test=random +seed=1 +ops=2500
+top_max_random_BUILD   := top_max
+top_max_random_ARGS    := +test=random +seed=1 +ops=2500

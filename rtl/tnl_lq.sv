@@ -72,9 +72,10 @@ module tnl_lq
   } walk_event_t;
 
   typedef struct packed {
-    logic                    valid;
-    logic [MSHR_ID_BITS-1:0] id;
-    logic                    error;
+    logic                      valid;
+    logic [MSHR_ID_BITS-1:0]   id;
+    logic                      error;
+    logic [LINE_ADDR_BITS-1:0] line;
   } mshr_event_t;
 
   // ===========================================================================
@@ -159,7 +160,8 @@ module tnl_lq
   assign mshr_event[0] = '{
           valid: mshr_wake_i.valid,
           id: mshr_wake_i.id,
-          error: mshr_wake_i.error
+          error: mshr_wake_i.error,
+          line: mshr_wake_i.line
       };
   assign release_event[0] = mshr_release_i;
 
@@ -277,7 +279,10 @@ module tnl_lq
         if (result_i[pipe].wait_reason == WAIT_MSHR && mshr_event[age].valid
             && mshr_event[age].id == mshr_id) begin
           result_woken[pipe] = 1'b1;
-          result_error[pipe] |= mshr_event[age].error;
+          // The ID may already name a later miss, so a refused fill only
+          // faults a load of its own line
+          result_error[pipe] |= mshr_event[age].error
+              && mshr_event[age].line == result_i[pipe].addr.word[WORD_ADDR_BITS-1:LINE_OFF_BITS-WORD_OFF_BITS];
         end
         if (result_i[pipe].wait_reason == WAIT_MSHR_FULL && release_event[age]) begin
           result_woken[pipe] = 1'b1;
@@ -602,7 +607,7 @@ module tnl_lq
 
   // Loads wait on the MSHR ID alone
   logic unused_mshr_line;
-  assign unused_mshr_line = ^{mshr_wake_i.line, mshr_wake_i.state, mshr_wake_i.way};
+  assign unused_mshr_line = ^{mshr_wake_i.state, mshr_wake_i.way};
 
   // ===========================================================================
   // Assertions

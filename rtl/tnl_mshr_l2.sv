@@ -163,7 +163,6 @@ module tnl_mshr_l2
     end else if (req_load) begin
       req_valid_q <= req_take_any || req_direct_o;
       req_q       <= '0;
-      req_q.size  <= SIZE_8;
       if (req_take_any) begin
         req_q.op   <= entry_i[req_arb_index].op;
         req_q.id   <= TXN_ID_BITS'(req_arb_index);

@@ -635,7 +635,9 @@ module tnl_pipe
     // A pass that only records the second address reports WAIT_NONE, not completed
     always_comb begin
       result_d             = '0;
-      result_d.valid       = s3_q.valid && !kill3;
+      // The second pass of a load whose first pass already completed with an
+      // exception has nothing left to report
+      result_d.valid       = s3_q.valid && !kill3 && !(s3_second && hold_q.exc);
       result_d.lq          = s3_q.lq;
       result_d.part        = s3_q.part;
       result_d.addr        = s3_addr;
@@ -691,8 +693,7 @@ module tnl_pipe
     assign result_o     = result_q;
     assign sta_o        = '0;
 
-    `TNL_ASSERT(replay_when_claimed, replay_i.valid |-> claim_q)
-    `TNL_ASSERT(replay_single, replay_i.valid |-> !replay_buf_q.valid)
+    `TNL_ASSERT(replay_when_claimed, replay_i.valid |-> claim_q && !next_q.valid)
     `TNL_ASSERT(writeback_after_wakeup,
                 wakeup_o.valid |=> writeback_o.valid && writeback_o.dest == $past(wakeup_o.dest))
     `TNL_ASSERT(writeback_only_after_wakeup, writeback_o.valid |-> $past(wakeup_o.valid))
@@ -753,7 +754,8 @@ module tnl_pipe
     assign completion_o = '0;
     assign result_o     = '0;
 
-    `TNL_ASSERT(replay_when_claimed, replay_i.valid |-> claim_q && !next_q.valid)
+    `TNL_ASSERT(replay_when_claimed, replay_i.valid |-> claim_q)
+    `TNL_ASSERT(replay_single, replay_i.valid |-> !replay_buf_q.valid)
     `TNL_ASSERT(store_translated, sta_o.valid && !sta_o.exc |-> sta_o.part0.valid)
 
     logic unused_store_role;

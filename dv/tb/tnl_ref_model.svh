@@ -1,0 +1,409 @@
+// =============================================================================
+// tnl_ref_model.svh : transaction-level memory reference model
+// =============================================================================
+
+// ===========================================================================
+// Memory behind the L2 home
+// ===========================================================================
+class tnl_l2_memory;
+  logic [511:0] line_data[longint unsigned];
+
+  function logic [511:0] read_line(logic [LINE_ADDR_BITS-1:0] line);
+    longint unsigned key = longint'(line);
+    if (!line_data.exists(key)) begin
+      logic [511:0] data;
+      for (int b = 0; b < 64; b++) data[8*b+:8] = init_byte({line, 6'(b)});
+      line_data[key] = data;
+    end
+    return line_data[key];
+  endfunction
+
+  function void write_line(logic [LINE_ADDR_BITS-1:0] line, logic [511:0] data);
+    line_data[longint'(line)] = data;
+  endfunction
+
+  function logic [7:0] read_byte(logic [PA_BITS-1:0] paddr);
+    logic [511:0] data = read_line(line_of(paddr));
+    return data[8*paddr[5:0]+:8];
+  endfunction
+endclass
+
+// ===========================================================================
+// Event log for an RVWMO axiom checker over several harts
+// ===========================================================================
+class tnl_mem_event;
+  int unsigned        hart;
+  bit                 is_store;
+  int unsigned        program_order;
+  logic [PA_BITS-1:0] paddr[8];
+  int unsigned        bytes;
+  logic [7:0]         value[8];
+  int unsigned        seq;
+  longint             cycle;
+endclass
+
+class tnl_event_log;
+  tnl_mem_event events[$];
+  int unsigned  program_order[4];
+
+  function void log_access(int unsigned hart, bit is_store, logic [PA_BITS-1:0] paddr[8],
+                           int unsigned bytes, logic [7:0] value[8], int unsigned seq);
+    tnl_mem_event event_record = new();
+    event_record.hart          = hart;
+    event_record.is_store      = is_store;
+    event_record.program_order = program_order[hart]++;
+    event_record.paddr         = paddr;
+    event_record.bytes         = bytes;
+    event_record.value         = value;
+    event_record.seq           = seq;
+    event_record.cycle         = cycle;
+    events.push_back(event_record);
+  endfunction
+endclass
+
+// ===========================================================================
+// Per-byte coherence history
+// ===========================================================================
+typedef struct {
+  int unsigned seq;
+  logic [7:0]  value;
+} tb_hist_t;
+
+class tnl_byte_state;
+  logic [7:0]  initial_value;
+  logic [7:0]  value;
+  logic [7:0]  next_fresh;
+  tb_hist_t    hist[$];
+  int unsigned own_seq;        // seq at which the youngest own store was applied
+  int unsigned floor;          // coherence position read by the last load
+
+  function new(logic [7:0] initial_value);
+    this.initial_value = initial_value;
+    this.value         = initial_value;
+    this.next_fresh    = initial_value + 8'd1;
+  endfunction
+
+  // History position at a seq: 0 is the initial value
+  function int unsigned position_at(int unsigned seq);
+    int unsigned low = 0;
+    int unsigned high = hist.size();
+    while (low < high) begin
+      int unsigned middle = (low + high) / 2;
+      if (hist[middle].seq <= seq) low = middle + 1;
+      else high = middle;
+    end
+    return low;
+  endfunction
+
+  function logic [7:0] value_at_position(int unsigned position);
+    return (position == 0) ? initial_value : hist[position-1].value;
+  endfunction
+endclass
+
+// A committed store's bytes within one line
+class tnl_store_piece;
+  int unsigned     serial;
+  logic [63:0]     mask;
+  logic [7:0]      data[64];
+endclass
+
+class tnl_line_state;
+  tnl_store_piece pending[$];
+  longint         error_cycles[$];
+endclass
+
+// ===========================================================================
+// Reference model
+// ===========================================================================
+class tnl_ref_model;
+
+  tnl_byte_state bytes[longint unsigned];
+  tnl_line_state lines[longint unsigned];
+  tnl_event_log  log;
+  int unsigned   seq;
+  int unsigned   loads_checked;
+  int unsigned   stores_committed;
+  int unsigned   external_writes;
+  int unsigned   resolutions;
+
+  function new();
+    log = new();
+  endfunction
+
+  function tnl_byte_state byte_state(logic [PA_BITS-1:0] paddr);
+    longint unsigned key = longint'(paddr);
+    if (!bytes.exists(key)) bytes[key] = new(init_byte(paddr));
+    return bytes[key];
+  endfunction
+
+  function tnl_line_state line_state(logic [LINE_ADDR_BITS-1:0] line);
+    longint unsigned key = longint'(line);
+    if (!lines.exists(key)) lines[key] = new();
+    return lines[key];
+  endfunction
+
+  // A value no recent write to this byte has used, so that the data the home
+  // receives names exactly the stores it contains
+  function logic [7:0] fresh_value(logic [PA_BITS-1:0] paddr);
+    tnl_byte_state state = byte_state(paddr);
+    logic [7:0]    value = state.next_fresh;
+    state.next_fresh = state.next_fresh + 8'd1;
+    if (state.next_fresh == state.initial_value) state.next_fresh = state.next_fresh + 8'd1;
+    return value;
+  endfunction
+
+  function void apply_byte(logic [PA_BITS-1:0] paddr, logic [7:0] value, bit own);
+    tnl_byte_state state = byte_state(paddr);
+    tb_hist_t      entry;
+    state.value = value;
+    entry.seq   = seq;
+    entry.value = value;
+    state.hist.push_back(entry);
+    if (own) state.own_seq = seq;
+  endfunction
+
+  // ===========================================================================
+  // Own stores, in commit (program) order
+  // ===========================================================================
+  function void commit_store(tnl_op op);
+    logic [7:0] value[8];
+    for (int i = 0; i < int'(op.bytes); i++) begin
+      logic [LINE_ADDR_BITS-1:0] line = line_of(op.byte_paddr[i]);
+      tnl_line_state             state = line_state(line);
+      tnl_store_piece            piece;
+      int unsigned               offset = op.byte_paddr[i][5:0];
+      if (state.pending.size() == 0 || state.pending[$].serial != op.serial) begin
+        piece = new();
+        piece.serial = op.serial;
+        piece.mask   = '0;
+        state.pending.push_back(piece);
+      end
+      piece = state.pending[$];
+      piece.mask[offset] = 1'b1;
+      piece.data[offset] = op.store_data[8*i+:8];
+      value[i] = op.store_data[8*i+:8];
+    end
+    stores_committed++;
+    log.log_access(0, 1'b1, op.byte_paddr, op.bytes, value, seq);
+  endfunction
+
+  // A store-buffer entry refused by the L2 is dropped with all its stores
+  function int unsigned drop_pending(logic [LINE_ADDR_BITS-1:0] line);
+    tnl_line_state state = line_state(line);
+    int unsigned   dropped = state.pending.size();
+    state.pending.delete();
+    return dropped;
+  endfunction
+
+  function int unsigned pending_count(logic [LINE_ADDR_BITS-1:0] line);
+    if (!lines.exists(longint'(line))) return 0;
+    return lines[longint'(line)].pending.size();
+  endfunction
+
+  // ===========================================================================
+  // Line data leaving the core: it must hold a prefix of the pending stores
+  // ===========================================================================
+  function string resolve_line(logic [LINE_ADDR_BITS-1:0] line, logic [511:0] data, string source);
+    tnl_line_state state = line_state(line);
+    logic [7:0]    image[64];
+    int            matched = -1;
+    int            best = 0;
+    int            best_mismatch = 65;
+    int            first_bad = -1;
+    for (int b = 0; b < 64; b++) image[b] = byte_state({line, 6'(b)}).value;
+    for (int k = 0; k <= state.pending.size(); k++) begin
+      int mismatch = 0;
+      int first = -1;
+      if (k > 0) begin
+        for (int b = 0; b < 64; b++) begin
+          if (state.pending[k-1].mask[b]) image[b] = state.pending[k-1].data[b];
+        end
+      end
+      for (int b = 0; b < 64; b++) begin
+        if (image[b] != data[8*b+:8]) begin
+          mismatch++;
+          if (first < 0) first = b;
+        end
+      end
+      if (mismatch == 0) matched = k;
+      if (mismatch < best_mismatch) begin
+        best_mismatch = mismatch;
+        best          = k;
+        first_bad     = first;
+      end
+    end
+    if (matched < 0) begin
+      logic [7:0] expected;
+      expected = byte_state({line, 6'(first_bad)}).value;
+      for (int k = 0; k < best; k++) begin
+        if (state.pending[k].mask[first_bad]) expected = state.pending[k].data[first_bad];
+      end
+      return $sformatf("%s of line %h holds no prefix of the %0d committed stores pending for it: closest is %0d stores drained, %0d bytes differ, byte %0d (PA %h) is %h, expected %h",
+                       source, {line, 6'b0}, state.pending.size(), best, best_mismatch, first_bad,
+                       {line, 6'(first_bad)}, data[8*first_bad+:8], expected);
+    end
+    for (int k = 0; k < matched; k++) begin
+      seq++;
+      for (int b = 0; b < 64; b++) begin
+        if (state.pending[0].mask[b]) apply_byte({line, 6'(b)}, state.pending[0].data[b], 1'b1);
+      end
+      void'(state.pending.pop_front());
+      resolutions++;
+    end
+    return "";
+  endfunction
+
+  // ===========================================================================
+  // Writes by other harts, in the home's order
+  // ===========================================================================
+  function void external_write(int unsigned hart, logic [LINE_ADDR_BITS-1:0] line,
+                               logic [63:0] mask, logic [511:0] data);
+    logic [PA_BITS-1:0] paddr[8];
+    logic [7:0]         value[8];
+    int unsigned        logged = 0;
+    seq++;
+    for (int b = 0; b < 64; b++) begin
+      if (mask[b]) begin
+        apply_byte({line, 6'(b)}, data[8*b+:8], 1'b0);
+        if (logged < 8) begin
+          paddr[logged] = {line, 6'(b)};
+          value[logged] = data[8*b+:8];
+          logged++;
+        end
+      end
+    end
+    external_writes++;
+    log.log_access(hart, 1'b1, paddr, logged, value, seq);
+  endfunction
+
+  function void note_grant_error(logic [LINE_ADDR_BITS-1:0] line);
+    line_state(line).error_cycles.push_back(cycle);
+  endfunction
+
+  function bit grant_error_between(tnl_op op);
+    for (int i = 0; i < int'(op.bytes); i++) begin
+      tnl_line_state state = line_state(line_of(op.byte_paddr[i]));
+      foreach (state.error_cycles[e]) begin
+        if (state.error_cycles[e] >= op.dispatch_cycle && state.error_cycles[e] <= op.complete_cycle) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // ===========================================================================
+  // Check a committed load
+  // ===========================================================================
+  // Every older store of this hart has committed. A byte still covered by a
+  // pending store must read it exactly. Otherwise the byte may read any value
+  // memory held from its dispatch (or the youngest own store, if applied
+  // later) up to its writeback, and never one older than a previous load of
+  // this hart read.
+  function string check_load(tnl_op op);
+    logic [7:0]         raw[8];
+    logic [XLEN-1:0]    extended;
+    logic [PA_BITS-1:0] paddr[8];
+    int unsigned        n = op.bytes;
+    for (int i = 0; i < 8; i++) raw[i] = op.wb_data[8*i+:8];
+    extended = '0;
+    for (int i = 0; i < int'(n); i++) extended[8*i+:8] = raw[i];
+    if (n < 8) begin
+      if (op.fp) extended = extended | ~((64'd1 << (8 * n)) - 1);
+      else if (op.sign && raw[n-1][7]) extended = extended | ~((64'd1 << (8 * n)) - 1);
+    end
+    if (extended != op.wb_data) begin
+      string kind;
+      kind = choose(op.fp, "NaN-box", choose(op.sign, "sign", "zero"));
+      return $sformatf("%s: result %h is not the %s extension of its low %0d bytes (expected %h)",
+                       op.describe(), op.wb_data, kind, n, extended);
+    end
+    for (int i = 0; i < int'(n); i++) begin
+      logic [LINE_ADDR_BITS-1:0] line = line_of(op.byte_paddr[i]);
+      tnl_line_state             lstate = line_state(line);
+      tnl_byte_state             bstate = byte_state(op.byte_paddr[i]);
+      int unsigned               offset = op.byte_paddr[i][5:0];
+      int                        exact = -1;
+      int unsigned               seq_low;
+      int unsigned               low;
+      int unsigned               high;
+      int                        hit = -1;
+      string                     allowed;
+      for (int k = lstate.pending.size() - 1; k >= 0; k--) begin
+        if (lstate.pending[k].mask[offset]) begin
+          exact = lstate.pending[k].data[offset];
+          break;
+        end
+      end
+      if (exact >= 0) begin
+        if (raw[i] != exact[7:0]) begin
+          return $sformatf("%s: byte %0d (PA %h) is %h, expected %h from the youngest older store (committed, not yet in memory)",
+                           op.describe(), i, op.byte_paddr[i], raw[i], exact[7:0]);
+        end
+        continue;
+      end
+      seq_low = (op.dispatch_seq > bstate.own_seq) ? op.dispatch_seq : bstate.own_seq;
+      low  = bstate.position_at(seq_low);
+      high = bstate.position_at(op.wb_seq);
+      // An own store that reached memory after this load read it from the SQ or SB
+      if (high < low) high = low;
+      allowed = "";
+      for (int unsigned position = low; position <= high; position++) begin
+        if (bstate.value_at_position(position) == raw[i]) begin
+          if (hit < 0 && position >= bstate.floor) hit = position;
+        end
+        allowed = {allowed, $sformatf(" %h", bstate.value_at_position(position))};
+      end
+      if (hit < 0) begin
+        bit seen = 0;
+        for (int unsigned position = low; position <= high; position++) begin
+          if (bstate.value_at_position(position) == raw[i]) seen = 1;
+        end
+        if (seen) begin
+          return $sformatf("%s: byte %0d (PA %h) read %h, which is older than the value %h an older load of this hart already read (same-address load order)",
+                           op.describe(), i, op.byte_paddr[i], raw[i], bstate.value_at_position(bstate.floor));
+        end
+        if (high > low) allowed = {" one of", allowed};
+        return $sformatf("%s: byte %0d (PA %h) is %h, expected%s", op.describe(), i, op.byte_paddr[i], raw[i], allowed);
+      end
+      bstate.floor = hit;
+    end
+    for (int i = 0; i < 8; i++) paddr[i] = op.byte_paddr[i];
+    log.log_access(0, 1'b0, paddr, n, raw, seq);
+    loads_checked++;
+    return "";
+  endfunction
+
+  // ===========================================================================
+  // Reset: dirty lines and undrained stores are lost
+  // ===========================================================================
+  function void reset_to_memory(tnl_l2_memory memory);
+    seq++;
+    foreach (lines[key]) lines[key].pending.delete();
+    foreach (bytes[key]) begin
+      logic [7:0] value = memory.read_byte(key[PA_BITS-1:0]);
+      if (value != bytes[key].value) apply_byte(key[PA_BITS-1:0], value, 1'b0);
+      bytes[key].floor   = bytes[key].hist.size();
+      bytes[key].own_seq = seq;
+    end
+  endfunction
+
+  function string compare_memory(tnl_l2_memory memory);
+    int unsigned differ = 0;
+    string       first = "";
+    foreach (lines[key]) begin
+      if (lines[key].pending.size() != 0) begin
+        return $sformatf("line %h still has %0d committed stores that never reached the L2",
+                         {key[LINE_ADDR_BITS-1:0], 6'b0}, lines[key].pending.size());
+      end
+    end
+    foreach (bytes[key]) begin
+      logic [7:0] value = memory.read_byte(key[PA_BITS-1:0]);
+      if (value != bytes[key].value) begin
+        if (differ == 0) first = $sformatf("PA %h is %h in the L2, expected %h", key[PA_BITS-1:0], value, bytes[key].value);
+        differ++;
+      end
+    end
+    if (differ != 0) return $sformatf("final memory differs in %0d bytes, first %s", differ, first);
+    return "";
+  endfunction
+
+endclass

@@ -1,0 +1,126 @@
+// =============================================================================
+// tnl_walker_model.svh : L2 TLB and page walker model
+// =============================================================================
+
+class tnl_walk;
+  walk_req_t request;
+  longint    due_cycle;
+endclass
+
+class tnl_walker_model;
+
+  virtual tnl_tb_if vif;
+  tnl_tb_cfg        cfg;
+  tnl_xlate_model   xlate;
+  tnl_core_model    core;
+
+  tnl_walk          outstanding[$];
+  bit               id_busy[int unsigned];
+  bit               in_reset = 1'b1;
+
+  // Store-type walks by VPN
+  int unsigned      store_walks[int unsigned];
+  int unsigned      walks;
+
+  function new(virtual tnl_tb_if vif, tnl_tb_cfg cfg, tnl_xlate_model xlate, tnl_core_model core);
+    this.vif   = vif;
+    this.cfg   = cfg;
+    this.xlate = xlate;
+    this.core  = core;
+  endfunction
+
+  function void reset();
+    outstanding.delete();
+    id_busy.delete();
+  endfunction
+
+  function void drive();
+    vif.walk_rsp_valid = 1'b0;
+    vif.walk_rsp       = '0;
+    if (in_reset) begin
+      vif.walk_req_ready = chance(500);
+      vif.walk_rsp_valid = chance(200);
+      vif.walk_rsp       = {rand64()};
+      return;
+    end
+    vif.walk_req_ready = !chance(cfg.walk_stall);
+    foreach (outstanding[i]) begin
+      if (outstanding[i].due_cycle <= cycle) begin
+        vif.walk_rsp_valid = 1'b1;
+        vif.walk_rsp       = answer(outstanding[i].request);
+        tb_trace($sformatf("walk response id %0d vpn %h ppn %h level %0d rwxugad %b page fault %0d access fault %0d",
+                           vif.walk_rsp.id, outstanding[i].request.vpn, vif.walk_rsp.ppn, vif.walk_rsp.level,
+                           {vif.walk_rsp.r, vif.walk_rsp.w, vif.walk_rsp.x, vif.walk_rsp.u, vif.walk_rsp.g, vif.walk_rsp.a, vif.walk_rsp.d},
+                           vif.walk_rsp.page_fault, vif.walk_rsp.access_fault));
+        id_busy.delete(outstanding[i].request.id);
+        outstanding.delete(i);
+        break;
+      end
+    end
+  endfunction
+
+  // The walk happens when the answer is sent: A and D are set then
+  function walk_rsp_t answer(walk_req_t request);
+    walk_rsp_t response;
+    tb_pte_t   pte;
+    int        level;
+    bit        found;
+    response    = '0;
+    response.id = request.id;
+    found = xlate.find_leaf(request.vpn, pte, level);
+    if (xlate.walk_faults(found, pte, level)) begin
+      response.page_fault = 1'b1;
+      return response;
+    end
+    if (pte.access_fault) begin
+      response.access_fault = 1'b1;
+      return response;
+    end
+    pte.a = 1'b1;
+    if (request.access == ACCESS_STORE && pte.w) pte.d = 1'b1;
+    xlate.set_leaf(level, {request.vpn, 12'b0}, pte);
+    response.ppn   = pte.ppn;
+    response.level = 2'(level);
+    response.r     = pte.r;
+    response.w     = pte.w;
+    response.x     = pte.x;
+    response.u     = pte.u;
+    response.g     = pte.g;
+    response.a     = pte.a;
+    response.d     = pte.d;
+    return response;
+  endfunction
+
+  function bit op_touches_page(tnl_op op, logic [VPN_BITS-1:0] vpn);
+    if (op == null || !op.is_store) return 1'b0;
+    if (op.vaddr[38:12] == vpn) return 1'b1;
+    return op.split && op.second_part_vaddr[38:12] == vpn;
+  endfunction
+
+  function void sample();
+    if (in_reset) return;
+    if (vif.walk_req_valid && vif.walk_req_ready) begin
+      walk_req_t request = vif.walk_req;
+      tnl_walk   walk = new();
+      walks++;
+      tb_trace($sformatf("walk request id %0d vpn %h access %s", request.id, request.vpn, request.access.name()));
+      if (request.id >= cfg.ptw_walks) tb_fail($sformatf("walk id %0d beyond PTW_WALKS", request.id));
+      if (id_busy.exists(request.id)) tb_fail($sformatf("walk id %0d reused before its response", request.id));
+      if (request.asid != xlate.satp.asid) tb_fail($sformatf("walk for VPN %h carries ASID %h, satp has %h", request.vpn, request.asid, xlate.satp.asid));
+      if (xlate.satp.mode != 4'd8 || xlate.priv == PRIV_M) tb_fail($sformatf("walk for VPN %h while translation is off", request.vpn));
+      if (request.access == ACCESS_AMO) tb_fail($sformatf("walk for VPN %h with the AMO access type", request.vpn));
+      if (request.access == ACCESS_STORE) begin
+        store_walks[request.vpn]++;
+        if (!op_touches_page(core.head_now, request.vpn) && !op_touches_page(core.head_before, request.vpn)) begin
+          tb_fail($sformatf("store-type walk for VPN %h while the oldest uncommitted op is %s",
+                            request.vpn, (core.head_now == null) ? string'("none") : core.head_now.describe()));
+        end
+      end
+      walk.request   = request;
+      walk.due_cycle = cycle + rand_range(cfg.walk_latency_min, cfg.walk_latency_max);
+      id_busy[request.id] = 1'b1;
+      outstanding.push_back(walk);
+    end
+  endfunction
+
+endclass
