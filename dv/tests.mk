@@ -190,7 +190,8 @@ top_$(1)_BUILD := top
 top_$(1)_ARGS  := +test=$(1) +seed=1
 endef
 $(foreach test,smoke latency random reset dr1 split_fault snoop_loadload fill_flush \
-  sta_violation dbit store_error tput_hit tput_miss,$(eval $(call top_run,$(test))))
+  sta_violation dbit store_error tput_hit tput_miss dr2 dr4 dr5 dr7 dr10 dreissue, \
+  $(eval $(call top_run,$(test))))
 
 RUNS += top_random_seed2 top_random_seed3 top_min_random top_max_random
 top_random_seed2_BUILD := top

@@ -50,6 +50,8 @@ class tnl_l2_line;
   longint    request_cycle = -1;
   longint    grant_last_cycle = -1;
   int unsigned request_count;
+  l2_req_op_e request_ops[$];
+  l2_gnt_op_e grant_ops[$];
 endclass
 
 class tnl_l2_snoop;
@@ -92,6 +94,7 @@ class tnl_l2_home;
   int unsigned      bus_errors_expected[longint unsigned];
   logic [LINE_ADDR_BITS-1:0] shared_lines[$];
   bit               in_reset = 1'b1;
+  bit               hold_requests;
 
   // Statistics
   int unsigned      fills;
@@ -101,6 +104,9 @@ class tnl_l2_home;
   int unsigned      evicts;
   int unsigned      virtual_writes;
   int unsigned      requests;
+  int unsigned      snoop_data_answers;
+  int unsigned      snoop_wait_max;
+  int unsigned      snooped_victims;
 
   function new(virtual tnl_tb_if vif, tnl_tb_cfg cfg, tnl_ref_model ref_model);
     this.vif       = vif;
@@ -211,7 +217,7 @@ class tnl_l2_home;
       vif.l2_gnt       = {rand64(), rand64(), rand64(), rand64(), rand64()};
       return;
     end
-    vif.l2_req_ready = !chance(cfg.req_stall);
+    vif.l2_req_ready = !hold_requests && !chance(cfg.req_stall);
     vif.l2_rsp_ready = !chance(cfg.rsp_stall);
 
     progress_lines();
@@ -396,6 +402,7 @@ class tnl_l2_home;
       tnl_l2_snoop oldest = (snoop_inflight.size() != 0) ? snoop_inflight[0] : snoop_presented;
       if (oldest != null && vif.l2_rsp_ready) begin
         oldest.waited++;
+        if (oldest.waited > snoop_wait_max) snoop_wait_max = oldest.waited;
         if (oldest.waited == 129) begin
           tb_fail($sformatf("snoop %0d (%s line %h) not answered within 128 cycles with RSP ready",
                             oldest.message.snoop_id, oldest.message.op.name(), {oldest.message.line, 6'b0}));
@@ -416,6 +423,7 @@ class tnl_l2_home;
           message.txn.phase       = PHASE_WAIT_ACK;
           message.txn.phase_cycle = cycle;
           line_state(message.txn.line).grant_last_cycle = cycle;
+          line_state(message.txn.line).grant_ops.push_back(message.head.op);
           if (message.head.op == GNT_DATA && !message.head.error) fills++;
           if (message.head.error && message.txn.op == REQ_READ_SHARED) ref_model.note_grant_error(message.txn.line);
         end
@@ -485,6 +493,7 @@ class tnl_l2_home;
     state.waiting.push_back(txn);
     state.request_cycle = cycle;
     state.request_count++;
+    state.request_ops.push_back(request.op);
     state.snooped_out   = 1'b0;
     mark_busy(line);
   endfunction
@@ -549,6 +558,7 @@ class tnl_l2_home;
           if (state.core_state == DIR_I && !state.snooped_out) begin
             tb_fail($sformatf("Evict id %0d of line %h, which the core does not hold and no snoop took", head.id, {head.line, 6'b0}));
           end
+          if (state.core_state == DIR_I && state.snooped_out) snooped_victims++;
           if (state.core_state == DIR_OWNED) begin
             error = ref_model.resolve_line(head.line, memory.read_line(head.line), "Evict (clean)");
             if (error != "") tb_fail(error);
@@ -593,6 +603,7 @@ class tnl_l2_home;
       error = ref_model.resolve_line(head.line, data, "snoop data");
       if (error != "") tb_fail(error);
       memory.write_line(head.line, data);
+      snoop_data_answers++;
     end else if (state.core_state == DIR_OWNED) begin
       error = ref_model.resolve_line(head.line, memory.read_line(head.line), "snoop response without data");
       if (error != "") tb_fail(error);

@@ -379,6 +379,12 @@ class tnl_tb_env;
       "store_error":    test_store_error();
       "tput_hit":       test_tput_hit();
       "tput_miss":      test_tput_miss();
+      "dr2":            test_dr2();
+      "dr4":            test_dr4();
+      "dr5":            test_dr5();
+      "dr7":            test_dr7();
+      "dr10":           test_dr10();
+      "dreissue":       test_dreissue();
       default:          tb_fail($sformatf("unknown test '%s'", name));
     endcase
     if (!failed) finish_test();
@@ -712,6 +718,542 @@ class tnl_tb_env;
     core.push(core.new_op(0, address, SIZE_8));
     core.push(core.new_op(0, address + 8, SIZE_8));
     wait_idle(3000, "store error, later accesses");
+  endtask
+
+  // ===========================================================================
+  // Design review cases
+  // ===========================================================================
+  function logic [XLEN-1:0] set_address(logic [XLEN-1:0] base, int unsigned set, int unsigned way_slot);
+    return base + 64'(way_slot) * 64'h1000 + 64'(set) * 64;
+  endfunction
+
+  function logic [LINE_ADDR_BITS-1:0] va_line(logic [XLEN-1:0] vaddr);
+    return line_of(vaddr[PA_BITS-1:0]);
+  endfunction
+
+  task wait_committed(tnl_op op, int unsigned limit, string what);
+    int unsigned waited = 0;
+    while (!op.committed) begin
+      tick();
+      if (++waited > limit) begin
+        tb_fail($sformatf("%s: %s not committed within %0d cycles", what, op.describe(), limit));
+        return;
+      end
+    end
+  endtask
+
+  // The SB may still be asking for lines after the ROB empties
+  task wait_settled(int unsigned limit, string what);
+    int unsigned waited = 0;
+    wait_idle(limit, what);
+    tick(40);
+    while (!home.quiet()) begin
+      tick();
+      if (++waited > limit) begin
+        tb_fail($sformatf("%s: L2 traffic still open after %0d cycles", what, limit));
+        return;
+      end
+    end
+    tick(40);
+  endtask
+
+  // Invalidate every line the core holds, then load each listed line again.
+  // A line left in a second way hits here without a new request. More than
+  // one request is legal, as a fill can be evicted before its load replays.
+  task snoop_back_and_reload(logic [XLEN-1:0] addresses[$], string what);
+    int unsigned request_base[$];
+    int unsigned waited = 0;
+    wait_settled(4000, what);
+    void'(home.sweep());
+    while (!home.quiet() || home.core_holds_any()) begin
+      tick();
+      if (++waited > 4000) begin
+        tb_fail($sformatf("%s: lines still held 4000 cycles after the sweep", what));
+        return;
+      end
+    end
+    foreach (addresses[i]) begin
+      request_base.push_back(home.line_state(va_line(addresses[i])).request_count);
+      core.push(core.new_op(0, addresses[i], SIZE_8, 0, 0, "reload"));
+    end
+    wait_settled(4000, what);
+    foreach (addresses[i]) begin
+      tnl_l2_line state = home.line_state(va_line(addresses[i]));
+      if (state.request_count == request_base[i]) begin
+        tb_fail($sformatf("%s: line %h hit when reloaded after every line was snooped away, so a copy survived the snoop",
+                          what, addresses[i] & ~64'h3f));
+      end
+    end
+  endtask
+
+  // One fetch of the line, and an Upgrade only after a grant in S
+  function void check_one_fetch(logic [XLEN-1:0] vaddr, string what);
+    tnl_l2_line state = home.line_state(va_line(vaddr));
+    bit         fine;
+    fine = (state.request_ops.size() == 1) ||
+           (state.request_ops.size() == 2 && state.request_ops[0] == REQ_READ_SHARED && state.request_ops[1] == REQ_UPGRADE);
+    if (!fine) tb_fail($sformatf("%s: line %h requested%s", what, vaddr & ~64'h3f, op_list(state)));
+  endfunction
+
+  function bit line_busy(logic [LINE_ADDR_BITS-1:0] line);
+    foreach (home.busy_lines[i]) if (home.busy_lines[i] == longint'(line)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function string op_list(tnl_l2_line state);
+    string text = "";
+    foreach (state.request_ops[i]) text = {text, " ", state.request_ops[i].name()};
+    return text;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // DR-2: one MSHR per line and one allocation per set
+  // ---------------------------------------------------------------------------
+  task test_dr2();
+    logic [XLEN-1:0] touched[$];
+    setup_bare();
+    cfg.l2_latency_min = 60;
+    cfg.l2_latency_max = 60;
+    cfg.issue_rate     = 1000;
+    tick(12);
+    dr2_load_then_store(touched);
+    dr2_same_line_pipes(touched);
+    dr2_same_set_pipes(touched);
+    if (!failed) snoop_back_and_reload(touched, "dr2 reload");
+  endtask
+
+  // The store is older but its address is held, so the younger load misses
+  // first and the store reaches the SB while the ReadShared is in flight
+  task dr2_load_then_store(ref logic [XLEN-1:0] touched[$]);
+    int unsigned covered = 0;
+    for (int variant = 0; variant < 4 && !failed; variant++) begin
+      logic [XLEN-1:0] line_va = 64'h8030_0000 + 64'(variant) * 64'h40;
+      tnl_l2_line      state = home.line_state(va_line(line_va));
+      bit              shared_grant = (variant < 2);
+      tnl_op           store = core.new_op(1, line_va + 8 * variant, SIZE_8, 0, 0, "S");
+      tnl_op           load = core.new_op(0, line_va + 32, SIZE_8, 0, 0, "L");
+      int unsigned     waited = 0;
+      bit              before_grant;
+      state.other_copy = shared_grant;
+      store.hold_sta   = 1'b1;
+      core.push(store);
+      core.push(load);
+      while (state.request_count == 0 && waited++ < 500) tick();
+      if (state.request_count == 0) begin
+        tb_fail($sformatf("dr2 load/store variant %0d: no request for %h within 500 cycles", variant, line_va));
+        return;
+      end
+      store.hold_sta = 1'b0;
+      wait_committed(store, 2000, "dr2 load/store");
+      before_grant = (state.grant_last_cycle < 0);
+      if (before_grant) covered++;
+      wait_settled(3000, "dr2 load/store");
+      touched.push_back(line_va);
+      tb_info($sformatf("dr2 load/store variant %0d: store committed cycle %0d, %s, requests%s", variant, store.commit_cycle,
+                        choose(before_grant, "before the ReadShared grant", "after the ReadShared grant"), op_list(state)));
+      if (state.request_ops.size() == 0 || state.request_ops[0] != REQ_READ_SHARED) begin
+        tb_fail($sformatf("dr2 load/store variant %0d: first request for %h is not the ReadShared of the load (%s)", variant, line_va, op_list(state)));
+      end else if (shared_grant && (state.request_ops.size() != 2 || state.request_ops[1] != REQ_UPGRADE)) begin
+        tb_fail($sformatf("dr2 load/store variant %0d: grant in S, expected ReadShared then Upgrade for %h, seen%s", variant, line_va, op_list(state)));
+      end else if (state.request_ops.size() > 2 || (state.request_ops.size() == 2 && state.request_ops[1] != REQ_UPGRADE)) begin
+        tb_fail($sformatf("dr2 load/store variant %0d: requests for %h were%s", variant, line_va, op_list(state)));
+      end
+    end
+    if (covered == 0) tb_fail("dr2 load/store: no store reached the SB before the ReadShared of its line was granted");
+  endtask
+
+  task dr2_same_line_pipes(ref logic [XLEN-1:0] touched[$]);
+    int unsigned same_cycle = 0;
+    for (int round = 0; round < 6 && !failed; round++) begin
+      logic [XLEN-1:0] line_va = 64'h8031_0000 + 64'(round) * 64'h1040;
+      tnl_op           first = core.new_op(0, line_va + 8, SIZE_8, 0, 0, "pipe 0");
+      tnl_op           second = core.new_op(0, line_va + 48, SIZE_4, 1, 0, "pipe 1");
+      first.force_pipe  = 0;
+      second.force_pipe = 1;
+      first.hold_load   = 1'b1;
+      second.hold_load  = 1'b1;
+      core.push(first);
+      core.push(second);
+      for (int waited = 0; waited < 200 && !(first.tags_known && second.tags_known); waited++) tick();
+      tick(3);
+      first.hold_load  = 1'b0;
+      second.hold_load = 1'b0;
+      wait_settled(3000, "dr2 same line");
+      touched.push_back(line_va);
+      if (first.issue_cycle == second.issue_cycle) same_cycle++;
+      if (home.line_state(va_line(line_va)).request_count != 1) begin
+        tb_fail($sformatf("dr2 same line round %0d: %0d requests for %h from loads issued in cycles %0d and %0d, expected 1",
+                          round, home.line_state(va_line(line_va)).request_count, line_va, first.issue_cycle, second.issue_cycle));
+      end
+    end
+    tb_info($sformatf("dr2 same line: %0d of 6 pairs issued in one cycle", same_cycle));
+    if (same_cycle == 0) tb_fail("dr2 same line: the two loads never issued in the same cycle");
+  endtask
+
+  // Fill set 21 with dirty lines, then miss on two new lines of it per cycle
+  task dr2_same_set_pipes(ref logic [XLEN-1:0] touched[$]);
+    logic [XLEN-1:0] base = 64'h8040_0000;
+    int unsigned     set = 21;
+    int unsigned     same_cycle = 0;
+    for (int slot = 0; slot < int'(DEF_DCACHE_WAYS); slot++) begin
+      core.push(core.new_op(1, set_address(base, set, slot), SIZE_8));
+      touched.push_back(set_address(base, set, slot));
+    end
+    wait_settled(4000, "dr2 same set warm-up");
+    for (int pair = 0; pair < 8 && !failed; pair++) begin
+      logic [XLEN-1:0] first_va = set_address(base, set, 16 + 2 * pair);
+      logic [XLEN-1:0] second_va = set_address(base, set, 17 + 2 * pair);
+      tnl_op           first = core.new_op(0, first_va + 16, SIZE_8, 0, 0, "set pipe 0");
+      tnl_op           second = core.new_op(0, second_va + 24, SIZE_8, 0, 0, "set pipe 1");
+      first.force_pipe  = 0;
+      second.force_pipe = 1;
+      first.hold_load   = 1'b1;
+      second.hold_load  = 1'b1;
+      core.push(first);
+      core.push(second);
+      for (int waited = 0; waited < 200 && !(first.tags_known && second.tags_known); waited++) tick();
+      tick(3);
+      first.hold_load  = 1'b0;
+      second.hold_load = 1'b0;
+      wait_idle(3000, "dr2 same set");
+      if (first.issue_cycle == second.issue_cycle) same_cycle++;
+      // Both new lines were just installed, so stores to them and reads back hit
+      core.push(core.new_op(1, first_va + 40, SIZE_8));
+      core.push(core.new_op(1, second_va + 40, SIZE_8));
+      core.push(core.new_op(0, first_va + 40, SIZE_8));
+      core.push(core.new_op(0, second_va + 40, SIZE_8));
+      wait_settled(3000, "dr2 same set");
+      touched.push_back(first_va);
+      touched.push_back(second_va);
+      check_one_fetch(first_va, $sformatf("dr2 same set pair %0d", pair));
+      check_one_fetch(second_va, $sformatf("dr2 same set pair %0d", pair));
+    end
+    // Read every line of the set back through the reference model
+    for (int slot = 0; slot < int'(DEF_DCACHE_WAYS); slot++) core.push(core.new_op(0, set_address(base, set, slot), SIZE_8));
+    for (int slot = 16; slot < 32; slot++) core.push(core.new_op(0, set_address(base, set, slot) + 40, SIZE_8));
+    wait_settled(4000, "dr2 same set read back");
+    tb_info($sformatf("dr2 same set: %0d of 8 pairs issued in one cycle", same_cycle));
+    if (same_cycle == 0) tb_fail("dr2 same set: the two loads never issued in the same cycle");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DR-4: drain of the SB head against a spinning load and a snoop
+  // ---------------------------------------------------------------------------
+  task test_dr4();
+    logic [XLEN-1:0] line_va = 64'h8032_0000;
+    logic [XLEN-1:0] spin_va = 64'h8033_0a18;
+    int unsigned     covered = 0;
+    setup_bare();
+    cfg.set_full_speed();
+    cfg.l2_latency_min = 20;
+    cfg.l2_latency_max = 20;
+    tick(12);
+    for (int word = 0; word < 8; word++) core.push(core.new_op(1, line_va + 8 * word, SIZE_8));
+    core.push(core.new_op(0, spin_va, SIZE_8));
+    wait_settled(3000, "dr4 warm-up");
+    for (int round = 0; round < 12 && !failed; round++) begin
+      tnl_op       stores[$];
+      tnl_l2_txn   snoop_txn;
+      int unsigned delay = (round < 8) ? round : rand_below(16);
+      longint      snoop_cycle;
+      longint      spin_until;
+      bit          pending;
+      for (int word = 0; word < 8; word++) begin
+        tnl_op store = core.new_op(1, line_va + 8 * ((word + round) % 8), mem_size_e'(3 - round % 2), 0, 0, "drained");
+        stores.push_back(store);
+      end
+      for (int load = 0; load < 8; load++) core.push(core.new_op(0, spin_va, SIZE_8, 0, 0, "spin"));
+      foreach (stores[i]) core.push(stores[i]);
+      spin_until = cycle + 400;
+      snoop_cycle = -1;
+      snoop_txn = null;
+      while (cycle < spin_until && !failed) begin
+        while (core.fetch_queue.size() < 16) core.push(core.new_op(0, spin_va, SIZE_8, 0, 0, "spin"));
+        if (snoop_txn == null && stores[0].committed && cycle >= stores[0].commit_cycle + delay) begin
+          // SQ to SB moves one store a cycle, so the round's stores are still queued here
+          pending = stores[$].committed && cycle <= stores[$].commit_cycle + 8;
+          if (pending) covered++;
+          snoop_txn = home.add_virtual(round % 3 == 2 ? TXN_VIRTUAL_READ : TXN_VIRTUAL_WRITE, va_line(line_va), 1);
+          snoop_cycle = cycle;
+          tb_info($sformatf("dr4 round %0d: snoop queued %0d cycles after the first store committed, %0d committed stores not yet at the L2",
+                            round, cycle - stores[0].commit_cycle, ref_model.pending_count(va_line(line_va))));
+        end
+        if (snoop_txn != null && !snoop_txn.done && cycle - snoop_cycle > 300) begin
+          tb_fail($sformatf("dr4 round %0d: other hart's access to %h not performed within 300 cycles while loads spin on %h",
+                            round, line_va, spin_va));
+        end
+        tick();
+      end
+      if (snoop_txn == null) tb_fail($sformatf("dr4 round %0d: first store of the line did not commit within 400 cycles", round));
+      else if (!snoop_txn.done) tb_fail($sformatf("dr4 round %0d: snoop of %h still open after the spin", round, line_va));
+      wait_settled(3000, "dr4 round");
+    end
+    tb_info($sformatf("dr4: %0d of 12 snoops queued within 8 cycles of the last store commit, longest snoop wait %0d cycles with RSP ready",
+                      covered, home.snoop_wait_max));
+    if (home.snoop_wait_max > 128) tb_fail($sformatf("dr4: a snoop waited %0d cycles with RSP ready, the bound is 128", home.snoop_wait_max));
+    if (covered == 0) tb_fail("dr4: no snoop was queued while the stores of its line were still on their way to the cache");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DR-5: SB ownership lost before the drain, and a snooped Upgrade
+  // ---------------------------------------------------------------------------
+  task test_dr5();
+    setup_bare();
+    cfg.l2_latency_min = 30;
+    cfg.l2_latency_max = 30;
+    cfg.issue_rate     = 1000;
+    tick(12);
+    for (int variant = 0; variant < 2 && !failed; variant++) dr5_head_rerequest(variant);
+    for (int variant = 0; variant < 2 && !failed; variant++) dr5_upgrade_data(variant);
+  endtask
+
+  // The head waits on a held grant for W, so the entry for X gets M and cannot drain
+  task dr5_head_rerequest(int variant);
+    logic [XLEN-1:0] head_va = 64'h8034_0000 + 64'(variant) * 64'h2000;
+    logic [XLEN-1:0] line_va = 64'h8034_1040 + 64'(variant) * 64'h2000;
+    tnl_l2_line      head_state = home.line_state(va_line(head_va));
+    tnl_l2_line      state = home.line_state(va_line(line_va));
+    tnl_op           last;
+    tnl_l2_txn       other;
+    int unsigned     waited = 0;
+    head_state.hold_grant = 1'b1;
+    core.push(core.new_op(1, head_va + 8, SIZE_8, 0, 0, "head"));
+    core.push(core.new_op(1, line_va, SIZE_8, 0, 0, "second"));
+    last = core.new_op(1, line_va + 20, SIZE_4, 0, 0, "second");
+    core.push(last);
+    wait_committed(last, 2000, "dr5 re-request");
+    while (!(state.request_count != 0 && !line_busy(va_line(line_va))) && waited++ < 2000) tick();
+    if (state.core_state != DIR_OWNED) begin
+      tb_fail($sformatf("dr5 re-request %0d: the early ReadUnique for %h did not complete (requests%s, directory %s)",
+                        variant, line_va, op_list(state), state.core_state.name()));
+      head_state.hold_grant = 1'b0;
+      return;
+    end
+    if (ref_model.pending_count(va_line(line_va)) == 0) tb_fail($sformatf("dr5 re-request %0d: stores to %h left the SB behind a held head", variant, line_va));
+    other = home.add_virtual(variant == 0 ? TXN_INVALIDATE : TXN_VIRTUAL_WRITE, va_line(line_va), 1);
+    waited = 0;
+    while (!other.done && waited++ < 500) tick();
+    if (!other.done) tb_fail($sformatf("dr5 re-request %0d: snoop of %h not performed within 500 cycles", variant, line_va));
+    head_state.hold_grant = 1'b0;
+    wait_settled(3000, "dr5 re-request");
+    tb_info($sformatf("dr5 re-request %0d: requests for the second line%s", variant, op_list(state)));
+    if (state.request_ops.size() != 2 || state.request_ops[0] != REQ_READ_UNIQUE || state.request_ops[1] != REQ_READ_UNIQUE) begin
+      tb_fail($sformatf("dr5 re-request %0d: expected ReadUnique, snoop, ReadUnique for %h, seen%s", variant, line_va, op_list(state)));
+    end
+    if (ref_model.pending_count(va_line(line_va)) != 0) begin
+      void'(home.sweep());
+      tick(200);
+      if (ref_model.pending_count(va_line(line_va)) != 0) tb_fail($sformatf("dr5 re-request %0d: stores to %h never reached the line", variant, line_va));
+    end
+  endtask
+
+  // REQ is held so that the other hart's write is ordered ahead of the Upgrade
+  task dr5_upgrade_data(int variant);
+    logic [XLEN-1:0] line_va = 64'h8036_0000 + 64'(variant) * 64'h40;
+    tnl_l2_line      state = home.line_state(va_line(line_va));
+    tnl_op           store;
+    tnl_l2_txn       other;
+    bit              upgrade_seen = 1'b0;
+    int unsigned     waited = 0;
+    state.other_copy = 1'b1;
+    core.push(core.new_op(0, line_va, SIZE_8, 0, 0, "share"));
+    wait_settled(3000, "dr5 upgrade");
+    if (state.core_state != DIR_S) begin
+      tb_fail($sformatf("dr5 upgrade %0d: %h is %s after a shared grant", variant, line_va, state.core_state.name()));
+      return;
+    end
+    home.hold_requests = 1'b1;
+    store = core.new_op(1, line_va + 8 * (variant + 1), SIZE_8, 0, 0, "upgrading");
+    core.push(store);
+    wait_committed(store, 2000, "dr5 upgrade");
+    while (!upgrade_seen && waited++ < 300) begin
+      if (vif.l2_req_valid && vif.l2_req.op == REQ_UPGRADE && line_of(vif.l2_req.addr) == va_line(line_va)) upgrade_seen = 1'b1;
+      tick();
+    end
+    if (!upgrade_seen) begin
+      home.hold_requests = 1'b0;
+      tb_fail($sformatf("dr5 upgrade %0d: no Upgrade for %h offered on REQ within 300 cycles of the store commit", variant, line_va));
+      return;
+    end
+    // Misses to the same set allocate while the S way is reserved
+    if (variant == 1) begin
+      for (int slot = 1; slot <= int'(DEF_DCACHE_WAYS); slot++) core.push(core.new_op(0, line_va + 64'(slot) * 64'h1000, SIZE_8, 0, 0, "same set"));
+      tick(30);
+    end
+    other = home.add_virtual(TXN_VIRTUAL_WRITE, va_line(line_va), 1);
+    waited = 0;
+    while (!other.done && waited++ < 500) tick();
+    if (!other.done) tb_fail($sformatf("dr5 upgrade %0d: SnpInvalidate of %h not answered within 500 cycles while the Upgrade waits", variant, line_va));
+    home.hold_requests = 1'b0;
+    core.push(core.new_op(0, line_va + 8 * (variant + 1), SIZE_8, 0, 0, "after upgrade"));
+    core.push(core.new_op(0, line_va + 56, SIZE_8, 0, 0, "after upgrade"));
+    wait_settled(3000, "dr5 upgrade");
+    tb_info($sformatf("dr5 upgrade %0d: requests%s, grants %0d", variant, op_list(state), state.grant_ops.size()));
+    if (state.request_ops.size() != 2 || state.request_ops[1] != REQ_UPGRADE || state.grant_ops.size() != 2 || state.grant_ops[1] != GNT_DATA) begin
+      tb_fail($sformatf("dr5 upgrade %0d: expected ReadShared and Upgrade answered with GrantData for %h, seen requests%s and %0d grants (last %s)",
+                        variant, line_va, op_list(state), state.grant_ops.size(),
+                        state.grant_ops.size() != 0 ? state.grant_ops[$].name() : "none"));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DR-7: dirty victims with the WBB full and a snoop to a victim line
+  // ---------------------------------------------------------------------------
+  task test_dr7();
+    logic [XLEN-1:0] base = 64'h8050_0000;
+    logic [XLEN-1:0] dirty[$];
+    logic [XLEN-1:0] fresh[$];
+    int unsigned     data_answers;
+    int unsigned     taken_victims;
+    setup_bare();
+    cfg.issue_rate     = 1000;
+    cfg.l2_latency_min = 10;
+    cfg.l2_latency_max = 10;
+    tick(12);
+    for (int set = 8; set < 12; set++) begin
+      for (int slot = 0; slot < int'(DEF_DCACHE_WAYS); slot++) begin
+        dirty.push_back(set_address(base, set, slot));
+        core.push(core.new_op(1, set_address(base, set, slot) + 8 * (slot % 8), SIZE_8, 0, 0, "dirty"));
+      end
+    end
+    wait_settled(6000, "dr7 warm-up");
+    data_answers  = home.snoop_data_answers;
+    taken_victims = home.snooped_victims;
+    for (int round = 0; round < 3 && !failed; round++) begin
+      // RSP mostly refused and WbAck late, so WriteBacks pile up in the WBB
+      cfg.rsp_stall      = 900;
+      cfg.l2_latency_min = 150;
+      cfg.l2_latency_max = 150;
+      for (int set = 8; set < 12; set++) begin
+        for (int slot = 0; slot < 2; slot++) begin
+          logic [XLEN-1:0] address = set_address(base, set, 8 + 2 * round + slot);
+          fresh.push_back(address);
+          core.push(core.new_op(0, address + 16, SIZE_8, 0, 0, "miss"));
+        end
+      end
+      tick(20 + 10 * round);
+      foreach (dirty[i]) begin
+        void'(home.add_virtual(i % 2 == 0 ? TXN_VIRTUAL_READ : TXN_VIRTUAL_WRITE, va_line(dirty[i]), 2));
+      end
+      tick(600);
+      cfg.rsp_stall      = 0;
+      cfg.l2_latency_min = 10;
+      cfg.l2_latency_max = 10;
+      wait_settled(6000, "dr7 round");
+      // Make the set lines dirty again for the next round
+      foreach (dirty[i]) core.push(core.new_op(1, dirty[i] + 8 * ((i + round + 1) % 8), SIZE_8, 0, 0, "dirty"));
+      wait_settled(6000, "dr7 re-dirty");
+    end
+    foreach (dirty[i]) core.push(core.new_op(0, dirty[i] + 8 * (i % 8), SIZE_8));
+    foreach (fresh[i]) core.push(core.new_op(0, fresh[i] + 16, SIZE_8));
+    wait_settled(6000, "dr7 read back");
+    tb_info($sformatf("dr7: %0d snoops answered with data, %0d victims taken by a snoop before their WriteBack, %0d writebacks",
+                      home.snoop_data_answers - data_answers, home.snooped_victims - taken_victims, home.writebacks));
+    if (home.snoop_data_answers == data_answers) tb_fail("dr7: no snoop of a dirty line was answered with data");
+    if (home.snooped_victims == taken_victims) tb_fail("dr7: no snoop found a dirty victim before its WriteBack was sent");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DR-10: back-to-back installs into one set keep the other tags
+  // ---------------------------------------------------------------------------
+  task test_dr10();
+    logic [XLEN-1:0] base = 64'h8060_0000;
+    logic [XLEN-1:0] all_lines[$];
+    setup_bare();
+    cfg.set_full_speed();
+    cfg.l2_latency_min = 12;
+    cfg.l2_latency_max = 12;
+    tick(12);
+    foreach (install_sets[k]) begin
+      int unsigned set = install_sets[k];
+      int unsigned request_base[$];
+      for (int slot = 0; slot < int'(DEF_DCACHE_WAYS); slot++) begin
+        all_lines.push_back(set_address(base, set, slot));
+        core.push(core.new_op(0, set_address(base, set, slot) + 8 * (slot % 8), SIZE_8, 0, 0, "install"));
+      end
+      wait_settled(3000, "dr10 installs");
+      // Every way now holds one of these lines, so reading them all hits
+      for (int slot = 0; slot < int'(DEF_DCACHE_WAYS); slot++) request_base.push_back(home.line_state(va_line(set_address(base, set, slot))).request_count);
+      for (int slot = 0; slot < int'(DEF_DCACHE_WAYS); slot++) begin
+        core.push(core.new_op(1, set_address(base, set, slot) + 32, SIZE_4, 0, 0, "hit"));
+        core.push(core.new_op(0, set_address(base, set, slot) + 56, SIZE_8, 0, 0, "hit"));
+      end
+      for (int slot = 0; slot < int'(DEF_DCACHE_WAYS); slot++) core.push(core.new_op(0, set_address(base, set, slot) + 32, SIZE_8, 0, 0, "hit"));
+      wait_settled(3000, "dr10 read back");
+      for (int slot = 0; slot < int'(DEF_DCACHE_WAYS); slot++) begin
+        tnl_l2_line state = home.line_state(va_line(set_address(base, set, slot)));
+        bit         upgrade_only = (state.request_count == request_base[slot] + 1 && state.request_ops[$] == REQ_UPGRADE);
+        if (state.request_count != request_base[slot] && !upgrade_only) begin
+          tb_fail($sformatf("dr10 set %0d: line %h was fetched again after back-to-back installs (requests%s), its tag was lost",
+                            set, set_address(base, set, slot), op_list(state)));
+        end
+      end
+      // Replace the whole set twice with installs back to back, then read everything
+      for (int slot = int'(DEF_DCACHE_WAYS); slot < 3 * int'(DEF_DCACHE_WAYS); slot++) begin
+        all_lines.push_back(set_address(base, set, slot));
+        core.push(core.new_op(slot % 3 == 0, set_address(base, set, slot) + 8, SIZE_8, 0, 0, "install"));
+      end
+      wait_settled(4000, "dr10 replace");
+      for (int slot = 0; slot < 3 * int'(DEF_DCACHE_WAYS); slot++) core.push(core.new_op(0, set_address(base, set, slot) + 8, SIZE_8, 0, 0, "read"));
+      wait_settled(4000, "dr10 read all");
+    end
+    if (!failed) snoop_back_and_reload(all_lines, "dr10 reload");
+  endtask
+
+  int unsigned install_sets[$] = '{0, 37, 63};
+
+  // ---------------------------------------------------------------------------
+  // Store to a D-clear page behind older uncommitted ops, never flushed
+  // ---------------------------------------------------------------------------
+  task test_dreissue();
+    logic [XLEN-1:0] warm_page = 64'h0000_0000_4013_0000;
+    setup_sv39();
+    xlate.map_page(0, warm_page, new_frame(), 1, 1, 0, 1, 0);
+    xlate_dirty = 1'b1;
+    cfg.l2_latency_min = 40;
+    cfg.l2_latency_max = 40;
+    cfg.issue_rate     = 1000;
+    tick(12);
+    core.push(core.new_op(0, warm_page + 64'h200, SIZE_8, 0, 0, "DTLB warm-up"));
+    wait_settled(3000, "dreissue warm-up");
+    for (int variant = 0; variant < 2 && !failed; variant++) begin
+      logic [XLEN-1:0]    page = (variant == 0) ? VA_SPECIAL + 64'h8000 : warm_page;
+      logic [VPN_BITS-1:0] vpn = page[38:12];
+      tnl_op              older_load = core.new_op(0, data_pages[1] + 64'h240 + 64'(variant) * 64'h40, SIZE_8, 0, 0, "older");
+      tnl_op              older_store = core.new_op(1, data_pages[2] + 64'h100, SIZE_8, 0, 0, "older");
+      tnl_op              store = core.new_op(1, page + 64'h80 + 64'(variant) * 8, SIZE_8, 0, 0, "D clear");
+      tnl_op              check = core.new_op(0, page + 64'h80 + 64'(variant) * 8, SIZE_8, 0, 0, "read back");
+      tb_pte_t            pte;
+      int                 level;
+      older_load.hold_load = 1'b1;
+      check.load_delay     = 12;
+      core.push(older_load);
+      core.push(older_store);
+      core.push(store);
+      core.push(check);
+      tick(150);
+      if (!store.sta_issued) tb_fail($sformatf("dreissue %0d: %s address not issued within 150 cycles", variant, store.describe()));
+      if (store.completed) tb_fail($sformatf("dreissue %0d: %s completed while %s was older and uncommitted", variant, store.describe(), older_load.describe()));
+      if (walker.store_walks.exists(vpn)) tb_fail($sformatf("dreissue %0d: store-type walk for VPN %h before the store was the oldest", variant, vpn));
+      void'(xlate.find_leaf(vpn, pte, level));
+      if (pte.d) tb_fail($sformatf("dreissue %0d: D set for VPN %h while the store was speculative", variant, vpn));
+      older_load.hold_load = 1'b0;
+      wait_op(store, 3000, "dreissue", 0);
+      wait_settled(3000, "dreissue");
+      void'(xlate.find_leaf(vpn, pte, level));
+      tb_info($sformatf("dreissue %0d: older load committed cycle %0d, store completed cycle %0d exc %0d, D %0d, %0d store-type walks",
+                        variant, older_load.commit_cycle, store.complete_cycle, store.exc, pte.d,
+                        walker.store_walks.exists(vpn) ? walker.store_walks[vpn] : 0));
+      if (store.exc) tb_fail($sformatf("dreissue %0d: %s completed with cause %0d", variant, store.describe(), store.cause));
+      if (!store.committed) tb_fail($sformatf("dreissue %0d: %s did not commit", variant, store.describe()));
+      if (store.complete_cycle <= older_load.commit_cycle) begin
+        tb_fail($sformatf("dreissue %0d: %s completed in cycle %0d, before the older load committed in cycle %0d",
+                          variant, store.describe(), store.complete_cycle, older_load.commit_cycle));
+      end
+      if (!pte.d || !walker.store_walks.exists(vpn)) tb_fail($sformatf("dreissue %0d: after the store committed D is %0d with %0d store-type walks",
+                                                                      variant, pte.d, walker.store_walks.exists(vpn) ? walker.store_walks[vpn] : 0));
+      if (!check.committed) tb_fail($sformatf("dreissue %0d: %s did not commit", variant, check.describe()));
+    end
   endtask
 
   // ===========================================================================
