@@ -628,6 +628,16 @@ module tb_dtlb;
     if (sfence_ready) fail("sfence_ready held");
   endtask
 
+  // Raised only for a presented sfence.vma, since the store buffer drains at
+  // raised priority while it is high
+  logic sfence_presented;
+  always begin
+    @(posedge clk);
+    sfence_presented = sfence_valid;
+    #3;
+    if (rst_n && sfence_wait && !sfence_presented) fail("sfence_wait without a waiting sfence.vma");
+  end
+
   // First lookup result without any retry
   task automatic probe(int p, logic [63:0] va, output dtlb_rsp_t result);
     @(posedge clk);
@@ -807,6 +817,23 @@ module tb_dtlb;
     run_agents(20, 0, 0);
   endtask
 
+  // Walk request while the walker holds ready low
+  task automatic request_phase();
+    dtlb_rsp_t r;
+    bit        seen = 0;
+    ready_percent = 0;
+    do_sfence(0, '0, 0, '0);
+    probe(0, map_va(0), r);
+    if (!r.miss) fail("expected a miss with the walker not ready");
+    repeat (8) begin
+      @(posedge clk);
+      #3;
+      if (walk_req_valid) seen = 1;
+    end
+    if (!seen) fail("walk request held back until the walker was ready");
+    ready_percent = 70;
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -868,6 +895,8 @@ module tb_dtlb;
     settle();
     pressure_phase();
     sfence_phase();
+    settle();
+    request_phase();
     settle();
 
     $display(

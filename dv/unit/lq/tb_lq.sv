@@ -178,6 +178,9 @@ module tb_lq;
   bit           hist_slot       [   HISTORY];
   bit           hist_mshr       [   HISTORY] [         8];
   bit           hist_mshr_error [   HISTORY] [         8];
+  // A refused fill faults a load recorded in its window only for its own line
+  logic [LINE_ADDR_BITS-1:0] hist_mshr_line [HISTORY] [8];
+  logic [LINE_ADDR_BITS-1:0] recent_miss_line;
   bit           hist_release    [   HISTORY];
 
   longint       lq_head_pos;
@@ -339,10 +342,12 @@ module tb_lq;
       foreach (hist_mshr[h][m]) begin
         hist_mshr[h][m]       = 1'b0;
         hist_mshr_error[h][m] = 1'b0;
+        hist_mshr_line[h][m]  = '0;
       end
     end
     foreach (claim_prev[p]) claim_prev[p] = 1'b0;
     lq_head_pos    = 0;
+    recent_miss_line = '0;
     lq_tail_pos    = 0;
     sq_head_pos    = 0;
     sq_tail_pos    = 0;
@@ -678,6 +683,7 @@ module tb_lq;
       mshr_wake.valid = 1'b1;
       mshr_wake.id    = MSHR_ID_BITS'($urandom % 8);
       mshr_wake.error = ($urandom % 8 == 0);
+      mshr_wake.line  = ($urandom % 2 == 0) ? recent_miss_line : LINE_ADDR_BITS'({$urandom, $urandom});
     end
     mshr_release = ($urandom % 9 == 0);
 
@@ -830,6 +836,7 @@ module tb_lq;
     foreach (hist_mshr[h][m]) begin
       hist_mshr[h][m]       = mshr_wake.valid && int'(mshr_wake.id) == m;
       hist_mshr_error[h][m] = mshr_wake.valid && int'(mshr_wake.id) == m && mshr_wake.error;
+      hist_mshr_line[h][m]  = mshr_wake.line;
     end
 
     // wake stored waiters
@@ -901,9 +908,17 @@ module tb_lq;
           window           = (r.wait_reason inside {WAIT_MSHR, WAIT_MSHR_FULL}) ? 1 : 3;
           hit              = (r.wait_reason == WAIT_RETRY);
           any_error        = 1'b0;
+          if (r.wait_reason == WAIT_MSHR) begin
+            recent_miss_line = r.addr.word[WORD_ADDR_BITS-1:LINE_OFF_BITS-WORD_OFF_BITS];
+          end
           for (int age = 0; age <= window; age++) begin
             if (pulse_at(cycle - age, r.wait_reason, int'(r.wait_id), error)) begin
               hit = 1'b1;
+              if (cycle - age >= 0 && r.wait_reason == WAIT_MSHR
+                  && hist_mshr_line[hist(cycle - age)][int'(r.wait_id) % 8]
+                     != r.addr.word[WORD_ADDR_BITS-1:LINE_OFF_BITS-WORD_OFF_BITS]) begin
+                error = 1'b0;
+              end
               any_error |= error;
             end
           end

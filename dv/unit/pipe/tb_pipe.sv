@@ -608,7 +608,9 @@ module tb_pipe;
         split_page_faults++;
       if (ok3 && !s3.split && s3.woken) aligned_hits++;
       if (ok3 && o3.fwd_valid && o3.read_memory) merges++;
-      if (!k3) begin
+      // The second pass of a load whose first pass completed with an
+      // exception reports nothing
+      if (!k3 && !(second && hold.exc)) begin
         exp_res.valid       = 1;
         exp_res.lq          = s3.lq;
         exp_res.part        = s3.part;
