@@ -18,7 +18,7 @@ PNR_PARAMS := -GLQ_ENTRIES=16 -GSQ_ENTRIES=12 -GLOAD_PIPES=1 -GDCACHE_WAYS=4
 .PHONY: all ci lint lint-verilator lint-slang elab test model synth pnr clean
 
 all: ci
-ci: lint test elab
+ci: lint test elab mutants
 
 # =============================================================================
 # Lint
@@ -99,6 +99,41 @@ include model/model.mk
 # Synthesis and layout (outside CI)
 # =============================================================================
 include syn/syn.mk
+
+# =============================================================================
+# Mutants
+# =============================================================================
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_ROW   := !/^\#/ && $$1 != "id" && NF >= 6
+MUTANT_RUNS  := $(sort $(shell awk -F'\t' '$(MUTANT_ROW) {print $$6}' $(MUTANT_TABLE) 2>/dev/null))
+
+.PHONY: mutants
+
+# A kill only counts if the unmutated run passes, so rows of a failing run are not run
+mutants:
+	@test -s $(MUTANT_TABLE) || { echo "mutants: $(MUTANT_TABLE) missing"; exit 1; }
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(foreach run,$(MUTANT_RUNS),$(BUILD)/test/$(run).result) || true
+	@rm -rf $(BUILD)/mutants
+	@mkdir -p $(BUILD)/mutants
+	@awk -F'\t' '$(MUTANT_ROW) {print $$1, $$6}' $(MUTANT_TABLE) | while read -r id run; do \
+	  if grep -qx PASS $(BUILD)/test/$$run.result; then echo $$id; \
+	  else mkdir -p $(BUILD)/mutants/m$$id; echo unmutated-fail > $(BUILD)/mutants/m$$id/verdict; fi; \
+	done | BUILD=$(BUILD) xargs -r -n 1 -P $(JOBS) dv/mutants/run_mutant.sh > /dev/null
+	@killed=0; survived=0; waived=0; missing=0; \
+	while IFS=$$'\t' read -r id file line old new test waiver; do \
+	  verdict=$$(cat $(BUILD)/mutants/m$$id/verdict 2>/dev/null || echo no-verdict); \
+	  printf 'm%-3s %-32s %-15s %s\n' "$$id" "$$file:$$line" "$$test" "$$verdict"; \
+	  case $$verdict in \
+	    killed)   killed=$$((killed + 1)) ;; \
+	    survived) survived=$$((survived + 1)) ;; \
+	    waived)   waived=$$((waived + 1)) ;; \
+	    *)        missing=$$((missing + 1)) ;; \
+	  esac; \
+	done < <(awk -F'\t' '$(MUTANT_ROW)' $(MUTANT_TABLE)); \
+	echo "mutants: $$killed killed, $$survived survived, $$waived waived, $$missing not run"; \
+	waivers=$$(awk -F'\t' '$(MUTANT_ROW) && $$7 ~ /^waived:/' $(MUTANT_TABLE) | wc -l); \
+	if [ $$waivers -gt 2 ]; then echo "mutants: $$waivers waivers, at most 2 allowed"; exit 1; fi; \
+	[ $$survived -eq 0 ] && [ $$missing -eq 0 ]
 
 clean:
 	rm -rf $(BUILD)

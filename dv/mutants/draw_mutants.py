@@ -13,25 +13,30 @@ import subprocess
 import sys
 
 HEADER = [
-    "# Deliberate test bugs. Each row is a one-line fault that dv/mutants/run_mutant.sh",
-    "# applies to a copy of rtl/ before running the named test. A row leaves the table",
-    "# only when it no longer builds or its line is gone; later draws only add rows.",
+    "# Deliberate test bugs, applied only to copies of rtl/ by dv/mutants/run_mutant.sh.",
+    "# Each row is a one-line fault and the dv/tests.mk run expected to catch it. A row",
+    "# leaves the table only when it no longer builds or its line is gone, and later draws",
+    "# only add rows. A seventh column 'waived: <reason>' marks a surviving equivalent.",
 ]
-COLUMNS = ["id", "file", "line", "old", "new", "test"]
+COLUMNS = ["id", "file", "line", "old", "new", "test", "waiver"]
 
-# Test expected to catch a fault in each unit
-TEST_OF_UNIT = {
-    "tnl_alloc": "random",
-    "tnl_pipe": "latency",
-    "tnl_dtlb": "split_fault",
-    "tnl_lq": "sta_violation",
-    "tnl_sq": "dr1",
-    "tnl_sb": "smoke",
-    "tnl_dcache": "smoke",
-    "tnl_mshr": "random",
-}
+# Unit run expected to catch a fault, by file name prefix
+RUN_OF_PREFIX = [
+    ("tnl_alloc", "alloc_16_12"),
+    ("tnl_lq", "lq_16_12_1"),
+    ("tnl_pipe", "pipe_seed1"),
+    ("tnl_dtlb", "dtlb_16_1"),
+    ("tnl_pmp", "dtlb_16_1"),
+    ("tnl_sq", "sq_12_2"),
+    ("tnl_sb", "sb_4_3"),
+    ("tnl_dcache", "dcache_8_64_2"),
+    ("tnl_plru", "dcache_8_64_2"),
+    ("tnl_mshr", "mshr_16_4_2_64"),
+    ("tnl_wbb", "mshr_16_4_2_64"),
+    ("tnl_rr_arb", "mshr_16_4_2_64"),
+]
 
-SKIPPED_FILES = ("tnl_pkg.sv", "tnl_top.sv", "tnl_ram_1rw.sv", "tnl_ram_1r1w.sv")
+SKIPPED_FILES = ("_pkg.sv", "tnl_top.sv", "tnl_ram_1rw.sv", "tnl_ram_1r1w.sv")
 COMPARE = r"(==|!=|<=|>=|<|>)"
 
 
@@ -166,12 +171,12 @@ def shuf(keys, count):
     return [line for line in result.stdout.splitlines() if line]
 
 
-def test_for(path):
-    unit = os.path.basename(path)[:-3]
-    for prefix, test in TEST_OF_UNIT.items():
-        if unit == prefix or unit.startswith(prefix + "_"):
-            return test
-    return "random"
+def run_for(path):
+    name = os.path.basename(path)
+    for prefix, run in RUN_OF_PREFIX:
+        if name.startswith(prefix):
+            return run
+    sys.exit(f"no unit run for {path}")
 
 
 def main():
@@ -196,7 +201,11 @@ def main():
     control, other = candidates(files)
     control = [key for key in control if key not in taken]
     other = [key for key in other if key not in taken]
-    drawn = shuf(control, args.count // 2) + shuf(other, args.count - args.count // 2)
+
+    # Keep the whole table half control, replacements included
+    control_rows = sum(1 for row in rows if is_control(row[3]))
+    control_wanted = min(max((len(rows) + args.count) // 2 - control_rows, 0), args.count)
+    drawn = shuf(control, control_wanted) + shuf(other, args.count - control_wanted)
     if len(drawn) < args.count:
         sys.exit(f"only {len(drawn)} mutable lines found, {args.count} wanted")
 
@@ -206,7 +215,7 @@ def main():
             text = handle.read().splitlines()[int(number) - 1]
         applicable = [(name, operator(text)) for name, operator in OPERATORS if operator(text)]
         name, new = applicable[(next_id + index) % len(applicable)]
-        rows.append([str(next_id + index), path, number, text, new, test_for(path)])
+        rows.append([str(next_id + index), path, number, text, new, run_for(path)])
 
     with open(args.table, "w") as handle:
         handle.write("\n".join(HEADER) + "\n")

@@ -3,15 +3,15 @@
 # run_mutant.sh : apply one row of mutants.tsv to a copy of rtl/ and run its test
 # =============================================================================
 # Usage: dv/mutants/run_mutant.sh ID... | all
-# Verdicts: killed (the test failed a check, an assertion or its cycle watchdog),
-# survived (the test passed), and, neither of them a kill, build-error, timeout,
-# line-gone and no-verdict (the run ended without a test line).
+# Verdicts: killed (a testbench check, assertion or cycle watchdog failed), survived,
+# waived (survived on a row whose seventh column reads 'waived: <reason>'), and the
+# ones that are no kill: build-error, timeout, line-gone, no-verdict.
 set -u
 cd "$(dirname "$0")/../.."
 
 TABLE=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 OUT=${BUILD:-build}/mutants
-TIMEOUT=${MUTANT_TIMEOUT:-600}
+TIMEOUT=${MUTANT_TIMEOUT:-300}
 mkdir -p "$OUT"
 
 ids=("$@")
@@ -32,6 +32,7 @@ for id in "${ids[@]}"; do
   file=$(cut -f2 <<<"$row")
   line=$(cut -f3 <<<"$row")
   test=$(cut -f6 <<<"$row")
+  waiver=$(cut -s -f7 <<<"$row")
   dir=$OUT/m$id
   rm -rf "$dir"
   mkdir -p "$dir"
@@ -45,7 +46,7 @@ for text in open(table):
     fields = text.rstrip("\n").split("\t")
     if text.startswith("#") or fields[0] != wanted:
         continue
-    _, path, number, old, new, _ = fields
+    path, number, old, new = fields[1:5]
     target = f"{directory}/{path}"
     lines = open(target).read().split("\n")
     index = int(number) - 1
@@ -57,28 +58,44 @@ for text in open(table):
         print("applied")
 PY
 )
+
+  # Build description of the unit run, sources redirected to the copy
   if [ "$verdict" = applied ]; then
-    rtl_files=$(grep -v '^#' rtl/tnl.f | sed "s#^rtl/#$dir/rtl/#")
-    macro_files=$(grep -v '^#' dv/macros/macros.f)
-    if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 -j 2 \
-         -I"$dir/rtl" -Idv -Idv/tb --x-assign unique --x-initial unique --top-module tb_top \
-         -Mdir "$dir/obj" -o Vtb_top $rtl_files $macro_files \
-         dv/tb/tnl_tb_if.sv dv/tb/tnl_tb_pkg.sv dv/tb/tnl_tb_sva.sv dv/tb/tb_top.sv \
-         > "$dir/build.log" 2>&1; then
+    IFS='|' read -r top sources params args < <(make -s --no-print-directory "print-run-$test")
+    sources=$(sed -E "s#(^| )rtl/#\1$dir/rtl/#g" <<<"$sources")
+    if [ -z "${top:-}" ]; then
+      echo "mutant $id: no run $test in dv/tests.mk" > "$dir/build.log"
       verdict=build-error
-    else
-      timeout "$TIMEOUT" "$dir/obj/Vtb_top" +test="$test" +seed=1 +verilator+seed+1 > "$dir/run.log" 2>&1
-      status=$?
-      if [ $status -eq 124 ]; then
-        verdict=timeout
-      elif grep -q "^TEST FAILED" "$dir/run.log" || grep -q "Assertion failed" "$dir/run.log"; then
-        verdict=killed
-      elif grep -q "^TEST PASSED" "$dir/run.log"; then
-        verdict=survived
-      else
-        verdict=no-verdict
-      fi
+    elif ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
+           -I"$dir/rtl" -Idv -Idv/tb --x-assign unique --x-initial unique \
+           -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" -j 2 --top-module "$top" $params \
+           -Mdir "$dir/obj" -o "V$test" $sources > "$dir/build.log" 2>&1; then
+      verdict=build-error
     fi
   fi
-  printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$test" "$verdict" | tee -a "$OUT/results.tsv"
+
+  # Run and judge
+  if [ "$verdict" = applied ]; then
+    # shellcheck disable=SC2086
+    timeout "$TIMEOUT" "$dir/obj/V$test" $args +verilator+rand+reset+2 +verilator+seed+1 \
+      > "$dir/run.log" 2>&1
+    status=$?
+    if [ $status -eq 124 ]; then
+      verdict=timeout
+    elif grep -q "did not converge" "$dir/run.log"; then
+      verdict=no-verdict
+    elif grep -q "^TEST FAILED" "$dir/run.log" || grep -qE "^%(Error|Fatal): [^ ]+:[0-9]+:" "$dir/run.log"; then
+      verdict=killed
+    elif grep -q "^TEST PASSED" "$dir/run.log" && [ $status -eq 0 ]; then
+      verdict=survived
+      if [[ "$waiver" =~ ^waived:\ *[^\ ] ]]; then
+        verdict=waived
+      fi
+    else
+      verdict=no-verdict
+    fi
+  fi
+
+  echo "$verdict" > "$dir/verdict"
+  printf '%s\t%s:%s\t%s\t%s\n' "$id" "$file" "$line" "$test" "$verdict"
 done
