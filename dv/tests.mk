@@ -167,7 +167,7 @@ BUILDS += top
 top_TOP    := tb_top
 top_SRC    := $(TB_SRC)
 top_PARAMS :=
-top_OPT    := -O1
+top_OPT    := -O0
 
 # Smallest shipped sizes and the largest ones
 BUILDS += top_min
@@ -175,14 +175,14 @@ top_min_TOP    := tb_top
 top_min_SRC    := $(TB_SRC)
 top_min_PARAMS := -GLQ_ENTRIES=16 -GSQ_ENTRIES=12 -GLOAD_PIPES=1 -GDCACHE_WAYS=4 -GMSHR_ENTRIES=2 \
                   -GDTLB_ENTRIES=16
-top_min_OPT    := -O1
+top_min_OPT    := -O0
 
 BUILDS += top_max
 top_max_TOP    := tb_top
 top_max_SRC    := $(TB_SRC)
 top_max_PARAMS := -GLQ_ENTRIES=128 -GSQ_ENTRIES=96 -GLOAD_PIPES=3 -GDCACHE_WAYS=16 -GMSHR_ENTRIES=32 \
                   -GDTLB_ENTRIES=64
-top_max_OPT    := -O1
+top_max_OPT    := -O0
 
 define top_run
 RUNS += top_$(1)
