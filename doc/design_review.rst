@@ -24,9 +24,9 @@ DR-1   Stores Sa (A+4), Sb (A+4, address         data           Each executed lo
        younger than Sb and let L keep the stale                 source.
        bytes of Sa.
 DR-2   A load miss and a later store miss to     data           One MSHR per line. Same-cycle misses are  tb_mshr (random misses from two pipes
-       line X, two pipes missing X in one        corruption     compared and the younger joins. A weaker  and the SB) and the one-hot way-hit
-       cycle, or two allocations in one set                     pending request gets an upgrade flag.     assertion. Directed test
-       choosing the same way each left X in two                 One allocation per set per cycle, and     same_line_misses, not yet written.
+       line X, two pipes missing X in one        corruption     compared and the younger joins. A weaker  and the SB), the one-hot way-hit
+       cycle, or two allocations in one set                     pending request gets an upgrade flag.     assertion and tb_top dr2 (all three
+       choosing the same way each left X in two                 One allocation per set per cycle, and     cases).
        ways.                                                    the victim excludes reserved ways and
                                                                 ways holding the line.
 DR-3   In message passing, the reader's fence    ordering       A FENCE completes at the ROB head, after  MP litmus test with fences, not yet
@@ -34,23 +34,23 @@ DR-3   In message passing, the reader's fence    ordering       A FENCE complete
        still missed, so the load of x read the                  drain when its predecessor set holds W.
        old value and y=1, x=0 was seen.
 DR-4   A load spinning on the bank of the SB     hang           The drain ranked above loads after 8      Pipeline model (make model): snoop wait
-       head starved the drain, which ranked                     refusals, or while a snoop, FENCE, AMO,   bound and drain liveness. Directed tests
-       below loads. The drain held its line                     I/O access or sfence.vma waited on the    drain_spin_snoop and drain_snoop_wait,
-       lock meanwhile, so the in-order snoop                    SB, and the lock covers only the granted  not yet written.
+       head starved the drain, which ranked                     refusals, or while a snoop, FENCE, AMO,   bound and drain liveness. tb_top dr4
+       below loads. The drain held its line                     I/O access or sfence.vma waited on the    (spinning same-bank load, snoop to the
+       lock meanwhile, so the in-order snoop                    SB, and the lock covers only the granted  SB line, cycle watchdog).
        queue stopped and several harts hung.                    writes. Since the array change, the
                                                                 drain uses the bank write port, which
                                                                 loads never use.
 DR-5   An SB entry lost its line after its       hang,          SB entries track ownership, and the head  Message model (make model): Upgrade way
        early ReadUnique, and the head waited     coherence      re-requests it through the reserved       kept. Pipeline model (make model): head
-       for M forever. Separately, an S line      violation      MSHR. An Upgrade reserves its S way,      re-request. Directed tests
-       with an Upgrade pending was evicted, and                 which victim choice skips and which       upgrade_way_kept and head_rerequest, not
-       the core then held M without data.                       stays reserved after a SnpInvalidate.     yet written.
+       for M forever. Separately, an S line      violation      MSHR. An Upgrade reserves its S way,      re-request. tb_top dr5 (both cases).
+       with an Upgrade pending was evicted, and                 which victim choice skips and which
+       the core then held M without data.                       stays reserved after a SnpInvalidate.
 DR-6   An SC or AMO performed at the ROB head    data           The non-interruptible flag is held from   Interrupt kill inside that window, not
        was killed by an interrupt before it      corruption     the SC reservation check, the AMO lock    yet written (atomics and I/O are not
        committed and was performed a second                     or the I/O send until the op commits.     built).
        time.
-DR-7   With the WBB full, a miss invalidated     data           A dirty victim needs a free WBB entry     Directed test wbb_full_snoop, not yet
-       its dirty victim before the data was      corruption     first. Capture and invalidation are one   written.
+DR-7   With the WBB full, a miss invalidated     data           A dirty victim needs a free WBB entry     tb_top dr7 (WBB held full by RSP
+       its dirty victim before the data was      corruption     first. Capture and invalidation are one   backpressure, snoops to dirty victims).
        captured, and a snoop then answered I                    coherence operation, so a snoop finds
        without data, or the grant overwrote the                 the line in the cache or in the WBB.
        victim.
@@ -64,10 +64,11 @@ DR-9   With a registered ready that meant four   weak proof     Registered free 
        could dispatch only into empty queues,
        so the proof never saw a partly full
        queue.
-DR-10  A fill wrote its tag into a 64x256 row    data           Tag writes are a read-merge-write of the  Back-to-back install phase of tb_dcache.
-       that holds every way, and with no write   corruption     row from the coherence copy, with a       Runs at 4, 8 and 16 ways, not yet in
-       mask it overwrote the tags of the other                  second write to the same set forwarded    make test.
-       ways.                                                    into the merge.
+DR-10  A fill wrote its tag into a 64x256 row    data           Tag writes are a read-merge-write of the  Back-to-back install phase of tb_dcache
+       that holds every way, and with no write   corruption     row from the coherence copy. The          at 4, 8 and 16 ways (make test) and
+       mask it overwrote the tags of the other                  coherence port pauses one cycle after     tb_top dr10 at 8 ways.
+       ways.                                                    each install, so the next merge reads
+                                                                the written row.
 DR-11  Sixteen TOR PMP entries checked and       timing         The compares are registered in S2 and     make synth at PMP_ENTRIES 16 and 64, not
        applied in S2 left no margin at 2.5 ns,   failure        applied in S3, where a fault turns the    yet run.
        and 64 entries needed about 2.95 ns.                     writeback into a cancel.

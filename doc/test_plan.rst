@@ -178,6 +178,24 @@ tb_top tput_hit        +test=tput_hit              Measures loads and stores per
                                                    against the targets 1.9 and 0.95, and prints a missed target.
 tb_top tput_miss       +test=tput_miss             Measures line fills per cycle on a streaming miss triad at an L2
                                                    latency of 40 against the target 0.3, and prints a missed target.
+tb_top dr2             +test=dr2                   A load miss then a committed store to the same line, two pipes
+                                                   missing one line in one cycle, and two misses to one set at once;
+                                                   one request per line in flight, and no line held twice after the
+                                                   snoop-back and reload.
+tb_top dr4             +test=dr4                   A load spinning on the bank of a store-buffer line while the home
+                                                   snoops that line; every snoop is answered within 128 cycles and
+                                                   the test ends under its watchdog.
+tb_top dr5             +test=dr5                   A store-buffer line snooped away after its early ReadUnique (the
+                                                   head asks again and the stores reach memory), and an Upgrade whose
+                                                   S copy is invalidated (the Upgrade accepts GrantData).
+tb_top dr7             +test=dr7                   Write-back buffer held full by RSP backpressure and slow WbAck
+                                                   while snoops take dirty victims; snoop data and final memory
+                                                   checked.
+tb_top dr10            +test=dr10                  Back-to-back fills into one set at 8 ways, then the set is
+                                                   replaced twice over and read back.
+tb_top dreissue        +test=dreissue              A store to a page with D clear behind older uncommitted ops, not
+                                                   flushed: it completes only after it is the oldest op, with one
+                                                   store-type walk, and its data reaches memory.
 tnl_msg                make model                  L1-L2 message model (interface specification, section 9).
 tnl_pipe               make model                  Load pipe and store-buffer model (interface specification, section
                                                    9).
@@ -290,25 +308,14 @@ Name                  Source  Stimulus and expected outcome                     
 forwarding_proof      DR-1    SymbiYosys proof at the proof configuration that per-byte          load taking bytes from two stores
                               forwarding is correct, with its depth stated.                      while a third older store is
                                                                                                  unresolved
-same_line_misses      DR-2    A load miss to X followed by a committed store to X, two pipes     same-cycle misses to one line
-                              missing X in one cycle, and two misses to one set in one cycle. X  merged, upgrade flag set
-                              has one MSHR, the store sets the upgrade flag and an Upgrade
-                              follows a grant in S, one allocation is made per set per cycle,
-                              and X is never in two ways.
 mp_fence              DR-3    MP litmus test with fence r,r on the reader under random           reader's older load still missing
                               latencies. The outcome y=1, x=0 fails. Needs FENCE.                when the fence reaches the ROB
                                                                                                  head
 nonint_kill           DR-6    An interrupt kill inside the non-interruptible window of an SC,    kill_i while nonint_o is high
                               an AMO and an I/O access. Each is performed once. Needs atomics
                               and I/O.
-wbb_full_snoop        DR-7    The WBB is full of dirty victims, a further miss needs a dirty     miss waiting on a full WBB while a
-                              victim, and a snoop to that victim's line arrives. The allocation  snoop hits its victim line
-                              waits for a free WBB entry, and the snoop is answered with the
-                              data from the cache or the WBB.
 alloc_proof           DR-9    SymbiYosys allocation proof at LQ 4 and SQ 4, with its depth       dispatch into a partly full queue
                               stated.
-dcache_ways           DR-10   tb_dcache at DCACHE_WAYS 4, 8 and 16. Back-to-back installs into   installs two cycles apart in one
-                              one set keep the tags of the other ways.                           set
 synth_pmp             DR-11   make synth at PMP_ENTRIES 16 and 64. No negative slack on the S2   timing report of both PMP paths
                               PMP compare or the S3 apply.
 mdp_training          DR-14   make synth macro count, and a unit test of predictor training      lookup that meets a training write

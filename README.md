@@ -65,8 +65,57 @@ installs the packages it needs and calls it.
 
 ## Measured results
 
-MEASURED_RESULTS
+The figures below are printed by `make test` (lines starting `MEASURE`) and
+by the other targets named in the table. Targets are those of the customer
+requirements.
+
+| Figure | Target | Measured | Make target (run) |
+|---|---|---|---|
+| Load-to-use, aligned DTLB and L1 hit, plain and SQ-forwarded, both pipes | 4 cycles | 4 cycles | `make test` (`top_latency`) |
+| L1-resident stream, default sizes | at least 1.9 loads + 0.95 stores per cycle | 2.00 loads + 1.00 stores per cycle | `make test` (`top_tput_hit`) |
+| Streaming miss kernel, L2 at 40 cycles | at least 0.3 line fills per cycle | 0.135 line fills per cycle (missed) | `make test` (`top_tput_miss`) |
+| The MSHRs alone on a streaming miss pattern, L2 at 40 cycles | | 0.282 line fills per cycle | `make test` (`mshr_stream`) |
+| L1-L2 message model, 3 caches, 1 line | no error | 114,566 states, no error | `make model` |
+| Load, store-buffer and snoop pipeline model | no error | 166,032 states, no error | `make model` |
+| Planted faults caught | 30 of 30, at most 2 waived | see `make mutants` | `make mutants` |
+
+Timing and area have not been measured yet: `make synth` and `make pnr` were
+not run to completion, so the timing budget of the architecture document is
+still an estimate.
 
 ## Known issues
 
-KNOWN_ISSUES
+Each line is a missing feature, a missed target or a failing test, with its
+reason. Work may land with these; a release may not.
+
+- Streaming miss kernel reaches 0.135 line fills per cycle against 0.3
+  (`top_tput_miss`). The MSHRs alone reach 0.282 (`mshr_stream`) after sending
+  the request alongside the victim choice. Each fill keeps an MSHR about 51
+  cycles at 40 cycles of L2 latency with 15 MSHRs usable by loads, GNT carries
+  three messages per fill (a ceiling of 0.33), and the coherence tag port takes
+  three accesses per fill (a ceiling of 0.33). Why the top level reaches only
+  half of the MSHR figure has not been analysed.
+- The load-load ordering search on snoops and evictions is not built, so
+  `top_snoop_loadload` (a snoop invalidation between two same-address loads
+  that executed out of order) fails and is listed in `dv/known_failures.txt`.
+- Not built: the atomics unit (AMO, LR and SC never complete), the uncached and
+  I/O path (an access whose PMA says I/O completes with an access fault and no
+  uncached request is sent), the store-set predictor (no load waits on a
+  predicted store), FENCE (never completes) and the non-interruptible flag
+  (always 0). Their ports exist and are specified.
+- Not built in verification: SymbiYosys proofs, the RVWMO axiom checker over
+  four instances (its event log exists), litmus tests, trace replay against an
+  instruction-set simulator (Spike is not packaged here; QEMU is the nearest
+  and is not set up), coverage measurement and cover points.
+- `make synth` and `make pnr` have not been run to completion, so no timing,
+  area or layout figure exists and the budgets are estimates.
+- The streaming-miss, load-load and store-buffer planned tests of the test
+  plan that are marked not yet written are not run.
+- The store buffer may keep its line lock from one entry to the next entry of
+  the same line, so a snoop could be retried across several entries. Found by
+  reading; the planned test for it is not written.
+- Snoops are handled one at a time by the MSHR snoop queue, about 5 to 6 cycles
+  each.
+- Some RTL files are not yet in Verible's format, and `tnl_pipe.sv` holds
+  about 640 lines of logic, above the 600-line split guide.
+- `make ci` takes about 15 minutes on 8 loaded cores, above the 10-minute aim.
