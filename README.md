@@ -77,7 +77,7 @@ requirements.
 | The MSHRs alone on a streaming miss pattern, L2 at 40 cycles | | 0.282 line fills per cycle | `make test` (`mshr_stream`) |
 | L1-L2 message model, 3 caches, 1 line | no error | 114,566 states, no error | `make model` |
 | Load, store-buffer and snoop pipeline model | no error | 166,032 states, no error | `make model` |
-| Planted faults caught | 30 of 30, at most 2 waived | see `make mutants` | `make mutants` |
+| Planted faults caught | 30 of 30, at most 2 waived | 30 of 30, none waived | `make mutants` |
 
 Timing and area have not been measured yet: `make synth` and `make pnr` were
 not run to completion, so the timing budget of the architecture document is
@@ -118,4 +118,4 @@ reason. Work may land with these; a release may not.
   each.
 - Some RTL files are not yet in Verible's format, and `tnl_pipe.sv` holds
   about 640 lines of logic, above the 600-line split guide.
-- `make ci` takes about 15 minutes on 8 loaded cores, above the 10-minute aim.
+- `make ci` takes about 13 minutes on 8 cores, above the 10-minute aim.
