@@ -149,3 +149,29 @@ DR-21  A load reads a row in the cycle a drain   data           The SB entry sta
        one bank.                                                meets one. A fill beat outranks the       cover of a same-row read and write, not
                                                                 drain, whose word waits.                  yet written.
 =====  ========================================  =============  ========================================  ========================================
+
+4 Integration findings
+================================================================================
+
+The cases below were found while the units were integrated and measured. Each
+row gives the failing case, its severity, the fix and what covers it.
+
+=====  ========================================  =============  ========================================  ========================================
+ID     Failing case                              Severity       Fix                                       Covered by
+=====  ========================================  =============  ========================================  ========================================
+DR-22  A younger store whose page has D clear    hang           The store is translated and written to    tb_top dreissue, tb_top dbit and the D
+       waited in the store-address pipe until                   the SQ with its completion held. Once it  rule phase of tb_dtlb.
+       it was the oldest op, but an older store                 is the oldest op the SQ issues it again
+       could then never issue its address, so                   through the store-address pipe, whose
+       neither completed.                                       lookup walks with the store type.
+DR-23  An age compare against a boundary tag a   data           The age compare counts the same index     tb_sq at 4 entries (full queue).
+       full lap ahead (a load's SQ boundary      corruption     with the other wrap bit as older.
+       when the SQ was full) called the oldest
+       store younger.
+DR-24  The fill-rate budget counted MSHR         missed target  None yet. Shorter replays after a fill    tb_top tput_miss (0.135 line fills per
+       occupancy only. On a dense streaming                     and fewer refused passes while fills      cycle).
+       kernel a load takes 2.65 pipe passes and                 install are the candidates.
+       stays about 88 cycles in the LQ, so
+       pipes and LQ cap fills near 0.14 per
+       cycle.
+=====  ========================================  =============  ========================================  ========================================

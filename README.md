@@ -89,12 +89,16 @@ Each line is a missing feature, a missed target or a failing test, with its
 reason. Work may land with these; a release may not.
 
 - Streaming miss kernel reaches 0.135 line fills per cycle against 0.3
-  (`top_tput_miss`). The MSHRs alone reach 0.282 (`mshr_stream`) after sending
-  the request alongside the victim choice. Each fill keeps an MSHR about 51
-  cycles at 40 cycles of L2 latency with 15 MSHRs usable by loads, GNT carries
-  three messages per fill (a ceiling of 0.33), and the coherence tag port takes
-  three accesses per fill (a ceiling of 0.33). Why the top level reaches only
-  half of the MSHR figure has not been analysed.
+  (`top_tput_miss`, two 8-byte load streams and a store stream). On this kernel
+  the load pipes and the LQ bind before the MSHRs: a load takes 2.65 pipe
+  passes on average (its miss, a replay after the fill and bank or tag-port
+  refusals while fills install), the LQ is full in 69% of cycles with loads
+  resident about 88 cycles, and only 7 of 16 MSHRs are busy on average. With
+  one access per line per stream the same build reaches 0.25, where the MSHRs
+  bind (each held about 54 cycles). The MSHRs alone reach 0.282
+  (`mshr_stream`). GNT carries three messages per fill and the coherence tag
+  port takes three accesses per fill, each a ceiling of 0.33. The performance
+  budget of the plan counted MSHR occupancy only.
 - The load-load ordering search on snoops and evictions is not built, so
   `top_snoop_loadload` (a snoop invalidation between two same-address loads
   that executed out of order) fails and is listed in `dv/known_failures.txt`.
