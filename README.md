@@ -122,4 +122,5 @@ reason. Work may land with these; a release may not.
   each.
 - Some RTL files are not yet in Verible's format, and `tnl_pipe.sv` holds
   about 640 lines of logic, above the 600-line split guide.
-- `make ci` takes about 13 minutes on 8 cores, above the 10-minute aim.
+- `make ci` took 13 to 16 minutes on 8 cores shared with other jobs, above the
+  10-minute aim.
