@@ -79,9 +79,11 @@ requirements.
 | Load, store-buffer and snoop pipeline model | no error | 166,032 states, no error | `make model` |
 | Planted faults caught | 30 of 30, at most 2 waived | 30 of 30, none waived | `make mutants` |
 
-Timing and area have not been measured yet: `make synth` and `make pnr` were
-not run to completion, so the timing budget of the architecture document is
-still an estimate.
+`make synth` ran once, on a revision from before the last integration fixes,
+and synthesized the default build to 603,415 cells and 94,360 um2 including
+the 3 tag and 64 data macros, with no problem reported by the synthesis check.
+Its timing step was stopped before it finished, so the timing budget of the
+architecture document is still an estimate.
 
 ## Known issues
 
@@ -111,8 +113,9 @@ reason. Work may land with these; a release may not.
   four instances (its event log exists), litmus tests, trace replay against an
   instruction-set simulator (Spike is not packaged here; QEMU is the nearest
   and is not set up), coverage measurement and cover points.
-- `make synth` and `make pnr` have not been run to completion, so no timing,
-  area or layout figure exists and the budgets are estimates.
+- No timing figure exists: `make synth` ran once on an earlier revision and
+  its timing step was stopped, and `make pnr` has not been run. At about
+  600,000 cells the full design is far above the size one layout run takes.
 - The streaming-miss, load-load and store-buffer planned tests of the test
   plan that are marked not yet written are not run.
 - The store buffer may keep its line lock from one entry to the next entry of
