@@ -92,12 +92,13 @@ reason. Work may land with these; a release may not.
 
 - Streaming miss kernel reaches 0.135 line fills per cycle against 0.3
   (`top_tput_miss`, two 8-byte load streams and a store stream). On this kernel
-  the load pipes and the LQ bind before the MSHRs: a load takes 2.65 pipe
-  passes on average (its miss, a replay after the fill and bank or tag-port
-  refusals while fills install), the LQ is full in 69% of cycles with loads
-  resident about 88 cycles, and only 7 of 16 MSHRs are busy on average. With
-  one access per line per stream the same build reaches 0.25, where the MSHRs
-  bind (each held about 54 cycles). The MSHRs alone reach 0.282
+  the load pipes and the LQ bind before the MSHRs. A counter probe bound to
+  `tb_top` for one run of this test (the probe and a strided copy of the
+  kernel are not in the repository) counted 2.65 pipe passes per load (its
+  miss, a replay after the fill and bank or tag-port refusals while fills
+  install), the LQ full in 69% of cycles with loads resident about 88 cycles,
+  and 7 of 16 MSHRs busy on average. With one access per line per stream the
+  same build reached 0.25, where the MSHRs bind. The MSHRs alone reach 0.282
   (`mshr_stream`). GNT carries three messages per fill and the coherence tag
   port takes three accesses per fill, each a ceiling of 0.33. The performance
   budget of the plan counted MSHR occupancy only.
