@@ -5,34 +5,34 @@
 module tnl_dcache
   import tnl_pkg::*;
 #(
-  parameter int unsigned DCACHE_WAYS = DEF_DCACHE_WAYS,
-  parameter int unsigned DCACHE_SETS = DEF_DCACHE_SETS,
-  parameter int unsigned LOAD_PIPES  = DEF_LOAD_PIPES
+    parameter int unsigned DCACHE_WAYS = DEF_DCACHE_WAYS,
+    parameter int unsigned DCACHE_SETS = DEF_DCACHE_SETS,
+    parameter int unsigned LOAD_PIPES  = DEF_LOAD_PIPES
 ) (
-  input  logic                                           clk_i,
-  input  logic                                           rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Load ports
-  input  dc_load_req_t [LOAD_PIPES-1:0]                  load_req_i,
-  output logic         [LOAD_PIPES-1:0]                  load_gnt_o,
-  input  logic         [LOAD_PIPES-1:0][PPN_BITS-1:0]    load_ppn_i,
-  output dc_load_rsp_t [LOAD_PIPES-1:0]                  load_rsp_o,
+    // Load ports
+    input  dc_load_req_t [LOAD_PIPES-1:0]               load_req_i,
+    output logic         [LOAD_PIPES-1:0]               load_gnt_o,
+    input  logic         [LOAD_PIPES-1:0][PPN_BITS-1:0] load_ppn_i,
+    output dc_load_rsp_t [LOAD_PIPES-1:0]               load_rsp_o,
 
-  // Fill beats
-  input  dc_fill_t                                       fill_i,
+    // Fill beats
+    input dc_fill_t fill_i,
 
-  // Store-buffer drain
-  input  dc_drain_req_t                                  drain_i,
-  output logic         [DC_BANKS-1:0]                    drain_gnt_o,
-  input  dc_lock_t                                       sb_lock_i,
+    // Store-buffer drain
+    input  dc_drain_req_t                drain_i,
+    output logic          [DC_BANKS-1:0] drain_gnt_o,
+    input  dc_lock_t                     sb_lock_i,
 
-  // Coherence operations
-  input  coh_req_t                                       coh_req_i,
-  output logic                                           coh_ready_o,
-  output coh_rsp_t                                       coh_rsp_o,
+    // Coherence operations
+    input  coh_req_t coh_req_i,
+    output logic     coh_ready_o,
+    output coh_rsp_t coh_rsp_o,
 
-  // Invalidations and downgrades for the LQ and SB
-  output line_event_t                                    line_event_o
+    // Invalidations and downgrades for the LQ and SB
+    output line_event_t line_event_o
 );
 
   // ===========================================================================
@@ -71,31 +71,31 @@ module tnl_dcache
   // ===========================================================================
   // Array and coherence wires
   // ===========================================================================
-  logic [DC_BANKS-1:0]                                 bank_read;
-  logic [DC_BANKS-1:0][SET_W-1:0]                      bank_read_row;
-  logic [DC_BANKS-1:0][DCACHE_WAYS-1:0][XLEN-1:0]      bank_data;
-  logic [DC_BANKS-1:0]                                 bank_write;
-  logic [DC_BANKS-1:0][SET_W-1:0]                      bank_write_row;
-  logic [DC_BANKS-1:0][WAY_W-1:0]                      bank_write_way;
-  logic [DC_BANKS-1:0][XLEN-1:0]                       bank_write_mask;
-  logic [DC_BANKS-1:0][XLEN-1:0]                       bank_write_data;
+  logic  [   DC_BANKS-1:0]                                bank_read;
+  logic  [   DC_BANKS-1:0][      SET_W-1:0]               bank_read_row;
+  logic  [   DC_BANKS-1:0][DCACHE_WAYS-1:0][    XLEN-1:0] bank_data;
+  logic  [   DC_BANKS-1:0]                                bank_write;
+  logic  [   DC_BANKS-1:0][      SET_W-1:0]               bank_write_row;
+  logic  [   DC_BANKS-1:0][      WAY_W-1:0]               bank_write_way;
+  logic  [   DC_BANKS-1:0][       XLEN-1:0]               bank_write_mask;
+  logic  [   DC_BANKS-1:0][       XLEN-1:0]               bank_write_data;
 
-  logic [COPIES-1:0]                                   tag_read;
-  logic [COPIES-1:0][SET_W-1:0]                        tag_read_set;
-  logic [COPIES-1:0][DCACHE_WAYS-1:0][TAG_BITS-1:0]    tag_rows;
-  logic                                                tag_write;
-  logic [SET_W-1:0]                                    tag_write_set;
-  logic [DCACHE_WAYS-1:0][TAG_BITS-1:0]                tag_write_row;
+  logic  [     COPIES-1:0]                                tag_read;
+  logic  [     COPIES-1:0][      SET_W-1:0]               tag_read_set;
+  logic  [     COPIES-1:0][DCACHE_WAYS-1:0][TAG_BITS-1:0] tag_rows;
+  logic                                                   tag_write;
+  logic  [      SET_W-1:0]                                tag_write_set;
+  logic  [DCACHE_WAYS-1:0][   TAG_BITS-1:0]               tag_write_row;
 
-  logic                                                coh_data_read;
-  logic [SET_W-1:0]                                    coh_data_read_set;
-  mesi_e [DCACHE_SETS-1:0][DCACHE_WAYS-1:0]            line_state;
-  logic [DCACHE_SETS-1:0][DCACHE_WAYS-1:0][HIGH_W-1:0] line_high;
-  logic                                                drain_block;
+  logic                                                   coh_data_read;
+  logic  [      SET_W-1:0]                                coh_data_read_set;
+  mesi_e [DCACHE_SETS-1:0][DCACHE_WAYS-1:0]               line_state;
+  logic  [DCACHE_SETS-1:0][DCACHE_WAYS-1:0][  HIGH_W-1:0] line_high;
+  logic                                                   drain_block;
 
-  logic [LOAD_PIPES-1:0]                               touch_q;
-  logic [LOAD_PIPES-1:0][SET_W-1:0]                    touch_set_q;
-  logic [LOAD_PIPES-1:0][WAY_W-1:0]                    touch_way_q;
+  logic  [ LOAD_PIPES-1:0]                                touch_q;
+  logic  [ LOAD_PIPES-1:0][      SET_W-1:0]               touch_set_q;
+  logic  [ LOAD_PIPES-1:0][      WAY_W-1:0]               touch_way_q;
 
   // ===========================================================================
   // Load S1: tag port and bank read arbitration
@@ -103,7 +103,7 @@ module tnl_dcache
   // The coherence line read takes every bank. Otherwise the lowest pipe
   // asking for a bank sets its row, and any pipe asking for the same row
   // shares the read.
-  logic [DC_BANKS-1:0] bank_claimed;
+  logic  [   DC_BANKS-1:0]                                bank_claimed;
 
   always_comb begin
     bank_claimed  = '0;
@@ -128,7 +128,7 @@ module tnl_dcache
       load_gnt_o[pipe] = active_q && load_req_i[pipe].valid && !tag_write
                          && (bank_read_row[load_req_i[pipe].bank]
                              == load_req_i[pipe].set[SET_W-1:0]);
-      tag_read[pipe]     = load_gnt_o[pipe];
+      tag_read[pipe] = load_gnt_o[pipe];
       tag_read_set[pipe] = load_req_i[pipe].set[SET_W-1:0];
       if (load_gnt_o[pipe]) begin
         bank_read[load_req_i[pipe].bank] = 1'b1;
@@ -139,10 +139,10 @@ module tnl_dcache
   // ===========================================================================
   // Load S2: tag compare and way select
   // ===========================================================================
-  logic [LOAD_PIPES-1:0]                         s2_valid_q;
-  logic [LOAD_PIPES-1:0][DC_BANK_BITS-1:0]       s2_bank_q;
-  logic [LOAD_PIPES-1:0][SET_BITS-1:0]           s2_index_q;
-  logic [LOAD_PIPES-1:0][DCACHE_WAYS-1:0]        s2_hit;
+  logic [LOAD_PIPES-1:0]                   s2_valid_q;
+  logic [LOAD_PIPES-1:0][DC_BANK_BITS-1:0] s2_bank_q;
+  logic [LOAD_PIPES-1:0][    SET_BITS-1:0] s2_index_q;
+  logic [LOAD_PIPES-1:0][ DCACHE_WAYS-1:0] s2_hit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -162,7 +162,7 @@ module tnl_dcache
 
   always_comb begin
     for (int unsigned pipe = 0; pipe < LOAD_PIPES; pipe++) begin
-      logic [SET_W-1:0]  row;
+      logic [ SET_W-1:0] row;
       logic [HIGH_W-1:0] high;
       row              = s2_index_q[pipe][SET_W-1:0];
       high             = high_index(s2_index_q[pipe]);
@@ -205,15 +205,15 @@ module tnl_dcache
   // one and the urgent flag is not needed here
   logic unused_drain_urgent;
 
-  assign unused_drain_urgent = drain_i.urgent;
+  assign unused_drain_urgent = ^{drain_i.urgent, drain_i.read};
 
-  dc_fill_t                       fill_q;
-  logic [DC_BANKS-1:0]            fill_next;
-  logic [DC_BANKS-1:0]            drain_valid_q;
-  logic [SET_W-1:0]               drain_set_q;
-  logic [WAY_W-1:0]               drain_way_q;
-  logic [DC_BANKS-1:0][XLEN-1:0]  drain_mask_q;
-  logic [DC_BANKS-1:0][XLEN-1:0]  drain_data_q;
+  dc_fill_t                          fill_q;
+  logic     [DC_BANKS-1:0]           fill_next;
+  logic     [DC_BANKS-1:0]           drain_valid_q;
+  logic     [   SET_W-1:0]           drain_set_q;
+  logic     [   WAY_W-1:0]           drain_way_q;
+  logic     [DC_BANKS-1:0][XLEN-1:0] drain_mask_q;
+  logic     [DC_BANKS-1:0][XLEN-1:0] drain_data_q;
 
   always_comb begin
     for (int unsigned bank = 0; bank < DC_BANKS; bank++) begin
@@ -272,67 +272,67 @@ module tnl_dcache
   // Arrays and coherence pipe
   // ===========================================================================
   tnl_dcache_data #(
-    .DCACHE_WAYS (DCACHE_WAYS),
-    .DCACHE_SETS (DCACHE_SETS)
+      .DCACHE_WAYS(DCACHE_WAYS),
+      .DCACHE_SETS(DCACHE_SETS)
   ) u_data (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .read_i       (bank_read),
-    .read_row_i   (bank_read_row),
-    .read_data_o  (bank_data),
-    .write_i      (bank_write),
-    .write_row_i  (bank_write_row),
-    .write_way_i  (bank_write_way),
-    .write_mask_i (bank_write_mask),
-    .write_data_i (bank_write_data)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .read_i      (bank_read),
+      .read_row_i  (bank_read_row),
+      .read_data_o (bank_data),
+      .write_i     (bank_write),
+      .write_row_i (bank_write_row),
+      .write_way_i (bank_write_way),
+      .write_mask_i(bank_write_mask),
+      .write_data_i(bank_write_data)
   );
 
   tnl_dcache_tags #(
-    .DCACHE_WAYS (DCACHE_WAYS),
-    .DCACHE_SETS (DCACHE_SETS),
-    .COPIES      (COPIES)
+      .DCACHE_WAYS(DCACHE_WAYS),
+      .DCACHE_SETS(DCACHE_SETS),
+      .COPIES     (COPIES)
   ) u_tags (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .read_i       (tag_read),
-    .read_set_i   (tag_read_set),
-    .read_tags_o  (tag_rows),
-    .write_i      (tag_write),
-    .write_set_i  (tag_write_set),
-    .write_tags_i (tag_write_row)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .read_i      (tag_read),
+      .read_set_i  (tag_read_set),
+      .read_tags_o (tag_rows),
+      .write_i     (tag_write),
+      .write_set_i (tag_write_set),
+      .write_tags_i(tag_write_row)
   );
 
   tnl_dcache_coh #(
-    .DCACHE_WAYS (DCACHE_WAYS),
-    .DCACHE_SETS (DCACHE_SETS),
-    .LOAD_PIPES  (LOAD_PIPES)
+      .DCACHE_WAYS(DCACHE_WAYS),
+      .DCACHE_SETS(DCACHE_SETS),
+      .LOAD_PIPES (LOAD_PIPES)
   ) u_coh (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .coh_req_i         (coh_req_i),
-    .coh_ready_o       (coh_ready_o),
-    .coh_rsp_o         (coh_rsp_o),
-    .line_event_o      (line_event_o),
-    .tag_read_o        (tag_read[COH_COPY]),
-    .tag_read_set_o    (tag_read_set[COH_COPY]),
-    .tag_row_i         (tag_rows[COH_COPY]),
-    .tag_write_o       (tag_write),
-    .tag_write_set_o   (tag_write_set),
-    .tag_write_row_o   (tag_write_row),
-    .data_read_o       (coh_data_read),
-    .data_read_set_o   (coh_data_read_set),
-    .data_i            (bank_data),
-    .sb_lock_i         (sb_lock_i),
-    .drain_write_i     (drain_valid_q != '0),
-    .drain_write_set_i (drain_set_q),
-    .drain_write_way_i (drain_way_q),
-    .drain_set_i       (drain_i.set[SET_W-1:0]),
-    .drain_block_o     (drain_block),
-    .load_touch_i      (touch_q),
-    .load_touch_set_i  (touch_set_q),
-    .load_touch_way_i  (touch_way_q),
-    .state_o           (line_state),
-    .high_o            (line_high)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .coh_req_i        (coh_req_i),
+      .coh_ready_o      (coh_ready_o),
+      .coh_rsp_o        (coh_rsp_o),
+      .line_event_o     (line_event_o),
+      .tag_read_o       (tag_read[COH_COPY]),
+      .tag_read_set_o   (tag_read_set[COH_COPY]),
+      .tag_row_i        (tag_rows[COH_COPY]),
+      .tag_write_o      (tag_write),
+      .tag_write_set_o  (tag_write_set),
+      .tag_write_row_o  (tag_write_row),
+      .data_read_o      (coh_data_read),
+      .data_read_set_o  (coh_data_read_set),
+      .data_i           (bank_data),
+      .sb_lock_i        (sb_lock_i),
+      .drain_write_i    (drain_valid_q != '0),
+      .drain_write_set_i(drain_set_q),
+      .drain_write_way_i(drain_way_q),
+      .drain_set_i      (drain_i.set[SET_W-1:0]),
+      .drain_block_o    (drain_block),
+      .load_touch_i     (touch_q),
+      .load_touch_set_i (touch_set_q),
+      .load_touch_way_i (touch_way_q),
+      .state_o          (line_state),
+      .high_o           (line_high)
   );
 
   // ===========================================================================
@@ -349,8 +349,8 @@ module tnl_dcache
               fill_i.valid |-> (line_state[fill_i.set[SET_W-1:0]][fill_i.way[WAY_W-1:0]] == MESI_I))
   `TNL_ASSERT(drain_way_in_range, (drain_i.valid != '0) |-> (int'(drain_i.way) < DCACHE_WAYS))
   `TNL_ASSERT(
-    fill_drain_write_conflict,
-    (fill_q.valid && (drain_valid_q != '0)) |-> ((drain_valid_q & (fill_q.beat ? 8'hf0 : 8'h0f)) == '0))
+      fill_drain_write_conflict,
+      (fill_q.valid && (drain_valid_q != '0)) |-> ((drain_valid_q & (fill_q.beat ? 8'hf0 : 8'h0f)) == '0))
 
   if (DCACHE_SETS != (1 << SET_W) || DCACHE_SETS < 2 || DCACHE_SETS > 64) begin : g_bad_sets
     $error("DCACHE_SETS must be a power of two from 2 to 64");

@@ -5,52 +5,52 @@
 module tnl_dcache_coh
   import tnl_pkg::*;
 #(
-  parameter  int unsigned DCACHE_WAYS = DEF_DCACHE_WAYS,
-  parameter  int unsigned DCACHE_SETS = DEF_DCACHE_SETS,
-  parameter  int unsigned LOAD_PIPES  = DEF_LOAD_PIPES,
-  localparam int unsigned WAY_W       = $clog2(DCACHE_WAYS),
-  localparam int unsigned SET_W       = $clog2(DCACHE_SETS),
-  localparam int unsigned HIGH_BITS   = SET_BITS - SET_W,
-  localparam int unsigned HIGH_W      = (HIGH_BITS > 0) ? HIGH_BITS : 1
+    parameter  int unsigned DCACHE_WAYS = DEF_DCACHE_WAYS,
+    parameter  int unsigned DCACHE_SETS = DEF_DCACHE_SETS,
+    parameter  int unsigned LOAD_PIPES  = DEF_LOAD_PIPES,
+    localparam int unsigned WAY_W       = $clog2(DCACHE_WAYS),
+    localparam int unsigned SET_W       = $clog2(DCACHE_SETS),
+    localparam int unsigned HIGH_BITS   = SET_BITS - SET_W,
+    localparam int unsigned HIGH_W      = (HIGH_BITS > 0) ? HIGH_BITS : 1
 ) (
-  input  logic                                                  clk_i,
-  input  logic                                                  rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Operations from the MSHRs
-  input  coh_req_t                                              coh_req_i,
-  output logic                                                  coh_ready_o,
-  output coh_rsp_t                                              coh_rsp_o,
-  output line_event_t                                           line_event_o,
+    // Operations from the MSHRs
+    input  coh_req_t    coh_req_i,
+    output logic        coh_ready_o,
+    output coh_rsp_t    coh_rsp_o,
+    output line_event_t line_event_o,
 
-  // Coherence tag copy, and the write into every copy
-  output logic                                                  tag_read_o,
-  output logic            [SET_W-1:0]                           tag_read_set_o,
-  input  logic            [DCACHE_WAYS-1:0][TAG_BITS-1:0]       tag_row_i,
-  output logic                                                  tag_write_o,
-  output logic            [SET_W-1:0]                           tag_write_set_o,
-  output logic            [DCACHE_WAYS-1:0][TAG_BITS-1:0]       tag_write_row_o,
+    // Coherence tag copy, and the write into every copy
+    output logic                                 tag_read_o,
+    output logic [      SET_W-1:0]               tag_read_set_o,
+    input  logic [DCACHE_WAYS-1:0][TAG_BITS-1:0] tag_row_i,
+    output logic                                 tag_write_o,
+    output logic [      SET_W-1:0]               tag_write_set_o,
+    output logic [DCACHE_WAYS-1:0][TAG_BITS-1:0] tag_write_row_o,
 
-  // Line read from all banks
-  output logic                                                  data_read_o,
-  output logic            [SET_W-1:0]                           data_read_set_o,
-  input  logic            [DC_BANKS-1:0][DCACHE_WAYS-1:0][XLEN-1:0] data_i,
+    // Line read from all banks
+    output logic                                           data_read_o,
+    output logic [   SET_W-1:0]                            data_read_set_o,
+    input  logic [DC_BANKS-1:0][DCACHE_WAYS-1:0][XLEN-1:0] data_i,
 
-  // Locks and store-buffer drain
-  input  dc_lock_t                                              sb_lock_i,
-  input  logic                                                  drain_write_i,
-  input  logic            [SET_W-1:0]                           drain_write_set_i,
-  input  logic            [WAY_W-1:0]                           drain_write_way_i,
-  input  logic            [SET_W-1:0]                           drain_set_i,
-  output logic                                                  drain_block_o,
+    // Locks and store-buffer drain
+    input  dc_lock_t             sb_lock_i,
+    input  logic                 drain_write_i,
+    input  logic     [SET_W-1:0] drain_write_set_i,
+    input  logic     [WAY_W-1:0] drain_write_way_i,
+    input  logic     [SET_W-1:0] drain_set_i,
+    output logic                 drain_block_o,
 
-  // Load hits for replacement
-  input  logic            [LOAD_PIPES-1:0]                      load_touch_i,
-  input  logic            [LOAD_PIPES-1:0][SET_W-1:0]           load_touch_set_i,
-  input  logic            [LOAD_PIPES-1:0][WAY_W-1:0]           load_touch_way_i,
+    // Load hits for replacement
+    input logic [LOAD_PIPES-1:0]            load_touch_i,
+    input logic [LOAD_PIPES-1:0][SET_W-1:0] load_touch_set_i,
+    input logic [LOAD_PIPES-1:0][WAY_W-1:0] load_touch_way_i,
 
-  // Line state for the load pipes
-  output mesi_e           [DCACHE_SETS-1:0][DCACHE_WAYS-1:0]    state_o,
-  output logic            [DCACHE_SETS-1:0][DCACHE_WAYS-1:0][HIGH_W-1:0] high_o
+    // Line state for the load pipes
+    output mesi_e [DCACHE_SETS-1:0][DCACHE_WAYS-1:0]             state_o,
+    output logic  [DCACHE_SETS-1:0][DCACHE_WAYS-1:0][HIGH_W-1:0] high_o
 );
 
   // Ways chosen by a victim stay excluded for this many cycles, until the
@@ -88,13 +88,13 @@ module tnl_dcache_coh
   logic     b_valid_q;
   coh_req_t b_req_q;
 
-  logic unused_req_valid;
+  logic     unused_req_valid;
 
   assign unused_req_valid = b_req_q.valid;
-  assign coh_ready_o    = active_q && !(b_valid_q && (b_req_q.op == COH_INSTALL));
-  assign accept         = coh_req_i.valid && coh_ready_o;
-  assign tag_read_o     = accept;
-  assign tag_read_set_o = coh_req_i.line[SET_W-1:0];
+  assign coh_ready_o      = active_q && !(b_valid_q && (b_req_q.op == COH_INSTALL));
+  assign accept           = coh_req_i.valid && coh_ready_o;
+  assign tag_read_o       = accept;
+  assign tag_read_set_o   = coh_req_i.line[SET_W-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -113,24 +113,24 @@ module tnl_dcache_coh
   // ===========================================================================
   // Stage B: compare, choose, update state
   // ===========================================================================
-  logic [SET_W-1:0]                   b_set;
-  logic [HIGH_W-1:0]                  b_high;
-  logic [TAG_BITS-1:0]                b_tag;
-  mesi_e [DCACHE_WAYS-1:0]            b_states;
-  logic [DCACHE_WAYS-1:0]             valid_vec;
-  logic [DCACHE_WAYS-1:0]             modified_vec;
-  logic [DCACHE_WAYS-1:0]             hit_vec;
-  logic [DCACHE_WAYS-1:0]             lock_vec;
-  logic [DCACHE_WAYS-1:0]             shadow_vec;
-  logic [DCACHE_WAYS-1:0]             allowed_vec;
-  logic [DCACHE_WAYS-1:0]             free_vec;
-  logic [WAY_W-1:0]                   hit_way;
-  logic                               victim_found;
-  logic [WAY_W-1:0]                   victim_way;
-  way_ref_t [VICTIM_SHADOW-1:0]       shadow_q;
-  logic                               is_snoop;
-  logic                               is_victim;
-  logic                               is_install;
+  logic     [        SET_W-1:0] b_set;
+  logic     [       HIGH_W-1:0] b_high;
+  logic     [     TAG_BITS-1:0] b_tag;
+  mesi_e    [  DCACHE_WAYS-1:0] b_states;
+  logic     [  DCACHE_WAYS-1:0] valid_vec;
+  logic     [  DCACHE_WAYS-1:0] modified_vec;
+  logic     [  DCACHE_WAYS-1:0] hit_vec;
+  logic     [  DCACHE_WAYS-1:0] lock_vec;
+  logic     [  DCACHE_WAYS-1:0] shadow_vec;
+  logic     [  DCACHE_WAYS-1:0] allowed_vec;
+  logic     [  DCACHE_WAYS-1:0] free_vec;
+  logic     [        WAY_W-1:0] hit_way;
+  logic                         victim_found;
+  logic     [        WAY_W-1:0] victim_way;
+  way_ref_t [VICTIM_SHADOW-1:0] shadow_q;
+  logic                         is_snoop;
+  logic                         is_victim;
+  logic                         is_install;
 
   assign b_set      = b_req_q.line[SET_W-1:0];
   assign b_high     = high_index(b_req_q.line[SET_BITS-1:0]);
@@ -143,15 +143,14 @@ module tnl_dcache_coh
   always_comb begin
     hit_way = '0;
     for (int unsigned way = 0; way < DCACHE_WAYS; way++) begin
-      valid_vec[way]    = (b_states[way] != MESI_I);
+      valid_vec[way] = (b_states[way] != MESI_I);
       modified_vec[way] = (b_states[way] == MESI_M);
-      hit_vec[way]      = valid_vec[way] && (tag_row_i[way] == b_tag)
-                          && (high_q[b_set][way] == b_high);
+      hit_vec[way] = valid_vec[way] && (tag_row_i[way] == b_tag) && (high_q[b_set][way] == b_high);
       lock_vec[way]     = (sb_lock_i.valid && (sb_lock_i.set[SET_W-1:0] == b_set)
                            && (sb_lock_i.way == WAY_BITS'(way)))
                           || (drain_write_i && (drain_write_set_i == b_set)
                            && (drain_write_way_i == WAY_W'(way)));
-      shadow_vec[way]   = 1'b0;
+      shadow_vec[way] = 1'b0;
       for (int unsigned slot = 0; slot < VICTIM_SHADOW; slot++) begin
         shadow_vec[way] |= shadow_q[slot].valid && (shadow_q[slot].set == b_set)
                            && (shadow_q[slot].way == WAY_W'(way));
@@ -167,14 +166,14 @@ module tnl_dcache_coh
   assign free_vec    = allowed_vec & ~valid_vec;
 
   // Operation outcome
-  logic                b_retry;
-  logic                b_hit;
-  logic [WAY_W-1:0]    b_way;
-  logic                b_update;
-  mesi_e               b_new;
-  mesi_e               b_old;
-  logic [TAG_BITS-1:0] b_rsp_tag;
-  logic                b_need_data;
+  logic                 b_retry;
+  logic                 b_hit;
+  logic  [   WAY_W-1:0] b_way;
+  logic                 b_update;
+  mesi_e                b_new;
+  mesi_e                b_old;
+  logic  [TAG_BITS-1:0] b_rsp_tag;
+  logic                 b_need_data;
 
   always_comb begin
     b_retry   = 1'b0;
@@ -228,19 +227,19 @@ module tnl_dcache_coh
   way_ref_t install_touch_q;
 
   tnl_plru #(
-    .WAYS    (DCACHE_WAYS),
-    .SETS    (DCACHE_SETS),
-    .TOUCHES (LOAD_PIPES + 1)
+      .WAYS   (DCACHE_WAYS),
+      .SETS   (DCACHE_SETS),
+      .TOUCHES(LOAD_PIPES + 1)
   ) u_plru (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .touch_i          ({install_touch_q.valid, load_touch_i}),
-    .touch_set_i      ({install_touch_q.set, load_touch_set_i}),
-    .touch_way_i      ({install_touch_q.way, load_touch_way_i}),
-    .lookup_set_i     (b_set),
-    .lookup_allowed_i ((free_vec != '0) ? free_vec : allowed_vec),
-    .lookup_found_o   (victim_found),
-    .lookup_way_o     (victim_way)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .touch_i         ({install_touch_q.valid, load_touch_i}),
+      .touch_set_i     ({install_touch_q.set, load_touch_set_i}),
+      .touch_way_i     ({install_touch_q.way, load_touch_way_i}),
+      .lookup_set_i    (b_set),
+      .lookup_allowed_i((free_vec != '0) ? free_vec : allowed_vec),
+      .lookup_found_o  (victim_found),
+      .lookup_way_o    (victim_way)
   );
 
   // ---------------------------------------------------------------------------
@@ -289,7 +288,7 @@ module tnl_dcache_coh
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q         <= {(DCACHE_SETS * DCACHE_WAYS){MESI_I}};
+      state_q         <= {(DCACHE_SETS * DCACHE_WAYS) {MESI_I}};
       high_q          <= '0;
       install_touch_q <= '0;
       shadow_q        <= '0;
@@ -311,9 +310,9 @@ module tnl_dcache_coh
   // ---------------------------------------------------------------------------
   // Line events
   // ---------------------------------------------------------------------------
-  line_event_t              event_d;
-  line_event_t              event_q;
-  logic [SET_BITS-1:0]      victim_index;
+  line_event_t                event_d;
+  line_event_t                event_q;
+  logic        [SET_BITS-1:0] victim_index;
 
   assign victim_index = SET_BITS'(((2 * SET_BITS)'(high_q[b_set][b_way]) << SET_W)
                                   | (2 * SET_BITS)'(b_set));
@@ -345,19 +344,19 @@ module tnl_dcache_coh
   // ===========================================================================
   // Stage C: line data and response
   // ===========================================================================
-  logic                c_valid_q;
-  coh_op_e             c_op_q;
-  logic [MSHR_ID_BITS-1:0] c_id_q;
-  logic                c_retry_q;
-  logic                c_hit_q;
-  logic [WAY_W-1:0]    c_way_q;
-  mesi_e               c_old_q;
-  logic [TAG_BITS-1:0] c_tag_q;
-  logic                c_need_data_q;
-  logic                c_change_q;
-  logic [SET_W-1:0]    c_set_q;
-  logic [LINE_BYTES*8-1:0] c_line;
-  coh_rsp_t            rsp_q;
+  logic                        c_valid_q;
+  coh_op_e                     c_op_q;
+  logic     [MSHR_ID_BITS-1:0] c_id_q;
+  logic                        c_retry_q;
+  logic                        c_hit_q;
+  logic     [       WAY_W-1:0] c_way_q;
+  mesi_e                       c_old_q;
+  logic     [    TAG_BITS-1:0] c_tag_q;
+  logic                        c_need_data_q;
+  logic                        c_change_q;
+  logic     [       SET_W-1:0] c_set_q;
+  logic     [LINE_BYTES*8-1:0] c_line;
+  coh_rsp_t                    rsp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -427,19 +426,19 @@ module tnl_dcache_coh
 
   `TNL_ASSERT_HANDSHAKE(coh_req_handshake, coh_req_i.valid, coh_ready_o, coh_req_i)
   `TNL_ASSERT(
-    coh_req_known_op,
-    coh_req_i.valid |-> (coh_req_i.op inside {COH_PROBE, COH_SNP_SHARED, COH_SNP_INVAL, COH_VICTIM, COH_INSTALL, COH_SET_STATE}))
+      coh_req_known_op,
+      coh_req_i.valid |-> (coh_req_i.op inside {COH_PROBE, COH_SNP_SHARED, COH_SNP_INVAL, COH_VICTIM, COH_INSTALL, COH_SET_STATE}))
   `TNL_ASSERT(
-    coh_way_in_range,
-    (coh_req_i.valid && (coh_req_i.op inside {COH_INSTALL, COH_SET_STATE})) |-> (int'(coh_req_i.way) < DCACHE_WAYS))
+      coh_way_in_range,
+      (coh_req_i.valid && (coh_req_i.op inside {COH_INSTALL, COH_SET_STATE})) |-> (int'(coh_req_i.way) < DCACHE_WAYS))
   `TNL_ASSERT(install_no_duplicate,
               (b_valid_q && is_install) |-> ((hit_vec & ~(DCACHE_WAYS'(1) << b_way)) == '0))
   `TNL_ASSERT(
-    set_state_collides_with_drain,
-    !(b_change && drain_write_i && (drain_write_set_i == b_set) && (drain_write_way_i == b_way)))
+      set_state_collides_with_drain,
+      !(b_change && drain_write_i && (drain_write_set_i == b_set) && (drain_write_way_i == b_way)))
   `TNL_ASSERT(
-    drain_into_owned_line,
-    drain_write_i |-> (state_q[drain_write_set_i][drain_write_way_i] inside {MESI_E, MESI_M}))
+      drain_into_owned_line,
+      drain_write_i |-> (state_q[drain_write_set_i][drain_write_way_i] inside {MESI_E, MESI_M}))
   `TNL_ASSERT(victim_way_allowed,
               (b_valid_q && is_victim && victim_found) |-> allowed_vec[victim_way])
 

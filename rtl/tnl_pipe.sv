@@ -73,8 +73,8 @@ module tnl_pipe
     sq_tag_t              sq;
     rob_tag_t             rob;
     logic [PREG_BITS-1:0] dest;
-    logic [XLEN-1:0]      vaddr;   // address of this pass
-    logic [2:0]           offset;  // byte offset of the access in its first word
+    logic [XLEN-1:0]      vaddr;       // address of this pass
+    logic [2:0]           offset;      // byte offset of the access in its first word
     mem_size_e            size;
     logic                 sign;
     logic                 fp;
@@ -581,41 +581,43 @@ module tnl_pipe
     lq_result_t             result_d;
 
     // S1 requests
-    assign dc_req_o.valid     = s1_lookup;
-    assign dc_req_o.set       = s1_q.vaddr[PAGE_BITS-1:LINE_OFF_BITS];
-    assign dc_req_o.bank      = s1_q.vaddr[LINE_OFF_BITS-1:WORD_OFF_BITS];
+    assign dc_req_o.valid       = s1_lookup;
+    assign dc_req_o.set         = s1_q.vaddr[PAGE_BITS-1:LINE_OFF_BITS];
+    assign dc_req_o.bank        = s1_q.vaddr[LINE_OFF_BITS-1:WORD_OFF_BITS];
 
-    assign fwd_req_o.valid    = s1_lookup;
-    assign fwd_req_o.sq       = s1_q.sq;
-    assign fwd_req_o.word_off = s1_q.vaddr[PAGE_BITS-1:WORD_OFF_BITS];
-    assign fwd_req_o.mask     = s1_mask;
+    assign fwd_req_o.valid      = s1_lookup;
+    assign fwd_req_o.sq         = s1_q.sq;
+    assign fwd_req_o.word_off   = s1_q.vaddr[PAGE_BITS-1:WORD_OFF_BITS];
+    assign fwd_req_o.mask       = s1_mask;
+    assign fwd_req_o.pred_valid = 1'b0;
+    assign fwd_req_o.pred_sq    = '0;
 
-    assign issue_upd_o.valid  = s1_q.valid && !s1_q.part && !s1_q.exc;
-    assign issue_upd_o.lq     = s1_q.lq;
-    assign issue_upd_o.dest   = s1_q.dest;
-    assign issue_upd_o.vaddr  = s1_q.vaddr;
-    assign issue_upd_o.size   = s1_q.size;
-    assign issue_upd_o.sign   = s1_q.sign;
-    assign issue_upd_o.fp     = s1_q.fp;
+    assign issue_upd_o.valid    = s1_q.valid && !s1_q.part && !s1_q.exc;
+    assign issue_upd_o.lq       = s1_q.lq;
+    assign issue_upd_o.dest     = s1_q.dest;
+    assign issue_upd_o.vaddr    = s1_q.vaddr;
+    assign issue_upd_o.size     = s1_q.size;
+    assign issue_upd_o.sign     = s1_q.sign;
+    assign issue_upd_o.fp       = s1_q.fp;
 
     // S2 outputs
-    assign dc_ppn_o           = s2_ppn_q;
-    assign fwd_ppn_o          = s2_ppn_q;
+    assign dc_ppn_o             = s2_ppn_q;
+    assign fwd_ppn_o            = s2_ppn_q;
 
-    assign probe_o.valid      = s2_q.valid && s2_translated_q;
-    assign probe_o.lq         = s2_q.lq;
-    assign probe_o.rob        = s2_q.rob;
-    assign probe_o.part       = s2_q.part;
-    assign probe_o.addr       = s2_addr;
+    assign probe_o.valid        = s2_q.valid && s2_translated_q;
+    assign probe_o.lq           = s2_q.lq;
+    assign probe_o.rob          = s2_q.rob;
+    assign probe_o.part         = s2_q.part;
+    assign probe_o.addr         = s2_addr;
 
-    assign wakeup_o.valid     = wake_q;
-    assign wakeup_o.dest      = s3_q.dest;
+    assign wakeup_o.valid       = wake_q;
+    assign wakeup_o.dest        = s3_q.dest;
 
     // Align and extend
-    assign use_hold           = s3_second;
-    assign raw_low            = use_hold ? hold_q.word : s3_word;
-    assign raw_high           = s3_word;
-    assign aligned            = XLEN'({raw_high, raw_low} >> {s3_q.offset, 3'b000});
+    assign use_hold             = s3_second;
+    assign raw_low              = use_hold ? hold_q.word : s3_word;
+    assign raw_high             = s3_word;
+    assign aligned              = XLEN'({raw_high, raw_low} >> {s3_q.offset, 3'b000});
 
     // Outcome of the access as seen at the end of S3
     always_comb begin
@@ -710,12 +712,12 @@ module tnl_pipe
 
     // Store role: one update per store, both parts for a split store
     always_comb begin
-      sta       = '0;
+      sta = '0;
       sta.valid = s3_q.valid && !kill3 && !s3_first;
-      sta.sq    = s3_q.sq;
-      sta.rob   = s3_q.rob;
-      sta.attr  = pmp_rsp_i.attr;
-      sta.size  = s3_q.size;
+      sta.sq = s3_q.sq;
+      sta.rob = s3_q.rob;
+      sta.attr = pmp_rsp_i.attr;
+      sta.size = s3_q.size;
       sta.vaddr = s3_second ? {s3_q.vaddr[XLEN-1:WORD_OFF_BITS] - 1'b1, s3_q.offset} : s3_q.vaddr;
       sta.dirty_wait = s3_q.dirty_wait || (s3_second && hold_q.dirty_wait);
       if (s3_second) begin
@@ -780,7 +782,8 @@ module tnl_pipe
 
   // Age checks on flush are done per stage; the commit pointer is used by the DTLB
   logic unused_common;
-  assign unused_common = ^{PIPE_ID, commit_ptr_i, s3_q.bounce};
+  assign unused_common = ^{PIPE_ID, commit_ptr_i, s3_q.bounce, issue_load_i.uop_type, replay.done, replay.wb,
+                          replay.data};
 
 endmodule
 // verilator lint_on SYNCASYNCNET

@@ -3,25 +3,25 @@
 // =============================================================================
 
 module tnl_plru #(
-  parameter  int unsigned WAYS    = 8,
-  parameter  int unsigned SETS    = 64,
-  parameter  int unsigned TOUCHES = 1,
-  localparam int unsigned WAY_W   = (WAYS > 1) ? $clog2(WAYS) : 1,
-  localparam int unsigned SET_W   = (SETS > 1) ? $clog2(SETS) : 1
+    parameter  int unsigned WAYS    = 8,
+    parameter  int unsigned SETS    = 64,
+    parameter  int unsigned TOUCHES = 1,
+    localparam int unsigned WAY_W   = (WAYS > 1) ? $clog2(WAYS) : 1,
+    localparam int unsigned SET_W   = (SETS > 1) ? $clog2(SETS) : 1
 ) (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Accesses, applied in index order
-  input  logic [TOUCHES-1:0]              touch_i,
-  input  logic [TOUCHES-1:0][SET_W-1:0]   touch_set_i,
-  input  logic [TOUCHES-1:0][WAY_W-1:0]   touch_way_i,
+    // Accesses, applied in index order
+    input logic [TOUCHES-1:0]            touch_i,
+    input logic [TOUCHES-1:0][SET_W-1:0] touch_set_i,
+    input logic [TOUCHES-1:0][WAY_W-1:0] touch_way_i,
 
-  // Victim choice among allowed ways
-  input  logic [SET_W-1:0]                lookup_set_i,
-  input  logic [WAYS-1:0]                 lookup_allowed_i,
-  output logic                            lookup_found_o,
-  output logic [WAY_W-1:0]                lookup_way_o
+    // Victim choice among allowed ways
+    input  logic [SET_W-1:0] lookup_set_i,
+    input  logic [ WAYS-1:0] lookup_allowed_i,
+    output logic             lookup_found_o,
+    output logic [WAY_W-1:0] lookup_way_o
 );
 
   // ===========================================================================
@@ -78,8 +78,8 @@ module tnl_plru #(
   // ===========================================================================
   // Victim walk
   // ===========================================================================
-  logic [HEAP-1:0] has_allowed;
-  tree_t           lookup_bits;
+  logic  [HEAP-1:0] has_allowed;
+  tree_t            lookup_bits;
 
   assign lookup_bits = bits_q[lookup_set_i];
 

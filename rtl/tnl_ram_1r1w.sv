@@ -3,17 +3,17 @@
 // =============================================================================
 
 module tnl_ram_1r1w #(
-  parameter int unsigned DEPTH = 64,
-  parameter int unsigned WIDTH = 64
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned WIDTH = 64
 ) (
-  input  logic                     clk_i,
-  input  logic                     read_i,
-  input  logic [$clog2(DEPTH)-1:0] raddr_i,
-  output logic [WIDTH-1:0]         rdata_o,
-  input  logic                     write_i,
-  input  logic [$clog2(DEPTH)-1:0] waddr_i,
-  input  logic [WIDTH-1:0]         wmask_i,
-  input  logic [WIDTH-1:0]         wdata_i
+    input  logic                     clk_i,
+    input  logic                     read_i,
+    input  logic [$clog2(DEPTH)-1:0] raddr_i,
+    output logic [        WIDTH-1:0] rdata_o,
+    input  logic                     write_i,
+    input  logic [$clog2(DEPTH)-1:0] waddr_i,
+    input  logic [        WIDTH-1:0] wmask_i,
+    input  logic [        WIDTH-1:0] wdata_i
 );
 
   localparam int unsigned MACRO_DEPTH = 64;
@@ -21,19 +21,19 @@ module tnl_ram_1r1w #(
 
   if (DEPTH == MACRO_DEPTH && WIDTH == MACRO_WIDTH) begin : g_macro
     fakeregfile_64x64 u_macro (
-      .rclk      (clk_i),
-      .ren_in    (read_i),
-      .raddr_in  (raddr_i),
-      .rdata_out (rdata_o),
-      .wclk      (clk_i),
-      .wen_in    (write_i),
-      .waddr_in  (waddr_i),
-      .wmask_in  (wmask_i),
-      .wdata_in  (wdata_i)
+        .rclk     (clk_i),
+        .ren_in   (read_i),
+        .raddr_in (raddr_i),
+        .rdata_out(rdata_o),
+        .wclk     (clk_i),
+        .wen_in   (write_i),
+        .waddr_in (waddr_i),
+        .wmask_in (wmask_i),
+        .wdata_in (wdata_i)
     );
   end else begin : g_flops
     // Proof-size arrays: read returns the old word on a same-row write
-    logic [WIDTH-1:0] mem_q [DEPTH];
+    logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rdata_q;
 
     always_ff @(posedge clk_i) begin

@@ -7,46 +7,46 @@
 module tnl_sb
   import tnl_pkg::*;
 #(
-  parameter int unsigned SB_ENTRIES = DEF_SB_ENTRIES,
-  parameter int unsigned LOAD_PIPES = DEF_LOAD_PIPES
+    parameter int unsigned SB_ENTRIES = DEF_SB_ENTRIES,
+    parameter int unsigned LOAD_PIPES = DEF_LOAD_PIPES
 ) (
-  input  logic                                           clk_i,
-  input  logic                                           rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // From the SQ head
-  input  sq_commit_t                                     commit_i,
-  output logic                                           commit_ready_o,
+    // From the SQ head
+    input  sq_commit_t commit_i,
+    output logic       commit_ready_o,
 
-  // Forwarding to the load pipes
-  input  fwd_req_t     [LOAD_PIPES-1:0]                  fwd_req_i,
-  input  logic         [LOAD_PIPES-1:0][PPN_BITS-1:0]    fwd_ppn_i,
-  output sb_fwd_rsp_t  [LOAD_PIPES-1:0]                  fwd_rsp_o,
+    // Forwarding to the load pipes
+    input  fwd_req_t    [LOAD_PIPES-1:0]               fwd_req_i,
+    input  logic        [LOAD_PIPES-1:0][PPN_BITS-1:0] fwd_ppn_i,
+    output sb_fwd_rsp_t [LOAD_PIPES-1:0]               fwd_rsp_o,
 
-  // Ownership
-  output own_req_t                                       own_req_o,
-  input  logic                                           own_req_ready_i,
-  input  own_rsp_t                                       own_rsp_i,
-  input  line_event_t                                    line_event_i,
+    // Ownership
+    output own_req_t    own_req_o,
+    input  logic        own_req_ready_i,
+    input  own_rsp_t    own_rsp_i,
+    input  line_event_t line_event_i,
 
-  // Drain into the data array
-  output dc_drain_req_t                                  drain_o,
-  input  logic         [DC_BANKS-1:0]                    drain_gnt_i,
-  output dc_lock_t                                       lock_o,
+    // Drain into the data array
+    output dc_drain_req_t                drain_o,
+    input  logic          [DC_BANKS-1:0] drain_gnt_i,
+    output dc_lock_t                     lock_o,
 
-  // Waiters on the drain
-  input  logic                                           sfence_wait_i,
-  input  logic                                           barrier_wait_i,
-  output logic                                           empty_o
+    // Waiters on the drain
+    input  logic sfence_wait_i,
+    input  logic barrier_wait_i,
+    output logic empty_o
 );
 
-  localparam int unsigned IDX_BITS      = (SB_ENTRIES > 1) ? $clog2(SB_ENTRIES) : 1;
-  localparam int unsigned CNT_BITS      = $clog2(SB_ENTRIES + 1);
+  localparam int unsigned IDX_BITS = (SB_ENTRIES > 1) ? $clog2(SB_ENTRIES) : 1;
+  localparam int unsigned CNT_BITS = $clog2(SB_ENTRIES + 1);
   localparam int unsigned URGENT_CYCLES = 8;
-  localparam int unsigned REFUSE_BITS   = $clog2(URGENT_CYCLES + 1);
-  localparam int unsigned LINE_BITS     = LINE_BYTES * 8;
+  localparam int unsigned REFUSE_BITS = $clog2(URGENT_CYCLES + 1);
+  localparam int unsigned LINE_BITS = LINE_BYTES * 8;
 
   typedef logic [SB_ENTRIES-1:0] vec_t;
-  typedef logic [IDX_BITS-1:0]   idx_t;
+  typedef logic [IDX_BITS-1:0] idx_t;
 
   // ===========================================================================
   // Helpers
@@ -75,45 +75,45 @@ module tnl_sb
   // ===========================================================================
   // Entry state
   // ===========================================================================
-  vec_t                                   valid_q;
-  vec_t                                   linger_q;
-  vec_t                                   closed_q;
-  vec_t                                   owned_q;
-  vec_t                                   busy_q;
-  vec_t                                   asked_q;
-  logic [SB_ENTRIES-1:0][WAY_BITS-1:0]    way_q;
-  logic [SB_ENTRIES-1:0][DC_BANKS-1:0]    written_q;
-  logic [SB_ENTRIES-1:0][LINE_ADDR_BITS-1:0] line_q;
-  logic [SB_ENTRIES-1:0][LINE_BYTES-1:0]  mask_q;
-  logic [SB_ENTRIES-1:0][LINE_BITS-1:0]   data_q;
+  vec_t                                           valid_q;
+  vec_t                                           linger_q;
+  vec_t                                           closed_q;
+  vec_t                                           owned_q;
+  vec_t                                           busy_q;
+  vec_t                                           asked_q;
+  logic     [ SB_ENTRIES-1:0][      WAY_BITS-1:0] way_q;
+  logic     [ SB_ENTRIES-1:0][      DC_BANKS-1:0] written_q;
+  logic     [ SB_ENTRIES-1:0][LINE_ADDR_BITS-1:0] line_q;
+  logic     [ SB_ENTRIES-1:0][    LINE_BYTES-1:0] mask_q;
+  logic     [ SB_ENTRIES-1:0][     LINE_BITS-1:0] data_q;
 
-  idx_t                                   head_q;
-  idx_t                                   tail_q;
-  logic [CNT_BITS-1:0]                    count_q;
-  logic                                   room_one_q;
-  logic                                   room_two_q;
-  logic [REFUSE_BITS-1:0]                 refused_q;
-  logic                                   urgent_q;
-  logic                                   started_q;
-  dc_lock_t                               lock_q;
-  own_req_t                               own_req_q;
+  idx_t                                           head_q;
+  idx_t                                           tail_q;
+  logic     [   CNT_BITS-1:0]                     count_q;
+  logic                                           room_one_q;
+  logic                                           room_two_q;
+  logic     [REFUSE_BITS-1:0]                     refused_q;
+  logic                                           urgent_q;
+  logic                                           started_q;
+  dc_lock_t                                       lock_q;
+  own_req_t                                       own_req_q;
 
   // ===========================================================================
   // Head and drain
   // ===========================================================================
-  logic                head_live;
-  logic [DC_BANKS-1:0] head_pending;
-  logic                drain_ok;
-  logic [DC_BANKS-1:0] drain_valid;
-  logic [DC_BANKS-1:0] grant;
-  logic                head_done;
-  vec_t                head_vec;
+  logic                                           head_live;
+  logic     [   DC_BANKS-1:0]                     head_pending;
+  logic                                           drain_ok;
+  logic     [   DC_BANKS-1:0]                     drain_valid;
+  logic     [   DC_BANKS-1:0]                     grant;
+  logic                                           head_done;
+  vec_t                                           head_vec;
 
-  assign head_live    = valid_q[head_q] && !linger_q[head_q];
+  assign head_live = valid_q[head_q] && !linger_q[head_q];
   assign head_pending = words_of(mask_q[head_q]) & ~written_q[head_q];
-  assign drain_ok     = head_live && owned_q[head_q];
-  assign drain_valid  = drain_ok ? head_pending : '0;
-  assign grant        = drain_valid & drain_gnt_i;
+  assign drain_ok = head_live && owned_q[head_q];
+  assign drain_valid = drain_ok ? head_pending : '0;
+  assign grant = drain_valid & drain_gnt_i;
 
   // The head pointer moves in the cycle of the last grant, so an owned next
   // entry offers its words in the following cycle without a gap. An entry
@@ -130,6 +130,7 @@ module tnl_sb
     drain_o.set    = line_q[head_q][SET_BITS-1:0];
     drain_o.way    = way_q[head_q];
     drain_o.urgent = urgent_q;
+    drain_o.read   = 1'b0;
     for (int w = 0; w < DC_BANKS; w++) begin
       drain_o.mask[w] = mask_q[head_q][8*w+:8];
       drain_o.data[w] = data_q[head_q][64*w+:64];
@@ -156,10 +157,10 @@ module tnl_sb
   vec_t                      target0;
   vec_t                      target1;
   vec_t                      fresh;
-  logic [LINE_BYTES-1:0]     bytes0;
-  logic [LINE_BYTES-1:0]     bytes1;
-  logic [LINE_BITS-1:0]      line_data;
-  logic [1:0]                allocs;
+  logic [    LINE_BYTES-1:0] bytes0;
+  logic [    LINE_BYTES-1:0] bytes1;
+  logic [     LINE_BITS-1:0] line_data;
+  logic [               1:0] allocs;
 
   // A store whose second part lies in the next line may need two entries. The
   // check uses the word offset only, so commit_ready_o stays a short path.
@@ -167,11 +168,11 @@ module tnl_sb
                        && (commit_i.part0.word[WORD_OFF_BITS-1:0] == WORD_OFF_BITS'(LINE_WORDS - 1));
   assign commit_ready_o = room_one_q && (room_two_q || !crosses_line);
 
-  assign accept    = commit_i.valid && commit_ready_o;
-  assign closes    = commit_i.barrier || (commit_i.attr == PMA_IO);
-  assign line0     = commit_i.part0.word[WORD_ADDR_BITS-1:WORD_OFF_BITS];
-  assign line1     = commit_i.part1.word[WORD_ADDR_BITS-1:WORD_OFF_BITS];
-  assign second    = commit_i.part1.valid;
+  assign accept = commit_i.valid && commit_ready_o;
+  assign closes = commit_i.barrier || (commit_i.attr == PMA_IO);
+  assign line0 = commit_i.part0.word[WORD_ADDR_BITS-1:WORD_OFF_BITS];
+  assign line1 = commit_i.part1.word[WORD_ADDR_BITS-1:WORD_OFF_BITS];
+  assign second = commit_i.part1.valid;
   assign same_line = second && (line1 == line0);
 
   assign bytes0 = LINE_BYTES'(commit_i.part0.mask) << (8 * commit_i.part0.word[WORD_OFF_BITS-1:0]);
@@ -228,8 +229,8 @@ module tnl_sb
 
   assign from_head = ~((vec_t'(1) << head_q) - vec_t'(1));
 
-  assign head_ask = head_live && !owned_q[head_q] && !busy_q[head_q] && (head_pending != '0);
-  assign own_load = !own_req_q.valid || own_req_ready_i;
+  assign head_ask  = head_live && !owned_q[head_q] && !busy_q[head_q] && (head_pending != '0);
+  assign own_load  = !own_req_q.valid || own_req_ready_i;
 
   always_comb begin
     if (head_ask) begin
@@ -254,7 +255,7 @@ module tnl_sb
   end
 
   always_comb begin
-    own_req_d       = own_req_q;
+    own_req_d = own_req_q;
     if (own_load) begin
       own_req_d.valid = |ask_pick;
       own_req_d.entry = SB_IDX_BITS'(ask_idx);
@@ -359,15 +360,18 @@ module tnl_sb
   // ===========================================================================
   logic                   any_grant;
   logic                   freeing;
-  logic [CNT_BITS-1:0]    count_d;
+  logic [   CNT_BITS-1:0] count_d;
   logic [REFUSE_BITS-1:0] refused_d;
   idx_t                   tail_d;
 
   assign any_grant = |grant;
-  assign freeing   = |linger_q;
-  assign count_d   = count_q + CNT_BITS'(allocs) - CNT_BITS'(freeing);
-  assign tail_d    = (allocs == 2'd2) ? next_idx(next_idx(tail_q))
-                   : (allocs == 2'd1) ? next_idx(tail_q) : tail_q;
+  assign freeing = |linger_q;
+  assign count_d = count_q + CNT_BITS'(allocs) - CNT_BITS'(freeing);
+  assign tail_d = (allocs == 2'd2) ? next_idx(
+      next_idx(tail_q)
+  ) : (allocs == 2'd1) ? next_idx(
+      tail_q
+  ) : tail_q;
 
   always_comb begin
     refused_d = refused_q;
@@ -410,9 +414,9 @@ module tnl_sb
     end
   end
 
-  assign own_req_o      = own_req_q;
-  assign lock_o         = lock_q;
-  assign empty_o        = (count_q == '0);
+  assign own_req_o = own_req_q;
+  assign lock_o    = lock_q;
+  assign empty_o   = (count_q == '0);
 
   // ===========================================================================
   // Forwarding
@@ -422,18 +426,18 @@ module tnl_sb
   // reading the row in that cycle still gets the old word.
   for (genvar p = 0; p < LOAD_PIPES; p++) begin : g_fwd
     tnl_sb_fwd #(
-      .SB_ENTRIES (SB_ENTRIES)
+        .SB_ENTRIES(SB_ENTRIES)
     ) u_fwd (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .fwd_req_i (fwd_req_i[p]),
-      .fwd_ppn_i (fwd_ppn_i[p]),
-      .fwd_rsp_o (fwd_rsp_o[p]),
-      .visible_i (valid_q),
-      .tail_i    (SB_IDX_BITS'(tail_q)),
-      .line_i    (line_q),
-      .mask_i    (mask_q),
-      .data_i    (data_q)
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .fwd_req_i(fwd_req_i[p]),
+        .fwd_ppn_i(fwd_ppn_i[p]),
+        .fwd_rsp_o(fwd_rsp_o[p]),
+        .visible_i(valid_q),
+        .tail_i   (SB_IDX_BITS'(tail_q)),
+        .line_i   (line_q),
+        .mask_i   (mask_q),
+        .data_i   (data_q)
     );
   end
 
@@ -451,10 +455,11 @@ module tnl_sb
   `TNL_ASSERT_ONEHOT0(a_merge1_onehot, merge1)
   `TNL_ASSERT_ONEHOT0(a_linger_onehot, linger_q)
   `TNL_ASSERT(a_rsp_busy, own_rsp_i.valid |-> (|(rsp_hit & busy_q & valid_q)))
-  `TNL_ASSERT(a_rsp_line, own_rsp_i.valid |-> (own_rsp_i.line == line_q[own_rsp_i.entry[IDX_BITS-1:0]]))
-  `TNL_ASSERT(a_owned_while_draining,
-              (line_event_i.valid && head_live && (line_event_i.line == line_q[head_q]))
-              |-> !(started_q || any_grant))
+  `TNL_ASSERT(a_rsp_line,
+              own_rsp_i.valid |-> (own_rsp_i.line == line_q[own_rsp_i.entry[IDX_BITS-1:0]]))
+  `TNL_ASSERT(
+      a_owned_while_draining,
+      (line_event_i.valid && head_live && (line_event_i.line == line_q[head_q])) |-> !(started_q || any_grant))
   `TNL_ASSERT(a_empty_count, empty_o == (valid_q == '0))
 
 endmodule

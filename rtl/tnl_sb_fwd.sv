@@ -7,22 +7,22 @@
 module tnl_sb_fwd
   import tnl_pkg::*;
 #(
-  parameter int unsigned SB_ENTRIES = DEF_SB_ENTRIES
+    parameter int unsigned SB_ENTRIES = DEF_SB_ENTRIES
 ) (
-  input  logic                                          clk_i,
-  input  logic                                          rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Load pipe
-  input  fwd_req_t                                      fwd_req_i,
-  input  logic [PPN_BITS-1:0]                           fwd_ppn_i,
-  output sb_fwd_rsp_t                                   fwd_rsp_o,
+    // Load pipe
+    input  fwd_req_t                   fwd_req_i,
+    input  logic        [PPN_BITS-1:0] fwd_ppn_i,
+    output sb_fwd_rsp_t                fwd_rsp_o,
 
-  // Entry state
-  input  logic [SB_ENTRIES-1:0]                         visible_i,
-  input  logic [SB_IDX_BITS-1:0]                        tail_i,
-  input  logic [SB_ENTRIES-1:0][LINE_ADDR_BITS-1:0]     line_i,
-  input  logic [SB_ENTRIES-1:0][LINE_BYTES-1:0]         mask_i,
-  input  logic [SB_ENTRIES-1:0][LINE_BYTES*8-1:0]       data_i
+    // Entry state
+    input logic [ SB_ENTRIES-1:0]                     visible_i,
+    input logic [SB_IDX_BITS-1:0]                     tail_i,
+    input logic [ SB_ENTRIES-1:0][LINE_ADDR_BITS-1:0] line_i,
+    input logic [ SB_ENTRIES-1:0][    LINE_BYTES-1:0] mask_i,
+    input logic [ SB_ENTRIES-1:0][  LINE_BYTES*8-1:0] data_i
 );
 
   localparam int unsigned SET_LOW = PAGE_BITS - LINE_OFF_BITS;
@@ -53,8 +53,8 @@ module tnl_sb_fwd
   logic [SB_ENTRIES-1:0][7:0] overlap_q;
   vec_t                       below_d;
   vec_t                       below_q;
-  logic [2:0]                 word;
-  logic [2:0]                 word_q;
+  logic [           2:0]      word;
+  logic [           2:0]      word_q;
 
   assign word = fwd_req_i.word_off[WORD_OFF_BITS-1:0];
 
@@ -71,7 +71,7 @@ module tnl_sb_fwd
 
   // The SB holds committed stores only, so the load's SQ boundary is not needed
   logic unused_sq;
-  assign unused_sq = ^fwd_req_i.sq;
+  assign unused_sq = ^{fwd_req_i.sq, fwd_req_i.pred_valid, fwd_req_i.pred_sq};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -7,50 +7,50 @@
 module tnl_sq
   import tnl_pkg::*;
 #(
-  parameter int unsigned SQ_ENTRIES = DEF_SQ_ENTRIES,
-  parameter int unsigned LOAD_PIPES = DEF_LOAD_PIPES
+    parameter int unsigned SQ_ENTRIES = DEF_SQ_ENTRIES,
+    parameter int unsigned LOAD_PIPES = DEF_LOAD_PIPES
 ) (
-  input  logic                                           clk_i,
-  input  logic                                           rst_ni,
-  input  flush_t                                         flush_i,
+    input logic   clk_i,
+    input logic   rst_ni,
+    input flush_t flush_i,
 
-  // Allocation and pointers
-  input  sq_alloc_t    [DISPATCH_WIDTH-1:0]              sq_alloc_i,
-  input  sq_tag_t                                        sq_head_i,
-  input  sq_tag_t                                        sq_tail_i,
-  input  sq_tag_t                                        sq_commit_i,
+    // Allocation and pointers
+    input sq_alloc_t [DISPATCH_WIDTH-1:0] sq_alloc_i,
+    input sq_tag_t                        sq_head_i,
+    input sq_tag_t                        sq_tail_i,
+    input sq_tag_t                        sq_commit_i,
 
-  // Store data
-  input  logic                                           std_valid_i,
-  input  issue_std_t                                     std_i,
-  output logic                                           std_ready_o,
+    // Store data
+    input  logic       std_valid_i,
+    input  issue_std_t std_i,
+    output logic       std_ready_o,
 
-  // Store address and its LQ search
-  input  sta_update_t                                    sta_i,
-  input  sta_search_done_t                               sta_done_i,
-  output completion_t                                    completion_o,
+    // Store address and its LQ search
+    input  sta_update_t      sta_i,
+    input  sta_search_done_t sta_done_i,
+    output completion_t      completion_o,
 
-  // Re-issue of a store waiting for D, once it is the oldest op
-  input  rob_tag_t                                       commit_ptr_i,
-  output logic                                           reissue_claim_o,
-  output lq_replay_t                                     reissue_o,
+    // Re-issue of a store waiting for D, once it is the oldest op
+    input  rob_tag_t   commit_ptr_i,
+    output logic       reissue_claim_o,
+    output lq_replay_t reissue_o,
 
-  // Forwarding to the load pipes
-  input  fwd_req_t     [LOAD_PIPES-1:0]                  fwd_req_i,
-  input  logic         [LOAD_PIPES-1:0][PPN_BITS-1:0]    fwd_ppn_i,
-  output sq_fwd_rsp_t  [LOAD_PIPES-1:0]                  fwd_rsp_o,
+    // Forwarding to the load pipes
+    input  fwd_req_t    [LOAD_PIPES-1:0]               fwd_req_i,
+    input  logic        [LOAD_PIPES-1:0][PPN_BITS-1:0] fwd_ppn_i,
+    output sq_fwd_rsp_t [LOAD_PIPES-1:0]               fwd_rsp_o,
 
-  // Commit into the SB
-  output sq_commit_t                                     commit_o,
-  input  logic                                           commit_ready_i,
-  output logic                                           release_o,
-  output logic                                           committed_empty_o
+    // Commit into the SB
+    output sq_commit_t commit_o,
+    input  logic       commit_ready_i,
+    output logic       release_o,
+    output logic       committed_empty_o
 );
 
   localparam int unsigned IDX_BITS = (SQ_ENTRIES > 1) ? $clog2(SQ_ENTRIES) : 1;
 
   typedef logic [SQ_ENTRIES-1:0] vec_t;
-  typedef logic [IDX_BITS-1:0]   idx_t;
+  typedef logic [IDX_BITS-1:0] idx_t;
 
   // ===========================================================================
   // Helpers
@@ -112,59 +112,63 @@ module tnl_sq
   // ===========================================================================
   // Entry state
   // ===========================================================================
-  vec_t                            valid_q;
-  vec_t                            wrap_q;
-  vec_t                            atomic_q;
-  vec_t                            rl_q;
-  vec_t                            addr_valid_q;
-  vec_t                            data_valid_q;
-  vec_t                            searched_q;
-  vec_t                            completed_q;
-  vec_t                            exc_q;
-  vec_t                            dirty_q;
-  vec_t                            reissued_q;
-  rob_tag_t  [SQ_ENTRIES-1:0]      rob_q;
-  logic      [SQ_ENTRIES-1:0][XLEN-1:0] vaddr_q;
-  mem_size_e [SQ_ENTRIES-1:0]      size_q;
-  mem_part_t [SQ_ENTRIES-1:0]      part0_q;
-  mem_part_t [SQ_ENTRIES-1:0]      part1_q;
-  pma_attr_e [SQ_ENTRIES-1:0]      attr_q;
-  logic      [SQ_ENTRIES-1:0][XLEN-1:0] data_q;
+  vec_t                                       valid_q;
+  vec_t                                       wrap_q;
+  vec_t                                       atomic_q;
+  vec_t                                       rl_q;
+  vec_t                                       addr_valid_q;
+  vec_t                                       data_valid_q;
+  vec_t                                       searched_q;
+  vec_t                                       completed_q;
+  vec_t                                       exc_q;
+  vec_t                                       dirty_q;
+  vec_t                                       reissued_q;
+  rob_tag_t    [    SQ_ENTRIES-1:0]           rob_q;
+  logic        [    SQ_ENTRIES-1:0][XLEN-1:0] vaddr_q;
+  mem_size_e   [    SQ_ENTRIES-1:0]           size_q;
+  mem_part_t   [    SQ_ENTRIES-1:0]           part0_q;
+  mem_part_t   [    SQ_ENTRIES-1:0]           part1_q;
+  pma_attr_e   [    SQ_ENTRIES-1:0]           attr_q;
+  logic        [    SQ_ENTRIES-1:0][XLEN-1:0] data_q;
 
-  sq_tag_t                         head_q;
-  logic                            std_ready_q;
-  completion_t                     completion_q;
+  sq_tag_t                                    head_q;
+  logic                                       std_ready_q;
+  completion_t                                completion_q;
 
   // ===========================================================================
   // Incoming writes
   // ===========================================================================
-  logic [DISPATCH_WIDTH-1:0] alloc_ok;
-  idx_t                      std_idx;
-  idx_t                      sta_idx;
-  logic                      std_fire;
-  logic                      sta_same_entry;
-  logic                      std_addr_known;
-  logic [2:0]                std_offset;
-  logic [XLEN-1:0]           std_lanes;
-  logic [XLEN-1:0]           sta_lanes;
+  logic        [DISPATCH_WIDTH-1:0]           alloc_ok;
+  idx_t                                       std_idx;
+  idx_t                                       sta_idx;
+  logic                                       std_fire;
+  logic                                       sta_same_entry;
+  logic                                       std_addr_known;
+  logic        [               2:0]           std_offset;
+  logic        [          XLEN-1:0]           std_lanes;
+  logic        [          XLEN-1:0]           sta_lanes;
 
   for (genvar k = 0; k < DISPATCH_WIDTH; k++) begin : g_alloc_ok
-    assign alloc_ok[k] = sq_alloc_i[k].valid
-                      && !(flush_i.valid && !rob_older(sq_alloc_i[k].rob, flush_i.rob));
+    assign alloc_ok[k] = sq_alloc_i[k].valid && !(flush_i.valid && !rob_older(
+        sq_alloc_i[k].rob, flush_i.rob
+    ));
   end
 
-  assign std_idx  = std_i.sq.idx[IDX_BITS-1:0];
-  assign sta_idx  = sta_i.sq.idx[IDX_BITS-1:0];
+  assign std_idx = std_i.sq.idx[IDX_BITS-1:0];
+  assign sta_idx = sta_i.sq.idx[IDX_BITS-1:0];
   assign std_fire = std_valid_i && std_ready_o;
 
   // Data arriving after its address is shifted on the way in. Data that came
   // first is shifted in place when the address is written.
   assign sta_same_entry = sta_i.valid && (sta_i.sq == std_i.sq);
   assign std_addr_known = sta_same_entry || addr_valid_q[std_idx];
-  assign std_offset     = sta_same_entry ? first_byte(sta_i.part0.mask)
-                                         : first_byte(part0_q[std_idx].mask);
-  assign std_lanes      = std_addr_known ? to_lanes(std_i.data, std_offset) : std_i.data;
-  assign sta_lanes      = to_lanes(data_q[sta_idx], first_byte(sta_i.part0.mask));
+  assign std_offset = sta_same_entry ? first_byte(
+      sta_i.part0.mask
+  ) : first_byte(
+      part0_q[std_idx].mask
+  );
+  assign std_lanes = std_addr_known ? to_lanes(std_i.data, std_offset) : std_i.data;
+  assign sta_lanes = to_lanes(data_q[sta_idx], first_byte(sta_i.part0.mask));
 
   // ===========================================================================
   // Per-entry control
@@ -183,11 +187,11 @@ module tnl_sq
   vec_t reissue_pick;
 
   for (genvar e = 0; e < SQ_ENTRIES; e++) begin : g_entry
-    sq_tag_t   tag;
-    logic      alloc_wrap;
-    logic      alloc_atomic;
-    logic      alloc_rl;
-    rob_tag_t  alloc_rob;
+    sq_tag_t  tag;
+    logic     alloc_wrap;
+    logic     alloc_atomic;
+    logic     alloc_rl;
+    rob_tag_t alloc_rob;
 
     assign tag.wrap = wrap_q[e];
     assign tag.idx  = SQ_IDX_BITS'(e);
@@ -210,16 +214,17 @@ module tnl_sq
     end
 
     assign entry_committed[e] = valid_q[e] && ahead_of(tag, sq_commit_i);
-    assign entry_kill[e]      = valid_q[e] && flush_i.valid && !entry_committed[e]
-                             && !rob_older(rob_q[e], flush_i.rob);
-    assign entry_sta[e]       = valid_q[e] && sta_i.valid && (sta_i.sq == tag);
-    assign entry_std[e]       = valid_q[e] && std_fire && (std_i.sq == tag);
-    assign entry_done[e]      = valid_q[e] && sta_done_i.valid && (sta_done_i.sq == tag);
+    assign entry_kill[e] = valid_q[e] && flush_i.valid && !entry_committed[e] && !rob_older(
+        rob_q[e], flush_i.rob
+    );
+    assign entry_sta[e] = valid_q[e] && sta_i.valid && (sta_i.sq == tag);
+    assign entry_std[e] = valid_q[e] && std_fire && (std_i.sq == tag);
+    assign entry_done[e] = valid_q[e] && sta_done_i.valid && (sta_done_i.sq == tag);
 
     assign complete_ready[e]  = valid_q[e] && !atomic_q[e] && !completed_q[e] && !exc_q[e]
                              && !dirty_q[e] && addr_valid_q[e] && data_valid_q[e]
                              && (searched_q[e] || entry_done[e]) && !entry_kill[e];
-    assign fwd_eligible[e]    = valid_q[e] && addr_valid_q[e] && !exc_q[e];
+    assign fwd_eligible[e] = valid_q[e] && addr_valid_q[e] && !exc_q[e];
     assign reissue_ready[e]   = valid_q[e] && dirty_q[e] && !reissued_q[e] && !entry_sta[e]
                              && !entry_kill[e] && (rob_q[e] == commit_ptr_i);
 
@@ -347,8 +352,11 @@ module tnl_sq
 
   // Oldest first: entries from the head to the top of the array come before
   // those that wrapped to the bottom.
-  assign complete_pick  = (|(complete_ready & from_head)) ? lowest_one(complete_ready & from_head)
-                                                          : lowest_one(complete_ready);
+  assign complete_pick = (|(complete_ready & from_head)) ? lowest_one(
+      complete_ready & from_head
+  ) : lowest_one(
+      complete_ready
+  );
   assign entry_complete = sta_exc_fire ? (entry_sta & ~atomic_q) : complete_pick;
 
   always_comb begin
@@ -390,8 +398,8 @@ module tnl_sq
 
   // Atomics and stores that took an exception never go to the SB. They are
   // dropped at the head so that an odd commit cannot wedge the queue.
-  assign head_to_sb  = head_committed && !atomic_q[head_idx] && !exc_q[head_idx];
-  assign head_leaves = head_committed && (!head_to_sb || commit_ready_i);
+  assign head_to_sb     = head_committed && !atomic_q[head_idx] && !exc_q[head_idx];
+  assign head_leaves    = head_committed && (!head_to_sb || commit_ready_i);
 
   for (genvar e = 0; e < SQ_ENTRIES; e++) begin : g_release
     assign entry_release[e] = head_leaves && (head_idx == idx_t'(e));
@@ -433,20 +441,20 @@ module tnl_sq
   // store from the next cycle on.
   for (genvar p = 0; p < LOAD_PIPES; p++) begin : g_fwd
     tnl_sq_fwd #(
-      .SQ_ENTRIES (SQ_ENTRIES)
+        .SQ_ENTRIES(SQ_ENTRIES)
     ) u_fwd (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .fwd_req_i    (fwd_req_i[p]),
-      .fwd_ppn_i    (fwd_ppn_i[p]),
-      .fwd_rsp_o    (fwd_rsp_o[p]),
-      .eligible_i   (fwd_eligible),
-      .wrap_i       (wrap_q),
-      .atomic_i     (atomic_q),
-      .data_valid_i (data_valid_q),
-      .part0_i      (part0_q),
-      .part1_i      (part1_q),
-      .data_i       (data_q)
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .fwd_req_i   (fwd_req_i[p]),
+        .fwd_ppn_i   (fwd_ppn_i[p]),
+        .fwd_rsp_o   (fwd_rsp_o[p]),
+        .eligible_i  (fwd_eligible),
+        .wrap_i      (wrap_q),
+        .atomic_i    (atomic_q),
+        .data_valid_i(data_valid_q),
+        .part0_i     (part0_q),
+        .part1_i     (part1_q),
+        .data_i      (data_q)
     );
   end
 

@@ -7,24 +7,24 @@
 module tnl_sq_fwd
   import tnl_pkg::*;
 #(
-  parameter int unsigned SQ_ENTRIES = DEF_SQ_ENTRIES
+    parameter int unsigned SQ_ENTRIES = DEF_SQ_ENTRIES
 ) (
-  input  logic                                clk_i,
-  input  logic                                rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Load pipe
-  input  fwd_req_t                            fwd_req_i,
-  input  logic      [PPN_BITS-1:0]            fwd_ppn_i,
-  output sq_fwd_rsp_t                         fwd_rsp_o,
+    // Load pipe
+    input  fwd_req_t                   fwd_req_i,
+    input  logic        [PPN_BITS-1:0] fwd_ppn_i,
+    output sq_fwd_rsp_t                fwd_rsp_o,
 
-  // Entry state
-  input  logic      [SQ_ENTRIES-1:0]          eligible_i,
-  input  logic      [SQ_ENTRIES-1:0]          wrap_i,
-  input  logic      [SQ_ENTRIES-1:0]          atomic_i,
-  input  logic      [SQ_ENTRIES-1:0]          data_valid_i,
-  input  mem_part_t [SQ_ENTRIES-1:0]          part0_i,
-  input  mem_part_t [SQ_ENTRIES-1:0]          part1_i,
-  input  logic      [SQ_ENTRIES-1:0][XLEN-1:0] data_i
+    // Entry state
+    input logic      [SQ_ENTRIES-1:0]           eligible_i,
+    input logic      [SQ_ENTRIES-1:0]           wrap_i,
+    input logic      [SQ_ENTRIES-1:0]           atomic_i,
+    input logic      [SQ_ENTRIES-1:0]           data_valid_i,
+    input mem_part_t [SQ_ENTRIES-1:0]           part0_i,
+    input mem_part_t [SQ_ENTRIES-1:0]           part1_i,
+    input logic      [SQ_ENTRIES-1:0][XLEN-1:0] data_i
 );
 
   localparam int unsigned OFF_BITS = PAGE_BITS - WORD_OFF_BITS;
@@ -88,7 +88,7 @@ module tnl_sq_fwd
   vec_t                       second_q;
   vec_t                       below_d;
   vec_t                       below_q;
-  logic [7:0]                 req_mask_q;
+  logic [           7:0]      req_mask_q;
 
   for (genvar e = 0; e < SQ_ENTRIES; e++) begin : g_s1
     sq_tag_t entry_tag;
@@ -97,8 +97,8 @@ module tnl_sq_fwd
     logic    hit1;
 
     assign entry_tag.wrap = wrap_i[e];
-    assign entry_tag.idx  = SQ_IDX_BITS'(e);
-    assign older          = ahead_of(entry_tag, fwd_req_i.sq);
+    assign entry_tag.idx = SQ_IDX_BITS'(e);
+    assign older = ahead_of(entry_tag, fwd_req_i.sq);
 
     assign hit0 = part0_i[e].valid && (part0_i[e].word[OFF_BITS-1:0] == fwd_req_i.word_off);
     assign hit1 = part1_i[e].valid && (part1_i[e].word[OFF_BITS-1:0] == fwd_req_i.word_off);
@@ -107,7 +107,7 @@ module tnl_sq_fwd
                         ? (({8{hit0}} & part0_i[e].mask) | ({8{hit1}} & part1_i[e].mask))
                           & fwd_req_i.mask
                         : 8'h00;
-    assign second_d[e]  = hit1;
+    assign second_d[e] = hit1;
   end
 
   assign below_d = (vec_t'(1) << fwd_req_i.sq.idx) - vec_t'(1);
@@ -147,10 +147,10 @@ module tnl_sq_fwd
   // ===========================================================================
   // S2: youngest older store per byte
   // ===========================================================================
-  logic [7:0][SQ_ENTRIES-1:0] pick;
-  logic [7:0]                 supplied;
-  logic [XLEN-1:0]            fwd_data;
-  vec_t                       sources;
+  logic [     7:0][SQ_ENTRIES-1:0] pick;
+  logic [     7:0]                 supplied;
+  logic [XLEN-1:0]                 fwd_data;
+  vec_t                            sources;
 
   for (genvar b = 0; b < 8; b++) begin : g_pick
     assign pick[b]     = youngest(covering[b], below_q);
@@ -174,12 +174,12 @@ module tnl_sq_fwd
   // ===========================================================================
   // S2: block decision
   // ===========================================================================
-  vec_t       youngest_source;
-  vec_t       oldest_source;
-  vec_t       youngest_no_data;
-  logic       blocked_atomic;
-  logic       blocked_partial;
-  logic       blocked_data;
+  vec_t youngest_source;
+  vec_t oldest_source;
+  vec_t youngest_no_data;
+  logic blocked_atomic;
+  logic blocked_partial;
+  logic blocked_data;
 
   assign youngest_source  = youngest(sources, below_q);
   assign oldest_source    = oldest(sources, below_q);
@@ -207,6 +207,9 @@ module tnl_sq_fwd
       fwd_rsp_o.block_sq = tag_of(youngest_no_data, wrap_i);
     end
   end
+
+  logic unused_pred;
+  assign unused_pred = ^{fwd_req_i.pred_valid, fwd_req_i.pred_sq};
 
   // ===========================================================================
   // Assertions

@@ -5,175 +5,175 @@
 module tnl_top
   import tnl_pkg::*;
 #(
-  parameter int unsigned LQ_ENTRIES   = DEF_LQ_ENTRIES,
-  parameter int unsigned SQ_ENTRIES   = DEF_SQ_ENTRIES,
-  parameter int unsigned SB_ENTRIES   = DEF_SB_ENTRIES,
-  parameter int unsigned LOAD_PIPES   = DEF_LOAD_PIPES,
-  parameter int unsigned MSHR_ENTRIES = DEF_MSHR_ENTRIES,
-  parameter int unsigned WBB_ENTRIES  = DEF_WBB_ENTRIES,
-  parameter int unsigned DCACHE_WAYS  = DEF_DCACHE_WAYS,
-  parameter int unsigned DCACHE_SETS  = DEF_DCACHE_SETS,
-  parameter int unsigned DTLB_ENTRIES = DEF_DTLB_ENTRIES,
-  parameter int unsigned PTW_WALKS    = DEF_PTW_WALKS,
-  parameter int unsigned ROB_ENTRIES  = DEF_ROB_ENTRIES,
-  parameter int unsigned PMP_ENTRIES  = DEF_PMP_ENTRIES,
-  parameter int unsigned PMA_REGIONS  = DEF_PMA_REGIONS,
-  parameter int unsigned LRSC_WINDOW  = DEF_LRSC_WINDOW,
-  // Derived
-  localparam int unsigned PMP_SLOTS   = (PMP_ENTRIES == 0) ? 1 : PMP_ENTRIES
+    parameter int unsigned LQ_ENTRIES   = DEF_LQ_ENTRIES,
+    parameter int unsigned SQ_ENTRIES   = DEF_SQ_ENTRIES,
+    parameter int unsigned SB_ENTRIES   = DEF_SB_ENTRIES,
+    parameter int unsigned LOAD_PIPES   = DEF_LOAD_PIPES,
+    parameter int unsigned MSHR_ENTRIES = DEF_MSHR_ENTRIES,
+    parameter int unsigned WBB_ENTRIES  = DEF_WBB_ENTRIES,
+    parameter int unsigned DCACHE_WAYS  = DEF_DCACHE_WAYS,
+    parameter int unsigned DCACHE_SETS  = DEF_DCACHE_SETS,
+    parameter int unsigned DTLB_ENTRIES = DEF_DTLB_ENTRIES,
+    parameter int unsigned PTW_WALKS    = DEF_PTW_WALKS,
+    parameter int unsigned ROB_ENTRIES  = DEF_ROB_ENTRIES,
+    parameter int unsigned PMP_ENTRIES  = DEF_PMP_ENTRIES,
+    parameter int unsigned PMA_REGIONS  = DEF_PMA_REGIONS,
+    parameter int unsigned LRSC_WINDOW  = DEF_LRSC_WINDOW,
+    // Derived
+    localparam int unsigned PMP_SLOTS   = (PMP_ENTRIES == 0) ? 1 : PMP_ENTRIES
 ) (
-  input  logic                                    clk_i,
-  input  logic                                    rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Dispatch
-  input  logic           [DISPATCH_WIDTH-1:0]     dispatch_valid_i,
-  input  dispatch_uop_t  [DISPATCH_WIDTH-1:0]     dispatch_uop_i,
-  output lq_tag_t        [DISPATCH_WIDTH-1:0]     dispatch_lq_o,
-  output sq_tag_t        [DISPATCH_WIDTH-1:0]     dispatch_sq_o,
-  output logic           [LQ_CNT_BITS-1:0]        lq_free_o,
-  output logic           [SQ_CNT_BITS-1:0]        sq_free_o,
+    // Dispatch
+    input  logic          [DISPATCH_WIDTH-1:0] dispatch_valid_i,
+    input  dispatch_uop_t [DISPATCH_WIDTH-1:0] dispatch_uop_i,
+    output lq_tag_t       [DISPATCH_WIDTH-1:0] dispatch_lq_o,
+    output sq_tag_t       [DISPATCH_WIDTH-1:0] dispatch_sq_o,
+    output logic          [   LQ_CNT_BITS-1:0] lq_free_o,
+    output logic          [   SQ_CNT_BITS-1:0] sq_free_o,
 
-  // Issue
-  input  logic           [LOAD_PIPES-1:0]         issue_load_valid_i,
-  input  issue_load_t    [LOAD_PIPES-1:0]         issue_load_i,
-  output logic           [LOAD_PIPES-1:0]         issue_load_ready_o,
-  input  logic                                    issue_sta_valid_i,
-  input  issue_sta_t                              issue_sta_i,
-  output logic                                    issue_sta_ready_o,
-  input  logic                                    issue_std_valid_i,
-  input  issue_std_t                              issue_std_i,
-  output logic                                    issue_std_ready_o,
+    // Issue
+    input  logic        [LOAD_PIPES-1:0] issue_load_valid_i,
+    input  issue_load_t [LOAD_PIPES-1:0] issue_load_i,
+    output logic        [LOAD_PIPES-1:0] issue_load_ready_o,
+    input  logic                         issue_sta_valid_i,
+    input  issue_sta_t                   issue_sta_i,
+    output logic                         issue_sta_ready_o,
+    input  logic                         issue_std_valid_i,
+    input  issue_std_t                   issue_std_i,
+    output logic                         issue_std_ready_o,
 
-  // Results
-  output wakeup_t        [LOAD_PIPES-1:0]         wakeup_o,
-  output writeback_t     [LOAD_PIPES-1:0]         writeback_o,
-  output completion_t    [LOAD_PIPES:0]           completion_o,
-  output flush_request_t                          flush_request_o,
+    // Results
+    output wakeup_t        [LOAD_PIPES-1:0] wakeup_o,
+    output writeback_t     [LOAD_PIPES-1:0] writeback_o,
+    output completion_t    [  LOAD_PIPES:0] completion_o,
+    output flush_request_t                  flush_request_o,
 
-  // ROB control
-  input  rob_tag_t                                commit_ptr_i,
-  input  logic                                    flush_valid_i,
-  input  rob_tag_t                                flush_rob_i,
-  input  logic                                    kill_i,
-  output logic                                    nonint_o,
+    // ROB control
+    input  rob_tag_t commit_ptr_i,
+    input  logic     flush_valid_i,
+    input  rob_tag_t flush_rob_i,
+    input  logic     kill_i,
+    output logic     nonint_o,
 
-  // Translation state
-  input  satp_t                                   satp_i,
-  input  priv_e                                   priv_i,
-  input  logic                                    mxr_i,
-  input  logic                                    sum_i,
-  input  pmp_cfg_t       [PMP_SLOTS-1:0]          pmp_cfg_i,
-  input  logic           [PMP_SLOTS-1:0][PMP_ADDR_BITS-1:0] pmp_addr_i,
-  input  pma_region_t    [PMA_REGIONS-1:0]        pma_i,
-  input  logic                                    sfence_valid_i,
-  input  sfence_t                                 sfence_i,
-  output logic                                    sfence_ready_o,
+    // Translation state
+    input  satp_t                                            satp_i,
+    input  priv_e                                            priv_i,
+    input  logic                                             mxr_i,
+    input  logic                                             sum_i,
+    input  pmp_cfg_t    [  PMP_SLOTS-1:0]                    pmp_cfg_i,
+    input  logic        [  PMP_SLOTS-1:0][PMP_ADDR_BITS-1:0] pmp_addr_i,
+    input  pma_region_t [PMA_REGIONS-1:0]                    pma_i,
+    input  logic                                             sfence_valid_i,
+    input  sfence_t                                          sfence_i,
+    output logic                                             sfence_ready_o,
 
-  // Walker
-  output logic                                    walk_req_valid_o,
-  input  logic                                    walk_req_ready_i,
-  output walk_req_t                               walk_req_o,
-  input  logic                                    walk_rsp_valid_i,
-  input  walk_rsp_t                               walk_rsp_i,
-  output logic                                    walk_sfence_valid_o,
-  output sfence_t                                 walk_sfence_o,
+    // Walker
+    output logic      walk_req_valid_o,
+    input  logic      walk_req_ready_i,
+    output walk_req_t walk_req_o,
+    input  logic      walk_rsp_valid_i,
+    input  walk_rsp_t walk_rsp_i,
+    output logic      walk_sfence_valid_o,
+    output sfence_t   walk_sfence_o,
 
-  // L2 channels
-  output logic                                    l2_req_valid_o,
-  input  logic                                    l2_req_ready_i,
-  output l2_req_t                                 l2_req_o,
-  output logic                                    l2_rsp_valid_o,
-  input  logic                                    l2_rsp_ready_i,
-  output l2_rsp_t                                 l2_rsp_o,
-  input  logic                                    l2_snp_valid_i,
-  output logic                                    l2_snp_ready_o,
-  input  l2_snp_t                                 l2_snp_i,
-  input  logic                                    l2_gnt_valid_i,
-  output logic                                    l2_gnt_ready_o,
-  input  l2_gnt_t                                 l2_gnt_i,
+    // L2 channels
+    output logic    l2_req_valid_o,
+    input  logic    l2_req_ready_i,
+    output l2_req_t l2_req_o,
+    output logic    l2_rsp_valid_o,
+    input  logic    l2_rsp_ready_i,
+    output l2_rsp_t l2_rsp_o,
+    input  logic    l2_snp_valid_i,
+    output logic    l2_snp_ready_o,
+    input  l2_snp_t l2_snp_i,
+    input  logic    l2_gnt_valid_i,
+    output logic    l2_gnt_ready_o,
+    input  l2_gnt_t l2_gnt_i,
 
-  // Imprecise errors
-  output bus_error_t                              bus_error_o
+    // Imprecise errors
+    output bus_error_t bus_error_o
 );
 
   localparam int unsigned TLB_PORTS = LOAD_PIPES + 1;
-  localparam int unsigned STA_PORT  = LOAD_PIPES;
+  localparam int unsigned STA_PORT = LOAD_PIPES;
 
   // ===========================================================================
   // Wires
   // ===========================================================================
-  flush_t                                 flush;
-  lq_alloc_t        [DISPATCH_WIDTH-1:0]  lq_alloc;
-  sq_alloc_t        [DISPATCH_WIDTH-1:0]  sq_alloc;
-  lq_tag_t                                lq_head;
-  lq_tag_t                                lq_tail;
-  sq_tag_t                                sq_head;
-  sq_tag_t                                sq_tail;
-  sq_tag_t                                sq_commit;
-  logic                                   sq_release;
+  flush_t                                              flush;
+  lq_alloc_t        [DISPATCH_WIDTH-1:0]               lq_alloc;
+  sq_alloc_t        [DISPATCH_WIDTH-1:0]               sq_alloc;
+  lq_tag_t                                             lq_head;
+  lq_tag_t                                             lq_tail;
+  sq_tag_t                                             sq_head;
+  sq_tag_t                                             sq_tail;
+  sq_tag_t                                             sq_commit;
+  logic                                                sq_release;
 
   // Load pipes and LQ
-  logic             [LOAD_PIPES-1:0]      replay_claim;
-  lq_replay_t       [LOAD_PIPES-1:0]      replay;
-  lq_issue_upd_t    [LOAD_PIPES-1:0]      issue_upd;
-  lq_probe_t        [LOAD_PIPES-1:0]      probe;
-  lq_result_t       [LOAD_PIPES-1:0]      result;
+  logic             [    LOAD_PIPES-1:0]               replay_claim;
+  lq_replay_t       [    LOAD_PIPES-1:0]               replay;
+  lq_issue_upd_t    [    LOAD_PIPES-1:0]               issue_upd;
+  lq_probe_t        [    LOAD_PIPES-1:0]               probe;
+  lq_result_t       [    LOAD_PIPES-1:0]               result;
 
   // Store-address pipe
-  sta_update_t                            sta_update;
-  sta_search_done_t                       sta_done;
-  logic                                   sta_reissue_claim;
-  lq_replay_t                             sta_reissue;
+  sta_update_t                                         sta_update;
+  sta_search_done_t                                    sta_done;
+  logic                                                sta_reissue_claim;
+  lq_replay_t                                          sta_reissue;
 
   // Translation
-  dtlb_req_t        [TLB_PORTS-1:0]       dtlb_req;
-  dtlb_rsp_t        [TLB_PORTS-1:0]       dtlb_rsp;
-  pmp_req_t         [TLB_PORTS-1:0]       pmp_req;
-  pmp_rsp_t         [TLB_PORTS-1:0]       pmp_rsp;
-  walk_done_t                             walk_done;
-  logic                                   walk_slot_free;
+  dtlb_req_t        [     TLB_PORTS-1:0]               dtlb_req;
+  dtlb_rsp_t        [     TLB_PORTS-1:0]               dtlb_rsp;
+  pmp_req_t         [     TLB_PORTS-1:0]               pmp_req;
+  pmp_rsp_t         [     TLB_PORTS-1:0]               pmp_rsp;
+  walk_done_t                                          walk_done;
+  logic                                                walk_slot_free;
 
   // Forwarding
-  fwd_req_t         [LOAD_PIPES-1:0]      fwd_req;
-  logic             [LOAD_PIPES-1:0][PPN_BITS-1:0] fwd_ppn;
-  sq_fwd_rsp_t      [LOAD_PIPES-1:0]      sq_fwd_rsp;
-  sb_fwd_rsp_t      [LOAD_PIPES-1:0]      sb_fwd_rsp;
+  fwd_req_t         [    LOAD_PIPES-1:0]               fwd_req;
+  logic             [    LOAD_PIPES-1:0][PPN_BITS-1:0] fwd_ppn;
+  sq_fwd_rsp_t      [    LOAD_PIPES-1:0]               sq_fwd_rsp;
+  sb_fwd_rsp_t      [    LOAD_PIPES-1:0]               sb_fwd_rsp;
 
   // Data cache load ports
-  dc_load_req_t     [LOAD_PIPES-1:0]      dc_load_req;
-  logic             [LOAD_PIPES-1:0]      dc_load_gnt;
-  logic             [LOAD_PIPES-1:0][PPN_BITS-1:0] dc_load_ppn;
-  dc_load_rsp_t     [LOAD_PIPES-1:0]      dc_load_rsp;
+  dc_load_req_t     [    LOAD_PIPES-1:0]               dc_load_req;
+  logic             [    LOAD_PIPES-1:0]               dc_load_gnt;
+  logic             [    LOAD_PIPES-1:0][PPN_BITS-1:0] dc_load_ppn;
+  dc_load_rsp_t     [    LOAD_PIPES-1:0]               dc_load_rsp;
 
   // Misses
-  miss_req_t        [LOAD_PIPES-1:0]      miss_req;
-  miss_rsp_t        [LOAD_PIPES-1:0]      miss_rsp;
-  mshr_wake_t                             mshr_wake;
-  logic                                   mshr_release;
+  miss_req_t        [    LOAD_PIPES-1:0]               miss_req;
+  miss_rsp_t        [    LOAD_PIPES-1:0]               miss_rsp;
+  mshr_wake_t                                          mshr_wake;
+  logic                                                mshr_release;
 
   // Store buffer
-  sq_commit_t                             sq_to_sb;
-  logic                                   sq_to_sb_ready;
-  logic                                   sb_empty;
-  logic                                   sq_committed_empty;
-  own_req_t                               own_req;
-  logic                                   own_req_ready;
-  own_rsp_t                               own_rsp;
-  dc_drain_req_t                          drain_req;
-  logic             [DC_BANKS-1:0]        drain_gnt;
-  dc_lock_t                               sb_lock;
-  logic                                   sfence_wait;
-  logic                                   barrier_wait;
+  sq_commit_t                                          sq_to_sb;
+  logic                                                sq_to_sb_ready;
+  logic                                                sb_empty;
+  logic                                                sq_committed_empty;
+  own_req_t                                            own_req;
+  logic                                                own_req_ready;
+  own_rsp_t                                            own_rsp;
+  dc_drain_req_t                                       drain_req;
+  logic             [      DC_BANKS-1:0]               drain_gnt;
+  dc_lock_t                                            sb_lock;
+  logic                                                sfence_wait;
+  logic                                                barrier_wait;
 
   // Coherence side
-  coh_req_t                               coh_req;
-  logic                                   coh_ready;
-  coh_rsp_t                               coh_rsp;
-  dc_fill_t                               fill;
-  line_event_t                            line_event;
+  coh_req_t                                            coh_req;
+  logic                                                coh_ready;
+  coh_rsp_t                                            coh_rsp;
+  dc_fill_t                                            fill;
+  line_event_t                                         line_event;
 
   // Data arriving on the STD port, for loads waiting on it
-  logic                                   std_fire;
+  logic                                                std_fire;
 
   // Features outside this build drive their outputs inactive
   assign nonint_o     = 1'b0;
@@ -183,30 +183,30 @@ module tnl_top
   // Allocation
   // ===========================================================================
   tnl_alloc #(
-    .LQ_ENTRIES (LQ_ENTRIES),
-    .SQ_ENTRIES (SQ_ENTRIES)
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES)
   ) u_alloc (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .dispatch_valid_i (dispatch_valid_i),
-    .dispatch_uop_i   (dispatch_uop_i),
-    .dispatch_lq_o    (dispatch_lq_o),
-    .dispatch_sq_o    (dispatch_sq_o),
-    .lq_free_o        (lq_free_o),
-    .sq_free_o        (sq_free_o),
-    .commit_ptr_i     (commit_ptr_i),
-    .flush_valid_i    (flush_valid_i),
-    .flush_rob_i      (flush_rob_i),
-    .kill_i           (kill_i),
-    .sq_release_i     (sq_release),
-    .flush_o          (flush),
-    .lq_alloc_o       (lq_alloc),
-    .sq_alloc_o       (sq_alloc),
-    .lq_head_o        (lq_head),
-    .lq_tail_o        (lq_tail),
-    .sq_head_o        (sq_head),
-    .sq_tail_o        (sq_tail),
-    .sq_commit_o      (sq_commit)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .dispatch_valid_i(dispatch_valid_i),
+      .dispatch_uop_i  (dispatch_uop_i),
+      .dispatch_lq_o   (dispatch_lq_o),
+      .dispatch_sq_o   (dispatch_sq_o),
+      .lq_free_o       (lq_free_o),
+      .sq_free_o       (sq_free_o),
+      .commit_ptr_i    (commit_ptr_i),
+      .flush_valid_i   (flush_valid_i),
+      .flush_rob_i     (flush_rob_i),
+      .kill_i          (kill_i),
+      .sq_release_i    (sq_release),
+      .flush_o         (flush),
+      .lq_alloc_o      (lq_alloc),
+      .sq_alloc_o      (sq_alloc),
+      .lq_head_o       (lq_head),
+      .lq_tail_o       (lq_tail),
+      .sq_head_o       (sq_head),
+      .sq_tail_o       (sq_tail),
+      .sq_commit_o     (sq_commit)
   );
 
   // ===========================================================================
@@ -214,40 +214,40 @@ module tnl_top
   // ===========================================================================
   for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_load_pipe
     tnl_pipe #(
-      .PIPE_ID  (pipe),
-      .IS_STORE (1'b0)
+        .PIPE_ID (pipe),
+        .IS_STORE(1'b0)
     ) u_pipe (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .flush_i        (flush),
-      .commit_ptr_i   (commit_ptr_i),
-      .issue_valid_i  (issue_load_valid_i[pipe]),
-      .issue_load_i   (issue_load_i[pipe]),
-      .issue_sta_i    ('0),
-      .issue_ready_o  (issue_load_ready_o[pipe]),
-      .replay_claim_i (replay_claim[pipe]),
-      .replay_i       (replay[pipe]),
-      .issue_upd_o    (issue_upd[pipe]),
-      .probe_o        (probe[pipe]),
-      .result_o       (result[pipe]),
-      .dtlb_req_o     (dtlb_req[pipe]),
-      .dtlb_rsp_i     (dtlb_rsp[pipe]),
-      .pmp_req_o      (pmp_req[pipe]),
-      .pmp_rsp_i      (pmp_rsp[pipe]),
-      .dc_req_o       (dc_load_req[pipe]),
-      .dc_gnt_i       (dc_load_gnt[pipe]),
-      .dc_ppn_o       (dc_load_ppn[pipe]),
-      .dc_rsp_i       (dc_load_rsp[pipe]),
-      .fwd_req_o      (fwd_req[pipe]),
-      .fwd_ppn_o      (fwd_ppn[pipe]),
-      .sq_fwd_i       (sq_fwd_rsp[pipe]),
-      .sb_fwd_i       (sb_fwd_rsp[pipe]),
-      .miss_req_o     (miss_req[pipe]),
-      .miss_rsp_i     (miss_rsp[pipe]),
-      .sta_o          (),
-      .wakeup_o       (wakeup_o[pipe]),
-      .writeback_o    (writeback_o[pipe]),
-      .completion_o   (completion_o[pipe])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .flush_i       (flush),
+        .commit_ptr_i  (commit_ptr_i),
+        .issue_valid_i (issue_load_valid_i[pipe]),
+        .issue_load_i  (issue_load_i[pipe]),
+        .issue_sta_i   ('0),
+        .issue_ready_o (issue_load_ready_o[pipe]),
+        .replay_claim_i(replay_claim[pipe]),
+        .replay_i      (replay[pipe]),
+        .issue_upd_o   (issue_upd[pipe]),
+        .probe_o       (probe[pipe]),
+        .result_o      (result[pipe]),
+        .dtlb_req_o    (dtlb_req[pipe]),
+        .dtlb_rsp_i    (dtlb_rsp[pipe]),
+        .pmp_req_o     (pmp_req[pipe]),
+        .pmp_rsp_i     (pmp_rsp[pipe]),
+        .dc_req_o      (dc_load_req[pipe]),
+        .dc_gnt_i      (dc_load_gnt[pipe]),
+        .dc_ppn_o      (dc_load_ppn[pipe]),
+        .dc_rsp_i      (dc_load_rsp[pipe]),
+        .fwd_req_o     (fwd_req[pipe]),
+        .fwd_ppn_o     (fwd_ppn[pipe]),
+        .sq_fwd_i      (sq_fwd_rsp[pipe]),
+        .sb_fwd_i      (sb_fwd_rsp[pipe]),
+        .miss_req_o    (miss_req[pipe]),
+        .miss_rsp_i    (miss_rsp[pipe]),
+        .sta_o         (),
+        .wakeup_o      (wakeup_o[pipe]),
+        .writeback_o   (writeback_o[pipe]),
+        .completion_o  (completion_o[pipe])
     );
   end
 
@@ -255,82 +255,82 @@ module tnl_top
   // Store-address pipe
   // ===========================================================================
   tnl_pipe #(
-    .PIPE_ID  (STA_PORT),
-    .IS_STORE (1'b1)
+      .PIPE_ID (STA_PORT),
+      .IS_STORE(1'b1)
   ) u_sta_pipe (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .flush_i        (flush),
-    .commit_ptr_i   (commit_ptr_i),
-    .issue_valid_i  (issue_sta_valid_i),
-    .issue_load_i   ('0),
-    .issue_sta_i    (issue_sta_i),
-    .issue_ready_o  (issue_sta_ready_o),
-    .replay_claim_i (sta_reissue_claim),
-    .replay_i       (sta_reissue),
-    .issue_upd_o    (),
-    .probe_o        (),
-    .result_o       (),
-    .dtlb_req_o     (dtlb_req[STA_PORT]),
-    .dtlb_rsp_i     (dtlb_rsp[STA_PORT]),
-    .pmp_req_o      (pmp_req[STA_PORT]),
-    .pmp_rsp_i      (pmp_rsp[STA_PORT]),
-    .dc_req_o       (),
-    .dc_gnt_i       (1'b0),
-    .dc_ppn_o       (),
-    .dc_rsp_i       ('0),
-    .fwd_req_o      (),
-    .fwd_ppn_o      (),
-    .sq_fwd_i       ('0),
-    .sb_fwd_i       ('0),
-    .miss_req_o     (),
-    .miss_rsp_i     ('0),
-    .sta_o          (sta_update),
-    .wakeup_o       (),
-    .writeback_o    (),
-    .completion_o   ()
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (flush),
+      .commit_ptr_i  (commit_ptr_i),
+      .issue_valid_i (issue_sta_valid_i),
+      .issue_load_i  ('0),
+      .issue_sta_i   (issue_sta_i),
+      .issue_ready_o (issue_sta_ready_o),
+      .replay_claim_i(sta_reissue_claim),
+      .replay_i      (sta_reissue),
+      .issue_upd_o   (),
+      .probe_o       (),
+      .result_o      (),
+      .dtlb_req_o    (dtlb_req[STA_PORT]),
+      .dtlb_rsp_i    (dtlb_rsp[STA_PORT]),
+      .pmp_req_o     (pmp_req[STA_PORT]),
+      .pmp_rsp_i     (pmp_rsp[STA_PORT]),
+      .dc_req_o      (),
+      .dc_gnt_i      (1'b0),
+      .dc_ppn_o      (),
+      .dc_rsp_i      ('0),
+      .fwd_req_o     (),
+      .fwd_ppn_o     (),
+      .sq_fwd_i      ('0),
+      .sb_fwd_i      ('0),
+      .miss_req_o    (),
+      .miss_rsp_i    ('0),
+      .sta_o         (sta_update),
+      .wakeup_o      (),
+      .writeback_o   (),
+      .completion_o  ()
   );
 
   // ===========================================================================
   // Translation
   // ===========================================================================
   tnl_dtlb #(
-    .DTLB_ENTRIES (DTLB_ENTRIES),
-    .PTW_WALKS    (PTW_WALKS),
-    .PMP_ENTRIES  (PMP_ENTRIES),
-    .PMA_REGIONS  (PMA_REGIONS),
-    .PORTS        (TLB_PORTS)
+      .DTLB_ENTRIES(DTLB_ENTRIES),
+      .PTW_WALKS   (PTW_WALKS),
+      .PMP_ENTRIES (PMP_ENTRIES),
+      .PMA_REGIONS (PMA_REGIONS),
+      .PORTS       (TLB_PORTS)
   ) u_dtlb (
-    .clk_i                (clk_i),
-    .rst_ni               (rst_ni),
-    .flush_i              (flush),
-    .commit_ptr_i         (commit_ptr_i),
-    .satp_i               (satp_i),
-    .priv_i               (priv_i),
-    .mxr_i                (mxr_i),
-    .sum_i                (sum_i),
-    .pmp_cfg_i            (pmp_cfg_i),
-    .pmp_addr_i           (pmp_addr_i),
-    .pma_i                (pma_i),
-    .sfence_valid_i       (sfence_valid_i),
-    .sfence_i             (sfence_i),
-    .sfence_ready_o       (sfence_ready_o),
-    .sb_empty_i           (sb_empty),
-    .sq_committed_empty_i (sq_committed_empty),
-    .sfence_wait_o        (sfence_wait),
-    .req_i                (dtlb_req),
-    .rsp_o                (dtlb_rsp),
-    .pmp_req_i            (pmp_req),
-    .pmp_rsp_o            (pmp_rsp),
-    .walk_req_valid_o     (walk_req_valid_o),
-    .walk_req_ready_i     (walk_req_ready_i),
-    .walk_req_o           (walk_req_o),
-    .walk_rsp_valid_i     (walk_rsp_valid_i),
-    .walk_rsp_i           (walk_rsp_i),
-    .walk_sfence_valid_o  (walk_sfence_valid_o),
-    .walk_sfence_o        (walk_sfence_o),
-    .walk_done_o          (walk_done),
-    .walk_slot_free_o     (walk_slot_free)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .flush_i             (flush),
+      .commit_ptr_i        (commit_ptr_i),
+      .satp_i              (satp_i),
+      .priv_i              (priv_i),
+      .mxr_i               (mxr_i),
+      .sum_i               (sum_i),
+      .pmp_cfg_i           (pmp_cfg_i),
+      .pmp_addr_i          (pmp_addr_i),
+      .pma_i               (pma_i),
+      .sfence_valid_i      (sfence_valid_i),
+      .sfence_i            (sfence_i),
+      .sfence_ready_o      (sfence_ready_o),
+      .sb_empty_i          (sb_empty),
+      .sq_committed_empty_i(sq_committed_empty),
+      .sfence_wait_o       (sfence_wait),
+      .req_i               (dtlb_req),
+      .rsp_o               (dtlb_rsp),
+      .pmp_req_i           (pmp_req),
+      .pmp_rsp_o           (pmp_rsp),
+      .walk_req_valid_o    (walk_req_valid_o),
+      .walk_req_ready_i    (walk_req_ready_i),
+      .walk_req_o          (walk_req_o),
+      .walk_rsp_valid_i    (walk_rsp_valid_i),
+      .walk_rsp_i          (walk_rsp_i),
+      .walk_sfence_valid_o (walk_sfence_valid_o),
+      .walk_sfence_o       (walk_sfence_o),
+      .walk_done_o         (walk_done),
+      .walk_slot_free_o    (walk_slot_free)
   );
 
   // ===========================================================================
@@ -339,154 +339,154 @@ module tnl_top
   assign std_fire = issue_std_valid_i && issue_std_ready_o;
 
   tnl_lq #(
-    .LQ_ENTRIES (LQ_ENTRIES),
-    .SQ_ENTRIES (SQ_ENTRIES),
-    .LOAD_PIPES (LOAD_PIPES)
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES),
+      .LOAD_PIPES(LOAD_PIPES)
   ) u_lq (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .flush_i          (flush),
-    .commit_ptr_i     (commit_ptr_i),
-    .lq_alloc_i       (lq_alloc),
-    .lq_head_i        (lq_head),
-    .lq_tail_i        (lq_tail),
-    .sq_head_i        (sq_head),
-    .replay_claim_o   (replay_claim),
-    .replay_o         (replay),
-    .issue_upd_i      (issue_upd),
-    .probe_i          (probe),
-    .result_i         (result),
-    .sta_i            (sta_update),
-    .sta_done_o       (sta_done),
-    .flush_request_o  (flush_request_o),
-    .std_valid_i      (std_fire),
-    .std_sq_i         (issue_std_i.sq),
-    .walk_done_i      (walk_done),
-    .walk_slot_free_i (walk_slot_free),
-    .mshr_wake_i      (mshr_wake),
-    .mshr_release_i   (mshr_release),
-    .line_event_i     (line_event)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush),
+      .commit_ptr_i    (commit_ptr_i),
+      .lq_alloc_i      (lq_alloc),
+      .lq_head_i       (lq_head),
+      .lq_tail_i       (lq_tail),
+      .sq_head_i       (sq_head),
+      .replay_claim_o  (replay_claim),
+      .replay_o        (replay),
+      .issue_upd_i     (issue_upd),
+      .probe_i         (probe),
+      .result_i        (result),
+      .sta_i           (sta_update),
+      .sta_done_o      (sta_done),
+      .flush_request_o (flush_request_o),
+      .std_valid_i     (std_fire),
+      .std_sq_i        (issue_std_i.sq),
+      .walk_done_i     (walk_done),
+      .walk_slot_free_i(walk_slot_free),
+      .mshr_wake_i     (mshr_wake),
+      .mshr_release_i  (mshr_release),
+      .line_event_i    (line_event)
   );
 
   // ===========================================================================
   // Store queue
   // ===========================================================================
   tnl_sq #(
-    .SQ_ENTRIES (SQ_ENTRIES),
-    .LOAD_PIPES (LOAD_PIPES)
+      .SQ_ENTRIES(SQ_ENTRIES),
+      .LOAD_PIPES(LOAD_PIPES)
   ) u_sq (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .flush_i            (flush),
-    .sq_alloc_i         (sq_alloc),
-    .sq_head_i          (sq_head),
-    .sq_tail_i          (sq_tail),
-    .sq_commit_i        (sq_commit),
-    .std_valid_i        (issue_std_valid_i),
-    .std_i              (issue_std_i),
-    .std_ready_o        (issue_std_ready_o),
-    .sta_i              (sta_update),
-    .sta_done_i         (sta_done),
-    .completion_o       (completion_o[STA_PORT]),
-    .commit_ptr_i       (commit_ptr_i),
-    .reissue_claim_o    (sta_reissue_claim),
-    .reissue_o          (sta_reissue),
-    .fwd_req_i          (fwd_req),
-    .fwd_ppn_i          (fwd_ppn),
-    .fwd_rsp_o          (sq_fwd_rsp),
-    .commit_o           (sq_to_sb),
-    .commit_ready_i     (sq_to_sb_ready),
-    .release_o          (sq_release),
-    .committed_empty_o  (sq_committed_empty)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush),
+      .sq_alloc_i       (sq_alloc),
+      .sq_head_i        (sq_head),
+      .sq_tail_i        (sq_tail),
+      .sq_commit_i      (sq_commit),
+      .std_valid_i      (issue_std_valid_i),
+      .std_i            (issue_std_i),
+      .std_ready_o      (issue_std_ready_o),
+      .sta_i            (sta_update),
+      .sta_done_i       (sta_done),
+      .completion_o     (completion_o[STA_PORT]),
+      .commit_ptr_i     (commit_ptr_i),
+      .reissue_claim_o  (sta_reissue_claim),
+      .reissue_o        (sta_reissue),
+      .fwd_req_i        (fwd_req),
+      .fwd_ppn_i        (fwd_ppn),
+      .fwd_rsp_o        (sq_fwd_rsp),
+      .commit_o         (sq_to_sb),
+      .commit_ready_i   (sq_to_sb_ready),
+      .release_o        (sq_release),
+      .committed_empty_o(sq_committed_empty)
   );
 
   // ===========================================================================
   // Store buffer
   // ===========================================================================
   tnl_sb #(
-    .SB_ENTRIES (SB_ENTRIES),
-    .LOAD_PIPES (LOAD_PIPES)
+      .SB_ENTRIES(SB_ENTRIES),
+      .LOAD_PIPES(LOAD_PIPES)
   ) u_sb (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .commit_i        (sq_to_sb),
-    .commit_ready_o  (sq_to_sb_ready),
-    .fwd_req_i       (fwd_req),
-    .fwd_ppn_i       (fwd_ppn),
-    .fwd_rsp_o       (sb_fwd_rsp),
-    .own_req_o       (own_req),
-    .own_req_ready_i (own_req_ready),
-    .own_rsp_i       (own_rsp),
-    .line_event_i    (line_event),
-    .drain_o         (drain_req),
-    .drain_gnt_i     (drain_gnt),
-    .lock_o          (sb_lock),
-    .sfence_wait_i   (sfence_wait),
-    .barrier_wait_i  (barrier_wait),
-    .empty_o         (sb_empty)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .commit_i       (sq_to_sb),
+      .commit_ready_o (sq_to_sb_ready),
+      .fwd_req_i      (fwd_req),
+      .fwd_ppn_i      (fwd_ppn),
+      .fwd_rsp_o      (sb_fwd_rsp),
+      .own_req_o      (own_req),
+      .own_req_ready_i(own_req_ready),
+      .own_rsp_i      (own_rsp),
+      .line_event_i   (line_event),
+      .drain_o        (drain_req),
+      .drain_gnt_i    (drain_gnt),
+      .lock_o         (sb_lock),
+      .sfence_wait_i  (sfence_wait),
+      .barrier_wait_i (barrier_wait),
+      .empty_o        (sb_empty)
   );
 
   // ===========================================================================
   // Data cache
   // ===========================================================================
   tnl_dcache #(
-    .DCACHE_WAYS (DCACHE_WAYS),
-    .DCACHE_SETS (DCACHE_SETS),
-    .LOAD_PIPES  (LOAD_PIPES)
+      .DCACHE_WAYS(DCACHE_WAYS),
+      .DCACHE_SETS(DCACHE_SETS),
+      .LOAD_PIPES (LOAD_PIPES)
   ) u_dcache (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .load_req_i   (dc_load_req),
-    .load_gnt_o   (dc_load_gnt),
-    .load_ppn_i   (dc_load_ppn),
-    .load_rsp_o   (dc_load_rsp),
-    .fill_i       (fill),
-    .drain_i      (drain_req),
-    .drain_gnt_o  (drain_gnt),
-    .sb_lock_i    (sb_lock),
-    .coh_req_i    (coh_req),
-    .coh_ready_o  (coh_ready),
-    .coh_rsp_o    (coh_rsp),
-    .line_event_o (line_event)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .load_req_i  (dc_load_req),
+      .load_gnt_o  (dc_load_gnt),
+      .load_ppn_i  (dc_load_ppn),
+      .load_rsp_o  (dc_load_rsp),
+      .fill_i      (fill),
+      .drain_i     (drain_req),
+      .drain_gnt_o (drain_gnt),
+      .sb_lock_i   (sb_lock),
+      .coh_req_i   (coh_req),
+      .coh_ready_o (coh_ready),
+      .coh_rsp_o   (coh_rsp),
+      .line_event_o(line_event)
   );
 
   // ===========================================================================
   // Miss handling and L2 channels
   // ===========================================================================
   tnl_mshr #(
-    .MSHR_ENTRIES (MSHR_ENTRIES),
-    .WBB_ENTRIES  (WBB_ENTRIES),
-    .LOAD_PIPES   (LOAD_PIPES),
-    .DCACHE_WAYS  (DCACHE_WAYS),
-    .DCACHE_SETS  (DCACHE_SETS),
-    .SB_ENTRIES   (SB_ENTRIES)
+      .MSHR_ENTRIES(MSHR_ENTRIES),
+      .WBB_ENTRIES (WBB_ENTRIES),
+      .LOAD_PIPES  (LOAD_PIPES),
+      .DCACHE_WAYS (DCACHE_WAYS),
+      .DCACHE_SETS (DCACHE_SETS),
+      .SB_ENTRIES  (SB_ENTRIES)
   ) u_mshr (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .miss_req_i      (miss_req),
-    .miss_rsp_o      (miss_rsp),
-    .own_req_i       (own_req),
-    .own_req_ready_o (own_req_ready),
-    .own_rsp_o       (own_rsp),
-    .wake_o          (mshr_wake),
-    .release_o       (mshr_release),
-    .coh_req_o       (coh_req),
-    .coh_ready_i     (coh_ready),
-    .coh_rsp_i       (coh_rsp),
-    .fill_o          (fill),
-    .l2_req_valid_o  (l2_req_valid_o),
-    .l2_req_ready_i  (l2_req_ready_i),
-    .l2_req_o        (l2_req_o),
-    .l2_rsp_valid_o  (l2_rsp_valid_o),
-    .l2_rsp_ready_i  (l2_rsp_ready_i),
-    .l2_rsp_o        (l2_rsp_o),
-    .l2_snp_valid_i  (l2_snp_valid_i),
-    .l2_snp_ready_o  (l2_snp_ready_o),
-    .l2_snp_i        (l2_snp_i),
-    .l2_gnt_valid_i  (l2_gnt_valid_i),
-    .l2_gnt_ready_o  (l2_gnt_ready_o),
-    .l2_gnt_i        (l2_gnt_i),
-    .bus_error_o     (bus_error_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .miss_req_i     (miss_req),
+      .miss_rsp_o     (miss_rsp),
+      .own_req_i      (own_req),
+      .own_req_ready_o(own_req_ready),
+      .own_rsp_o      (own_rsp),
+      .wake_o         (mshr_wake),
+      .release_o      (mshr_release),
+      .coh_req_o      (coh_req),
+      .coh_ready_i    (coh_ready),
+      .coh_rsp_i      (coh_rsp),
+      .fill_o         (fill),
+      .l2_req_valid_o (l2_req_valid_o),
+      .l2_req_ready_i (l2_req_ready_i),
+      .l2_req_o       (l2_req_o),
+      .l2_rsp_valid_o (l2_rsp_valid_o),
+      .l2_rsp_ready_i (l2_rsp_ready_i),
+      .l2_rsp_o       (l2_rsp_o),
+      .l2_snp_valid_i (l2_snp_valid_i),
+      .l2_snp_ready_o (l2_snp_ready_o),
+      .l2_snp_i       (l2_snp_i),
+      .l2_gnt_valid_i (l2_gnt_valid_i),
+      .l2_gnt_ready_o (l2_gnt_ready_o),
+      .l2_gnt_i       (l2_gnt_i),
+      .bus_error_o    (bus_error_o)
   );
 
   // ===========================================================================
@@ -494,17 +494,28 @@ module tnl_top
   // ===========================================================================
 `ifndef SYNTHESIS
   initial begin
-    assert (LQ_ENTRIES >= 4 && LQ_ENTRIES <= 128) else $fatal(1, "LQ_ENTRIES out of range");
-    assert (SQ_ENTRIES >= 4 && SQ_ENTRIES <= 96) else $fatal(1, "SQ_ENTRIES out of range");
-    assert (SB_ENTRIES >= 2 && SB_ENTRIES <= 16) else $fatal(1, "SB_ENTRIES out of range");
-    assert (LOAD_PIPES >= 1 && LOAD_PIPES <= MAX_PIPES) else $fatal(1, "LOAD_PIPES out of range");
-    assert (MSHR_ENTRIES >= 2 && MSHR_ENTRIES <= 32) else $fatal(1, "MSHR_ENTRIES out of range");
-    assert (WBB_ENTRIES >= 1 && WBB_ENTRIES <= 4) else $fatal(1, "WBB_ENTRIES out of range");
-    assert (DCACHE_WAYS >= 2 && DCACHE_WAYS <= MAX_WAYS) else $fatal(1, "DCACHE_WAYS out of range");
-    assert (DCACHE_SETS >= 2 && DCACHE_SETS <= 64) else $fatal(1, "DCACHE_SETS out of range");
-    assert (DTLB_ENTRIES >= 4 && DTLB_ENTRIES <= 64) else $fatal(1, "DTLB_ENTRIES out of range");
-    assert (PTW_WALKS >= 1 && PTW_WALKS <= 4) else $fatal(1, "PTW_WALKS out of range");
-    assert (ROB_ENTRIES >= 32 && ROB_ENTRIES <= 512) else $fatal(1, "ROB_ENTRIES out of range");
+    assert (LQ_ENTRIES >= 4 && LQ_ENTRIES <= 128)
+    else $fatal(1, "LQ_ENTRIES out of range");
+    assert (SQ_ENTRIES >= 4 && SQ_ENTRIES <= 96)
+    else $fatal(1, "SQ_ENTRIES out of range");
+    assert (SB_ENTRIES >= 2 && SB_ENTRIES <= 16)
+    else $fatal(1, "SB_ENTRIES out of range");
+    assert (LOAD_PIPES >= 1 && LOAD_PIPES <= MAX_PIPES)
+    else $fatal(1, "LOAD_PIPES out of range");
+    assert (MSHR_ENTRIES >= 2 && MSHR_ENTRIES <= 32)
+    else $fatal(1, "MSHR_ENTRIES out of range");
+    assert (WBB_ENTRIES >= 1 && WBB_ENTRIES <= 4)
+    else $fatal(1, "WBB_ENTRIES out of range");
+    assert (DCACHE_WAYS >= 2 && DCACHE_WAYS <= MAX_WAYS)
+    else $fatal(1, "DCACHE_WAYS out of range");
+    assert (DCACHE_SETS >= 2 && DCACHE_SETS <= 64)
+    else $fatal(1, "DCACHE_SETS out of range");
+    assert (DTLB_ENTRIES >= 4 && DTLB_ENTRIES <= 64)
+    else $fatal(1, "DTLB_ENTRIES out of range");
+    assert (PTW_WALKS >= 1 && PTW_WALKS <= 4)
+    else $fatal(1, "PTW_WALKS out of range");
+    assert (ROB_ENTRIES >= 32 && ROB_ENTRIES <= 512)
+    else $fatal(1, "ROB_ENTRIES out of range");
   end
 `endif
 

@@ -324,6 +324,7 @@ class tnl_core_model;
           vif.issue_load[p].size   = op.size;
           vif.issue_load[p].sign   = op.sign;
           vif.issue_load[p].fp     = op.fp;
+          vif.issue_load[p].uop_type = UOP_LOAD;
         end
       end
     end
