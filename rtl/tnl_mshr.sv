@@ -39,18 +39,22 @@ module tnl_mshr
     output dc_fill_t fill_o,
 
     // L2 channels
-    output logic    l2_req_valid_o,
-    input  logic    l2_req_ready_i,
-    output l2_req_t l2_req_o,
-    output logic    l2_rsp_valid_o,
-    input  logic    l2_rsp_ready_i,
-    output l2_rsp_t l2_rsp_o,
-    input  logic    l2_snp_valid_i,
-    output logic    l2_snp_ready_o,
-    input  l2_snp_t l2_snp_i,
-    input  logic    l2_gnt_valid_i,
-    output logic    l2_gnt_ready_o,
-    input  l2_gnt_t l2_gnt_i,
+    output logic        l2_req_valid_o,
+    input  logic        l2_req_ready_i,
+    output l2_req_t     l2_req_o,
+    output logic        l2_rsp_valid_o,
+    input  logic        l2_rsp_ready_i,
+    output l2_rsp_t     l2_rsp_o,
+    output logic        l2_ack_out_valid_o,
+    output l2_ack_out_t l2_ack_out_o,
+    input  logic        l2_snp_valid_i,
+    output logic        l2_snp_ready_o,
+    input  l2_snp_t     l2_snp_i,
+    input  logic        l2_gnt_valid_i,
+    output logic        l2_gnt_ready_o,
+    input  l2_gnt_t     l2_gnt_i,
+    input  logic        l2_ack_in_valid_i,
+    input  l2_ack_in_t  l2_ack_in_i,
 
     // Imprecise errors
     output bus_error_t bus_error_o
@@ -157,19 +161,23 @@ module tnl_mshr
   end
 
   // ===========================================================================
-  // L2 grant decode
+  // L2 grant and acknowledgment decode
   // ===========================================================================
   logic            gnt_ready_q;
   logic            gnt_fire;
   logic            gnt_data;
   logic [ID_W-1:0] gnt_id;
+  logic            grant_now;
   logic            wback_now;
+  logic [ID_W-1:0] ack_in_id;
 
   assign l2_gnt_ready_o = gnt_ready_q;
   assign gnt_fire       = l2_gnt_valid_i && gnt_ready_q;
   assign gnt_data       = gnt_fire && (l2_gnt_i.op == GNT_DATA);
   assign gnt_id         = l2_gnt_i.id[ID_W-1:0];
-  assign wback_now      = gnt_fire && (l2_gnt_i.op == GNT_WB_ACK);
+  assign ack_in_id      = l2_ack_in_i.id[ID_W-1:0];
+  assign grant_now      = l2_ack_in_valid_i && (l2_ack_in_i.op == ACK_GRANT);
+  assign wback_now      = l2_ack_in_valid_i && (l2_ack_in_i.op == ACK_WB_ACK);
 
   // ===========================================================================
   // Request intake
@@ -195,7 +203,7 @@ module tnl_mshr
       .victim_now_id_i  (rsp_id),
       .victim_now_line_i(victim_now_line),
       .wback_now_i      (wback_now),
-      .wback_id_i       (gnt_id),
+      .wback_id_i       (ack_in_id),
       .kind_o           (intake_kind),
       .id_o             (intake_id),
       .line_o           (intake_line),
@@ -463,6 +471,8 @@ module tnl_mshr
       .l2_rsp_valid_o           (l2_rsp_valid_o),
       .l2_rsp_ready_i           (l2_rsp_ready_i),
       .l2_rsp_o                 (l2_rsp_o),
+      .l2_ack_out_valid_o       (l2_ack_out_valid_o),
+      .l2_ack_out_o             (l2_ack_out_o),
       .snoop_rsp_valid_i        (snoop_rsp_valid),
       .snoop_rsp_i              (snoop_rsp),
       .snoop_rsp_release_i      (snoop_rsp_release),
@@ -605,7 +615,7 @@ module tnl_mshr
       end
 
       bus_error_q <= '0;
-      if (gnt_fire && l2_gnt_i.op == GNT_DATA && l2_gnt_i.last &&
+      if (gnt_data && l2_gnt_i.last &&
           (l2_gnt_i.error || entry_q[gnt_id].error) && entry_q[gnt_id].op != REQ_READ_SHARED) begin
         bus_error_q.valid <= 1'b1;
         bus_error_q.addr  <= {entry_q[gnt_id].line, {LINE_OFF_BITS{1'b0}}};
@@ -666,13 +676,15 @@ module tnl_mshr
       .req_take_i        (req_take),
       .req_direct_i      (req_direct),
       .req_direct_id_i   (req_direct_id),
-      .gnt_fire_i        (gnt_fire),
+      .gnt_data_i        (gnt_data),
       .gnt_id_i          (gnt_id),
-      .gnt_op_i          (l2_gnt_i.op),
       .gnt_error_i       (l2_gnt_i.error),
       .gnt_state_i       (l2_gnt_i.state),
       .gnt_beat_i        (l2_gnt_i.beat),
       .gnt_last_i        (l2_gnt_i.last),
+      .grant_i           (grant_now),
+      .wback_i           (wback_now),
+      .ack_in_id_i       (ack_in_id),
       .gnt_park_i        (gnt_park),
       .copy_take_i       (copy_take),
       .copy_beat_i       (copy_beat),
@@ -691,9 +703,13 @@ module tnl_mshr
   // Assertions
   // ===========================================================================
   `TNL_ASSERT(a_gnt_ready_out_of_reset, $past(rst_ni) |-> l2_gnt_ready_o)
-  `TNL_ASSERT(
-      a_gnt_known_op,
-      gnt_fire |-> (l2_gnt_i.op == GNT_DATA || l2_gnt_i.op == GNT_GRANT || l2_gnt_i.op == GNT_WB_ACK))
+  `TNL_ASSERT(a_gnt_known_op, gnt_fire |-> (l2_gnt_i.op == GNT_DATA))
+  `TNL_ASSERT(a_ack_in_known_op,
+              l2_ack_in_valid_i |-> (l2_ack_in_i.op == ACK_GRANT || l2_ack_in_i.op == ACK_WB_ACK))
+  `TNL_ASSERT(a_ack_in_error_write_only,
+              (l2_ack_in_valid_i && l2_ack_in_i.error) |-> (l2_ack_in_i.op == ACK_WRITE_ACK))
+  `TNL_ASSERT(a_ack_in_id_range,
+              l2_ack_in_valid_i |-> ({{(TXN_ID_BITS - ID_W) {1'b0}}, ack_in_id} == l2_ack_in_i.id))
   `TNL_ASSERT(a_gnt_id_range, gnt_fire |-> ({{(TXN_ID_BITS - ID_W) {1'b0}}, gnt_id} == l2_gnt_i.id))
   `TNL_ASSERT_HANDSHAKE(a_coh_stable, coh_req_o.valid, coh_ready_i, coh_req_o)
   `TNL_ASSERT(a_own_rsp_owner, own_arb_valid |-> (own_bit != '0))

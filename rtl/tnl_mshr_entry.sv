@@ -51,25 +51,27 @@ module tnl_mshr_entry
     input logic  [LINE_ADDR_BITS-1:0] victim_now_line_i,
 
     // L2 channels
-    input logic       [MSHR_ENTRIES-1:0] req_take_i,
-    input logic                          req_direct_i,
-    input logic       [        ID_W-1:0] req_direct_id_i,
-    input logic                          gnt_fire_i,
-    input logic       [        ID_W-1:0] gnt_id_i,
-    input l2_gnt_op_e                    gnt_op_i,
-    input logic                          gnt_error_i,
-    input mesi_e                         gnt_state_i,
-    input logic                          gnt_beat_i,
-    input logic                          gnt_last_i,
-    input logic                          gnt_park_i,
-    input logic       [MSHR_ENTRIES-1:0] copy_take_i,
-    input logic                          copy_beat_i,
-    input logic                          ack_direct_i,
-    input logic                          victim_direct_i,
-    input logic       [MSHR_ENTRIES-1:0] ack_take_i,
-    input logic       [MSHR_ENTRIES-1:0] victim_take_i,
-    input logic       [ WBB_ENTRIES-1:0] wbb_claimed_i,
-    input logic       [ WBB_ENTRIES-1:0] wbb_release_mask_i,
+    input logic  [MSHR_ENTRIES-1:0] req_take_i,
+    input logic                     req_direct_i,
+    input logic  [        ID_W-1:0] req_direct_id_i,
+    input logic                     gnt_data_i,
+    input logic  [        ID_W-1:0] gnt_id_i,
+    input logic                     gnt_error_i,
+    input mesi_e                    gnt_state_i,
+    input logic                     gnt_beat_i,
+    input logic                     gnt_last_i,
+    input logic                     grant_i,
+    input logic                     wback_i,
+    input logic  [        ID_W-1:0] ack_in_id_i,
+    input logic                     gnt_park_i,
+    input logic  [MSHR_ENTRIES-1:0] copy_take_i,
+    input logic                     copy_beat_i,
+    input logic                     ack_direct_i,
+    input logic                     victim_direct_i,
+    input logic  [MSHR_ENTRIES-1:0] ack_take_i,
+    input logic  [MSHR_ENTRIES-1:0] victim_take_i,
+    input logic  [ WBB_ENTRIES-1:0] wbb_claimed_i,
+    input logic  [ WBB_ENTRIES-1:0] wbb_release_mask_i,
 
     // Wake and ownership responses sent
     input logic [MSHR_ENTRIES-1:0] wake_take_i,
@@ -84,7 +86,6 @@ module tnl_mshr_entry
 
   mshr_entry_t [MSHR_ENTRIES-1:0] entry_q;
   mshr_entry_t [MSHR_ENTRIES-1:0] entry_d;
-  logic                           wback_now;
 
   // Only the set index of the line is read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -93,8 +94,7 @@ module tnl_mshr_entry
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign entry_o   = entry_q;
-  assign wback_now = gnt_fire_i && (gnt_op_i == GNT_WB_ACK);
+  assign entry_o = entry_q;
 
   // ===========================================================================
   // Entry views
@@ -185,32 +185,29 @@ module tnl_mshr_entry
         end
       end
 
-      // Grant
-      if (gnt_fire_i && gnt_id_i == ID_W'(i)) begin
-        case (gnt_op_i)
-          GNT_DATA: begin
-            entry_d[i].error = entry_q[i].error || gnt_error_i;
-            entry_d[i].state = gnt_state_i;
-            if (gnt_park_i) begin
-              entry_d[i].held[gnt_beat_i] = 1'b1;
-            end
-            if (gnt_last_i) begin
-              entry_d[i].sent    = 1'b0;
-              entry_d[i].granted = 1'b1;
-              entry_d[i].no_data = 1'b0;
-            end
-          end
-          GNT_GRANT: begin
-            entry_d[i].sent    = 1'b0;
-            entry_d[i].granted = 1'b1;
-            entry_d[i].no_data = 1'b1;
-            entry_d[i].state   = MESI_M;
-          end
-          GNT_WB_ACK: begin
-            entry_d[i].victim = VICTIM_NONE;
-          end
-          default: ;
-        endcase
+      // Grant beats
+      if (gnt_data_i && gnt_id_i == ID_W'(i)) begin
+        entry_d[i].error = entry_q[i].error || gnt_error_i;
+        entry_d[i].state = gnt_state_i;
+        if (gnt_park_i) begin
+          entry_d[i].held[gnt_beat_i] = 1'b1;
+        end
+        if (gnt_last_i) begin
+          entry_d[i].sent    = 1'b0;
+          entry_d[i].granted = 1'b1;
+          entry_d[i].no_data = 1'b0;
+        end
+      end
+
+      // Grant without data, and WbAck of the victim
+      if (grant_i && ack_in_id_i == ID_W'(i)) begin
+        entry_d[i].sent    = 1'b0;
+        entry_d[i].granted = 1'b1;
+        entry_d[i].no_data = 1'b1;
+        entry_d[i].state   = MESI_M;
+      end
+      if (wback_i && ack_in_id_i == ID_W'(i)) begin
+        entry_d[i].victim = VICTIM_NONE;
       end
 
       // Coherence response
@@ -280,7 +277,7 @@ module tnl_mshr_entry
         entry_d[i].blocked = 1'b1;
         entry_d[i].blocker = MSHR_ID_BITS'(rsp_id_i);
       end
-      if (wback_now && entry_q[i].blocked && entry_q[i].blocker == MSHR_ID_BITS'(gnt_id_i)) begin
+      if (wback_i && entry_q[i].blocked && entry_q[i].blocker == MSHR_ID_BITS'(ack_in_id_i)) begin
         entry_d[i].blocked = 1'b0;
       end
 
@@ -437,15 +434,16 @@ module tnl_mshr_entry
   `TNL_ASSERT(a_one_mshr_per_line, &line_unique)
   `TNL_ASSERT(a_slot_owner_unique, &slot_single)
   `TNL_ASSERT(a_victim_one_per_set, &victim_single)
-  `TNL_ASSERT(a_gnt_id_busy, gnt_fire_i |-> entry_q[gnt_id_i].valid)
-  `TNL_ASSERT(a_grant_expected, (gnt_fire_i && !wback_now) |-> entry_q[gnt_id_i].sent)
+  `TNL_ASSERT(a_gnt_id_busy, gnt_data_i |-> entry_q[gnt_id_i].valid)
+  `TNL_ASSERT(a_grant_data_expected, gnt_data_i |-> entry_q[gnt_id_i].sent)
   `TNL_ASSERT(
       a_grant_upgrade_only,
-      (gnt_fire_i && gnt_op_i == GNT_GRANT) |-> (entry_q[gnt_id_i].op == REQ_UPGRADE && entry_q[gnt_id_i].way_valid))
-  `TNL_ASSERT(a_wback_expected, wback_now |-> (entry_q[gnt_id_i].victim == VICTIM_SENT))
+      grant_i |-> (entry_q[ack_in_id_i].valid && entry_q[ack_in_id_i].sent && entry_q[ack_in_id_i].op == REQ_UPGRADE && entry_q[ack_in_id_i].way_valid))
   `TNL_ASSERT(
-      a_beat_has_room,
-      (gnt_fire_i && gnt_op_i == GNT_DATA) |-> (entry_q[gnt_id_i].way_valid || entry_q[gnt_id_i].slot_valid))
+      a_wback_expected,
+      wback_i |-> (entry_q[ack_in_id_i].valid && entry_q[ack_in_id_i].victim == VICTIM_SENT))
+  `TNL_ASSERT(a_beat_has_room,
+              gnt_data_i |-> (entry_q[gnt_id_i].way_valid || entry_q[gnt_id_i].slot_valid))
   `TNL_ASSERT(
       a_coh_rsp_expected,
       rsp_mshr_i |-> (entry_q[rsp_id_i].valid && (entry_q[rsp_id_i].phase == PHASE_PROBE_BUSY || entry_q[rsp_id_i].phase == PHASE_VICTIM_BUSY || entry_q[rsp_id_i].phase == PHASE_INSTALL_BUSY)))

@@ -37,24 +37,26 @@ module tnl_mshr_l2
     output logic    [        ID_W-1:0] req_direct_id_o,
 
     // RSP channel
-    output logic                         l2_rsp_valid_o,
-    input  logic                         l2_rsp_ready_i,
-    output l2_rsp_t                      l2_rsp_o,
-    input  logic                         snoop_rsp_valid_i,
-    input  l2_rsp_t                      snoop_rsp_i,
-    input  logic                         snoop_rsp_release_i,
-    input  logic    [         WBB_W-1:0] snoop_rsp_release_index_i,
-    output logic                         snoop_rsp_take_o,
-    input  logic                         install_done_i,
-    input  logic                         victim_now_i,
-    input  logic    [          ID_W-1:0] rsp_id_i,
-    input  logic    [LINE_ADDR_BITS-1:0] victim_now_line_i,
-    input  logic                         victim_dirty_i,
-    input  logic    [     BEAT_BITS-1:0] victim_data_i,
-    output logic                         ack_direct_o,
-    output logic                         victim_direct_o,
-    output logic    [  MSHR_ENTRIES-1:0] ack_take_o,
-    output logic    [  MSHR_ENTRIES-1:0] victim_take_o,
+    output logic                             l2_rsp_valid_o,
+    input  logic                             l2_rsp_ready_i,
+    output l2_rsp_t                          l2_rsp_o,
+    output logic                             l2_ack_out_valid_o,
+    output l2_ack_out_t                      l2_ack_out_o,
+    input  logic                             snoop_rsp_valid_i,
+    input  l2_rsp_t                          snoop_rsp_i,
+    input  logic                             snoop_rsp_release_i,
+    input  logic        [         WBB_W-1:0] snoop_rsp_release_index_i,
+    output logic                             snoop_rsp_take_o,
+    input  logic                             install_done_i,
+    input  logic                             victim_now_i,
+    input  logic        [          ID_W-1:0] rsp_id_i,
+    input  logic        [LINE_ADDR_BITS-1:0] victim_now_line_i,
+    input  logic                             victim_dirty_i,
+    input  logic        [     BEAT_BITS-1:0] victim_data_i,
+    output logic                             ack_direct_o,
+    output logic                             victim_direct_o,
+    output logic        [  MSHR_ENTRIES-1:0] ack_take_o,
+    output logic        [  MSHR_ENTRIES-1:0] victim_take_o,
 
     // Write-back buffer
     input  logic [      WBB_W-1:0] wbb_fill_index_i,
@@ -101,15 +103,13 @@ module tnl_mshr_l2
   logic    [          ID_W-1:0] req_arb_index;
   logic    [  MSHR_ENTRIES-1:0] req_arb_grant;
   logic                         req_take_any;
-  logic    [  MSHR_ENTRIES-1:0] ack_held;
   logic    [LINE_ADDR_BITS-1:0] req_direct_line;
 
   assign req_load = !req_valid_q || l2_req_ready_i;
 
   // An early REQ waits while another entry's victim choice is in flight in
   // its set, because that choice may be evicting this very line and the
-  // request must then wait for the WbAck. An ID is not reused on REQ while
-  // its GrantAck still sits in the RSP register.
+  // request must then wait for the WbAck.
   always_comb begin
     for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
       req_early[i] = ((entry_i[i].phase == PHASE_VICTIM) ||
@@ -118,7 +118,7 @@ module tnl_mshr_l2
                      ((entry_i[i].phase == PHASE_VICTIM_BUSY) ||
                       !victim_busy_i[set_of(entry_i[i].line)]) &&
           (entry_i[i].slot_valid || slot_free_i);
-      req_want[i]  = entry_i[i].valid && !entry_i[i].blocked && !ack_held[i] &&
+      req_want[i]  = entry_i[i].valid && !entry_i[i].blocked &&
                      ((entry_i[i].phase == PHASE_REQUEST) || req_early[i]);
     end
   end
@@ -147,7 +147,7 @@ module tnl_mshr_l2
       for (int unsigned r = 1; r < REQUESTERS; r++) begin
         if (!req_direct_o && intake_kind_i[r] == INTAKE_ALLOC && !victim_busy_i[set_of(
                 intake_line_i[r]
-            )] && !ack_held[intake_id_i[r]]) begin
+            )]) begin
           req_direct_o    = 1'b1;
           req_direct_id_o = intake_id_i[r];
           req_direct_line = intake_line_i[r];
@@ -179,11 +179,60 @@ module tnl_mshr_l2
   assign l2_req_o       = req_q;
 
   // ===========================================================================
+  // ACK out
+  // ===========================================================================
+  // GrantAck leaves straight from the install response, other entries (error
+  // grants) in round-robin order. The channel never waits.
+  l2_ack_out_t                    ack_q;
+  logic                           ack_valid_q;
+  logic        [MSHR_ENTRIES-1:0] ack_want;
+  logic                           ack_arb_valid;
+  logic        [        ID_W-1:0] ack_arb_index;
+  logic        [MSHR_ENTRIES-1:0] ack_arb_grant;
+  logic                           ack_arb_take;
+
+  always_comb begin
+    for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
+      ack_want[i] = entry_i[i].valid && entry_i[i].ack_pending;
+    end
+  end
+
+  tnl_rr_arb #(
+      .N(MSHR_ENTRIES)
+  ) u_ack_arb (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (ack_want),
+      .take_i (ack_arb_take),
+      .valid_o(ack_arb_valid),
+      .index_o(ack_arb_index),
+      .grant_o(ack_arb_grant)
+  );
+
+  assign ack_direct_o = install_done_i;
+  assign ack_arb_take = !install_done_i && ack_arb_valid;
+  assign ack_take_o   = ack_arb_take ? ack_arb_grant : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_valid_q <= 1'b0;
+      ack_q       <= '0;
+    end else begin
+      ack_valid_q <= install_done_i || ack_arb_valid;
+      ack_q.id    <= TXN_ID_BITS'(install_done_i ? rsp_id_i : ack_arb_index);
+    end
+  end
+
+  assign l2_ack_out_valid_o = ack_valid_q;
+  assign l2_ack_out_o       = ack_q;
+
+  // ===========================================================================
   // RSP channel
   // ===========================================================================
-  // Priority: second WriteBack flit, snoop response, a GrantAck, WriteBack or
-  // Evict straight from its coherence response, then the other entries in
-  // round-robin order.
+  // Priority: second WriteBack flit, snoop response, a WriteBack or Evict
+  // straight from its coherence response, then the other entries in
+  // round-robin order. A message for a line whose GrantAck has not left yet
+  // waits, because the home must see the GrantAck first.
   l2_rsp_t                        rsp_q;
   logic                           rsp_valid_q;
   logic                           rsp_release_q;
@@ -198,18 +247,32 @@ module tnl_mshr_l2
   logic        [        ID_W-1:0] rsp_arb_index;
   logic        [MSHR_ENTRIES-1:0] rsp_arb_grant;
   logic                           rsp_mshr_take;
+  logic                           snoop_ack_owed;
+  logic                           victim_ack_owed;
+  logic                           entry_ack_owed;
   // Only the RSP fields of the chosen entry are read
   /* verilator lint_off UNUSEDSIGNAL */
   mshr_entry_t                    rsp_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign rsp_load = !rsp_valid_q || l2_rsp_ready_i;
-  assign rsp_open = rsp_load && !wb_second_q && !snoop_rsp_valid_i;
+  function automatic logic ack_owed(logic [LINE_ADDR_BITS-1:0] line);
+    logic owed;
+    owed = 1'b0;
+    for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
+      owed |= entry_i[i].valid && entry_i[i].ack_pending && (entry_i[i].line == line);
+    end
+    return owed;
+  endfunction
+
+  assign snoop_ack_owed  = ack_owed(snoop_rsp_i.line);
+  assign victim_ack_owed = ack_owed(victim_now_line_i);
+  assign rsp_load        = !rsp_valid_q || l2_rsp_ready_i;
+  assign rsp_open        = rsp_load && !wb_second_q && !(snoop_rsp_valid_i && !snoop_ack_owed);
 
   always_comb begin
     for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
       rsp_want[i] = entry_i[i].valid &&
-                    (entry_i[i].ack_pending || (entry_i[i].victim == VICTIM_EVICT) ||
+                    ((entry_i[i].victim == VICTIM_EVICT) ||
                      ((entry_i[i].victim == VICTIM_WRITEBACK) &&
                       !wbb_claimed_i[entry_i[i].victim_wbb[WBB_W-1:0]]));
     end
@@ -228,25 +291,17 @@ module tnl_mshr_l2
   );
 
   assign rsp_entry = entry_i[rsp_arb_index];
-  assign snoop_rsp_take_o = rsp_load && !wb_second_q && snoop_rsp_valid_i;
-  assign ack_direct_o = rsp_open && install_done_i;
-  assign victim_direct_o = rsp_open && victim_now_i;
-  assign rsp_mshr_take = rsp_open && !ack_direct_o && !victim_direct_o && rsp_arb_valid;
+  assign snoop_rsp_take_o = rsp_load && !wb_second_q && snoop_rsp_valid_i && !snoop_ack_owed;
+  assign victim_direct_o = rsp_open && victim_now_i && !victim_ack_owed;
+  assign entry_ack_owed = ack_owed(rsp_entry.victim_line);
+  assign rsp_mshr_take = rsp_open && !victim_direct_o && rsp_arb_valid && !entry_ack_owed;
   assign wbb_start_o         = (victim_direct_o && victim_dirty_i) ||
-                               (rsp_mshr_take && !rsp_entry.ack_pending &&
-                                (rsp_entry.victim == VICTIM_WRITEBACK));
+                               (rsp_mshr_take && (rsp_entry.victim == VICTIM_WRITEBACK));
   assign wbb_start_index_o = victim_direct_o ? wbb_fill_index_i : rsp_entry.victim_wbb[WBB_W-1:0];
   assign wbb_read_index_o = wb_second_q ? wb_index_q : rsp_entry.victim_wbb[WBB_W-1:0];
   assign wbb_release_o = rsp_valid_q && l2_rsp_ready_i && rsp_release_q;
   assign wbb_release_index_o = rsp_release_index_q;
-
-  always_comb begin
-    for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
-      ack_take_o[i] = rsp_mshr_take && rsp_arb_grant[i] && entry_i[i].ack_pending;
-      victim_take_o[i] = rsp_mshr_take && rsp_arb_grant[i] && !entry_i[i].ack_pending;
-      ack_held[i] = rsp_valid_q && (rsp_q.op == RSP_GRANT_ACK) && (rsp_q.id == TXN_ID_BITS'(i));
-    end
-  end
+  assign victim_take_o = rsp_mshr_take ? rsp_arb_grant : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -274,13 +329,6 @@ module tnl_mshr_l2
         rsp_q               <= snoop_rsp_i;
         rsp_release_q       <= snoop_rsp_release_i;
         rsp_release_index_q <= snoop_rsp_release_index_i;
-      end else if (ack_direct_o) begin
-        rsp_valid_q <= 1'b1;
-        rsp_q       <= '0;
-        rsp_q.op    <= RSP_GRANT_ACK;
-        rsp_q.id    <= TXN_ID_BITS'(rsp_id_i);
-        rsp_q.line  <= entry_i[rsp_id_i].line;
-        rsp_q.last  <= 1'b1;
       end else if (victim_direct_o) begin
         rsp_valid_q <= 1'b1;
         rsp_q       <= '0;
@@ -303,13 +351,10 @@ module tnl_mshr_l2
         rsp_valid_q <= 1'b1;
         rsp_q       <= '0;
         rsp_q.id    <= TXN_ID_BITS'(rsp_arb_index);
+        rsp_q.line  <= rsp_entry.victim_line;
         rsp_q.last  <= 1'b1;
-        if (rsp_entry.ack_pending) begin
-          rsp_q.op   <= RSP_GRANT_ACK;
-          rsp_q.line <= rsp_entry.line;
-        end else if (rsp_entry.victim == VICTIM_WRITEBACK) begin
+        if (rsp_entry.victim == VICTIM_WRITEBACK) begin
           rsp_q.op           <= RSP_WRITEBACK;
-          rsp_q.line         <= rsp_entry.victim_line;
           rsp_q.has_data     <= 1'b1;
           rsp_q.last         <= 1'b0;
           rsp_q.data         <= wbb_read_data_i[BEAT_BITS-1:0];
@@ -321,8 +366,7 @@ module tnl_mshr_l2
           wb_head_q.line     <= rsp_entry.victim_line;
           wb_head_q.has_data <= 1'b1;
         end else begin
-          rsp_q.op   <= RSP_EVICT;
-          rsp_q.line <= rsp_entry.victim_line;
+          rsp_q.op <= RSP_EVICT;
         end
       end
     end
@@ -409,9 +453,7 @@ module tnl_mshr_l2
       (rsp_q.op) && rsp_q.line == $past(rsp_q.line)))
   `TNL_ASSERT_HANDSHAKE(a_req_stable, l2_req_valid_o, l2_req_ready_i, l2_req_o)
   `TNL_ASSERT_HANDSHAKE(a_rsp_stable, l2_rsp_valid_o, l2_rsp_ready_i, l2_rsp_o)
-  `TNL_ASSERT(a_req_id_acknowledged, req_take_any |-> !ack_held[req_arb_index])
   `TNL_ASSERT(a_req_direct_alone, req_direct_o |-> !req_take_any)
   `TNL_ASSERT(a_park_has_slot, gnt_park_o |-> entry_i[gnt_id_i].slot_valid)
-  `TNL_ASSERT(a_rsp_direct_alone, !(ack_direct_o && victim_direct_o))
 
 endmodule

@@ -361,14 +361,13 @@ package tnl_pkg;
 
   typedef enum logic [1:0] {
     RSP_SNOOP     = 2'd0,
-    RSP_GRANT_ACK = 2'd1,
-    RSP_WRITEBACK = 2'd2,
-    RSP_EVICT     = 2'd3
+    RSP_WRITEBACK = 2'd1,
+    RSP_EVICT     = 2'd2
   } l2_rsp_op_e;
 
   typedef struct packed {
     l2_rsp_op_e                op;
-    logic [TXN_ID_BITS-1:0]    id;        // MSHR ID for GrantAck, WriteBack, Evict
+    logic [TXN_ID_BITS-1:0]    id;        // victim ID for WriteBack and Evict
     logic [SNOOP_ID_BITS-1:0]  snoop_id;
     logic [LINE_ADDR_BITS-1:0] line;
     logic                      shared;    // snoop response final state: 1 S, 0 I
@@ -389,18 +388,15 @@ package tnl_pkg;
     logic [LINE_ADDR_BITS-1:0] line;
   } l2_snp_t;
 
-  typedef enum logic [2:0] {
-    GNT_DATA      = 3'd0,
-    GNT_GRANT     = 3'd1,
-    GNT_WB_ACK    = 3'd2,
-    GNT_READ_DATA = 3'd3,
-    GNT_WRITE_ACK = 3'd4
+  typedef enum logic [0:0] {
+    GNT_DATA      = 1'b0,
+    GNT_READ_DATA = 1'b1
   } l2_gnt_op_e;
 
   typedef struct packed {
     l2_gnt_op_e             op;
     logic [TXN_ID_BITS-1:0] id;
-    mesi_e                  state;  // S, E or M for GrantData, M for Grant
+    mesi_e                  state;  // S, E or M for GrantData
     logic                   error;
     logic                   beat;
     logic                   last;

@@ -34,33 +34,37 @@ module tb_mshr;
   // ===========================================================================
   // Clock, reset, DUT
   // ===========================================================================
-  logic                        clk;
-  logic                        rst_n;
+  logic                         clk;
+  logic                         rst_n;
 
-  miss_req_t  [LOAD_PIPES-1:0] miss_req;
-  miss_rsp_t  [LOAD_PIPES-1:0] miss_rsp;
-  own_req_t                    own_req;
-  logic                        own_req_ready;
-  own_rsp_t                    own_rsp;
-  mshr_wake_t                  wake;
-  logic                        release_pulse;
-  coh_req_t                    coh_req;
-  logic                        coh_ready;
-  coh_rsp_t                    coh_rsp;
-  dc_fill_t                    fill;
-  logic                        req_valid;
-  logic                        req_ready;
-  l2_req_t                     req;
-  logic                        rsp_valid;
-  logic                        rsp_ready;
-  l2_rsp_t                     rsp;
-  logic                        snp_valid;
-  logic                        snp_ready;
-  l2_snp_t                     snp;
-  logic                        gnt_valid;
-  logic                        gnt_ready;
-  l2_gnt_t                     gnt;
-  bus_error_t                  bus_error;
+  miss_req_t   [LOAD_PIPES-1:0] miss_req;
+  miss_rsp_t   [LOAD_PIPES-1:0] miss_rsp;
+  own_req_t                     own_req;
+  logic                         own_req_ready;
+  own_rsp_t                     own_rsp;
+  mshr_wake_t                   wake;
+  logic                         release_pulse;
+  coh_req_t                     coh_req;
+  logic                         coh_ready;
+  coh_rsp_t                     coh_rsp;
+  dc_fill_t                     fill;
+  logic                         req_valid;
+  logic                         req_ready;
+  l2_req_t                      req;
+  logic                         rsp_valid;
+  logic                         rsp_ready;
+  l2_rsp_t                      rsp;
+  logic                         snp_valid;
+  logic                         snp_ready;
+  l2_snp_t                      snp;
+  logic                         gnt_valid;
+  logic                         gnt_ready;
+  l2_gnt_t                      gnt;
+  logic                         ack_out_valid;
+  l2_ack_out_t                  ack_out;
+  logic                         ack_in_valid;
+  l2_ack_in_t                   ack_in;
+  bus_error_t                   bus_error;
 
   tnl_mshr #(
       .MSHR_ENTRIES(MSHR_ENTRIES),
@@ -70,32 +74,36 @@ module tb_mshr;
       .DCACHE_SETS (DCACHE_SETS),
       .SB_ENTRIES  (SB_ENTRIES)
   ) dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .miss_req_i     (miss_req),
-      .miss_rsp_o     (miss_rsp),
-      .own_req_i      (own_req),
-      .own_req_ready_o(own_req_ready),
-      .own_rsp_o      (own_rsp),
-      .wake_o         (wake),
-      .release_o      (release_pulse),
-      .coh_req_o      (coh_req),
-      .coh_ready_i    (coh_ready),
-      .coh_rsp_i      (coh_rsp),
-      .fill_o         (fill),
-      .l2_req_valid_o (req_valid),
-      .l2_req_ready_i (req_ready),
-      .l2_req_o       (req),
-      .l2_rsp_valid_o (rsp_valid),
-      .l2_rsp_ready_i (rsp_ready),
-      .l2_rsp_o       (rsp),
-      .l2_snp_valid_i (snp_valid),
-      .l2_snp_ready_o (snp_ready),
-      .l2_snp_i       (snp),
-      .l2_gnt_valid_i (gnt_valid),
-      .l2_gnt_ready_o (gnt_ready),
-      .l2_gnt_i       (gnt),
-      .bus_error_o    (bus_error)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .miss_req_i        (miss_req),
+      .miss_rsp_o        (miss_rsp),
+      .own_req_i         (own_req),
+      .own_req_ready_o   (own_req_ready),
+      .own_rsp_o         (own_rsp),
+      .wake_o            (wake),
+      .release_o         (release_pulse),
+      .coh_req_o         (coh_req),
+      .coh_ready_i       (coh_ready),
+      .coh_rsp_i         (coh_rsp),
+      .fill_o            (fill),
+      .l2_req_valid_o    (req_valid),
+      .l2_req_ready_i    (req_ready),
+      .l2_req_o          (req),
+      .l2_rsp_valid_o    (rsp_valid),
+      .l2_rsp_ready_i    (rsp_ready),
+      .l2_rsp_o          (rsp),
+      .l2_ack_out_valid_o(ack_out_valid),
+      .l2_ack_out_o      (ack_out),
+      .l2_snp_valid_i    (snp_valid),
+      .l2_snp_ready_o    (snp_ready),
+      .l2_snp_i          (snp),
+      .l2_gnt_valid_i    (gnt_valid),
+      .l2_gnt_ready_o    (gnt_ready),
+      .l2_gnt_i          (gnt),
+      .l2_ack_in_valid_i (ack_in_valid),
+      .l2_ack_in_i       (ack_in),
+      .bus_error_o       (bus_error)
   );
 
   initial clk = 1'b0;
@@ -180,11 +188,13 @@ module tb_mshr;
 
   home_req_t home_reqs[$];
   l2_gnt_t gnt_queue[$];
+  l2_ack_in_t ack_queue[$];
   wback_t wbacks[$];
   l2_snp_t snp_queue[$];
   other_txn_t other_txn[256];
   logic [7:0] next_snoop_id;
   int unsigned grant_pending_id[line_t];
+  line_t granted_line[int unsigned];
   logic grant_error[int unsigned];
   int unsigned bus_errors_expected[line_t];
 
@@ -581,6 +591,7 @@ module tb_mshr;
           home_reqs.delete(k);
           line_busy[hr.line]        = 1;
           grant_pending_id[hr.line] = hr.id;
+          granted_line[hr.id]       = hr.line;
           grant_error[hr.id]        = error;
           msg                       = '0;
           msg.id                    = TXN_ID_BITS'(hr.id);
@@ -595,11 +606,10 @@ module tb_mshr;
             end
           end else if (hr.op == REQ_UPGRADE && home_us[hr.line] == HOME_S) begin
             grants_nodata++;
-            msg.op           = GNT_GRANT;
-            msg.state        = MESI_M;
-            msg.last         = 1'b1;
             home_us[hr.line] = HOME_OWNER;
             others[hr.line]  = 0;
+            ack_queue.push_back('{op: ACK_GRANT, id: TXN_ID_BITS'(hr.id), error: 1'b0});
+            break;
           end else begin
             msg.op = GNT_DATA;
             if (hr.op == REQ_UPGRADE) upgrades++;
@@ -639,30 +649,17 @@ module tb_mshr;
 
       for (int k = 0; k < wbacks.size(); k++) begin
         if (wbacks[k].due <= cycle) begin
-          l2_gnt_t msg;
-          msg    = '0;
-          msg.op = GNT_WB_ACK;
-          msg.id = TXN_ID_BITS'(wbacks[k].id);
-          msg.last = 1'b1;
-          gnt_queue.push_back(msg);
+          ack_queue.push_back('{op: ACK_WB_ACK, id: TXN_ID_BITS'(wbacks[k].id), error: 1'b0});
           wbacks.delete(k);
           break;
         end
       end
 
-      // ---- L2 home: GNT (never waits) ----
+      // ---- L2 home: GNT (never waits) and ACK in ----
       if (gnt_valid && !gnt_ready) fail("GNT not ready out of reset");
       if (gnt_valid && gnt_ready) begin
-        if (gnt.op == GNT_WB_ACK) begin
-          if (!victim_of_id.exists(int'(gnt.id))) begin
-            fail($sformatf("WbAck for id %0d without a victim", gnt.id));
-          end else begin
-            evicting_id.delete(victim_of_id[int'(gnt.id)]);
-            victim_of_id.delete(int'(gnt.id));
-          end
-        end else if (gnt.last) begin
-          ack_owed[int'(gnt.id)] = 1'b1;
-        end
+        if (gnt.op != GNT_DATA) fail("GNT carries a message other than GrantData");
+        if (gnt.last) ack_owed[int'(gnt.id)] = 1'b1;
       end
       if (gnt_queue.size() != 0) begin
         gnt_valid <= 1'b1;
@@ -670,6 +667,43 @@ module tb_mshr;
       end else begin
         gnt_valid <= 1'b0;
         gnt       <= '0;
+      end
+
+      if (ack_in_valid) begin
+        if (ack_in.op == ACK_WB_ACK) begin
+          if (!victim_of_id.exists(int'(ack_in.id))) begin
+            fail($sformatf("WbAck for id %0d without a victim", ack_in.id));
+          end else begin
+            evicting_id.delete(victim_of_id[int'(ack_in.id)]);
+            victim_of_id.delete(int'(ack_in.id));
+          end
+        end else begin
+          ack_owed[int'(ack_in.id)] = 1'b1;
+        end
+      end
+      if (ack_queue.size() != 0) begin
+        ack_in_valid <= 1'b1;
+        ack_in       <= ack_queue.pop_front();
+      end else begin
+        ack_in_valid <= 1'b0;
+        ack_in       <= '0;
+      end
+
+      // ---- L2 home: ACK out, taken ahead of RSP ----
+      if (ack_out_valid) begin
+        int unsigned id;
+        line_t       line;
+        id = int'(ack_out.id);
+        if (!ack_owed.exists(id) || !ack_owed[id]) begin
+          fail($sformatf("GrantAck for id %0d without a grant", id));
+        end else begin
+          ack_owed[id] = 1'b0;
+          line = granted_line[id];
+          if (line_busy[line] != 1 || grant_pending_id[line] != id) begin
+            fail($sformatf("GrantAck for id %0d matches no granted line", id));
+          end
+          line_busy[line] = 0;
+        end
       end
 
       // ---- L2 home: other harts ----
@@ -716,6 +750,10 @@ module tb_mshr;
       // ---- L2 home: RSP ----
       if (rsp_valid && rsp_ready) begin
         if (rsp.beat && !rsp_have_first) fail("RSP second flit without a first");
+        if (!rsp.beat && line_busy.exists(rsp.line) && line_busy[rsp.line] == 1) begin
+          fail($sformatf("RSP %s for %h before the GrantAck of its grant", rsp.op.name(), rsp.line
+               ));
+        end
         if (!rsp.last) begin
           if (rsp_have_first || rsp.beat) fail("RSP flit order");
           rsp_first      = rsp;
@@ -769,16 +807,6 @@ module tb_mshr;
                 line_busy[rsp.line]          = 0;
                 other_txn[rsp.snoop_id].open = 1'b0;
               end
-            end
-            RSP_GRANT_ACK: begin
-              if (!ack_owed.exists(int'(rsp.id)) || !ack_owed[int'(rsp.id)]) begin
-                fail($sformatf("GrantAck for id %0d without a grant", rsp.id));
-              end
-              ack_owed[int'(rsp.id)] = 1'b0;
-              if (line_busy[rsp.line] != 1 || grant_pending_id[rsp.line] != int'(rsp.id)) begin
-                fail($sformatf("GrantAck for %h id %0d not expected", rsp.line, rsp.id));
-              end
-              line_busy[rsp.line] = 0;
             end
             RSP_WRITEBACK: begin
               writebacks++;
@@ -865,6 +893,12 @@ module tb_mshr;
         $display("[%0d] GNT %s id %0d st %s err %0d beat %0d", cycle, gnt.op.name(), gnt.id,
                  gnt.state.name(), gnt.error, gnt.beat);
       end
+      if (ack_in_valid) begin
+        $display("[%0d] ACKIN %s id %0d", cycle, ack_in.op.name(), ack_in.id);
+      end
+      if (ack_out_valid) begin
+        $display("[%0d] ACKOUT id %0d", cycle, ack_out.id);
+      end
       if (rsp_valid && rsp_ready) begin
         $display("[%0d] RSP %s id %0d snp %0d line %h sh %0d data %0d beat %0d", cycle,
                  rsp.op.name(), rsp.id, rsp.snoop_id, rsp.line, rsp.shared, rsp.has_data, rsp.beat);
@@ -919,6 +953,8 @@ module tb_mshr;
     snp            = '0;
     gnt_valid      = 1'b0;
     gnt            = '0;
+    ack_in_valid   = 1'b0;
+    ack_in         = '0;
     next_snoop_id  = '0;
     rsp_have_first = 1'b0;
     rsp_first      = '0;
@@ -977,6 +1013,7 @@ module tb_mshr;
     end
     if (sb_any_busy()) fail("ownership request never answered");
     if (home_reqs.size() != 0 || gnt_queue.size() != 0 || wbacks.size() != 0 ||
+        ack_queue.size() != 0 ||
         snp_queue.size() != 0) begin
       fail("L2 home still has work after the drain");
     end
