@@ -56,6 +56,11 @@ module tnl_mshr
     input  logic        l2_ack_in_valid_i,
     input  l2_ack_in_t  l2_ack_in_i,
 
+    // Uncached accesses
+    input  io_req_t io_req_i,
+    output logic    io_req_ready_o,
+    output io_rsp_t io_rsp_o,
+
     // Imprecise errors
     output bus_error_t bus_error_o
 );
@@ -74,6 +79,7 @@ module tnl_mshr
   localparam int unsigned LINE_BITS = LINE_BYTES * 8;
   localparam int unsigned HIGH_BITS = SET_BITS - SET_W;
   localparam int unsigned EARLY_SLOTS = (MSHR_ENTRIES < MAX_SLOTS) ? MSHR_ENTRIES : MAX_SLOTS;
+  localparam logic [TXN_ID_BITS-1:0] IO_ID = '1;
 
   // Only the set index of the line is read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -166,18 +172,70 @@ module tnl_mshr
   logic            gnt_ready_q;
   logic            gnt_fire;
   logic            gnt_data;
+  logic            gnt_read_data;
   logic [ID_W-1:0] gnt_id;
   logic            grant_now;
   logic            wback_now;
+  logic            write_ack_now;
   logic [ID_W-1:0] ack_in_id;
 
   assign l2_gnt_ready_o = gnt_ready_q;
   assign gnt_fire       = l2_gnt_valid_i && gnt_ready_q;
   assign gnt_data       = gnt_fire && (l2_gnt_i.op == GNT_DATA);
+  assign gnt_read_data  = gnt_fire && (l2_gnt_i.op == GNT_READ_DATA);
   assign gnt_id         = l2_gnt_i.id[ID_W-1:0];
   assign ack_in_id      = l2_ack_in_i.id[ID_W-1:0];
   assign grant_now      = l2_ack_in_valid_i && (l2_ack_in_i.op == ACK_GRANT);
   assign wback_now      = l2_ack_in_valid_i && (l2_ack_in_i.op == ACK_WB_ACK);
+  assign write_ack_now  = l2_ack_in_valid_i && (l2_ack_in_i.op == ACK_WRITE_ACK);
+
+  // ===========================================================================
+  // Uncached accesses
+  // ===========================================================================
+  // One access at a time, under an ID above every MSHR ID. It waits in io_q
+  // for the REQ channel, where it goes ahead of the MSHRs.
+  io_req_t io_q;
+  logic    io_busy_q;
+  logic    io_take;
+  io_rsp_t io_rsp_q;
+  logic    io_error_now;
+  logic    io_error_held_q;
+
+  assign io_req_ready_o = gnt_ready_q && !io_q.valid && !io_busy_q && !io_error_held_q;
+  assign io_error_now   = write_ack_now && l2_ack_in_i.error;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      io_q      <= '0;
+      io_busy_q <= 1'b0;
+      io_rsp_q  <= '0;
+    end else begin
+      if (io_req_i.valid && io_req_ready_o) begin
+        io_q <= io_req_i;
+      end else if (io_take) begin
+        io_q.valid <= 1'b0;
+      end
+      if (io_take) begin
+        io_busy_q <= 1'b1;
+      end else if (gnt_read_data || write_ack_now) begin
+        io_busy_q <= 1'b0;
+      end
+
+      io_rsp_q <= '0;
+      if (gnt_read_data) begin
+        io_rsp_q.valid <= 1'b1;
+        io_rsp_q.op    <= IO_READ;
+        io_rsp_q.error <= l2_gnt_i.error;
+        io_rsp_q.data  <= l2_gnt_i.data[XLEN-1:0];
+      end else if (write_ack_now) begin
+        io_rsp_q.valid <= 1'b1;
+        io_rsp_q.op    <= IO_WRITE;
+        io_rsp_q.error <= l2_ack_in_i.error;
+      end
+    end
+  end
+
+  assign io_rsp_o = io_rsp_q;
 
   // ===========================================================================
   // Request intake
@@ -468,6 +526,9 @@ module tnl_mshr
       .req_take_o               (req_take),
       .req_direct_o             (req_direct),
       .req_direct_id_o          (req_direct_id),
+      .io_i                     (io_q),
+      .io_id_i                  (IO_ID),
+      .io_take_o                (io_take),
       .l2_rsp_valid_o           (l2_rsp_valid_o),
       .l2_rsp_ready_i           (l2_rsp_ready_i),
       .l2_rsp_o                 (l2_rsp_o),
@@ -527,6 +588,10 @@ module tnl_mshr
 
   logic                          release_q;
   bus_error_t                    bus_error_q;
+  logic                          store_error;
+
+  assign store_error = gnt_data && l2_gnt_i.last && (l2_gnt_i.error || entry_q[gnt_id].error) &&
+                       (entry_q[gnt_id].op != REQ_READ_SHARED);
 
   always_comb begin
     for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
@@ -582,14 +647,15 @@ module tnl_mshr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wake_q       <= '0;
-      own_rsp_q    <= '0;
-      release_q    <= 1'b0;
-      bus_error_q  <= '0;
-      gnt_ready_q  <= 1'b0;
-      hold_valid_q <= '0;
-      hold_line_q  <= '0;
-      hold_way_q   <= '0;
+      wake_q          <= '0;
+      own_rsp_q       <= '0;
+      release_q       <= 1'b0;
+      bus_error_q     <= '0;
+      io_error_held_q <= 1'b0;
+      gnt_ready_q     <= 1'b0;
+      hold_valid_q    <= '0;
+      hold_line_q     <= '0;
+      hold_way_q      <= '0;
     end else begin
       gnt_ready_q <= 1'b1;
       release_q <= |free_now;
@@ -614,11 +680,16 @@ module tnl_mshr
         own_rsp_q.error <= entry_q[own_arb_index].own_error;
       end
 
-      bus_error_q <= '0;
-      if (gnt_data && l2_gnt_i.last &&
-          (l2_gnt_i.error || entry_q[gnt_id].error) && entry_q[gnt_id].op != REQ_READ_SHARED) begin
+      // A refused uncached write that meets a refused store grant waits a cycle
+      bus_error_q     <= '0;
+      io_error_held_q <= 1'b0;
+      if (store_error) begin
         bus_error_q.valid <= 1'b1;
         bus_error_q.addr  <= {entry_q[gnt_id].line, {LINE_OFF_BITS{1'b0}}};
+        io_error_held_q   <= io_error_now || io_error_held_q;
+      end else if (io_error_now || io_error_held_q) begin
+        bus_error_q.valid <= 1'b1;
+        bus_error_q.addr  <= io_q.addr;
       end
 
       hold_valid_q <= {hold_valid_q[HOLD_CYCLES-2:0], hold_push};
@@ -703,14 +774,18 @@ module tnl_mshr
   // Assertions
   // ===========================================================================
   `TNL_ASSERT(a_gnt_ready_out_of_reset, $past(rst_ni) |-> l2_gnt_ready_o)
-  `TNL_ASSERT(a_gnt_known_op, gnt_fire |-> (l2_gnt_i.op == GNT_DATA))
-  `TNL_ASSERT(a_ack_in_known_op,
-              l2_ack_in_valid_i |-> (l2_ack_in_i.op == ACK_GRANT || l2_ack_in_i.op == ACK_WB_ACK))
   `TNL_ASSERT(a_ack_in_error_write_only,
               (l2_ack_in_valid_i && l2_ack_in_i.error) |-> (l2_ack_in_i.op == ACK_WRITE_ACK))
-  `TNL_ASSERT(a_ack_in_id_range,
-              l2_ack_in_valid_i |-> ({{(TXN_ID_BITS - ID_W) {1'b0}}, ack_in_id} == l2_ack_in_i.id))
-  `TNL_ASSERT(a_gnt_id_range, gnt_fire |-> ({{(TXN_ID_BITS - ID_W) {1'b0}}, gnt_id} == l2_gnt_i.id))
+  `TNL_ASSERT(
+      a_ack_in_id_range,
+      (grant_now || wback_now) |-> ({{(TXN_ID_BITS - ID_W) {1'b0}}, ack_in_id} == l2_ack_in_i.id))
+  `TNL_ASSERT(a_read_data_expected,
+              gnt_read_data |-> (io_busy_q && io_q.op == IO_READ && l2_gnt_i.id == IO_ID))
+  `TNL_ASSERT(a_write_ack_expected,
+              write_ack_now |-> (io_busy_q && io_q.op == IO_WRITE && l2_ack_in_i.id == IO_ID))
+  `TNL_ASSERT(a_io_id_unused, MSHR_ENTRIES <= int'(IO_ID))
+  `TNL_ASSERT_HANDSHAKE(a_io_req_stable, io_req_i.valid, io_req_ready_o, io_req_i)
+  `TNL_ASSERT(a_gnt_id_range, gnt_data |-> ({{(TXN_ID_BITS - ID_W) {1'b0}}, gnt_id} == l2_gnt_i.id))
   `TNL_ASSERT_HANDSHAKE(a_coh_stable, coh_req_o.valid, coh_ready_i, coh_req_o)
   `TNL_ASSERT(a_own_rsp_owner, own_arb_valid |-> (own_bit != '0))
 

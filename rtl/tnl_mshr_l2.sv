@@ -35,6 +35,9 @@ module tnl_mshr_l2
     output logic    [MSHR_ENTRIES-1:0] req_take_o,
     output logic                       req_direct_o,
     output logic    [        ID_W-1:0] req_direct_id_o,
+    input  io_req_t                    io_i,
+    input  logic    [ TXN_ID_BITS-1:0] io_id_i,
+    output logic                       io_take_o,
 
     // RSP channel
     output logic                             l2_rsp_valid_o,
@@ -135,7 +138,8 @@ module tnl_mshr_l2
       .grant_o(req_arb_grant)
   );
 
-  assign req_take_any = req_load && req_arb_valid;
+  assign io_take_o    = req_load && io_i.valid;
+  assign req_take_any = req_load && req_arb_valid && !io_i.valid;
   assign req_take_o   = req_take_any ? req_arb_grant : '0;
 
   // A load allocation with the REQ register idle sends its REQ at once
@@ -143,7 +147,7 @@ module tnl_mshr_l2
     req_direct_o    = 1'b0;
     req_direct_id_o = '0;
     req_direct_line = '0;
-    if (req_load && !req_arb_valid && slot_free_i) begin
+    if (req_load && !req_arb_valid && !io_i.valid && slot_free_i) begin
       for (int unsigned r = 1; r < REQUESTERS; r++) begin
         if (!req_direct_o && intake_kind_i[r] == INTAKE_ALLOC && !victim_busy_i[set_of(
                 intake_line_i[r]
@@ -161,9 +165,16 @@ module tnl_mshr_l2
       req_valid_q <= 1'b0;
       req_q       <= '0;
     end else if (req_load) begin
-      req_valid_q <= req_take_any || req_direct_o;
+      req_valid_q <= io_take_o || req_take_any || req_direct_o;
       req_q       <= '0;
-      if (req_take_any) begin
+      if (io_take_o) begin
+        req_q.op   <= (io_i.op == IO_READ) ? REQ_READ_NOSNOOP : REQ_WRITE_NOSNOOP;
+        req_q.id   <= io_id_i;
+        req_q.addr <= io_i.addr;
+        req_q.size <= io_i.size;
+        req_q.mask <= io_i.mask;
+        req_q.data <= io_i.data;
+      end else if (req_take_any) begin
         req_q.op   <= entry_i[req_arb_index].op;
         req_q.id   <= TXN_ID_BITS'(req_arb_index);
         req_q.addr <= {entry_i[req_arb_index].line, {LINE_OFF_BITS{1'b0}}};

@@ -65,6 +65,9 @@ module tb_mshr;
   logic                         ack_in_valid;
   l2_ack_in_t                   ack_in;
   bus_error_t                   bus_error;
+  io_req_t                      io_req;
+  logic                         io_req_ready;
+  io_rsp_t                      io_rsp;
 
   tnl_mshr #(
       .MSHR_ENTRIES(MSHR_ENTRIES),
@@ -103,6 +106,9 @@ module tb_mshr;
       .l2_gnt_i          (gnt),
       .l2_ack_in_valid_i (ack_in_valid),
       .l2_ack_in_i       (ack_in),
+      .io_req_i          (io_req),
+      .io_req_ready_o    (io_req_ready),
+      .io_rsp_o          (io_rsp),
       .bus_error_o       (bus_error)
   );
 
@@ -202,6 +208,23 @@ module tb_mshr;
   int unsigned evicting_id[line_t];  // victim line -> id until WbAck
   line_t victim_of_id[int unsigned];
   logic ack_owed[int unsigned];  // grant given, GrantAck not seen
+
+  // Uncached accesses: the one in flight and what the home answered
+  typedef struct {
+    io_req_t     req;
+    int unsigned due;
+    logic        sent;
+    logic        answered;
+    logic        error;
+    logic [63:0] data;
+  } io_txn_t;
+
+  io_txn_t io_txn;
+  logic io_open;
+  logic [PA_BITS-1:0] io_errors_expected[$];
+  int unsigned io_reads;
+  int unsigned io_writes;
+  int unsigned io_errors;
 
   // RSP message assembly
   l2_rsp_t rsp_first;
@@ -548,8 +571,50 @@ module tb_mshr;
         end
       end
 
+      // ---- uncached accesses ----
+      if (io_rsp.valid) begin
+        if (!io_open || !io_txn.answered) begin
+          fail("uncached response without an access");
+        end else begin
+          if (io_rsp.op != io_txn.req.op || io_rsp.error != io_txn.error ||
+              (io_rsp.op == IO_READ && io_rsp.data != io_txn.data)) begin
+            fail($sformatf(
+                 "uncached %s response at %h differs from the home's",
+                 io_rsp.op.name(),
+                 io_txn.req.addr
+                 ));
+          end
+          if (io_rsp.op == IO_READ) io_reads++;
+          else io_writes++;
+          if (io_rsp.error) io_errors++;
+          io_open = 1'b0;
+        end
+      end
+      if (io_req.valid && io_req_ready) begin
+        io_req <= '0;
+      end else if (!io_open && stimulus_on && STREAM == 0 && chance(2) != 0) begin
+        io_req_t request;
+        request = '0;
+        request.valid = 1'b1;
+        request.op = io_op_e'($urandom % 2);
+        request.size = mem_size_e'($urandom % 4);
+        request.addr  = {4'h8, 37'($urandom), 3'h0} | PA_BITS'($urandom % 8 & ~((1 << request.size) - 1));
+        request.mask = 8'(size_mask(request.size, request.addr[2:0]));
+        request.data = {$urandom, $urandom};
+        io_req <= request;
+        io_txn  = '{req: request, due: 0, sent: 1'b0, answered: 1'b0, error: 1'b0, data: '0};
+        io_open = 1'b1;
+      end
+      if (io_open && !io_txn.answered && cycle > io_txn.due + WATCHDOG && io_txn.sent) begin
+        fail("uncached access never answered");
+        io_open = 1'b0;
+      end
+
       // ---- bus error ----
-      if (bus_error.valid) begin
+      if (bus_error.valid && io_errors_expected.size() != 0 &&
+          bus_error.addr == io_errors_expected[0]) begin
+        void'(io_errors_expected.pop_front());
+      end else if (bus_error.valid) begin
         line_t line;
         line = bus_error.addr[PA_BITS-1:LINE_OFF_BITS];
         if (bus_error.addr[LINE_OFF_BITS-1:0] != 0 || !bus_errors_expected.exists(
@@ -562,7 +627,23 @@ module tb_mshr;
       end
 
       // ---- L2 home: REQ ----
-      if (req_valid && req_ready) begin
+      if (req_valid && req_ready && req.op inside {REQ_READ_NOSNOOP, REQ_WRITE_NOSNOOP}) begin
+        if (int'(req.id) < MSHR_ENTRIES) fail($sformatf("uncached REQ uses MSHR id %0d", req.id));
+        if (!io_open || io_txn.sent) begin
+          fail("uncached REQ that was not requested");
+        end else if (req.addr != io_txn.req.addr || req.size != io_txn.req.size ||
+                     req.mask != io_txn.req.mask ||
+                     (req.op == REQ_WRITE_NOSNOOP) != (io_txn.req.op == IO_WRITE) ||
+                     (req.op == REQ_WRITE_NOSNOOP && req.data != io_txn.req.data)) begin
+          fail($sformatf("uncached REQ %s at %h differs from the request", req.op.name(), req.addr
+               ));
+        end
+        io_txn.sent = 1'b1;
+        io_txn.due = cycle + 1 + ($urandom % LATENCY);
+        io_txn.error = logic'(chance(10));
+        io_txn.data = {$urandom, $urandom};
+        io_txn.req.valid = 1'b0;
+      end else if (req_valid && req_ready) begin
         line_t line;
         line = req.addr[PA_BITS-1:LINE_OFF_BITS];
         void'(ref_of(line));
@@ -655,11 +736,27 @@ module tb_mshr;
         end
       end
 
+      if (io_open && io_txn.sent && !io_txn.answered && io_txn.due <= cycle) begin
+        io_txn.answered = 1'b1;
+        if (io_txn.req.op == IO_READ) begin
+          l2_gnt_t msg;
+          msg       = '0;
+          msg.op    = GNT_READ_DATA;
+          msg.id    = '1;
+          msg.error = io_txn.error;
+          msg.last  = 1'b1;
+          msg.data  = BEAT_BITS'(io_txn.data);
+          gnt_queue.push_back(msg);
+        end else begin
+          ack_queue.push_back('{op: ACK_WRITE_ACK, id: '1, error: io_txn.error});
+          if (io_txn.error) io_errors_expected.push_back(io_txn.req.addr);
+        end
+      end
+
       // ---- L2 home: GNT (never waits) and ACK in ----
       if (gnt_valid && !gnt_ready) fail("GNT not ready out of reset");
       if (gnt_valid && gnt_ready) begin
-        if (gnt.op != GNT_DATA) fail("GNT carries a message other than GrantData");
-        if (gnt.last) ack_owed[int'(gnt.id)] = 1'b1;
+        if (gnt.op == GNT_DATA && gnt.last) ack_owed[int'(gnt.id)] = 1'b1;
       end
       if (gnt_queue.size() != 0) begin
         gnt_valid <= 1'b1;
@@ -677,7 +774,7 @@ module tb_mshr;
             evicting_id.delete(victim_of_id[int'(ack_in.id)]);
             victim_of_id.delete(int'(ack_in.id));
           end
-        end else begin
+        end else if (ack_in.op == ACK_GRANT) begin
           ack_owed[int'(ack_in.id)] = 1'b1;
         end
       end
@@ -954,6 +1051,11 @@ module tb_mshr;
     gnt_valid      = 1'b0;
     gnt            = '0;
     ack_in_valid   = 1'b0;
+    io_req         = '0;
+    io_open        = 1'b0;
+    io_reads       = 0;
+    io_writes      = 0;
+    io_errors      = 0;
     ack_in         = '0;
     next_snoop_id  = '0;
     rsp_have_first = 1'b0;
@@ -1012,6 +1114,8 @@ module tb_mshr;
       if (pipe_pending[p]) fail($sformatf("pipe %0d request never accepted", p));
     end
     if (sb_any_busy()) fail("ownership request never answered");
+    if (io_open) fail("uncached access never completed");
+    if (io_errors_expected.size() != 0) fail("refused uncached write without a bus error");
     if (home_reqs.size() != 0 || gnt_queue.size() != 0 || wbacks.size() != 0 ||
         ack_queue.size() != 0 ||
         snp_queue.size() != 0) begin
@@ -1049,6 +1153,8 @@ module tb_mshr;
     $display(
         "cover: snoop took WBB data %0d, snoop to MSHR line %0d, snoop retry %0d, blocked %0d, FULL %0d",
         cover_wbb_claim, cover_snoop_on_mshr, cover_snoop_retry, cover_blocked, cover_full);
+    $display("uncached reads %0d writes %0d errors %0d", io_reads, io_writes, io_errors);
+    if (STREAM == 0 && io_reads + io_writes == 0) fail("no uncached access completed");
     if (STREAM != 0) begin
       $display("fill rate %0.3f line fills per cycle (cycles 2000 to 12000, L2 latency %0d)",
                real'(fills_window) / 10000.0, LATENCY);
