@@ -22,9 +22,12 @@ module tnl_dcache
     input dc_fill_t fill_i,
 
     // Store-buffer drain
-    input  dc_drain_req_t                drain_i,
-    output logic          [DC_BANKS-1:0] drain_gnt_o,
-    input  dc_lock_t                     sb_lock_i,
+    input  dc_drain_req_t                  drain_i,
+    output logic            [DC_BANKS-1:0] drain_gnt_o,
+    output dc_drain_rdata_t                drain_rdata_o,
+    input  dc_lock_t                       sb_lock_i,
+    input  dc_lock_t                       amo_lock_i,
+    output lock_wait_t                     lock_wait_o,
 
     // Coherence operations
     input  coh_req_t coh_req_i,
@@ -100,10 +103,11 @@ module tnl_dcache
   // ===========================================================================
   // Load S1: tag port and bank read arbitration
   // ===========================================================================
-  // The coherence line read takes every bank. Otherwise the lowest pipe
-  // asking for a bank sets its row, and any pipe asking for the same row
-  // shares the read.
+  // The coherence line read takes every bank, then a drain read takes its
+  // bank. Otherwise the lowest pipe asking for a bank sets its row, and any
+  // pipe asking for the same row shares the read.
   logic  [   DC_BANKS-1:0]                                bank_claimed;
+  logic  [   DC_BANKS-1:0]                                drain_read_gnt;
 
   always_comb begin
     bank_claimed  = '0;
@@ -112,6 +116,12 @@ module tnl_dcache
       bank_claimed = '1;
       for (int unsigned bank = 0; bank < DC_BANKS; bank++) begin
         bank_read_row[bank] = coh_data_read_set;
+      end
+    end
+    for (int unsigned bank = 0; bank < DC_BANKS; bank++) begin
+      if (drain_read_gnt[bank]) begin
+        bank_claimed[bank]  = 1'b1;
+        bank_read_row[bank] = drain_i.set[SET_W-1:0];
       end
     end
     for (int unsigned pipe = 0; pipe < LOAD_PIPES; pipe++) begin
@@ -123,7 +133,7 @@ module tnl_dcache
   end
 
   always_comb begin
-    bank_read = coh_data_read ? '1 : '0;
+    bank_read = (coh_data_read ? '1 : '0) | drain_read_gnt;
     for (int unsigned pipe = 0; pipe < LOAD_PIPES; pipe++) begin
       load_gnt_o[pipe] = active_q && load_req_i[pipe].valid && !tag_write
                          && (bank_read_row[load_req_i[pipe].bank]
@@ -205,7 +215,7 @@ module tnl_dcache
   // one and the urgent flag is not needed here
   logic unused_drain_urgent;
 
-  assign unused_drain_urgent = ^{drain_i.urgent, drain_i.read};
+  assign unused_drain_urgent = drain_i.urgent;
 
   dc_fill_t                          fill_q;
   logic     [DC_BANKS-1:0]           fill_next;
@@ -217,10 +227,46 @@ module tnl_dcache
 
   always_comb begin
     for (int unsigned bank = 0; bank < DC_BANKS; bank++) begin
-      fill_next[bank]   = fill_i.valid && (fill_i.beat == 1'(bank / BEAT_BANKS));
-      drain_gnt_o[bank] = active_q && drain_i.valid[bank] && !fill_next[bank] && !drain_block;
+      fill_next[bank] = fill_i.valid && (fill_i.beat == 1'(bank / BEAT_BANKS));
+      drain_read_gnt[bank] = active_q && drain_i.read && drain_i.valid[bank] && !coh_data_read &&
+                             !drain_block;
+      drain_gnt_o[bank]    = drain_i.read ? drain_read_gnt[bank] :
+                             (active_q && drain_i.valid[bank] && !fill_next[bank] && !drain_block);
     end
   end
+
+  // ===========================================================================
+  // Drain read: word returned two cycles after the grant
+  // ===========================================================================
+  logic                               read_s1_q;
+  logic            [DC_BANK_BITS-1:0] read_bank_q;
+  logic            [       WAY_W-1:0] read_way_q;
+  dc_drain_rdata_t                    drain_rdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_s1_q     <= 1'b0;
+      read_bank_q   <= '0;
+      read_way_q    <= '0;
+      drain_rdata_q <= '0;
+    end else begin
+      read_s1_q <= drain_read_gnt != '0;
+      for (int unsigned bank = 0; bank < DC_BANKS; bank++) begin
+        if (drain_read_gnt[bank]) begin
+          read_bank_q <= DC_BANK_BITS'(bank);
+        end
+      end
+      if (drain_read_gnt != '0) begin
+        read_way_q <= drain_i.way[WAY_W-1:0];
+      end
+      drain_rdata_q.valid <= read_s1_q;
+      if (read_s1_q) begin
+        drain_rdata_q.data <= bank_data[read_bank_q][read_way_q];
+      end
+    end
+  end
+
+  assign drain_rdata_o = drain_rdata_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -232,14 +278,14 @@ module tnl_dcache
       drain_data_q  <= '0;
     end else begin
       fill_q.valid  <= fill_i.valid && active_q;
-      drain_valid_q <= drain_gnt_o;
+      drain_valid_q <= drain_i.read ? '0 : drain_gnt_o;
       if (fill_i.valid) begin
         fill_q.set  <= fill_i.set;
         fill_q.way  <= fill_i.way;
         fill_q.beat <= fill_i.beat;
         fill_q.data <= fill_i.data;
       end
-      if (drain_gnt_o != '0) begin
+      if (drain_gnt_o != '0 && !drain_i.read) begin
         drain_set_q <= drain_i.set[SET_W-1:0];
         drain_way_q <= drain_i.way[WAY_W-1:0];
         for (int unsigned bank = 0; bank < DC_BANKS; bank++) begin
@@ -323,6 +369,8 @@ module tnl_dcache
       .data_read_set_o  (coh_data_read_set),
       .data_i           (bank_data),
       .sb_lock_i        (sb_lock_i),
+      .amo_lock_i       (amo_lock_i),
+      .lock_wait_o      (lock_wait_o),
       .drain_write_i    (drain_valid_q != '0),
       .drain_write_set_i(drain_set_q),
       .drain_write_way_i(drain_way_q),
@@ -348,6 +396,10 @@ module tnl_dcache
   `TNL_ASSERT(fill_into_invalid_way,
               fill_i.valid |-> (line_state[fill_i.set[SET_W-1:0]][fill_i.way[WAY_W-1:0]] == MESI_I))
   `TNL_ASSERT(drain_way_in_range, (drain_i.valid != '0) |-> (int'(drain_i.way) < DCACHE_WAYS))
+  `TNL_ASSERT(drain_read_one_bank, drain_i.read |-> $onehot(drain_i.valid))
+  `TNL_ASSERT(
+      drain_read_owned_line,
+      (drain_read_gnt != '0) |-> (line_state[drain_i.set[SET_W-1:0]][drain_i.way[WAY_W-1:0]] inside {MESI_E, MESI_M}))
   `TNL_ASSERT(
       fill_drain_write_conflict,
       (fill_q.valid && (drain_valid_q != '0)) |-> ((drain_valid_q & (fill_q.beat ? 8'hf0 : 8'h0f)) == '0))

@@ -36,12 +36,14 @@ module tnl_dcache_coh
     input  logic [DC_BANKS-1:0][DCACHE_WAYS-1:0][XLEN-1:0] data_i,
 
     // Locks and store-buffer drain
-    input  dc_lock_t             sb_lock_i,
-    input  logic                 drain_write_i,
-    input  logic     [SET_W-1:0] drain_write_set_i,
-    input  logic     [WAY_W-1:0] drain_write_way_i,
-    input  logic     [SET_W-1:0] drain_set_i,
-    output logic                 drain_block_o,
+    input  dc_lock_t               sb_lock_i,
+    input  dc_lock_t               amo_lock_i,
+    output lock_wait_t             lock_wait_o,
+    input  logic                   drain_write_i,
+    input  logic       [SET_W-1:0] drain_write_set_i,
+    input  logic       [WAY_W-1:0] drain_write_way_i,
+    input  logic       [SET_W-1:0] drain_set_i,
+    output logic                   drain_block_o,
 
     // Load hits for replacement
     input logic [LOAD_PIPES-1:0]            load_touch_i,
@@ -148,6 +150,8 @@ module tnl_dcache_coh
       hit_vec[way] = valid_vec[way] && (tag_row_i[way] == b_tag) && (high_q[b_set][way] == b_high);
       lock_vec[way]     = (sb_lock_i.valid && (sb_lock_i.set[SET_W-1:0] == b_set)
                            && (sb_lock_i.way == WAY_BITS'(way)))
+                          || (amo_lock_i.valid && (amo_lock_i.set[SET_W-1:0] == b_set)
+                           && (amo_lock_i.way == WAY_BITS'(way)))
                           || (drain_write_i && (drain_write_set_i == b_set)
                            && (drain_write_way_i == WAY_W'(way)));
       shadow_vec[way] = 1'b0;
@@ -331,15 +335,21 @@ module tnl_dcache_coh
     end
   end
 
+  lock_wait_t lock_wait_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      event_q <= '0;
+      event_q     <= '0;
+      lock_wait_q <= '0;
     end else begin
-      event_q <= event_d;
+      event_q           <= event_d;
+      lock_wait_q.valid <= b_valid_q && is_snoop && b_retry;
+      lock_wait_q.line  <= b_req_q.line;
     end
   end
 
   assign line_event_o = event_q;
+  assign lock_wait_o  = lock_wait_q;
 
   // ===========================================================================
   // Stage C: line data and response

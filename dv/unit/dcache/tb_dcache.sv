@@ -39,16 +39,16 @@ module tb_dcache;
   } coh_item_t;
 
   typedef struct {
-    int unsigned due;
-    coh_op_e     op;
-    logic [4:0]  id;
-    logic        retry;
-    logic        hit;
-    int unsigned way;
-    mesi_e       state;
-    logic [31:0] tag;
+    int unsigned  due;
+    coh_op_e      op;
+    logic [4:0]   id;
+    logic         retry;
+    logic         hit;
+    int unsigned  way;
+    mesi_e        state;
+    logic [31:0]  tag;
     logic [511:0] data;
-    coh_item_t   item;
+    coh_item_t    item;
   } coh_expect_t;
 
   typedef struct {
@@ -74,40 +74,46 @@ module tb_dcache;
   // ===========================================================================
   // DUT
   // ===========================================================================
-  logic                                     clk_i;
-  logic                                     rst_ni;
-  dc_load_req_t  [LOAD_PIPES-1:0]           load_req;
-  logic          [LOAD_PIPES-1:0]           load_gnt;
-  logic          [LOAD_PIPES-1:0][PPN_BITS-1:0] load_ppn;
-  dc_load_rsp_t  [LOAD_PIPES-1:0]           load_rsp;
-  dc_fill_t                                 fill;
-  dc_drain_req_t                            drain;
-  logic          [DC_BANKS-1:0]             drain_gnt;
-  dc_lock_t                                 sb_lock;
-  coh_req_t                                 coh_req;
-  logic                                     coh_ready;
-  coh_rsp_t                                 coh_rsp;
-  line_event_t                              line_event;
+  logic                                           clk_i;
+  logic                                           rst_ni;
+  dc_load_req_t    [LOAD_PIPES-1:0]               load_req;
+  logic            [LOAD_PIPES-1:0]               load_gnt;
+  logic            [LOAD_PIPES-1:0][PPN_BITS-1:0] load_ppn;
+  dc_load_rsp_t    [LOAD_PIPES-1:0]               load_rsp;
+  dc_fill_t                                       fill;
+  dc_drain_req_t                                  drain;
+  logic            [  DC_BANKS-1:0]               drain_gnt;
+  dc_lock_t                                       sb_lock;
+  dc_lock_t                                       amo_lock;
+  dc_drain_rdata_t                                drain_rdata;
+  lock_wait_t                                     lock_wait;
+  coh_req_t                                       coh_req;
+  logic                                           coh_ready;
+  coh_rsp_t                                       coh_rsp;
+  line_event_t                                    line_event;
 
   tnl_dcache #(
-    .DCACHE_WAYS (DCACHE_WAYS),
-    .DCACHE_SETS (DCACHE_SETS),
-    .LOAD_PIPES  (LOAD_PIPES)
+      .DCACHE_WAYS(DCACHE_WAYS),
+      .DCACHE_SETS(DCACHE_SETS),
+      .LOAD_PIPES (LOAD_PIPES)
   ) u_dut (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .load_req_i   (load_req),
-    .load_gnt_o   (load_gnt),
-    .load_ppn_i   (load_ppn),
-    .load_rsp_o   (load_rsp),
-    .fill_i       (fill),
-    .drain_i      (drain),
-    .drain_gnt_o  (drain_gnt),
-    .sb_lock_i    (sb_lock),
-    .coh_req_i    (coh_req),
-    .coh_ready_o  (coh_ready),
-    .coh_rsp_o    (coh_rsp),
-    .line_event_o (line_event)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .load_req_i   (load_req),
+      .load_gnt_o   (load_gnt),
+      .load_ppn_i   (load_ppn),
+      .load_rsp_o   (load_rsp),
+      .fill_i       (fill),
+      .drain_i      (drain),
+      .drain_gnt_o  (drain_gnt),
+      .drain_rdata_o(drain_rdata),
+      .sb_lock_i    (sb_lock),
+      .amo_lock_i   (amo_lock),
+      .lock_wait_o  (lock_wait),
+      .coh_req_i    (coh_req),
+      .coh_ready_o  (coh_ready),
+      .coh_rsp_o    (coh_rsp),
+      .line_event_o (line_event)
   );
 
   initial clk_i = 1'b0;
@@ -116,18 +122,18 @@ module tb_dcache;
   // ===========================================================================
   // Reference model
   // ===========================================================================
-  mesi_e       m_state [DCACHE_SETS][DCACHE_WAYS];
-  logic [37:0] m_line  [DCACHE_SETS][DCACHE_WAYS];
-  logic [63:0] m_data  [DCACHE_SETS][DCACHE_WAYS][DC_BANKS];
-  bit          m_tree  [DCACHE_SETS][LEAVES];
-  touch_t      touches[$];
-  touch_t      shadow[$];
+  mesi_e              m_state         [DCACHE_SETS] [DCACHE_WAYS];
+  logic        [37:0] m_line          [DCACHE_SETS] [DCACHE_WAYS];
+  logic        [63:0] m_data          [DCACHE_SETS] [DCACHE_WAYS] [DC_BANKS];
+  bit                 m_tree          [DCACHE_SETS] [     LEAVES];
+  touch_t             touches         [          $];
+  touch_t             shadow          [          $];
 
-  int unsigned cycle;
-  int unsigned errors;
-  bit          active;
-  bit          install_pending;
-  logic [37:0] install_line;
+  int unsigned        cycle;
+  int unsigned        errors;
+  bit                 active;
+  bit                 install_pending;
+  logic        [37:0] install_line;
 
   // Counters
   int unsigned n_load_hit, n_load_miss, n_load_refused, n_drain_words, n_fill_beats;
@@ -206,59 +212,76 @@ module tb_dcache;
     AGENT_INSTALL
   } agent_state_e;
 
-  agent_state_e a_state [AGENTS];
-  logic [37:0]  a_line  [AGENTS];
-  int unsigned  a_way   [AGENTS];
-  bit           a_group [AGENTS];
-  logic [63:0]  a_words [AGENTS][DC_BANKS];
+  agent_state_e         a_state         [  AGENTS];
+  logic          [37:0] a_line          [  AGENTS];
+  int unsigned          a_way           [  AGENTS];
+  bit                   a_group         [  AGENTS];
+  logic          [63:0] a_words         [  AGENTS] [DC_BANKS];
 
-  coh_item_t    coh_queue[$];
-  logic [37:0]  upgrade_lines[$];
-  bit           coh_present;
-  coh_item_t    coh_item;
-  logic [4:0]   coh_id;
-  bit           b_valid;
-  coh_item_t    b_item;
-  logic [15:0]  b_exclude;
-  logic [4:0]   b_id;
-  coh_expect_t  rsp_expect[$];
-  event_expect_t event_expect[$];
-  bit           c_change;
-  int unsigned  c_set;
+  coh_item_t            coh_queue       [       $];
+  logic          [37:0] upgrade_lines   [       $];
+  bit                   coh_present;
+  coh_item_t            coh_item;
+  logic          [ 4:0] coh_id;
+  bit                   b_valid;
+  coh_item_t            b_item;
+  logic          [15:0] b_exclude;
+  logic          [ 4:0] b_id;
+  coh_expect_t          rsp_expect      [       $];
+  event_expect_t        event_expect    [       $];
+  bit                   c_change;
+  int unsigned          c_set;
 
-  dc_fill_t     fill_queue[$];
-  int unsigned  fill_agent_queue[$];
+  dc_fill_t             fill_queue      [       $];
+  int unsigned          fill_agent_queue[       $];
 
-  load_s2_t     s2_loads[$];
+  load_s2_t             s2_loads        [       $];
 
   // Store-buffer drainer
-  bit           d_active;
-  logic [37:0]  d_line;
-  int unsigned  d_set;
-  int unsigned  d_way;
-  logic [7:0]   d_remaining;
-  logic [7:0]   d_mask [DC_BANKS];
-  logic [63:0]  d_word [DC_BANKS];
-  bit           d_locked;
-  bit           d_unlock_next;
-  logic [7:0]   w_valid;
-  int unsigned  w_set;
-  int unsigned  w_way;
-  logic [7:0]   w_mask [DC_BANKS];
-  logic [63:0]  w_word [DC_BANKS];
+  bit                   d_active;
+  logic          [37:0] d_line;
+  int unsigned          d_set;
+  int unsigned          d_way;
+  logic          [ 7:0] d_remaining;
+  logic          [ 7:0] d_mask          [DC_BANKS];
+  logic          [63:0] d_word          [DC_BANKS];
+  bit                   d_locked;
+  bit                   d_unlock_next;
+  logic          [ 7:0] w_valid;
+  int unsigned          w_set;
+  int unsigned          w_way;
+  logic          [ 7:0] w_mask          [DC_BANKS];
+  logic          [63:0] w_word          [DC_BANKS];
 
-  // Plain line lock
-  int unsigned  l_cycles;
-  int unsigned  l_set;
-  int unsigned  l_way;
+  // Word read under the line lock
+  bit                   r_active;
+  int unsigned          r_set;
+  int unsigned          r_way;
+  int unsigned          r_bank;
+  int unsigned          r_hold;
+  typedef struct {
+    int unsigned due;
+    logic [63:0] data;
+  } read_expect_t;
+  read_expect_t  read_expect     [$];
+  event_expect_t lock_wait_expect[$];
+  int unsigned   n_drain_reads;
+  int unsigned   n_lock_waits;
+  int unsigned   n_amo_locks;
+
+  // Plain line lock, on the SB or the AMO lock port
+  bit            l_amo;
+  int unsigned   l_cycles;
+  int unsigned   l_set;
+  int unsigned   l_way;
 
   // Knobs by phase
-  int unsigned  p_load;
-  int unsigned  p_snoop;
-  int unsigned  p_mshr;
-  int unsigned  p_drain;
-  int unsigned  p_lock;
-  int unsigned  hot_sets;
+  int unsigned   p_load;
+  int unsigned   p_snoop;
+  int unsigned   p_mshr;
+  int unsigned   p_drain;
+  int unsigned   p_lock;
+  int unsigned   hot_sets;
 
   function automatic logic [31:0] pool_tag(int unsigned index);
     return 32'h0001_0000 + 32'(index * 32'h0000_1001);
@@ -307,19 +330,19 @@ module tb_dcache;
   // ===========================================================================
   function automatic void coh_stage_b(ref mesi_e new_state[DCACHE_WAYS], output bit update,
                                       output int unsigned update_way);
-    coh_expect_t wanted;
-    int unsigned set = set_of(b_item.line);
-    logic [15:0] lock_vec = '0;
-    logic [15:0] hit_vec = '0;
-    logic [15:0] valid_vec = '0;
-    logic [15:0] shadow_vec = '0;
-    logic [15:0] allowed;
-    logic [15:0] free_ways;
-    int          hit_way = -1;
-    mesi_e       old_state;
-    mesi_e       next_state;
-    bit          changes = 0;
-    int unsigned way = 0;
+    coh_expect_t        wanted;
+    int unsigned        set = set_of(b_item.line);
+    logic        [15:0] lock_vec = '0;
+    logic        [15:0] hit_vec = '0;
+    logic        [15:0] valid_vec = '0;
+    logic        [15:0] shadow_vec = '0;
+    logic        [15:0] allowed;
+    logic        [15:0] free_ways;
+    int                 hit_way = -1;
+    mesi_e              old_state;
+    mesi_e              next_state;
+    bit                 changes = 0;
+    int unsigned        way = 0;
 
     for (int unsigned index = 0; index < DCACHE_WAYS; index++) begin
       valid_vec[index] = (m_state[set][index] != MESI_I);
@@ -327,6 +350,8 @@ module tb_dcache;
       if (hit_vec[index]) hit_way = int'(index);
       lock_vec[index]  = (sb_lock.valid && int'(sb_lock.set[SET_W-1:0]) == set
                           && int'(sb_lock.way) == index)
+                         || (amo_lock.valid && int'(amo_lock.set[SET_W-1:0]) == set
+                          && int'(amo_lock.way) == index)
                          || (w_valid != 0 && w_set == set && w_way == index);
     end
     foreach (shadow[slot]) begin
@@ -368,6 +393,7 @@ module tb_dcache;
           if (lock_vec[hit_way]) begin
             wanted.retry = 1;
             n_snoop_retry++;
+            lock_wait_expect.push_back('{cycle + 1, LINE_EVENT_INVAL, b_item.line});
           end else begin
             n_snoop_hit++;
             next_state = (b_item.op == COH_SNP_SHARED) ? MESI_S : MESI_I;
@@ -423,16 +449,16 @@ module tb_dcache;
         if (last_install_cycle + 2 == cycle && last_install_set == set) n_install_pairs++;
         last_install_cycle = cycle;
         last_install_set   = set;
-        way          = b_item.way;
-        wanted.way   = way;
-        wanted.hit   = hit_vec[way];
-        wanted.state = m_state[set][way];
+        way                = b_item.way;
+        wanted.way         = way;
+        wanted.hit         = hit_vec[way];
+        wanted.state       = m_state[set][way];
         if ((hit_vec & ~(16'(1) << way)) != 0) fail("install would duplicate a line");
-        new_state[way] = b_item.state;
+        new_state[way]  = b_item.state;
         install_pending = 1;
         install_line    = b_item.line;
-        update         = 1;
-        update_way     = way;
+        update          = 1;
+        update_way      = way;
         touches.push_back('{cycle + 1, set, way, 1});
       end
       COH_SET_STATE: begin
@@ -558,8 +584,8 @@ module tb_dcache;
   endfunction
 
   function automatic void agent_install(int agent);
-    coh_item_t item;
-    mesi_e     state;
+    coh_item_t   item;
+    mesi_e       state;
     int unsigned choice = $urandom_range(2);
     case (choice)
       0:       state = MESI_S;
@@ -628,16 +654,16 @@ module tb_dcache;
     present = coh_queue.size() != 0 && !coh_present;
     if (present && coh_queue[0].op != COH_INSTALL) present = $urandom_range(3) != 0;
     if (present) begin
-      coh_item    = coh_queue.pop_front();
-      coh_present = 1'b1;
-      coh_id      = 5'(coh_id + 1);
-      coh_req     = '0;
-      coh_req.valid   = 1'b1;
-      coh_req.op      = coh_item.op;
-      coh_req.id      = coh_id;
-      coh_req.line    = coh_item.line;
-      coh_req.way     = WAY_BITS'(coh_item.way);
-      coh_req.state   = coh_item.state;
+      coh_item      = coh_queue.pop_front();
+      coh_present   = 1'b1;
+      coh_id        = 5'(coh_id + 1);
+      coh_req       = '0;
+      coh_req.valid = 1'b1;
+      coh_req.op    = coh_item.op;
+      coh_req.id    = coh_id;
+      coh_req.line  = coh_item.line;
+      coh_req.way   = WAY_BITS'(coh_item.way);
+      coh_req.state = coh_item.state;
       if (coh_item.op == COH_VICTIM) begin
         coh_req.exclude = reserved_ways(set_of(coh_item.line)) | coh_item.extra_exclude;
       end
@@ -702,24 +728,55 @@ module tb_dcache;
         l_cycles = $urandom_range(2, 12);
         l_set    = set;
         l_way    = way;
+        l_amo    = 1'($urandom);
+        if (l_amo) n_amo_locks++;
+      end
+    end
+    if (!d_active && !d_unlock_next && l_cycles == 0 && !r_active && r_hold == 0 && w_valid == 0
+        && $urandom_range(
+            99
+        ) < p_drain / 2) begin
+      int unsigned set;
+      int unsigned way;
+      if (random_present(set, way) && m_state[set][way] inside {MESI_M, MESI_E}) begin
+        r_active = 1'b1;
+        r_set    = set;
+        r_way    = way;
+        r_bank   = $urandom_range(DC_BANKS - 1);
       end
     end
     drain = '0;
-    if (d_active) begin
+    if (r_active) begin
+      drain.valid[r_bank] = 1'b1;
+      drain.read          = 1'b1;
+      drain.set           = SET_BITS'(m_line[r_set][r_way][5:0]);
+      drain.way           = WAY_BITS'(r_way);
+      drain.urgent        = 1'($urandom);
+      drain.data[r_bank]  = {$urandom, $urandom};
+    end else if (d_active) begin
       drain.valid = d_remaining;
-      drain.set   = SET_BITS'(d_line[5:0]);
-      drain.way   = WAY_BITS'(d_way);
+      drain.set = SET_BITS'(d_line[5:0]);
+      drain.way = WAY_BITS'(d_way);
       drain.urgent = 1'($urandom);
       for (int bank = 0; bank < DC_BANKS; bank++) begin
         drain.mask[bank] = d_mask[bank];
         drain.data[bank] = d_word[bank];
       end
     end
-    sb_lock = '0;
-    if (d_locked || d_unlock_next) begin
+    sb_lock  = '0;
+    amo_lock = '0;
+    if (r_active || r_hold != 0) begin
+      sb_lock.valid = 1'b1;
+      sb_lock.set   = SET_BITS'(r_set);
+      sb_lock.way   = WAY_BITS'(r_way);
+    end else if (d_locked || d_unlock_next) begin
       sb_lock.valid = 1'b1;
       sb_lock.set   = SET_BITS'(d_line[5:0]);
       sb_lock.way   = WAY_BITS'(d_way);
+    end else if (l_cycles != 0 && l_amo) begin
+      amo_lock.valid = 1'b1;
+      amo_lock.set   = SET_BITS'(l_set);
+      amo_lock.way   = WAY_BITS'(l_way);
     end else if (l_cycles != 0) begin
       sb_lock.valid = 1'b1;
       sb_lock.set   = SET_BITS'(l_set);
@@ -739,10 +796,10 @@ module tb_dcache;
     bit          expect_tag_write;
     bit          ready_expect;
     int unsigned b_set;
-    bit          claimed[DC_BANKS];
-    int unsigned row[DC_BANKS];
-    load_s2_t    next_loads[$];
-    mesi_e       new_state[DCACHE_WAYS];
+    bit          claimed          [   DC_BANKS];
+    int unsigned row              [   DC_BANKS];
+    load_s2_t    next_loads       [          $];
+    mesi_e       new_state        [DCACHE_WAYS];
     bit          update = 0;
     int unsigned update_way = 0;
     bit          block;
@@ -790,10 +847,10 @@ module tb_dcache;
              wanted.op.name(),
              wanted.item.line,
              rsp_summary(
-               coh_rsp.retry, coh_rsp.hit, coh_rsp.way, coh_rsp.state, coh_rsp.tag
+                 coh_rsp.retry, coh_rsp.hit, coh_rsp.way, coh_rsp.state, coh_rsp.tag
              ),
              rsp_summary(
-               wanted.retry, wanted.hit, wanted.way, wanted.state, wanted.tag
+                 wanted.retry, wanted.hit, wanted.way, wanted.state, wanted.tag
              )
              ));
       end
@@ -828,13 +885,35 @@ module tb_dcache;
       fail($sformatf("unexpected line event %h", line_event.line));
     end
 
+    if (lock_wait_expect.size() != 0 && lock_wait_expect[0].due == cycle) begin
+      event_expect_t wanted = lock_wait_expect.pop_front();
+      n_lock_waits++;
+      if (!lock_wait.valid || lock_wait.line != wanted.line) begin
+        fail($sformatf(
+             "lock_wait got v%b %h, expected %h", lock_wait.valid, lock_wait.line, wanted.line));
+      end
+    end else if (lock_wait.valid) begin
+      fail($sformatf("unexpected lock_wait %h", lock_wait.line));
+    end
+    if (read_expect.size() != 0 && read_expect[0].due == cycle) begin
+      read_expect_t wanted = read_expect.pop_front();
+      n_drain_reads++;
+      if (!drain_rdata.valid || drain_rdata.data != wanted.data) begin
+        fail($sformatf(
+             "drain read got v%b %h, expected %h", drain_rdata.valid, drain_rdata.data, wanted.data
+             ));
+      end
+    end else if (drain_rdata.valid) begin
+      fail("unexpected drain read data");
+    end
+
     // Load S2
     foreach (s2_loads[index]) begin
-      load_s2_t    load = s2_loads[index];
-      int unsigned set = int'(load.index[SET_W-1:0]);
-      logic [37:0] line = {load.ppn, load.index};
-      int          way = find_line(line);
-      dc_load_rsp_t rsp = load_rsp[load.pipe];
+      load_s2_t            load = s2_loads[index];
+      int unsigned         set = int'(load.index[SET_W-1:0]);
+      logic         [37:0] line = {load.ppn, load.index};
+      int                  way = find_line(line);
+      dc_load_rsp_t        rsp = load_rsp[load.pipe];
       if (way >= 0) begin
         n_load_hit++;
         if (!rsp.hit || int'(rsp.way) != way || rsp.state != m_state[set][way]
@@ -856,10 +935,14 @@ module tb_dcache;
       end
     end
 
-    // Load S1
+    // Load S1, after the coherence read and a drain read
     foreach (claimed[bank]) begin
       claimed[bank] = expect_data_read;
       row[bank]     = b_set;
+      if (drain.read && drain.valid[bank] && active && !block && !expect_data_read) begin
+        claimed[bank] = 1;
+        row[bank]     = int'(drain.set[SET_W-1:0]);
+      end
     end
     for (int pipe = 0; pipe < LOAD_PIPES; pipe++) begin
       if (load_req[pipe].valid && !claimed[load_req[pipe].bank]) begin
@@ -895,7 +978,8 @@ module tb_dcache;
     // Drain grants
     for (int bank = 0; bank < DC_BANKS; bank++) begin
       drain_gnt_expect[bank] = active && drain.valid[bank] && !block
-                               && !(fill.valid && fill.beat == 1'(bank / 4));
+                               && (drain.read ? !expect_data_read
+                                   : !(fill.valid && fill.beat == 1'(bank / 4)));
     end
     if (drain_gnt !== drain_gnt_expect) begin
       fail($sformatf("drain_gnt %b, expected %b", drain_gnt, drain_gnt_expect));
@@ -949,8 +1033,16 @@ module tb_dcache;
   endfunction
 
   function automatic void drainer_update();
+    // A read returns the word as it is after this edge's writes, two cycles on
+    if (r_hold != 0) r_hold--;
+    if (r_active && drain_gnt_expect != 0) begin
+      read_expect.push_back('{cycle + 2, m_data[r_set][r_way][r_bank]});
+      r_active = 0;
+      r_hold   = 2;
+    end
+
     // Words granted now are written at the next edge
-    w_valid = drain_gnt_expect & {8{active}};
+    w_valid = drain.read ? '0 : drain_gnt_expect & {8{active}};
     w_set   = int'(drain.set[SET_W-1:0]);
     w_way   = int'(drain.way);
     for (int bank = 0; bank < DC_BANKS; bank++) begin
@@ -995,14 +1087,19 @@ module tb_dcache;
     d_unlock_next = 0;
     w_valid       = 0;
     l_cycles      = 0;
-    fill_pending  = '0;
-    active        = 0;
-    load_req      = '0;
-    load_ppn      = '0;
-    fill          = '0;
-    drain         = '0;
-    sb_lock       = '0;
-    coh_req       = '0;
+    r_active      = 0;
+    r_hold        = 0;
+    read_expect.delete();
+    lock_wait_expect.delete();
+    fill_pending = '0;
+    active       = 0;
+    load_req     = '0;
+    load_ppn     = '0;
+    fill         = '0;
+    drain        = '0;
+    sb_lock      = '0;
+    amo_lock     = '0;
+    coh_req      = '0;
     repeat (cycles) @(posedge clk_i);
     #1 rst_ni = 1'b1;
   endtask
@@ -1040,7 +1137,8 @@ module tb_dcache;
     p_drain = 0;
     p_lock  = 0;
     while ((coh_queue.size() != 0 || coh_present || rsp_expect.size() != 0
-            || fill_queue.size() != 0 || d_active || busy_agents() != 0) && guard < 2000) begin
+            || fill_queue.size() != 0 || d_active || r_active || read_expect.size() != 0
+            || busy_agents() != 0) && guard < 2000) begin
       run(1, 1'b1);
       guard++;
     end
@@ -1086,11 +1184,11 @@ module tb_dcache;
     foreach (m_line[set, way]) m_line[set][way] = '0;
 
     // Random traffic on a few hot sets
-    p_load = 70;
-    p_snoop = 8;
-    p_mshr = 25;
-    p_drain = 20;
-    p_lock = 3;
+    p_load   = 70;
+    p_snoop  = 8;
+    p_mshr   = 25;
+    p_drain  = 20;
+    p_lock   = 3;
     hot_sets = 2;
     reset_all(3);
     run(cycles / 4, 1'b0);
@@ -1100,7 +1198,7 @@ module tb_dcache;
     // Back-to-back installs into one set
     p_snoop = 0;
     p_drain = 0;
-    p_lock = 0;
+    p_lock  = 0;
     for (int round = 0; round < 6; round++) begin
       agents_group($urandom_range(DCACHE_SETS - 1));
       settle();
@@ -1108,21 +1206,21 @@ module tb_dcache;
     sweep();
 
     // Random traffic across every set
-    p_load = 80;
-    p_snoop = 12;
-    p_mshr = 40;
-    p_drain = 25;
-    p_lock = 4;
+    p_load   = 80;
+    p_snoop  = 12;
+    p_mshr   = 40;
+    p_drain  = 25;
+    p_lock   = 4;
     hot_sets = 0;
     run(cycles / 4, 1'b0);
 
     // Reset in mid-traffic, then traffic again from the first cycle
     reset_all(2);
-    p_load = 70;
-    p_snoop = 10;
-    p_mshr = 30;
-    p_drain = 20;
-    p_lock = 3;
+    p_load   = 70;
+    p_snoop  = 10;
+    p_mshr   = 30;
+    p_drain  = 20;
+    p_lock   = 3;
     hot_sets = 4;
     run(cycles / 2, 1'b0);
     settle();
@@ -1135,8 +1233,11 @@ module tb_dcache;
     $display("installs two cycles apart in one set %0d", n_install_pairs);
     $display("snoops hit %0d miss %0d retry %0d with data %0d, line events %0d", n_snoop_hit,
              n_snoop_miss, n_snoop_retry, n_snoop_data, n_events);
+    $display("drain reads %0d, lock waits %0d, AMO locks %0d", n_drain_reads, n_lock_waits,
+             n_amo_locks);
     if (errors == 0 && n_load_hit != 0 && n_victim_dirty != 0 && n_snoop_data != 0
-        && n_snoop_retry != 0 && n_drain_words != 0 && n_install_pairs != 0) begin
+        && n_snoop_retry != 0 && n_drain_words != 0 && n_install_pairs != 0
+        && n_drain_reads != 0 && n_lock_waits != 0 && n_amo_locks != 0) begin
       $display("TEST PASSED tb_dcache");
     end else if (errors == 0) begin
       $display("TEST FAILED tb_dcache: a traffic class was never seen");
