@@ -14,6 +14,7 @@ class tnl_core_model;
   tnl_tb_cfg        cfg;
   tnl_ref_model     ref_model;
   tnl_xlate_model   xlate;
+  int unsigned      hart;
 
   // ===========================================================================
   // Program and ROB
@@ -69,11 +70,13 @@ class tnl_core_model;
   tb_flush_request_t requests[$];
   tnl_op       trapped[$];
 
-  function new(virtual tnl_tb_if vif, tnl_tb_cfg cfg, tnl_ref_model ref_model, tnl_xlate_model xlate);
+  function new(virtual tnl_tb_if vif, tnl_tb_cfg cfg, tnl_ref_model ref_model, tnl_xlate_model xlate,
+               int unsigned hart = 0);
     this.vif       = vif;
     this.cfg       = cfg;
     this.ref_model = ref_model;
     this.xlate     = xlate;
+    this.hart      = hart;
     reset();
   endfunction
 
@@ -116,6 +119,7 @@ class tnl_core_model;
   function tnl_op new_op(bit is_store, logic [XLEN-1:0] vaddr, mem_size_e size,
                          bit sign = 0, bit fp = 0, string label = "");
     tnl_op op = new();
+    op.hart          = hart;
     op.serial        = next_serial++;
     op.program_index = next_program_index++;
     op.is_store      = is_store;

@@ -18,7 +18,7 @@ typedef enum int {
   PHASE_DONE
 } tb_txn_phase_e;
 
-// Directory state of one hart for one line
+// Directory state of one cache for one line
 typedef enum int {
   DIR_I,
   DIR_S,
@@ -29,34 +29,43 @@ class tnl_l2_txn;
   tb_txn_kind_e              kind;
   tb_txn_phase_e             phase = PHASE_QUEUED;
   int unsigned               hart;
+  int unsigned               port;
   l2_req_op_e                op;
   int unsigned               id;
   logic [LINE_ADDR_BITS-1:0] line;
+  longint                    accept_cycle;
   longint                    due_cycle;
   longint                    phase_cycle;
+  int unsigned               snoops_open;
   bit                        error;
   bit                        done;
   logic [63:0]               write_mask;
 endclass
 
 class tnl_l2_line;
-  tb_dir_e   core_state = DIR_I;
-  bit        other_copy;
-  bit        snooped_out;
-  tnl_l2_txn waiting[$];
-  tnl_l2_txn active;
-  bit        hold_grant;
-  bit        error_next_ownership;
-  longint    request_cycle = -1;
-  longint    grant_last_cycle = -1;
+  tb_dir_e     dir[MAX_HARTS];
+  bit          snooped_out[MAX_HARTS];
+  bit          other_copy;
+  tnl_l2_txn   waiting[$];
+  tnl_l2_txn   active;
+  bit          hold_grant;
+  bit          error_next_ownership;
+  longint      request_cycle = -1;
+  longint      grant_last_cycle = -1;
   int unsigned request_count;
-  l2_req_op_e request_ops[$];
-  l2_gnt_op_e grant_ops[$];
+  l2_req_op_e  request_ops[$];
+  l2_gnt_op_e  grant_ops[$];
+
+  function bit held_by_any();
+    foreach (dir[port]) if (dir[port] != DIR_I) return 1'b1;
+    return 1'b0;
+  endfunction
 endclass
 
 class tnl_l2_snoop;
-  l2_snp_t   message;
-  tnl_l2_txn txn;
+  l2_snp_t     message;
+  int unsigned port;
+  tnl_l2_txn   txn;
   int unsigned waited;
 endclass
 
@@ -69,31 +78,68 @@ class tnl_gnt_message;
   tnl_l2_txn    txn;
 endclass
 
+// =============================================================================
+// Channels of one cache
+// =============================================================================
+class tnl_l2_port;
+  int unsigned              index;
+  virtual tnl_tb_if         vif;
+  bit                       in_reset = 1'b1;
+  bit                       hold_requests;
+
+  tnl_l2_txn                request_by_id[int unsigned];
+  longint                   victim_by_id[int unsigned];
+  // A victim and the request of one MSHR allocation share its id, in either order
+  bit                       victim_paired[int unsigned];
+  l2_req_t                  last_request_by_id[int unsigned];
+  tnl_gnt_message           gnt_queue[$];
+  tnl_gnt_message           gnt_presented;
+  tnl_l2_snoop              snoop_queue[$];
+  tnl_l2_snoop              snoop_presented;
+  tnl_l2_snoop              snoop_inflight[$];
+  logic [SNOOP_ID_BITS-1:0] next_snoop_id;
+  bit                       rsp_middle;
+  l2_rsp_t                  rsp_first;
+  int unsigned              bus_errors_expected[longint unsigned];
+
+  function new(int unsigned index);
+    this.index = index;
+  endfunction
+
+  function void clear();
+    request_by_id.delete();
+    victim_by_id.delete();
+    victim_paired.delete();
+    last_request_by_id.delete();
+    gnt_queue.delete();
+    gnt_presented = null;
+    snoop_queue.delete();
+    snoop_presented = null;
+    snoop_inflight.delete();
+    rsp_middle = 1'b0;
+    bus_errors_expected.delete();
+  endfunction
+
+  function bit quiet();
+    if (request_by_id.size() != 0 || victim_by_id.size() != 0 || gnt_queue.size() != 0) return 1'b0;
+    return snoop_queue.size() == 0 && snoop_presented == null && snoop_inflight.size() == 0;
+  endfunction
+endclass
+
+// =============================================================================
+// Home
+// =============================================================================
 class tnl_l2_home;
 
-  virtual tnl_tb_if vif;
   tnl_tb_cfg        cfg;
   tnl_ref_model     ref_model;
   tnl_l2_memory     memory;
+  int unsigned      ports;
+  tnl_l2_port       port[MAX_HARTS];
 
   tnl_l2_line       lines[longint unsigned];
   longint unsigned  busy_lines[$];
-  tnl_l2_txn        request_by_id[int unsigned];
-  longint           victim_by_id[int unsigned];
-  // A victim and the request of one MSHR allocation share its id, in either order
-  bit               victim_paired[int unsigned];
-  l2_req_t          last_request_by_id[int unsigned];
-  tnl_gnt_message   gnt_queue[$];
-  tnl_gnt_message   gnt_presented;
-  tnl_l2_snoop      snoop_queue[$];
-  tnl_l2_snoop      snoop_presented;
-  tnl_l2_snoop      snoop_inflight[$];
-  logic [SNOOP_ID_BITS-1:0] next_snoop_id;
-  bit               rsp_middle;
-  l2_rsp_t          rsp_first;
-  int unsigned      bus_errors_expected[longint unsigned];
   logic [LINE_ADDR_BITS-1:0] shared_lines[$];
-  bit               in_reset = 1'b1;
   bit               hold_requests;
 
   // Statistics
@@ -108,11 +154,17 @@ class tnl_l2_home;
   int unsigned      snoop_wait_max;
   int unsigned      snooped_victims;
 
-  function new(virtual tnl_tb_if vif, tnl_tb_cfg cfg, tnl_ref_model ref_model);
-    this.vif       = vif;
+  function new(tnl_tb_cfg cfg, tnl_ref_model ref_model, int unsigned ports = 1);
+    if (ports == 0 || ports > MAX_HARTS) $fatal(1, "tnl_l2_home: %0d ports, the home serves 1 to %0d", ports, MAX_HARTS);
     this.cfg       = cfg;
     this.ref_model = ref_model;
+    this.ports     = ports;
     memory = new();
+    for (int p = 0; p < int'(ports); p++) port[p] = new(p);
+  endfunction
+
+  function void connect(int unsigned index, virtual tnl_tb_if vif);
+    port[index].vif = vif;
   endfunction
 
   function tnl_l2_line line_state(logic [LINE_ADDR_BITS-1:0] line);
@@ -130,34 +182,56 @@ class tnl_l2_home;
     busy_lines.push_back(longint'(line));
   endfunction
 
+  function string where(int unsigned index);
+    return (ports > 1) ? $sformatf(" (cache %0d)", index) : "";
+  endfunction
+
   // ===========================================================================
-  // Reset: the home is reset with the block, memory is kept
+  // Reset: memory is kept, the reset cache is forgotten
   // ===========================================================================
+  function void set_reset(int unsigned index, bit value);
+    port[index].in_reset = value;
+  endfunction
+
   function void reset();
+    for (int p = 0; p < int'(ports); p++) reset_port(p);
+  endfunction
+
+  // A cache in reset loses every line. Its transactions are dropped, and a
+  // snoop still open towards it counts as answered I without data.
+  function void reset_port(int unsigned index);
+    tnl_l2_port bus = port[index];
+    foreach (bus.snoop_inflight[i]) snoop_lost(bus.snoop_inflight[i]);
+    foreach (bus.snoop_queue[i]) snoop_lost(bus.snoop_queue[i]);
+    if (bus.snoop_presented != null) snoop_lost(bus.snoop_presented);
     foreach (lines[key]) begin
-      lines[key].core_state = DIR_I;
-      lines[key].other_copy = 1'b0;
-      lines[key].waiting.delete();
-      lines[key].active     = null;
-      lines[key].hold_grant = 1'b0;
+      tnl_l2_line state = lines[key];
+      tnl_l2_txn  kept[$];
+      state.dir[index]         = DIR_I;
+      state.snooped_out[index] = 1'b0;
+      foreach (state.waiting[i]) begin
+        if (!(state.waiting[i].kind == TXN_CORE_REQUEST && state.waiting[i].port == index)) kept.push_back(state.waiting[i]);
+      end
+      state.waiting = kept;
+      if (state.active != null && state.active.kind == TXN_CORE_REQUEST && state.active.port == index) begin
+        state.active.done = 1'b1;
+        state.active      = null;
+      end
+      if (state.active != null || state.waiting.size() != 0) mark_busy(key[LINE_ADDR_BITS-1:0]);
+      if (ports == 1) state.hold_grant = 1'b0;
     end
-    busy_lines.delete();
-    request_by_id.delete();
-    victim_by_id.delete();
-    victim_paired.delete();
-    last_request_by_id.delete();
-    gnt_queue.delete();
-    gnt_presented   = null;
-    snoop_queue.delete();
-    snoop_presented = null;
-    snoop_inflight.delete();
-    rsp_middle      = 1'b0;
-    bus_errors_expected.delete();
+    bus.clear();
+  endfunction
+
+  function void snoop_lost(tnl_l2_snoop snoop);
+    if (snoop.txn == null || snoop.txn.done) return;
+    snoop_closed(line_state(snoop.message.line), snoop.txn);
   endfunction
 
   // ===========================================================================
   // Requests made up for other harts, and directed snoops
   // ===========================================================================
+  // Harts that exist only inside the home are numbered from the port count up
   function tnl_l2_txn add_virtual(tb_txn_kind_e kind, logic [LINE_ADDR_BITS-1:0] line, int unsigned hart);
     tnl_l2_txn txn = new();
     txn.kind        = kind;
@@ -168,16 +242,16 @@ class tnl_l2_home;
     return txn;
   endfunction
 
-  // A snoop outside any transaction, for a line the core cannot hold
-  function void stray_snoop(logic [LINE_ADDR_BITS-1:0] line, l2_snp_op_e op);
-    send_snoop(op, line, null);
+  // A snoop outside any transaction, for a line the cache cannot hold
+  function void stray_snoop(logic [LINE_ADDR_BITS-1:0] line, l2_snp_op_e op, int unsigned index = 0);
+    send_snoop(index, op, line, null);
   endfunction
 
   function int unsigned sweep();
     int unsigned count = 0;
     foreach (lines[key]) begin
-      if (lines[key].core_state != DIR_I) begin
-        void'(add_virtual(TXN_INVALIDATE, key[LINE_ADDR_BITS-1:0], 1));
+      if (lines[key].held_by_any()) begin
+        void'(add_virtual(TXN_INVALIDATE, key[LINE_ADDR_BITS-1:0], ports));
         count++;
       end
     end
@@ -185,22 +259,29 @@ class tnl_l2_home;
   endfunction
 
   function bit quiet();
-    if (request_by_id.size() != 0 || victim_by_id.size() != 0 || gnt_queue.size() != 0) return 1'b0;
-    if (snoop_queue.size() != 0 || snoop_presented != null || snoop_inflight.size() != 0) return 1'b0;
+    for (int p = 0; p < int'(ports); p++) if (!port[p].quiet()) return 1'b0;
     return busy_lines.size() == 0;
   endfunction
 
   function bit core_holds_any();
-    foreach (lines[key]) if (lines[key].core_state != DIR_I) return 1'b1;
+    foreach (lines[key]) if (lines[key].held_by_any()) return 1'b1;
     return 1'b0;
   endfunction
 
+  function int unsigned bus_errors_due(logic [LINE_ADDR_BITS-1:0] line, int unsigned index = 0);
+    longint unsigned key = longint'(line);
+    return port[index].bus_errors_expected.exists(key) ? port[index].bus_errors_expected[key] : 0;
+  endfunction
+
   function string final_check();
-    foreach (bus_errors_expected[key]) begin
-      if (bus_errors_expected[key] != 0) return $sformatf("no bus_error_o pulse for the refused ownership grant of line %h", {key[LINE_ADDR_BITS-1:0], 6'b0});
+    for (int p = 0; p < int'(ports); p++) begin
+      tnl_l2_port bus = port[p];
+      foreach (bus.bus_errors_expected[key]) begin
+        if (bus.bus_errors_expected[key] != 0) return $sformatf("no bus_error_o pulse for the refused ownership grant of line %h%s", {key[LINE_ADDR_BITS-1:0], 6'b0}, where(p));
+      end
+      foreach (bus.request_by_id[id]) return $sformatf("request id %0d for line %h never finished (phase %s)%s", id, {bus.request_by_id[id].line, 6'b0}, bus.request_by_id[id].phase.name(), where(p));
+      foreach (bus.victim_by_id[id]) return $sformatf("WbAck for id %0d never delivered%s", id, where(p));
     end
-    foreach (request_by_id[id]) return $sformatf("request id %0d for line %h never finished (phase %s)", id, {request_by_id[id].line, 6'b0}, request_by_id[id].phase.name());
-    foreach (victim_by_id[id]) return $sformatf("WbAck for id %0d never delivered", id);
     return "";
   endfunction
 
@@ -208,7 +289,17 @@ class tnl_l2_home;
   // Drive, at the start of each cycle
   // ===========================================================================
   function void drive();
-    if (in_reset) begin
+    progress_lines();
+    if (cfg.virtual_rate != 0 && shared_lines.size() != 0 && chance(cfg.virtual_rate)) begin
+      void'(add_virtual(chance(500) ? TXN_VIRTUAL_WRITE : TXN_VIRTUAL_READ,
+                        shared_lines[rand_below(shared_lines.size())], ports + rand_below(3)));
+    end
+    for (int p = 0; p < int'(ports); p++) drive_port(port[p]);
+  endfunction
+
+  function void drive_port(tnl_l2_port bus);
+    virtual tnl_tb_if vif = bus.vif;
+    if (bus.in_reset) begin
       vif.l2_req_ready = chance(500);
       vif.l2_rsp_ready = chance(500);
       vif.l2_snp_valid = chance(500);
@@ -217,53 +308,51 @@ class tnl_l2_home;
       vif.l2_gnt       = {rand64(), rand64(), rand64(), rand64(), rand64()};
       return;
     end
-    vif.l2_req_ready = !hold_requests && !chance(cfg.req_stall);
+    vif.l2_req_ready = !hold_requests && !bus.hold_requests && !chance(cfg.req_stall);
     vif.l2_rsp_ready = !chance(cfg.rsp_stall);
 
-    progress_lines();
-    if (cfg.virtual_rate != 0 && shared_lines.size() != 0 && chance(cfg.virtual_rate)) begin
-      void'(add_virtual(chance(500) ? TXN_VIRTUAL_WRITE : TXN_VIRTUAL_READ,
-                        shared_lines[rand_below(shared_lines.size())], rand_range(1, 3)));
-    end
+    if (bus.snoop_presented == null && bus.snoop_queue.size() != 0) bus.snoop_presented = bus.snoop_queue.pop_front();
+    vif.l2_snp_valid = (bus.snoop_presented != null);
+    if (bus.snoop_presented != null) vif.l2_snp = bus.snoop_presented.message;
 
-    if (snoop_presented == null && snoop_queue.size() != 0) snoop_presented = snoop_queue.pop_front();
-    vif.l2_snp_valid = (snoop_presented != null);
-    if (snoop_presented != null) vif.l2_snp = snoop_presented.message;
-
-    if (gnt_presented == null) gnt_presented = choose_gnt();
-    vif.l2_gnt_valid = (gnt_presented != null);
-    if (gnt_presented != null) begin
+    if (bus.gnt_presented == null) bus.gnt_presented = choose_gnt(bus);
+    vif.l2_gnt_valid = (bus.gnt_presented != null);
+    if (bus.gnt_presented != null) begin
       l2_gnt_t flit;
-      flit      = gnt_presented.head;
-      flit.beat = gnt_presented.sent[0];
-      flit.last = (gnt_presented.sent == gnt_presented.beats - 1);
-      flit.data = gnt_presented.data[256*gnt_presented.sent+:256];
+      flit      = bus.gnt_presented.head;
+      flit.beat = bus.gnt_presented.sent[0];
+      flit.last = (bus.gnt_presented.sent == bus.gnt_presented.beats - 1);
+      flit.data = bus.gnt_presented.data[256*bus.gnt_presented.sent+:256];
       vif.l2_gnt = flit;
     end
   endfunction
 
-  function tnl_gnt_message choose_gnt();
+  function tnl_gnt_message choose_gnt(tnl_l2_port bus);
     tnl_gnt_message ready[$];
     if (cfg.gnt_gap != 0 && chance(cfg.gnt_gap)) return null;
-    foreach (gnt_queue[i]) begin
-      if (gnt_queue[i].ready_cycle > cycle) continue;
-      if (gnt_queue[i].txn != null && line_state(gnt_queue[i].txn.line).hold_grant) continue;
-      if (gnt_queue[i].sent != 0 && !chance(cfg.gnt_interleave)) return gnt_queue[i];
-      ready.push_back(gnt_queue[i]);
+    foreach (bus.gnt_queue[i]) begin
+      tnl_gnt_message message = bus.gnt_queue[i];
+      if (message.ready_cycle > cycle) continue;
+      if (message.txn != null && line_state(message.txn.line).hold_grant) continue;
+      if (message.sent != 0 && !chance(cfg.gnt_interleave)) return message;
+      ready.push_back(message);
     end
     if (ready.size() == 0) return null;
     if (cfg.gnt_interleave != 0 && chance(cfg.gnt_interleave)) return ready[rand_below(ready.size())];
     return ready[0];
   endfunction
 
-  function void send_snoop(l2_snp_op_e op, logic [LINE_ADDR_BITS-1:0] line, tnl_l2_txn txn);
+  function void send_snoop(int unsigned index, l2_snp_op_e op, logic [LINE_ADDR_BITS-1:0] line, tnl_l2_txn txn);
+    tnl_l2_port  bus = port[index];
     tnl_l2_snoop snoop = new();
     snoop.message.op       = op;
-    snoop.message.snoop_id = next_snoop_id;
-    next_snoop_id          = next_snoop_id + 1'b1;
+    snoop.message.snoop_id = bus.next_snoop_id;
+    bus.next_snoop_id      = bus.next_snoop_id + 1'b1;
     snoop.message.line     = line;
+    snoop.port             = index;
     snoop.txn              = txn;
-    snoop_queue.push_back(snoop);
+    if (txn != null) txn.snoops_open++;
+    bus.snoop_queue.push_back(snoop);
     snoops++;
   endfunction
 
@@ -284,7 +373,7 @@ class tnl_l2_home;
         tnl_l2_txn txn = state.active;
         if (txn.phase == PHASE_WAIT_GRANT && cycle >= txn.due_cycle && !state.hold_grant) send_grant(state, txn);
         if (txn.phase == PHASE_WAIT_ACK && cycle - txn.phase_cycle > 4000) begin
-          tb_fail($sformatf("no GrantAck for id %0d line %h within 4000 cycles of its grant", txn.id, {line, 6'b0}));
+          tb_fail($sformatf("no GrantAck for id %0d line %h within 4000 cycles of its grant%s", txn.id, {line, 6'b0}, where(txn.port)));
           txn.phase_cycle = cycle;
         end
         if (txn.done) state.active = null;
@@ -296,30 +385,50 @@ class tnl_l2_home;
 
   function void start_txn(tnl_l2_line state, tnl_l2_txn txn);
     txn.phase_cycle = cycle;
+    txn.snoops_open = 0;
     case (txn.kind)
       TXN_CORE_REQUEST: begin
-        if (txn.op == REQ_READ_SHARED && state.core_state != DIR_I) begin
-          tb_fail($sformatf("ReadShared id %0d for line %h, which the core holds in %s", txn.id, {txn.line, 6'b0}, state.core_state.name()));
+        tb_dir_e mine = state.dir[txn.port];
+        if (txn.op == REQ_READ_SHARED && mine != DIR_I) begin
+          tb_fail($sformatf("ReadShared id %0d for line %h, which the cache holds in %s%s", txn.id, {txn.line, 6'b0}, mine.name(), where(txn.port)));
         end
-        if (txn.op != REQ_READ_SHARED && state.core_state == DIR_OWNED) begin
-          tb_fail($sformatf("%s id %0d for line %h, which the core already owns", txn.op.name(), txn.id, {txn.line, 6'b0}));
+        if (txn.op != REQ_READ_SHARED && mine == DIR_OWNED) begin
+          tb_fail($sformatf("%s id %0d for line %h, which the cache already owns%s", txn.op.name(), txn.id, {txn.line, 6'b0}, where(txn.port)));
         end
-        txn.due_cycle = cycle + latency();
-        txn.phase     = PHASE_WAIT_GRANT;
+        for (int p = 0; p < int'(ports); p++) begin
+          if (p == int'(txn.port)) continue;
+          if (txn.op == REQ_READ_SHARED && state.dir[p] == DIR_OWNED) send_snoop(p, SNP_SHARED, txn.line, txn);
+          if (txn.op != REQ_READ_SHARED && state.dir[p] != DIR_I) send_snoop(p, SNP_INVALIDATE, txn.line, txn);
+        end
+        // The first beat is due latency cycles after the REQ transfer when the line was idle
+        txn.due_cycle = (cycle - 1) + latency();
+        txn.phase     = (txn.snoops_open != 0) ? PHASE_SNOOP : PHASE_WAIT_GRANT;
       end
       TXN_VIRTUAL_READ: begin
-        if (state.core_state == DIR_OWNED || chance(cfg.spurious_snoop)) begin
-          send_snoop(SNP_SHARED, txn.line, txn);
-          txn.phase = PHASE_SNOOP;
-        end else finish_virtual(state, txn);
+        for (int p = 0; p < int'(ports); p++) begin
+          if (state.dir[p] == DIR_OWNED || chance(cfg.spurious_snoop)) send_snoop(p, SNP_SHARED, txn.line, txn);
+        end
+        if (txn.snoops_open != 0) txn.phase = PHASE_SNOOP;
+        else finish_virtual(state, txn);
       end
       default: begin
-        if (state.core_state != DIR_I || (txn.kind == TXN_VIRTUAL_WRITE && chance(cfg.spurious_snoop))) begin
-          send_snoop(SNP_INVALIDATE, txn.line, txn);
-          txn.phase = PHASE_SNOOP;
-        end else finish_virtual(state, txn);
+        for (int p = 0; p < int'(ports); p++) begin
+          if (state.dir[p] != DIR_I || (txn.kind == TXN_VIRTUAL_WRITE && chance(cfg.spurious_snoop))) begin
+            send_snoop(p, SNP_INVALIDATE, txn.line, txn);
+          end
+        end
+        if (txn.snoops_open != 0) txn.phase = PHASE_SNOOP;
+        else finish_virtual(state, txn);
       end
     endcase
+  endfunction
+
+  function void snoop_closed(tnl_l2_line state, tnl_l2_txn txn);
+    if (txn.snoops_open != 0) txn.snoops_open--;
+    if (txn.snoops_open != 0) return;
+    if (txn.kind == TXN_CORE_REQUEST) txn.phase = PHASE_WAIT_GRANT;
+    else finish_virtual(state, txn);
+    mark_busy(txn.line);
   endfunction
 
   function void finish_virtual(tnl_l2_line state, tnl_l2_txn txn);
@@ -343,16 +452,22 @@ class tnl_l2_home;
     txn.done  = 1'b1;
   endfunction
 
+  function bit others_keep_copy(tnl_l2_line state, int unsigned index);
+    if (state.other_copy) return 1'b1;
+    for (int p = 0; p < int'(ports); p++) if (p != int'(index) && state.dir[p] != DIR_I) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function void send_grant(tnl_l2_line state, tnl_l2_txn txn);
     tnl_gnt_message message = new();
     bit             ownership = (txn.op != REQ_READ_SHARED);
-    message.head       = '0;
-    message.head.id    = txn.id;
-    message.txn        = txn;
+    message.head        = '0;
+    message.head.id     = txn.id;
+    message.txn         = txn;
     message.ready_cycle = cycle;
     txn.error = ownership ? state.error_next_ownership : chance(cfg.grant_error);
     if (ownership) state.error_next_ownership = 1'b0;
-    if (txn.op == REQ_UPGRADE && state.core_state == DIR_S) begin
+    if (txn.op == REQ_UPGRADE && state.dir[txn.port] == DIR_S) begin
       message.head.op    = GNT_GRANT;
       message.head.state = MESI_M;
       message.beats      = 1;
@@ -361,7 +476,7 @@ class tnl_l2_home;
       message.beats   = 2;
       message.data    = memory.read_line(txn.line);
       if (!ownership) begin
-        if (state.other_copy) message.head.state = MESI_S;
+        if (others_keep_copy(state, txn.port)) message.head.state = MESI_S;
         else if (chance(cfg.grant_m_rate)) message.head.state = MESI_M;
         else message.head.state = chance(600) ? MESI_E : MESI_S;
       end else begin
@@ -372,12 +487,12 @@ class tnl_l2_home;
     if (txn.error) begin
       grant_errors++;
       if (message.beats == 2) message.data = {8{rand64()}};
-      if (ownership) bus_errors_expected[longint'(txn.line)]++;
+      if (ownership) port[txn.port].bus_errors_expected[longint'(txn.line)]++;
     end else begin
-      state.core_state = (message.head.state == MESI_S) ? DIR_S : DIR_OWNED;
+      state.dir[txn.port] = (message.head.state == MESI_S) ? DIR_S : DIR_OWNED;
       if (ownership) state.other_copy = 1'b0;
     end
-    gnt_queue.push_back(message);
+    port[txn.port].gnt_queue.push_back(message);
     txn.phase       = PHASE_SENDING;
     txn.phase_cycle = cycle;
   endfunction
@@ -386,46 +501,48 @@ class tnl_l2_home;
   // Sample, at the end of each cycle
   // ===========================================================================
   function void sample();
-    if (in_reset) return;
-    if (vif.l2_req_valid && vif.l2_req_ready) accept_request(vif.l2_req);
-    if (vif.l2_rsp_valid && vif.l2_rsp_ready) accept_rsp_flit(vif.l2_rsp);
+    for (int p = 0; p < int'(ports); p++) if (!port[p].in_reset) sample_port(port[p]);
+  endfunction
 
-    if (snoop_presented != null) begin
-      if (vif.l2_snp_ready) begin
-        tb_trace($sformatf("SNP %s snoop %0d line %h", snoop_presented.message.op.name(), snoop_presented.message.snoop_id,
-                           {snoop_presented.message.line, 6'b0}));
-        snoop_inflight.push_back(snoop_presented);
-        snoop_presented = null;
-      end
+  function void sample_port(tnl_l2_port bus);
+    virtual tnl_tb_if vif = bus.vif;
+    if (vif.l2_req_valid && vif.l2_req_ready) accept_request(bus, vif.l2_req);
+    if (vif.l2_rsp_valid && vif.l2_rsp_ready) accept_rsp_flit(bus, vif.l2_rsp);
+
+    if (bus.snoop_presented != null && vif.l2_snp_ready) begin
+      tb_trace($sformatf("SNP %s snoop %0d line %h%s", bus.snoop_presented.message.op.name(), bus.snoop_presented.message.snoop_id,
+                         {bus.snoop_presented.message.line, 6'b0}, where(bus.index)));
+      bus.snoop_inflight.push_back(bus.snoop_presented);
+      bus.snoop_presented = null;
     end
     begin
-      tnl_l2_snoop oldest = (snoop_inflight.size() != 0) ? snoop_inflight[0] : snoop_presented;
+      tnl_l2_snoop oldest = (bus.snoop_inflight.size() != 0) ? bus.snoop_inflight[0] : bus.snoop_presented;
       if (oldest != null && vif.l2_rsp_ready) begin
         oldest.waited++;
         if (oldest.waited > snoop_wait_max) snoop_wait_max = oldest.waited;
         if (oldest.waited == 129) begin
-          tb_fail($sformatf("snoop %0d (%s line %h) not answered within 128 cycles with RSP ready",
-                            oldest.message.snoop_id, oldest.message.op.name(), {oldest.message.line, 6'b0}));
+          tb_fail($sformatf("snoop %0d (%s line %h) not answered within 128 cycles with RSP ready%s",
+                            oldest.message.snoop_id, oldest.message.op.name(), {oldest.message.line, 6'b0}, where(bus.index)));
         end
       end
     end
 
-    if (gnt_presented != null && vif.l2_gnt_ready) begin
-      tnl_gnt_message message = gnt_presented;
-      gnt_presented = null;
-      tb_trace($sformatf("GNT %s id %0d state %s error %0d beat %0d", message.head.op.name(), message.head.id,
-                         message.head.state.name(), message.head.error, message.sent));
+    if (bus.gnt_presented != null && vif.l2_gnt_ready) begin
+      tnl_gnt_message message = bus.gnt_presented;
+      bus.gnt_presented = null;
+      tb_trace($sformatf("GNT %s id %0d state %s error %0d beat %0d%s", message.head.op.name(), message.head.id,
+                         message.head.state.name(), message.head.error, message.sent, where(bus.index)));
       message.sent++;
       if (message.sent == message.beats) begin
-        foreach (gnt_queue[i]) if (gnt_queue[i] == message) begin gnt_queue.delete(i); break; end
-        if (message.head.op == GNT_WB_ACK) victim_by_id.delete(message.head.id);
+        foreach (bus.gnt_queue[i]) if (bus.gnt_queue[i] == message) begin bus.gnt_queue.delete(i); break; end
+        if (message.head.op == GNT_WB_ACK) bus.victim_by_id.delete(message.head.id);
         else begin
           message.txn.phase       = PHASE_WAIT_ACK;
           message.txn.phase_cycle = cycle;
           line_state(message.txn.line).grant_last_cycle = cycle;
           line_state(message.txn.line).grant_ops.push_back(message.head.op);
           if (message.head.op == GNT_DATA && !message.head.error) fills++;
-          if (message.head.error && message.txn.op == REQ_READ_SHARED) ref_model.note_grant_error(message.txn.line);
+          if (message.head.error && message.txn.op == REQ_READ_SHARED) ref_model.note_grant_error(message.txn.line, bus.index);
         end
       end
     end
@@ -433,141 +550,148 @@ class tnl_l2_home;
     if (vif.bus_error.valid) begin
       logic [LINE_ADDR_BITS-1:0] line = line_of(vif.bus_error.addr);
       longint unsigned           key = longint'(line);
-      if (vif.bus_error.addr[5:0] != 0) tb_fail($sformatf("bus_error_o address %h is not a line address", vif.bus_error.addr));
-      if (bus_errors_expected.exists(key) && bus_errors_expected[key] != 0) begin
-        bus_errors_expected[key]--;
-        void'(ref_model.drop_pending(line));
+      if (vif.bus_error.addr[5:0] != 0) tb_fail($sformatf("bus_error_o address %h is not a line address%s", vif.bus_error.addr, where(bus.index)));
+      if (bus.bus_errors_expected.exists(key) && bus.bus_errors_expected[key] != 0) begin
+        bus.bus_errors_expected[key]--;
+        void'(ref_model.drop_pending(line, bus.index));
       end else begin
-        tb_fail($sformatf("bus_error_o for line %h without a refused ownership grant", {line, 6'b0}));
+        tb_fail($sformatf("bus_error_o for line %h without a refused ownership grant%s", {line, 6'b0}, where(bus.index)));
       end
     end
   endfunction
 
-  function void accept_request(l2_req_t request);
+  function void accept_request(tnl_l2_port bus, l2_req_t request);
     logic [LINE_ADDR_BITS-1:0] line = line_of(request.addr);
     tnl_l2_txn                 txn;
     tnl_l2_line                state;
-    tb_trace($sformatf("REQ %s id %0d line %h", request.op.name(), request.id, request.addr));
+    string                     at = where(bus.index);
+    tb_trace($sformatf("REQ %s id %0d line %h%s", request.op.name(), request.id, request.addr, at));
     requests++;
-    if (request.addr[5:0] != 0) tb_fail($sformatf("%s id %0d with address %h, not a line address", request.op.name(), request.id, request.addr));
+    if (request.addr[5:0] != 0) tb_fail($sformatf("%s id %0d with address %h, not a line address%s", request.op.name(), request.id, request.addr, at));
     if (!(request.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE})) begin
-      tb_fail($sformatf("unexpected %s request for %h, the uncached path is not built", request.op.name(), request.addr));
+      tb_fail($sformatf("unexpected %s request for %h, the uncached path is not built%s", request.op.name(), request.addr, at));
       return;
     end
     if (request.size != 0 || request.mask != 0 || request.data != 0) begin
-      tb_fail_late("uncached fields", $sformatf("%s id %0d line %h has uncached fields set (size %0d mask %h data %h), they must be 0",
-                        request.op.name(), request.id, request.addr, request.size, request.mask, request.data));
+      tb_fail_late("uncached fields", $sformatf("%s id %0d line %h has uncached fields set (size %0d mask %h data %h), they must be 0%s",
+                        request.op.name(), request.id, request.addr, request.size, request.mask, request.data, at));
     end
-    if (request.id >= cfg.mshr_entries) tb_fail($sformatf("%s with id %0d beyond MSHR_ENTRIES", request.op.name(), request.id));
-    if (request_by_id.exists(request.id)) begin
-      tb_fail($sformatf("%s id %0d for line %h while id %0d still has %s for line %h in flight",
-                        request.op.name(), request.id, request.addr, request.id, request_by_id[request.id].op.name(),
-                        {request_by_id[request.id].line, 6'b0}));
+    if (request.id >= cfg.mshr_entries) tb_fail($sformatf("%s with id %0d beyond MSHR_ENTRIES%s", request.op.name(), request.id, at));
+    if (bus.request_by_id.exists(request.id)) begin
+      tb_fail($sformatf("%s id %0d for line %h while id %0d still has %s for line %h in flight%s",
+                        request.op.name(), request.id, request.addr, request.id, bus.request_by_id[request.id].op.name(),
+                        {bus.request_by_id[request.id].line, 6'b0}, at));
       return;
     end
-    if (victim_by_id.exists(request.id) && !victim_paired[request.id]) begin
-      victim_paired[request.id] = 1'b1;
-    end else if (victim_by_id.exists(request.id) && request.op != REQ_READ_SHARED
-                 && last_request_by_id.exists(request.id)
-                 && last_request_by_id[request.id].op == REQ_READ_SHARED
-                 && line_of(last_request_by_id[request.id].addr) == line) begin
+    if (bus.victim_by_id.exists(request.id) && !bus.victim_paired[request.id]) begin
+      bus.victim_paired[request.id] = 1'b1;
+    end else if (bus.victim_by_id.exists(request.id) && request.op != REQ_READ_SHARED
+                 && bus.last_request_by_id.exists(request.id)
+                 && bus.last_request_by_id[request.id].op == REQ_READ_SHARED
+                 && line_of(bus.last_request_by_id[request.id].addr) == line) begin
       // Follow-up of a ReadShared that a store merged onto, same allocation
-    end else if (victim_by_id.exists(request.id)) begin
-      tb_fail_late("id before WbAck", $sformatf("%s id %0d for line %h sent before the WbAck of the WriteBack or Evict of line %h by that id",
-                        request.op.name(), request.id, request.addr, {victim_by_id[request.id][LINE_ADDR_BITS-1:0], 6'b0}));
+    end else if (bus.victim_by_id.exists(request.id)) begin
+      tb_fail_late("id before WbAck", $sformatf("%s id %0d for line %h sent before the WbAck of the WriteBack or Evict of line %h by that id%s",
+                        request.op.name(), request.id, request.addr, {bus.victim_by_id[request.id][LINE_ADDR_BITS-1:0], 6'b0}, at));
     end
-    foreach (victim_by_id[id]) begin
-      if (victim_by_id[id] == longint'(line)) tb_fail($sformatf("%s for line %h before the WbAck of its WriteBack or Evict", request.op.name(), request.addr));
+    foreach (bus.victim_by_id[id]) begin
+      if (bus.victim_by_id[id] == longint'(line)) tb_fail($sformatf("%s for line %h before the WbAck of its WriteBack or Evict%s", request.op.name(), request.addr, at));
     end
-    foreach (request_by_id[id]) begin
-      if (request_by_id[id].line == line) tb_fail($sformatf("%s for line %h while %s id %0d for it is in flight", request.op.name(), request.addr, request_by_id[id].op.name(), id));
+    foreach (bus.request_by_id[id]) begin
+      if (bus.request_by_id[id].line == line) tb_fail($sformatf("%s for line %h while %s id %0d for it is in flight%s", request.op.name(), request.addr, bus.request_by_id[id].op.name(), id, at));
     end
-    last_request_by_id[request.id] = request;
+    bus.last_request_by_id[request.id] = request;
     txn = new();
-    txn.kind        = TXN_CORE_REQUEST;
-    txn.op          = request.op;
-    txn.id          = request.id;
-    txn.line        = line;
-    request_by_id[request.id] = txn;
+    txn.kind         = TXN_CORE_REQUEST;
+    txn.port         = bus.index;
+    txn.hart         = bus.index;
+    txn.op           = request.op;
+    txn.id           = request.id;
+    txn.line         = line;
+    txn.accept_cycle = cycle;
+    bus.request_by_id[request.id] = txn;
     state = line_state(line);
     state.waiting.push_back(txn);
     state.request_cycle = cycle;
     state.request_count++;
     state.request_ops.push_back(request.op);
-    state.snooped_out   = 1'b0;
+    state.snooped_out[bus.index] = 1'b0;
     mark_busy(line);
   endfunction
 
-  function void accept_rsp_flit(l2_rsp_t flit);
-    tb_trace($sformatf("RSP %s id %0d snoop %0d line %h shared %0d data %0d beat %0d last %0d",
-                       flit.op.name(), flit.id, flit.snoop_id, {flit.line, 6'b0}, flit.shared, flit.has_data, flit.beat, flit.last));
-    if (!rsp_middle) begin
+  function void accept_rsp_flit(tnl_l2_port bus, l2_rsp_t flit);
+    string at = where(bus.index);
+    tb_trace($sformatf("RSP %s id %0d snoop %0d line %h shared %0d data %0d beat %0d last %0d%s",
+                       flit.op.name(), flit.id, flit.snoop_id, {flit.line, 6'b0}, flit.shared, flit.has_data, flit.beat, flit.last, at));
+    if (!bus.rsp_middle) begin
       if (flit.op == RSP_WRITEBACK || (flit.op == RSP_SNOOP && flit.has_data)) begin
-        if (flit.beat != 0 || flit.last) tb_fail($sformatf("first flit of %s line %h has beat %0d last %0d", flit.op.name(), {flit.line, 6'b0}, flit.beat, flit.last));
-        rsp_middle = 1'b1;
-        rsp_first  = flit;
+        if (flit.beat != 0 || flit.last) tb_fail($sformatf("first flit of %s line %h has beat %0d last %0d%s", flit.op.name(), {flit.line, 6'b0}, flit.beat, flit.last, at));
+        bus.rsp_middle = 1'b1;
+        bus.rsp_first  = flit;
         return;
       end
-      if (flit.beat != 0 || !flit.last) tb_fail($sformatf("single-flit %s line %h has beat %0d last %0d", flit.op.name(), {flit.line, 6'b0}, flit.beat, flit.last));
-      if (flit.has_data) tb_fail($sformatf("%s line %h has has_data set", flit.op.name(), {flit.line, 6'b0}));
-      handle_rsp(flit, '0);
+      if (flit.beat != 0 || !flit.last) tb_fail($sformatf("single-flit %s line %h has beat %0d last %0d%s", flit.op.name(), {flit.line, 6'b0}, flit.beat, flit.last, at));
+      if (flit.has_data) tb_fail($sformatf("%s line %h has has_data set%s", flit.op.name(), {flit.line, 6'b0}, at));
+      handle_rsp(bus, flit, '0);
       return;
     end
-    if (flit.op != rsp_first.op || flit.line != rsp_first.line || flit.id != rsp_first.id ||
-        flit.snoop_id != rsp_first.snoop_id || flit.has_data != rsp_first.has_data || flit.shared != rsp_first.shared) begin
-      tb_fail($sformatf("RSP flit %s line %h arrived between the two flits of %s line %h",
-                        flit.op.name(), {flit.line, 6'b0}, rsp_first.op.name(), {rsp_first.line, 6'b0}));
+    if (flit.op != bus.rsp_first.op || flit.line != bus.rsp_first.line || flit.id != bus.rsp_first.id ||
+        flit.snoop_id != bus.rsp_first.snoop_id || flit.has_data != bus.rsp_first.has_data || flit.shared != bus.rsp_first.shared) begin
+      tb_fail($sformatf("RSP flit %s line %h arrived between the two flits of %s line %h%s",
+                        flit.op.name(), {flit.line, 6'b0}, bus.rsp_first.op.name(), {bus.rsp_first.line, 6'b0}, at));
     end
-    if (flit.beat != 1 || !flit.last) tb_fail($sformatf("second flit of %s line %h has beat %0d last %0d", flit.op.name(), {flit.line, 6'b0}, flit.beat, flit.last));
-    rsp_middle = 1'b0;
-    handle_rsp(rsp_first, {flit.data, rsp_first.data});
+    if (flit.beat != 1 || !flit.last) tb_fail($sformatf("second flit of %s line %h has beat %0d last %0d%s", flit.op.name(), {flit.line, 6'b0}, flit.beat, flit.last, at));
+    bus.rsp_middle = 1'b0;
+    handle_rsp(bus, bus.rsp_first, {flit.data, bus.rsp_first.data});
   endfunction
 
-  function void handle_rsp(l2_rsp_t head, logic [511:0] data);
+  function void handle_rsp(tnl_l2_port bus, l2_rsp_t head, logic [511:0] data);
     tnl_l2_line state = line_state(head.line);
     string      error;
+    string      at = where(bus.index);
     case (head.op)
       RSP_GRANT_ACK: begin
         tnl_l2_txn txn;
-        if (!request_by_id.exists(head.id)) begin
-          tb_fail($sformatf("GrantAck id %0d line %h with no grant outstanding", head.id, {head.line, 6'b0}));
+        if (!bus.request_by_id.exists(head.id)) begin
+          tb_fail($sformatf("GrantAck id %0d line %h with no grant outstanding%s", head.id, {head.line, 6'b0}, at));
           return;
         end
-        txn = request_by_id[head.id];
-        if (txn.line != head.line) tb_fail($sformatf("GrantAck id %0d names line %h, the grant was for %h", head.id, {head.line, 6'b0}, {txn.line, 6'b0}));
-        if (txn.phase != PHASE_WAIT_ACK) tb_fail($sformatf("GrantAck id %0d line %h before its grant was delivered (%s)", head.id, {head.line, 6'b0}, txn.phase.name()));
-        request_by_id.delete(head.id);
+        txn = bus.request_by_id[head.id];
+        if (txn.line != head.line) tb_fail($sformatf("GrantAck id %0d names line %h, the grant was for %h%s", head.id, {head.line, 6'b0}, {txn.line, 6'b0}, at));
+        if (txn.phase != PHASE_WAIT_ACK) tb_fail($sformatf("GrantAck id %0d line %h before its grant was delivered (%s)%s", head.id, {head.line, 6'b0}, txn.phase.name(), at));
+        bus.request_by_id.delete(head.id);
         txn.phase = PHASE_DONE;
         txn.done  = 1'b1;
         mark_busy(txn.line);
       end
       RSP_WRITEBACK, RSP_EVICT: begin
-        if (victim_by_id.exists(head.id)) tb_fail($sformatf("%s id %0d line %h while id %0d waits for its WbAck", head.op.name(), head.id, {head.line, 6'b0}, head.id));
-        foreach (request_by_id[id]) begin
-          if (request_by_id[id].line == head.line) tb_fail($sformatf("%s of line %h while %s id %0d for that line is in flight", head.op.name(), {head.line, 6'b0}, request_by_id[id].op.name(), id));
+        tb_dir_e mine = state.dir[bus.index];
+        if (bus.victim_by_id.exists(head.id)) tb_fail($sformatf("%s id %0d line %h while id %0d waits for its WbAck%s", head.op.name(), head.id, {head.line, 6'b0}, head.id, at));
+        foreach (bus.request_by_id[id]) begin
+          if (bus.request_by_id[id].line == head.line) tb_fail($sformatf("%s of line %h while %s id %0d for that line is in flight%s", head.op.name(), {head.line, 6'b0}, bus.request_by_id[id].op.name(), id, at));
         end
         if (head.op == RSP_WRITEBACK) begin
           writebacks++;
-          if (state.core_state != DIR_OWNED) tb_fail($sformatf("WriteBack id %0d of line %h, which the core holds in %s", head.id, {head.line, 6'b0}, state.core_state.name()));
-          error = ref_model.resolve_line(head.line, data, "WriteBack");
+          if (mine != DIR_OWNED) tb_fail($sformatf("WriteBack id %0d of line %h, which the cache holds in %s%s", head.id, {head.line, 6'b0}, mine.name(), at));
+          error = ref_model.resolve_line(head.line, data, "WriteBack", bus.index);
           if (error != "") tb_fail(error);
           memory.write_line(head.line, data);
         end else begin
           evicts++;
           // A victim taken by a snoop before its WriteBack or Evict left still sends an Evict
-          if (state.core_state == DIR_I && !state.snooped_out) begin
-            tb_fail($sformatf("Evict id %0d of line %h, which the core does not hold and no snoop took", head.id, {head.line, 6'b0}));
+          if (mine == DIR_I && !state.snooped_out[bus.index]) begin
+            tb_fail($sformatf("Evict id %0d of line %h, which the cache does not hold and no snoop took%s", head.id, {head.line, 6'b0}, at));
           end
-          if (state.core_state == DIR_I && state.snooped_out) snooped_victims++;
-          if (state.core_state == DIR_OWNED) begin
-            error = ref_model.resolve_line(head.line, memory.read_line(head.line), "Evict (clean)");
+          if (mine == DIR_I && state.snooped_out[bus.index]) snooped_victims++;
+          if (mine == DIR_OWNED) begin
+            error = ref_model.resolve_line(head.line, memory.read_line(head.line), "Evict (clean)", bus.index);
             if (error != "") tb_fail(error);
           end
         end
-        state.core_state  = DIR_I;
-        state.snooped_out = 1'b0;
-        victim_by_id[head.id]  = longint'(head.line);
-        victim_paired[head.id] = request_by_id.exists(head.id);
+        state.dir[bus.index]         = DIR_I;
+        state.snooped_out[bus.index] = 1'b0;
+        bus.victim_by_id[head.id]  = longint'(head.line);
+        bus.victim_paired[head.id] = bus.request_by_id.exists(head.id);
         begin
           tnl_gnt_message message = new();
           message.head        = '0;
@@ -575,45 +699,44 @@ class tnl_l2_home;
           message.head.id     = head.id;
           message.beats       = 1;
           message.ready_cycle = cycle + latency();
-          gnt_queue.push_back(message);
+          bus.gnt_queue.push_back(message);
         end
       end
-      default: handle_snoop_response(head, data);
+      default: handle_snoop_response(bus, head, data);
     endcase
   endfunction
 
-  function void handle_snoop_response(l2_rsp_t head, logic [511:0] data);
+  function void handle_snoop_response(tnl_l2_port bus, l2_rsp_t head, logic [511:0] data);
     tnl_l2_snoop snoop;
     tnl_l2_line  state = line_state(head.line);
+    tb_dir_e     mine = state.dir[bus.index];
     string       error;
-    if (snoop_inflight.size() == 0) begin
-      tb_fail($sformatf("snoop response %0d for line %h with no snoop outstanding", head.snoop_id, {head.line, 6'b0}));
+    string       at = where(bus.index);
+    if (bus.snoop_inflight.size() == 0) begin
+      tb_fail($sformatf("snoop response %0d for line %h with no snoop outstanding%s", head.snoop_id, {head.line, 6'b0}, at));
       return;
     end
-    snoop = snoop_inflight.pop_front();
+    snoop = bus.snoop_inflight.pop_front();
     if (head.snoop_id != snoop.message.snoop_id || head.line != snoop.message.line) begin
-      tb_fail($sformatf("snoop response %0d line %h out of order, expected %0d line %h",
-                        head.snoop_id, {head.line, 6'b0}, snoop.message.snoop_id, {snoop.message.line, 6'b0}));
+      tb_fail($sformatf("snoop response %0d line %h out of order, expected %0d line %h%s",
+                        head.snoop_id, {head.line, 6'b0}, snoop.message.snoop_id, {snoop.message.line, 6'b0}, at));
       return;
     end
-    if (snoop.message.op == SNP_INVALIDATE && head.shared) tb_fail($sformatf("SnpInvalidate of line %h answered with final state S", {head.line, 6'b0}));
-    if (head.shared && state.core_state == DIR_I) tb_fail($sformatf("snoop of line %h answered S, the core does not hold it", {head.line, 6'b0}));
+    if (snoop.message.op == SNP_INVALIDATE && head.shared) tb_fail($sformatf("SnpInvalidate of line %h answered with final state S%s", {head.line, 6'b0}, at));
+    if (head.shared && mine == DIR_I) tb_fail($sformatf("snoop of line %h answered S, the cache does not hold it%s", {head.line, 6'b0}, at));
     if (head.has_data) begin
-      if (state.core_state != DIR_OWNED) tb_fail($sformatf("snoop of line %h answered with data, the core holds it in %s", {head.line, 6'b0}, state.core_state.name()));
-      error = ref_model.resolve_line(head.line, data, "snoop data");
+      if (mine != DIR_OWNED) tb_fail($sformatf("snoop of line %h answered with data, the cache holds it in %s%s", {head.line, 6'b0}, mine.name(), at));
+      error = ref_model.resolve_line(head.line, data, "snoop data", bus.index);
       if (error != "") tb_fail(error);
       memory.write_line(head.line, data);
       snoop_data_answers++;
-    end else if (state.core_state == DIR_OWNED) begin
-      error = ref_model.resolve_line(head.line, memory.read_line(head.line), "snoop response without data");
+    end else if (mine == DIR_OWNED) begin
+      error = ref_model.resolve_line(head.line, memory.read_line(head.line), "snoop response without data", bus.index);
       if (error != "") tb_fail(error);
     end
-    if (state.core_state != DIR_I && !head.shared) state.snooped_out = 1'b1;
-    state.core_state = head.shared ? DIR_S : DIR_I;
-    if (snoop.txn != null) begin
-      finish_virtual(state, snoop.txn);
-      mark_busy(snoop.txn.line);
-    end
+    if (mine != DIR_I && !head.shared) state.snooped_out[bus.index] = 1'b1;
+    state.dir[bus.index] = head.shared ? DIR_S : DIR_I;
+    if (snoop.txn != null && !snoop.txn.done) snoop_closed(state, snoop.txn);
   endfunction
 
 endclass

@@ -44,13 +44,14 @@ endclass
 
 class tnl_event_log;
   tnl_mem_event events[$];
-  int unsigned  program_order[4];
+  int unsigned  program_order[int unsigned];
 
   function void log_access(int unsigned hart, bit is_store, logic [PA_BITS-1:0] paddr[8],
                            int unsigned bytes, logic [7:0] value[8], int unsigned seq);
     tnl_mem_event event_record = new();
     event_record.hart          = hart;
     event_record.is_store      = is_store;
+    if (!program_order.exists(hart)) program_order[hart] = 0;
     event_record.program_order = program_order[hart]++;
     event_record.paddr         = paddr;
     event_record.bytes         = bytes;
@@ -74,8 +75,8 @@ class tnl_byte_state;
   logic [7:0]  value;
   logic [7:0]  next_fresh;
   tb_hist_t    hist[$];
-  int unsigned own_seq;        // seq at which the youngest own store was applied
-  int unsigned floor;          // coherence position read by the last load
+  int unsigned own_seq[MAX_HARTS];  // seq at which the hart's youngest store was applied
+  int unsigned floor[MAX_HARTS];    // coherence position read by the hart's last load
 
   function new(logic [7:0] initial_value);
     this.initial_value = initial_value;
@@ -107,9 +108,10 @@ class tnl_store_piece;
   logic [7:0]      data[64];
 endclass
 
+// Committed stores not yet in memory, and refused fills, per hart
 class tnl_line_state;
-  tnl_store_piece pending[$];
-  longint         error_cycles[$];
+  tnl_store_piece pending[MAX_HARTS][$];
+  longint         error_cycles[MAX_HARTS][$];
 endclass
 
 // ===========================================================================
@@ -152,14 +154,14 @@ class tnl_ref_model;
     return value;
   endfunction
 
-  function void apply_byte(logic [PA_BITS-1:0] paddr, logic [7:0] value, bit own);
+  function void apply_byte(logic [PA_BITS-1:0] paddr, logic [7:0] value, bit own, int unsigned hart = 0);
     tnl_byte_state state = byte_state(paddr);
     tb_hist_t      entry;
     state.value = value;
     entry.seq   = seq;
     entry.value = value;
     state.hist.push_back(entry);
-    if (own) state.own_seq = seq;
+    if (own) state.own_seq[hart] = seq;
   endfunction
 
   // ===========================================================================
@@ -172,51 +174,58 @@ class tnl_ref_model;
       tnl_line_state             state = line_state(line);
       tnl_store_piece            piece;
       int unsigned               offset = op.byte_paddr[i][5:0];
-      if (state.pending.size() == 0 || state.pending[$].serial != op.serial) begin
+      if (state.pending[op.hart].size() == 0 || state.pending[op.hart][$].serial != op.serial) begin
         piece = new();
         piece.serial = op.serial;
         piece.mask   = '0;
-        state.pending.push_back(piece);
+        state.pending[op.hart].push_back(piece);
       end
-      piece = state.pending[$];
+      piece = state.pending[op.hart][$];
       piece.mask[offset] = 1'b1;
       piece.data[offset] = op.store_data[8*i+:8];
       value[i] = op.store_data[8*i+:8];
     end
     stores_committed++;
-    log.log_access(0, 1'b1, op.byte_paddr, op.bytes, value, seq);
+    log.log_access(op.hart, 1'b1, op.byte_paddr, op.bytes, value, seq);
   endfunction
 
   // A store-buffer entry refused by the L2 is dropped with all its stores
-  function int unsigned drop_pending(logic [LINE_ADDR_BITS-1:0] line);
+  function int unsigned drop_pending(logic [LINE_ADDR_BITS-1:0] line, int unsigned hart = 0);
     tnl_line_state state = line_state(line);
-    int unsigned   dropped = state.pending.size();
-    state.pending.delete();
+    int unsigned   dropped = state.pending[hart].size();
+    state.pending[hart].delete();
     return dropped;
   endfunction
 
-  function int unsigned pending_count(logic [LINE_ADDR_BITS-1:0] line);
+  function int unsigned pending_count(logic [LINE_ADDR_BITS-1:0] line, int unsigned hart = 0);
     if (!lines.exists(longint'(line))) return 0;
-    return lines[longint'(line)].pending.size();
+    return lines[longint'(line)].pending[hart].size();
+  endfunction
+
+  function bit any_pending();
+    foreach (lines[key]) for (int h = 0; h < MAX_HARTS; h++) if (lines[key].pending[h].size() != 0) return 1'b1;
+    return 1'b0;
   endfunction
 
   // ===========================================================================
   // Line data leaving the core: it must hold a prefix of the pending stores
   // ===========================================================================
-  function string resolve_line(logic [LINE_ADDR_BITS-1:0] line, logic [511:0] data, string source);
-    tnl_line_state state = line_state(line);
-    logic [7:0]    image[64];
-    int            matched = -1;
-    int            best = 0;
-    int            best_mismatch = 65;
-    int            first_bad = -1;
+  function string resolve_line(logic [LINE_ADDR_BITS-1:0] line, logic [511:0] data, string source,
+                               int unsigned hart = 0);
+    tnl_line_state  state = line_state(line);
+    tnl_store_piece pending[$] = state.pending[hart];
+    logic [7:0]     image[64];
+    int             matched = -1;
+    int             best = 0;
+    int             best_mismatch = 65;
+    int             first_bad = -1;
     for (int b = 0; b < 64; b++) image[b] = byte_state({line, 6'(b)}).value;
-    for (int k = 0; k <= state.pending.size(); k++) begin
+    for (int k = 0; k <= pending.size(); k++) begin
       int mismatch = 0;
       int first = -1;
       if (k > 0) begin
         for (int b = 0; b < 64; b++) begin
-          if (state.pending[k-1].mask[b]) image[b] = state.pending[k-1].data[b];
+          if (pending[k-1].mask[b]) image[b] = pending[k-1].data[b];
         end
       end
       for (int b = 0; b < 64; b++) begin
@@ -236,18 +245,19 @@ class tnl_ref_model;
       logic [7:0] expected;
       expected = byte_state({line, 6'(first_bad)}).value;
       for (int k = 0; k < best; k++) begin
-        if (state.pending[k].mask[first_bad]) expected = state.pending[k].data[first_bad];
+        if (pending[k].mask[first_bad]) expected = pending[k].data[first_bad];
       end
       return $sformatf("%s of line %h holds no prefix of the %0d committed stores pending for it: closest is %0d stores drained, %0d bytes differ, byte %0d (PA %h) is %h, expected %h",
-                       source, {line, 6'b0}, state.pending.size(), best, best_mismatch, first_bad,
+                       source, {line, 6'b0}, pending.size(), best, best_mismatch, first_bad,
                        {line, 6'(first_bad)}, data[8*first_bad+:8], expected);
     end
     for (int k = 0; k < matched; k++) begin
       seq++;
       for (int b = 0; b < 64; b++) begin
-        if (state.pending[0].mask[b]) apply_byte({line, 6'(b)}, state.pending[0].data[b], 1'b1);
+        if (pending[0].mask[b]) apply_byte({line, 6'(b)}, pending[0].data[b], 1'b1, hart);
       end
-      void'(state.pending.pop_front());
+      void'(pending.pop_front());
+      void'(state.pending[hart].pop_front());
       resolutions++;
     end
     return "";
@@ -276,15 +286,16 @@ class tnl_ref_model;
     log.log_access(hart, 1'b1, paddr, logged, value, seq);
   endfunction
 
-  function void note_grant_error(logic [LINE_ADDR_BITS-1:0] line);
-    line_state(line).error_cycles.push_back(cycle);
+  function void note_grant_error(logic [LINE_ADDR_BITS-1:0] line, int unsigned hart = 0);
+    line_state(line).error_cycles[hart].push_back(cycle);
   endfunction
 
   function bit grant_error_between(tnl_op op);
     for (int i = 0; i < int'(op.bytes); i++) begin
       tnl_line_state state = line_state(line_of(op.byte_paddr[i]));
-      foreach (state.error_cycles[e]) begin
-        if (state.error_cycles[e] >= op.dispatch_cycle && state.error_cycles[e] <= op.complete_cycle) return 1'b1;
+      foreach (state.error_cycles[op.hart][e]) begin
+        longint when = state.error_cycles[op.hart][e];
+        if (when >= op.dispatch_cycle && when <= op.complete_cycle) return 1'b1;
       end
     end
     return 1'b0;
@@ -327,9 +338,9 @@ class tnl_ref_model;
       int unsigned               high;
       int                        hit = -1;
       string                     allowed;
-      for (int k = lstate.pending.size() - 1; k >= 0; k--) begin
-        if (lstate.pending[k].mask[offset]) begin
-          exact = lstate.pending[k].data[offset];
+      for (int k = lstate.pending[op.hart].size() - 1; k >= 0; k--) begin
+        if (lstate.pending[op.hart][k].mask[offset]) begin
+          exact = lstate.pending[op.hart][k].data[offset];
           break;
         end
       end
@@ -340,7 +351,7 @@ class tnl_ref_model;
         end
         continue;
       end
-      seq_low = (op.dispatch_seq > bstate.own_seq) ? op.dispatch_seq : bstate.own_seq;
+      seq_low = (op.dispatch_seq > bstate.own_seq[op.hart]) ? op.dispatch_seq : bstate.own_seq[op.hart];
       low  = bstate.position_at(seq_low);
       high = bstate.position_at(op.wb_seq);
       // An own store that reached memory after this load read it from the SQ or SB
@@ -348,7 +359,7 @@ class tnl_ref_model;
       allowed = "";
       for (int unsigned position = low; position <= high; position++) begin
         if (bstate.value_at_position(position) == raw[i]) begin
-          if (hit < 0 && position >= bstate.floor) hit = position;
+          if (hit < 0 && position >= bstate.floor[op.hart]) hit = position;
         end
         allowed = {allowed, $sformatf(" %h", bstate.value_at_position(position))};
       end
@@ -359,15 +370,15 @@ class tnl_ref_model;
         end
         if (seen) begin
           return $sformatf("%s: byte %0d (PA %h) read %h, which is older than the value %h an older load of this hart already read (same-address load order)",
-                           op.describe(), i, op.byte_paddr[i], raw[i], bstate.value_at_position(bstate.floor));
+                           op.describe(), i, op.byte_paddr[i], raw[i], bstate.value_at_position(bstate.floor[op.hart]));
         end
         if (high > low) allowed = {" one of", allowed};
         return $sformatf("%s: byte %0d (PA %h) is %h, expected%s", op.describe(), i, op.byte_paddr[i], raw[i], allowed);
       end
-      bstate.floor = hit;
+      bstate.floor[op.hart] = hit;
     end
     for (int i = 0; i < 8; i++) paddr[i] = op.byte_paddr[i];
-    log.log_access(0, 1'b0, paddr, n, raw, seq);
+    log.log_access(op.hart, 1'b0, paddr, n, raw, seq);
     loads_checked++;
     return "";
   endfunction
@@ -375,14 +386,14 @@ class tnl_ref_model;
   // ===========================================================================
   // Reset: dirty lines and undrained stores are lost
   // ===========================================================================
-  function void reset_to_memory(tnl_l2_memory memory);
+  function void reset_to_memory(tnl_l2_memory memory, int unsigned hart = 0);
     seq++;
-    foreach (lines[key]) lines[key].pending.delete();
+    foreach (lines[key]) lines[key].pending[hart].delete();
     foreach (bytes[key]) begin
       logic [7:0] value = memory.read_byte(key[PA_BITS-1:0]);
       if (value != bytes[key].value) apply_byte(key[PA_BITS-1:0], value, 1'b0);
-      bytes[key].floor   = bytes[key].hist.size();
-      bytes[key].own_seq = seq;
+      bytes[key].floor[hart]   = bytes[key].hist.size();
+      bytes[key].own_seq[hart] = seq;
     end
   endfunction
 
@@ -390,9 +401,11 @@ class tnl_ref_model;
     int unsigned differ = 0;
     string       first = "";
     foreach (lines[key]) begin
-      if (lines[key].pending.size() != 0) begin
-        return $sformatf("line %h still has %0d committed stores that never reached the L2",
-                         {key[LINE_ADDR_BITS-1:0], 6'b0}, lines[key].pending.size());
+      for (int h = 0; h < MAX_HARTS; h++) begin
+        if (lines[key].pending[h].size() != 0) begin
+          return $sformatf("line %h still has %0d committed stores of hart %0d that never reached the L2",
+                           {key[LINE_ADDR_BITS-1:0], 6'b0}, lines[key].pending[h].size(), h);
+        end
       end
     end
     foreach (bytes[key]) begin

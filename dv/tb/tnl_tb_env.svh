@@ -44,7 +44,8 @@ class tnl_tb_env;
     xlate     = new(cfg.pmp_entries, cfg.pma_regions);
     ref_model = new();
     core      = new(vif, cfg, ref_model, xlate);
-    home      = new(vif, cfg, ref_model);
+    home      = new(cfg, ref_model);
+    home.connect(0, vif);
     walker    = new(vif, cfg, xlate, core);
   endfunction
 
@@ -81,7 +82,7 @@ class tnl_tb_env;
       end
       vif.rst_ni       = 1'b0;
       core.in_reset    = 1'b1;
-      home.in_reset    = 1'b1;
+      home.set_reset(0, 1'b1);
       walker.in_reset  = 1'b1;
       reset_cycles_left--;
     end else if (in_reset) begin
@@ -89,7 +90,7 @@ class tnl_tb_env;
       in_reset        = 1'b0;
       vif.rst_ni      = 1'b1;
       core.in_reset   = 1'b0;
-      home.in_reset   = 1'b0;
+      home.set_reset(0, 1'b0);
       walker.in_reset = 1'b0;
       core.reset();
       resets_done++;
@@ -205,9 +206,7 @@ class tnl_tb_env;
       for (int waited = 0; !home.quiet() && waited < 4000; waited++) tick();
       tick(20);
       if (!home.core_holds_any() && home.quiet()) begin
-        bit pending = 0;
-        foreach (ref_model.lines[key]) if (ref_model.lines[key].pending.size() != 0) pending = 1;
-        if (!pending) break;
+        if (!ref_model.any_pending()) break;
       end
       if (++rounds == 20) break;
     end
@@ -609,7 +608,7 @@ class tnl_tb_env;
       wait_idle(3000, "fill/flush");
       tb_info($sformatf("fill/flush offset %0d: grant last beat cycle %0d, %0d requests for the line", offset, state.grant_last_cycle, state.request_count));
       if (state.request_count != 1) tb_fail($sformatf("fill/flush offset %0d: line %h requested %0d times, the fill should have installed it", offset, address, state.request_count));
-      if (state.core_state == DIR_I) tb_fail($sformatf("fill/flush offset %0d: line %h not held after its fill", offset, address));
+      if (state.dir[0] == DIR_I) tb_fail($sformatf("fill/flush offset %0d: line %h not held after its fill", offset, address));
     end
   endtask
 
@@ -708,11 +707,11 @@ class tnl_tb_env;
     core.push(core.new_op(1, address, SIZE_8, 0, 0, "refused"));
     wait_idle(2000, "store error");
     for (int waited = 0; waited < 2000; waited++) begin
-      if (home.grant_errors != 0 && home.bus_errors_expected[longint'(line)] == 0) break;
+      if (home.grant_errors != 0 && home.bus_errors_due(line) == 0) break;
       tick();
     end
     if (home.grant_errors == 0) tb_fail("store error: no ownership request was made for the committed store within 2000 cycles");
-    else if (home.bus_errors_expected[longint'(line)] != 0) tb_fail($sformatf("store error: no bus_error_o for line %h within 2000 cycles of the refused grant", address));
+    else if (home.bus_errors_due(line) != 0) tb_fail($sformatf("store error: no bus_error_o for line %h within 2000 cycles of the refused grant", address));
     core.push(core.new_op(0, address, SIZE_8, 0, 0, "after error"));
     core.push(core.new_op(1, address + 8, SIZE_8));
     core.push(core.new_op(0, address, SIZE_8));
@@ -1023,9 +1022,9 @@ class tnl_tb_env;
     core.push(last);
     wait_committed(last, 2000, "dr5 re-request");
     while (!(state.request_count != 0 && !line_busy(va_line(line_va))) && waited++ < 2000) tick();
-    if (state.core_state != DIR_OWNED) begin
+    if (state.dir[0] != DIR_OWNED) begin
       tb_fail($sformatf("dr5 re-request %0d: the early ReadUnique for %h did not complete (requests%s, directory %s)",
-                        variant, line_va, op_list(state), state.core_state.name()));
+                        variant, line_va, op_list(state), state.dir[0].name()));
       head_state.hold_grant = 1'b0;
       return;
     end
@@ -1058,8 +1057,8 @@ class tnl_tb_env;
     state.other_copy = 1'b1;
     core.push(core.new_op(0, line_va, SIZE_8, 0, 0, "share"));
     wait_settled(3000, "dr5 upgrade");
-    if (state.core_state != DIR_S) begin
-      tb_fail($sformatf("dr5 upgrade %0d: %h is %s after a shared grant", variant, line_va, state.core_state.name()));
+    if (state.dir[0] != DIR_S) begin
+      tb_fail($sformatf("dr5 upgrade %0d: %h is %s after a shared grant", variant, line_va, state.dir[0].name()));
       return;
     end
     home.hold_requests = 1'b1;

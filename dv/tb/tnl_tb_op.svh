@@ -7,6 +7,7 @@ class tnl_op;
   // ===========================================================================
   // Program fields, kept when the op is fetched again after a flush
   // ===========================================================================
+  int unsigned     hart;
   int unsigned     serial;
   int unsigned     program_index;
   bit              is_store;
@@ -77,6 +78,7 @@ class tnl_op;
 
   function tnl_op refetch(int unsigned new_serial);
     tnl_op copy = new();
+    copy.hart          = hart;
     copy.serial        = new_serial;
     copy.program_index = program_index;
     copy.is_store      = is_store;

@@ -15,6 +15,9 @@ package tnl_tb_pkg;
   string           test_name = "none";
   bit              trace;
 
+  // Caches the L2 home and the reference model can serve
+  localparam int unsigned MAX_HARTS = 4;
+
   function automatic void tb_fail(string reason);
     error_count++;
     $display("[%0d] ERROR %s", cycle, reason);
