@@ -18,6 +18,12 @@ typedef enum int {
   PHASE_DONE
 } tb_txn_phase_e;
 
+// Grant recorded per line: GrantData on GNT, or Grant on ACK in
+typedef enum int {
+  GRANT_DATA,
+  GRANT_DATALESS
+} tb_grant_e;
+
 // Directory state of one cache for one line
 typedef enum int {
   DIR_I,
@@ -28,6 +34,7 @@ typedef enum int {
 class tnl_l2_txn;
   tb_txn_kind_e              kind;
   tb_txn_phase_e             phase = PHASE_QUEUED;
+  bit                        ack_sent;
   int unsigned               hart;
   int unsigned               port;
   l2_req_op_e                op;
@@ -54,7 +61,7 @@ class tnl_l2_line;
   longint      grant_last_cycle = -1;
   int unsigned request_count;
   l2_req_op_e  request_ops[$];
-  l2_gnt_op_e  grant_ops[$];
+  tb_grant_e   grant_ops[$];
 
   function bit held_by_any();
     foreach (dir[port]) if (dir[port] != DIR_I) return 1'b1;
@@ -76,6 +83,20 @@ class tnl_gnt_message;
   int unsigned  sent;
   longint       ready_cycle;
   tnl_l2_txn    txn;
+  int unsigned  io_index;
+endclass
+
+class tnl_ack_message;
+  l2_ack_in_t  ack;
+  longint      ready_cycle;
+  tnl_l2_txn   txn;
+  int unsigned io_index;
+endclass
+
+// RSP message taken off the channel, processed once its line has no GrantAck in transit
+class tnl_rsp_message;
+  l2_rsp_t      head;
+  logic [511:0] data;
 endclass
 
 // =============================================================================
@@ -89,11 +110,15 @@ class tnl_l2_port;
 
   tnl_l2_txn                request_by_id[int unsigned];
   longint                   victim_by_id[int unsigned];
-  // A victim and the request of one MSHR allocation share its id, in either order
-  bit                       victim_paired[int unsigned];
-  l2_req_t                  last_request_by_id[int unsigned];
+  tnl_io_access             io_by_id[int unsigned];
   tnl_gnt_message           gnt_queue[$];
   tnl_gnt_message           gnt_presented;
+  tnl_ack_message           ack_queue[$];
+  tnl_ack_message           ack_presented;
+  tnl_l2_txn                ack_transit[$];
+  longint                   ack_transit_due[$];
+  tnl_rsp_message           rsp_held[$];
+  logic [PA_BITS-1:0]       io_errors_expected[$];
   tnl_l2_snoop              snoop_queue[$];
   tnl_l2_snoop              snoop_presented;
   tnl_l2_snoop              snoop_inflight[$];
@@ -109,10 +134,15 @@ class tnl_l2_port;
   function void clear();
     request_by_id.delete();
     victim_by_id.delete();
-    victim_paired.delete();
-    last_request_by_id.delete();
+    io_by_id.delete();
     gnt_queue.delete();
     gnt_presented = null;
+    ack_queue.delete();
+    ack_presented = null;
+    ack_transit.delete();
+    ack_transit_due.delete();
+    rsp_held.delete();
+    io_errors_expected.delete();
     snoop_queue.delete();
     snoop_presented = null;
     snoop_inflight.delete();
@@ -121,7 +151,8 @@ class tnl_l2_port;
   endfunction
 
   function bit quiet();
-    if (request_by_id.size() != 0 || victim_by_id.size() != 0 || gnt_queue.size() != 0) return 1'b0;
+    if (request_by_id.size() != 0 || victim_by_id.size() != 0 || io_by_id.size() != 0) return 1'b0;
+    if (gnt_queue.size() != 0 || ack_queue.size() != 0 || ack_transit.size() != 0 || rsp_held.size() != 0) return 1'b0;
     return snoop_queue.size() == 0 && snoop_presented == null && snoop_inflight.size() == 0;
   endfunction
 endclass
@@ -134,6 +165,7 @@ class tnl_l2_home;
   tnl_tb_cfg        cfg;
   tnl_ref_model     ref_model;
   tnl_l2_memory     memory;
+  tnl_io_device     device;
   int unsigned      ports;
   tnl_l2_port       port[MAX_HARTS];
 
@@ -141,6 +173,7 @@ class tnl_l2_home;
   longint unsigned  busy_lines[$];
   logic [LINE_ADDR_BITS-1:0] shared_lines[$];
   bit               hold_requests;
+  int unsigned      wback_delay;
 
   // Statistics
   int unsigned      fills;
@@ -153,6 +186,7 @@ class tnl_l2_home;
   int unsigned      snoop_data_answers;
   int unsigned      snoop_wait_max;
   int unsigned      snooped_victims;
+  int unsigned      held_rsp_messages;
 
   function new(tnl_tb_cfg cfg, tnl_ref_model ref_model, int unsigned ports = 1);
     if (ports == 0 || ports > MAX_HARTS) $fatal(1, "tnl_l2_home: %0d ports, the home serves 1 to %0d", ports, MAX_HARTS);
@@ -160,6 +194,7 @@ class tnl_l2_home;
     this.ref_model = ref_model;
     this.ports     = ports;
     memory = new();
+    device = new();
     for (int p = 0; p < int'(ports); p++) port[p] = new(p);
   endfunction
 
@@ -195,6 +230,7 @@ class tnl_l2_home;
 
   function void reset();
     for (int p = 0; p < int'(ports); p++) reset_port(p);
+    device.reset();
   endfunction
 
   // A cache in reset loses every line. Its transactions are dropped, and a
@@ -280,7 +316,9 @@ class tnl_l2_home;
         if (bus.bus_errors_expected[key] != 0) return $sformatf("no bus_error_o pulse for the refused ownership grant of line %h%s", {key[LINE_ADDR_BITS-1:0], 6'b0}, where(p));
       end
       foreach (bus.request_by_id[id]) return $sformatf("request id %0d for line %h never finished (phase %s)%s", id, {bus.request_by_id[id].line, 6'b0}, bus.request_by_id[id].phase.name(), where(p));
-      foreach (bus.victim_by_id[id]) return $sformatf("WbAck for id %0d never delivered%s", id, where(p));
+      foreach (bus.victim_by_id[id]) return $sformatf("WbAck for victim id %0d never delivered%s", id, where(p));
+      foreach (bus.io_by_id[id]) return $sformatf("uncached access id %0d never answered%s", id, where(p));
+      if (bus.io_errors_expected.size() != 0) return $sformatf("no bus_error_o pulse for the refused WriteNoSnoop to %h%s", bus.io_errors_expected[0], where(p));
     end
     return "";
   endfunction
@@ -300,16 +338,18 @@ class tnl_l2_home;
   function void drive_port(tnl_l2_port bus);
     virtual tnl_tb_if vif = bus.vif;
     if (bus.in_reset) begin
-      vif.l2_req_ready = chance(500);
-      vif.l2_rsp_ready = chance(500);
-      vif.l2_snp_valid = chance(500);
-      vif.l2_snp       = {rand64()};
-      vif.l2_gnt_valid = chance(500);
-      vif.l2_gnt       = {rand64(), rand64(), rand64(), rand64(), rand64()};
+      vif.l2_req_ready    = chance(500);
+      vif.l2_rsp_ready    = chance(500);
+      vif.l2_snp_valid    = chance(500);
+      vif.l2_snp          = {rand64()};
+      vif.l2_gnt_valid    = chance(500);
+      vif.l2_gnt          = {rand64(), rand64(), rand64(), rand64(), rand64()};
+      vif.l2_ack_in_valid = chance(500);
+      vif.l2_ack_in       = {rand64()};
       return;
     end
     vif.l2_req_ready = !hold_requests && !bus.hold_requests && !chance(cfg.req_stall);
-    vif.l2_rsp_ready = !chance(cfg.rsp_stall);
+    vif.l2_rsp_ready = bus.rsp_held.size() < 4 && !chance(cfg.rsp_stall);
 
     if (bus.snoop_presented == null && bus.snoop_queue.size() != 0) bus.snoop_presented = bus.snoop_queue.pop_front();
     vif.l2_snp_valid = (bus.snoop_presented != null);
@@ -325,6 +365,11 @@ class tnl_l2_home;
       flit.data = bus.gnt_presented.data[256*bus.gnt_presented.sent+:256];
       vif.l2_gnt = flit;
     end
+
+    // ACK in is always accepted, so a message presented here is delivered
+    bus.ack_presented = choose_ack(bus);
+    vif.l2_ack_in_valid = (bus.ack_presented != null);
+    vif.l2_ack_in       = (bus.ack_presented != null) ? bus.ack_presented.ack : '0;
   endfunction
 
   function tnl_gnt_message choose_gnt(tnl_l2_port bus);
@@ -340,6 +385,17 @@ class tnl_l2_home;
     if (ready.size() == 0) return null;
     if (cfg.gnt_interleave != 0 && chance(cfg.gnt_interleave)) return ready[rand_below(ready.size())];
     return ready[0];
+  endfunction
+
+  function tnl_ack_message choose_ack(tnl_l2_port bus);
+    foreach (bus.ack_queue[i]) begin
+      tnl_ack_message message = bus.ack_queue[i];
+      if (message.ready_cycle > cycle) continue;
+      if (message.txn != null && line_state(message.txn.line).hold_grant) continue;
+      bus.ack_queue.delete(i);
+      return message;
+    end
+    return null;
   endfunction
 
   function void send_snoop(int unsigned index, l2_snp_op_e op, logic [LINE_ADDR_BITS-1:0] line, tnl_l2_txn txn);
@@ -459,22 +515,37 @@ class tnl_l2_home;
   endfunction
 
   function void send_grant(tnl_l2_line state, tnl_l2_txn txn);
-    tnl_gnt_message message = new();
-    bit             ownership = (txn.op != REQ_READ_SHARED);
-    message.head        = '0;
-    message.head.id     = txn.id;
-    message.txn         = txn;
-    message.ready_cycle = cycle;
+    bit ownership = (txn.op != REQ_READ_SHARED);
     txn.error = ownership ? state.error_next_ownership : chance(cfg.grant_error);
     if (ownership) state.error_next_ownership = 1'b0;
+    if (txn.error) grant_errors++;
+    if (txn.error && ownership) port[txn.port].bus_errors_expected[longint'(txn.line)]++;
+    txn.phase       = PHASE_SENDING;
+    txn.phase_cycle = cycle;
+
+    // Grant on ACK in for an Upgrade whose S copy the home still lists
     if (txn.op == REQ_UPGRADE && state.dir[txn.port] == DIR_S) begin
-      message.head.op    = GNT_GRANT;
-      message.head.state = MESI_M;
-      message.beats      = 1;
-    end else begin
-      message.head.op = GNT_DATA;
-      message.beats   = 2;
-      message.data    = memory.read_line(txn.line);
+      tnl_ack_message message = new();
+      message.ack.op      = ACK_GRANT;
+      message.ack.id      = txn.id;
+      message.ack.error   = txn.error;
+      message.ready_cycle = cycle;
+      message.txn         = txn;
+      if (!txn.error) state.dir[txn.port] = DIR_OWNED;
+      port[txn.port].ack_queue.push_back(message);
+      return;
+    end
+
+    begin
+      tnl_gnt_message message = new();
+      message.head        = '0;
+      message.head.op     = GNT_DATA;
+      message.head.id     = txn.id;
+      message.head.error  = txn.error;
+      message.txn         = txn;
+      message.ready_cycle = cycle;
+      message.beats       = 2;
+      message.data        = txn.error ? {8{rand64()}} : memory.read_line(txn.line);
       if (!ownership) begin
         if (others_keep_copy(state, txn.port)) message.head.state = MESI_S;
         else if (chance(cfg.grant_m_rate)) message.head.state = MESI_M;
@@ -482,19 +553,22 @@ class tnl_l2_home;
       end else begin
         message.head.state = chance(cfg.grant_m_rate) ? MESI_M : MESI_E;
       end
+      if (!txn.error) begin
+        state.dir[txn.port] = (message.head.state == MESI_S) ? DIR_S : DIR_OWNED;
+        if (ownership) state.other_copy = 1'b0;
+      end
+      port[txn.port].gnt_queue.push_back(message);
     end
-    message.head.error = txn.error;
-    if (txn.error) begin
-      grant_errors++;
-      if (message.beats == 2) message.data = {8{rand64()}};
-      if (ownership) port[txn.port].bus_errors_expected[longint'(txn.line)]++;
-    end else begin
-      state.dir[txn.port] = (message.head.state == MESI_S) ? DIR_S : DIR_OWNED;
-      if (ownership) state.other_copy = 1'b0;
-    end
-    port[txn.port].gnt_queue.push_back(message);
-    txn.phase       = PHASE_SENDING;
+  endfunction
+
+  function void grant_delivered(tnl_l2_port bus, tnl_l2_txn txn, tb_grant_e kind, bit error);
+    tnl_l2_line state = line_state(txn.line);
+    txn.phase       = PHASE_WAIT_ACK;
     txn.phase_cycle = cycle;
+    state.grant_last_cycle = cycle;
+    state.grant_ops.push_back(kind);
+    if (kind == GRANT_DATA && !error) fills++;
+    if (error && txn.op == REQ_READ_SHARED) ref_model.note_grant_error(txn.line, bus.index);
   endfunction
 
   // ===========================================================================
@@ -504,10 +578,17 @@ class tnl_l2_home;
     for (int p = 0; p < int'(ports); p++) if (!port[p].in_reset) sample_port(port[p]);
   endfunction
 
+  // ACK out is taken ahead of RSP in the same cycle
   function void sample_port(tnl_l2_port bus);
     virtual tnl_tb_if vif = bus.vif;
+    if (vif.l2_ack_out_valid) accept_grant_ack(bus, vif.l2_ack_out);
+    while (bus.ack_transit.size() != 0 && bus.ack_transit_due[0] <= cycle) begin
+      finish_grant_ack(bus, bus.ack_transit.pop_front());
+      void'(bus.ack_transit_due.pop_front());
+    end
     if (vif.l2_req_valid && vif.l2_req_ready) accept_request(bus, vif.l2_req);
     if (vif.l2_rsp_valid && vif.l2_rsp_ready) accept_rsp_flit(bus, vif.l2_rsp);
+    process_held_rsp(bus);
 
     if (bus.snoop_presented != null && vif.l2_snp_ready) begin
       tb_trace($sformatf("SNP %s snoop %0d line %h%s", bus.snoop_presented.message.op.name(), bus.snoop_presented.message.snoop_id,
@@ -535,72 +616,124 @@ class tnl_l2_home;
       message.sent++;
       if (message.sent == message.beats) begin
         foreach (bus.gnt_queue[i]) if (bus.gnt_queue[i] == message) begin bus.gnt_queue.delete(i); break; end
-        if (message.head.op == GNT_WB_ACK) bus.victim_by_id.delete(message.head.id);
-        else begin
-          message.txn.phase       = PHASE_WAIT_ACK;
-          message.txn.phase_cycle = cycle;
-          line_state(message.txn.line).grant_last_cycle = cycle;
-          line_state(message.txn.line).grant_ops.push_back(message.head.op);
-          if (message.head.op == GNT_DATA && !message.head.error) fills++;
-          if (message.head.error && message.txn.op == REQ_READ_SHARED) ref_model.note_grant_error(message.txn.line, bus.index);
-        end
+        if (message.head.op == GNT_READ_DATA) io_answered(bus, message.io_index);
+        else grant_delivered(bus, message.txn, GRANT_DATA, message.head.error);
       end
     end
 
-    if (vif.bus_error.valid) begin
-      logic [LINE_ADDR_BITS-1:0] line = line_of(vif.bus_error.addr);
-      longint unsigned           key = longint'(line);
-      if (vif.bus_error.addr[5:0] != 0) tb_fail($sformatf("bus_error_o address %h is not a line address%s", vif.bus_error.addr, where(bus.index)));
-      if (bus.bus_errors_expected.exists(key) && bus.bus_errors_expected[key] != 0) begin
-        bus.bus_errors_expected[key]--;
-        void'(ref_model.drop_pending(line, bus.index));
-      end else begin
-        tb_fail($sformatf("bus_error_o for line %h without a refused ownership grant%s", {line, 6'b0}, where(bus.index)));
+    if (bus.ack_presented != null) begin
+      tnl_ack_message message = bus.ack_presented;
+      bus.ack_presented = null;
+      tb_trace($sformatf("ACK in %s id %0d error %0d%s", message.ack.op.name(), message.ack.id, message.ack.error, where(bus.index)));
+      case (message.ack.op)
+        ACK_GRANT:     grant_delivered(bus, message.txn, GRANT_DATALESS, message.ack.error);
+        ACK_WB_ACK:    bus.victim_by_id.delete(message.ack.id);
+        default:       io_answered(bus, message.io_index);
+      endcase
+    end
+
+    if (vif.bus_error.valid) sample_bus_error(bus, vif.bus_error.addr);
+  endfunction
+
+  function void sample_bus_error(tnl_l2_port bus, logic [PA_BITS-1:0] addr);
+    logic [LINE_ADDR_BITS-1:0] line = line_of(addr);
+    longint unsigned           key = longint'(line);
+    foreach (bus.io_errors_expected[i]) begin
+      if (bus.io_errors_expected[i] == addr) begin
+        bus.io_errors_expected.delete(i);
+        return;
       end
+    end
+    if (addr[5:0] != 0) begin
+      tb_fail($sformatf("bus_error_o address %h is neither a line address nor a refused WriteNoSnoop%s", addr, where(bus.index)));
+      return;
+    end
+    if (bus.bus_errors_expected.exists(key) && bus.bus_errors_expected[key] != 0) begin
+      bus.bus_errors_expected[key]--;
+      void'(ref_model.drop_pending(line, bus.index));
+    end else begin
+      tb_fail($sformatf("bus_error_o for line %h without a refused ownership grant%s", {line, 6'b0}, where(bus.index)));
     end
   endfunction
 
+  // ===========================================================================
+  // ACK out: GrantAck
+  // ===========================================================================
+  function void accept_grant_ack(tnl_l2_port bus, l2_ack_out_t ack);
+    tnl_l2_txn txn;
+    string     at = where(bus.index);
+    tb_trace($sformatf("ACK out GrantAck id %0d%s", ack.id, at));
+    if (!bus.request_by_id.exists(ack.id)) begin
+      tb_fail($sformatf("GrantAck id %0d with no request outstanding%s", ack.id, at));
+      return;
+    end
+    txn = bus.request_by_id[ack.id];
+    if (txn.phase != PHASE_WAIT_ACK || txn.ack_sent) begin
+      tb_fail($sformatf("GrantAck id %0d for line %h %s%s", ack.id, {txn.line, 6'b0},
+                        choose(txn.ack_sent, "a second time", $sformatf("before its grant was delivered (%s)", txn.phase.name())), at));
+      return;
+    end
+    txn.ack_sent = 1'b1;
+    bus.ack_transit.push_back(txn);
+    bus.ack_transit_due.push_back(cycle + cfg.ack_out_delay);
+  endfunction
+
+  // A request id is free again once its GrantAck has been sent
+  function bit id_busy(tnl_l2_port bus, int unsigned id);
+    if (bus.io_by_id.exists(id)) return 1'b1;
+    return bus.request_by_id.exists(id) && !bus.request_by_id[id].ack_sent;
+  endfunction
+
+  function void finish_grant_ack(tnl_l2_port bus, tnl_l2_txn txn);
+    if (bus.request_by_id.exists(txn.id) && bus.request_by_id[txn.id] == txn) bus.request_by_id.delete(txn.id);
+    txn.phase = PHASE_DONE;
+    txn.done  = 1'b1;
+    mark_busy(txn.line);
+  endfunction
+
+  function bit grant_ack_in_transit(tnl_l2_port bus, logic [LINE_ADDR_BITS-1:0] line);
+    foreach (bus.ack_transit[i]) if (bus.ack_transit[i].line == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // ===========================================================================
+  // REQ
+  // ===========================================================================
   function void accept_request(tnl_l2_port bus, l2_req_t request);
     logic [LINE_ADDR_BITS-1:0] line = line_of(request.addr);
     tnl_l2_txn                 txn;
     tnl_l2_line                state;
     string                     at = where(bus.index);
-    tb_trace($sformatf("REQ %s id %0d line %h%s", request.op.name(), request.id, request.addr, at));
+    tb_trace($sformatf("REQ %s id %0d addr %h%s", request.op.name(), request.id, request.addr, at));
     requests++;
-    if (request.addr[5:0] != 0) tb_fail($sformatf("%s id %0d with address %h, not a line address%s", request.op.name(), request.id, request.addr, at));
-    if (!(request.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE})) begin
-      tb_fail($sformatf("unexpected %s request for %h, the uncached path is not built%s", request.op.name(), request.addr, at));
+    if (request.op inside {REQ_READ_NOSNOOP, REQ_WRITE_NOSNOOP}) begin
+      accept_uncached(bus, request);
       return;
     end
+    if (!(request.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE})) begin
+      tb_fail($sformatf("REQ with undefined op %0d for %h%s", request.op, request.addr, at));
+      return;
+    end
+    if (request.addr[5:0] != 0) tb_fail($sformatf("%s id %0d with address %h, not a line address%s", request.op.name(), request.id, request.addr, at));
     if (request.size != 0 || request.mask != 0 || request.data != 0) begin
       tb_fail_late("uncached fields", $sformatf("%s id %0d line %h has uncached fields set (size %0d mask %h data %h), they must be 0%s",
                         request.op.name(), request.id, request.addr, request.size, request.mask, request.data, at));
     end
     if (request.id >= cfg.mshr_entries) tb_fail($sformatf("%s with id %0d beyond MSHR_ENTRIES%s", request.op.name(), request.id, at));
-    if (bus.request_by_id.exists(request.id)) begin
-      tb_fail($sformatf("%s id %0d for line %h while id %0d still has %s for line %h in flight%s",
-                        request.op.name(), request.id, request.addr, request.id, bus.request_by_id[request.id].op.name(),
-                        {bus.request_by_id[request.id].line, 6'b0}, at));
+    if (id_busy(bus, request.id)) begin
+      tb_fail($sformatf("%s id %0d for line %h while id %0d is still in flight%s", request.op.name(), request.id, request.addr, request.id, at));
       return;
     end
-    if (bus.victim_by_id.exists(request.id) && !bus.victim_paired[request.id]) begin
-      bus.victim_paired[request.id] = 1'b1;
-    end else if (bus.victim_by_id.exists(request.id) && request.op != REQ_READ_SHARED
-                 && bus.last_request_by_id.exists(request.id)
-                 && bus.last_request_by_id[request.id].op == REQ_READ_SHARED
-                 && line_of(bus.last_request_by_id[request.id].addr) == line) begin
-      // Follow-up of a ReadShared that a store merged onto, same allocation
-    end else if (bus.victim_by_id.exists(request.id)) begin
-      tb_fail_late("id before WbAck", $sformatf("%s id %0d for line %h sent before the WbAck of the WriteBack or Evict of line %h by that id%s",
-                        request.op.name(), request.id, request.addr, {bus.victim_by_id[request.id][LINE_ADDR_BITS-1:0], 6'b0}, at));
-    end
     foreach (bus.victim_by_id[id]) begin
-      if (bus.victim_by_id[id] == longint'(line)) tb_fail($sformatf("%s for line %h before the WbAck of its WriteBack or Evict%s", request.op.name(), request.addr, at));
+      if (bus.victim_by_id[id] == longint'(line)) begin
+        tb_fail($sformatf("%s id %0d for line %h before the WbAck of its WriteBack or Evict (victim id %0d)%s",
+                          request.op.name(), request.id, request.addr, id, at));
+      end
     end
     foreach (bus.request_by_id[id]) begin
-      if (bus.request_by_id[id].line == line) tb_fail($sformatf("%s for line %h while %s id %0d for it is in flight%s", request.op.name(), request.addr, bus.request_by_id[id].op.name(), id, at));
+      tnl_l2_txn other = bus.request_by_id[id];
+      if (other.line == line && !other.ack_sent) tb_fail($sformatf("%s for line %h while %s id %0d for it is in flight%s", request.op.name(), request.addr, other.op.name(), id, at));
     end
-    bus.last_request_by_id[request.id] = request;
     txn = new();
     txn.kind         = TXN_CORE_REQUEST;
     txn.port         = bus.index;
@@ -619,10 +752,63 @@ class tnl_l2_home;
     mark_busy(line);
   endfunction
 
+  // ===========================================================================
+  // Uncached device access
+  // ===========================================================================
+  function void accept_uncached(tnl_l2_port bus, l2_req_t request);
+    tnl_io_access   entry;
+    string          at = where(bus.index);
+    logic [15:0]    lanes = size_mask(request.size, request.addr[2:0]);
+    if (id_busy(bus, request.id)) begin
+      tb_fail($sformatf("%s id %0d for %h while id %0d is still in flight%s", request.op.name(), request.id, request.addr, request.id, at));
+      return;
+    end
+    if (bus.io_by_id.size() != 0) tb_fail($sformatf("%s for %h while another uncached access is in flight%s", request.op.name(), request.addr, at));
+    if (lanes[15:8] != 0) tb_fail($sformatf("%s for %h size %0d crosses an 8-byte boundary%s", request.op.name(), request.addr, 1 << request.size, at));
+    if (request.mask != lanes[7:0]) tb_fail($sformatf("%s for %h size %0d has mask %h, expected %h%s", request.op.name(), request.addr, 1 << request.size, request.mask, lanes[7:0], at));
+    if (request.op == REQ_READ_NOSNOOP && request.data != 0) tb_fail_late("read data field", $sformatf("ReadNoSnoop for %h carries data %h%s", request.addr, request.data, at));
+    entry = device.access(bus.index, request);
+    bus.io_by_id[request.id] = entry;
+    if (request.op == REQ_READ_NOSNOOP) begin
+      tnl_gnt_message message = new();
+      message.head        = '0;
+      message.head.op     = GNT_READ_DATA;
+      message.head.id     = request.id;
+      message.head.error  = entry.error;
+      message.beats       = 1;
+      message.data        = {448'b0, entry.error ? rand64() : entry.data};
+      message.ready_cycle = cycle + latency();
+      message.io_index    = request.id;
+      bus.gnt_queue.push_back(message);
+    end else begin
+      tnl_ack_message message = new();
+      message.ack.op      = ACK_WRITE_ACK;
+      message.ack.id      = request.id;
+      message.ack.error   = entry.error;
+      message.ready_cycle = cycle + latency();
+      message.io_index    = request.id;
+      bus.ack_queue.push_back(message);
+      if (entry.error) bus.io_errors_expected.push_back(request.addr);
+    end
+  endfunction
+
+  function void io_answered(tnl_l2_port bus, int unsigned id);
+    if (!bus.io_by_id.exists(id)) return;
+    bus.io_by_id[id].answer_cycle = cycle;
+    bus.io_by_id.delete(id);
+  endfunction
+
+  // ===========================================================================
+  // RSP: snoop responses, WriteBack, Evict
+  // ===========================================================================
   function void accept_rsp_flit(tnl_l2_port bus, l2_rsp_t flit);
     string at = where(bus.index);
     tb_trace($sformatf("RSP %s id %0d snoop %0d line %h shared %0d data %0d beat %0d last %0d%s",
                        flit.op.name(), flit.id, flit.snoop_id, {flit.line, 6'b0}, flit.shared, flit.has_data, flit.beat, flit.last, at));
+    if (!(flit.op inside {RSP_SNOOP, RSP_WRITEBACK, RSP_EVICT})) begin
+      tb_fail($sformatf("RSP flit with op %0d for line %h, RSP carries only snoop responses, WriteBack and Evict%s", flit.op, {flit.line, 6'b0}, at));
+      return;
+    end
     if (!bus.rsp_middle) begin
       if (flit.op == RSP_WRITEBACK || (flit.op == RSP_SNOOP && flit.has_data)) begin
         if (flit.beat != 0 || flit.last) tb_fail($sformatf("first flit of %s line %h has beat %0d last %0d%s", flit.op.name(), {flit.line, 6'b0}, flit.beat, flit.last, at));
@@ -632,7 +818,7 @@ class tnl_l2_home;
       end
       if (flit.beat != 0 || !flit.last) tb_fail($sformatf("single-flit %s line %h has beat %0d last %0d%s", flit.op.name(), {flit.line, 6'b0}, flit.beat, flit.last, at));
       if (flit.has_data) tb_fail($sformatf("%s line %h has has_data set%s", flit.op.name(), {flit.line, 6'b0}, at));
-      handle_rsp(bus, flit, '0);
+      rsp_arrived(bus, flit, '0);
       return;
     end
     if (flit.op != bus.rsp_first.op || flit.line != bus.rsp_first.line || flit.id != bus.rsp_first.id ||
@@ -642,68 +828,84 @@ class tnl_l2_home;
     end
     if (flit.beat != 1 || !flit.last) tb_fail($sformatf("second flit of %s line %h has beat %0d last %0d%s", flit.op.name(), {flit.line, 6'b0}, flit.beat, flit.last, at));
     bus.rsp_middle = 1'b0;
-    handle_rsp(bus, bus.rsp_first, {flit.data, bus.rsp_first.data});
+    rsp_arrived(bus, bus.rsp_first, {flit.data, bus.rsp_first.data});
+  endfunction
+
+  // The block sends no RSP message for a line before the GrantAck of that
+  // line's latest grant. A GrantAck still in transit inside the home holds the
+  // message, and every later one behind it, because RSP is ordered.
+  function void rsp_arrived(tnl_l2_port bus, l2_rsp_t head, logic [511:0] data);
+    tnl_rsp_message message = new();
+    foreach (bus.request_by_id[id]) begin
+      tnl_l2_txn txn = bus.request_by_id[id];
+      if (txn.line == head.line && txn.phase == PHASE_WAIT_ACK && !txn.ack_sent) begin
+        tb_fail($sformatf("%s for line %h sent before the GrantAck of its grant (id %0d)%s", head.op.name(), {head.line, 6'b0}, id, where(bus.index)));
+      end
+    end
+    message.head = head;
+    message.data = data;
+    bus.rsp_held.push_back(message);
+    if (bus.rsp_held.size() > 1 || grant_ack_in_transit(bus, head.line)) held_rsp_messages++;
+  endfunction
+
+  function void process_held_rsp(tnl_l2_port bus);
+    while (bus.rsp_held.size() != 0 && !grant_ack_in_transit(bus, bus.rsp_held[0].head.line)) begin
+      tnl_rsp_message message = bus.rsp_held.pop_front();
+      handle_rsp(bus, message.head, message.data);
+    end
   endfunction
 
   function void handle_rsp(tnl_l2_port bus, l2_rsp_t head, logic [511:0] data);
     tnl_l2_line state = line_state(head.line);
+    tb_dir_e    mine = state.dir[bus.index];
     string      error;
     string      at = where(bus.index);
-    case (head.op)
-      RSP_GRANT_ACK: begin
-        tnl_l2_txn txn;
-        if (!bus.request_by_id.exists(head.id)) begin
-          tb_fail($sformatf("GrantAck id %0d line %h with no grant outstanding%s", head.id, {head.line, 6'b0}, at));
-          return;
-        end
-        txn = bus.request_by_id[head.id];
-        if (txn.line != head.line) tb_fail($sformatf("GrantAck id %0d names line %h, the grant was for %h%s", head.id, {head.line, 6'b0}, {txn.line, 6'b0}, at));
-        if (txn.phase != PHASE_WAIT_ACK) tb_fail($sformatf("GrantAck id %0d line %h before its grant was delivered (%s)%s", head.id, {head.line, 6'b0}, txn.phase.name(), at));
-        bus.request_by_id.delete(head.id);
-        txn.phase = PHASE_DONE;
-        txn.done  = 1'b1;
-        mark_busy(txn.line);
+    if (head.op == RSP_SNOOP) begin
+      handle_snoop_response(bus, head, data);
+      return;
+    end
+    if (bus.victim_by_id.exists(head.id)) begin
+      tb_fail($sformatf("%s victim id %0d line %h while that id waits for the WbAck of line %h%s", head.op.name(), head.id, {head.line, 6'b0},
+                        {bus.victim_by_id[head.id][LINE_ADDR_BITS-1:0], 6'b0}, at));
+    end
+    foreach (bus.victim_by_id[id]) begin
+      if (bus.victim_by_id[id] == longint'(head.line)) tb_fail($sformatf("%s of line %h while victim id %0d of that line waits for its WbAck%s", head.op.name(), {head.line, 6'b0}, id, at));
+    end
+    foreach (bus.request_by_id[id]) begin
+      tnl_l2_txn other = bus.request_by_id[id];
+      if (other.line == head.line && !other.ack_sent) begin
+        tb_fail($sformatf("%s of line %h while %s id %0d for that line is in flight%s", head.op.name(), {head.line, 6'b0}, other.op.name(), id, at));
       end
-      RSP_WRITEBACK, RSP_EVICT: begin
-        tb_dir_e mine = state.dir[bus.index];
-        if (bus.victim_by_id.exists(head.id)) tb_fail($sformatf("%s id %0d line %h while id %0d waits for its WbAck%s", head.op.name(), head.id, {head.line, 6'b0}, head.id, at));
-        foreach (bus.request_by_id[id]) begin
-          if (bus.request_by_id[id].line == head.line) tb_fail($sformatf("%s of line %h while %s id %0d for that line is in flight%s", head.op.name(), {head.line, 6'b0}, bus.request_by_id[id].op.name(), id, at));
-        end
-        if (head.op == RSP_WRITEBACK) begin
-          writebacks++;
-          if (mine != DIR_OWNED) tb_fail($sformatf("WriteBack id %0d of line %h, which the cache holds in %s%s", head.id, {head.line, 6'b0}, mine.name(), at));
-          error = ref_model.resolve_line(head.line, data, "WriteBack", bus.index);
-          if (error != "") tb_fail(error);
-          memory.write_line(head.line, data);
-        end else begin
-          evicts++;
-          // A victim taken by a snoop before its WriteBack or Evict left still sends an Evict
-          if (mine == DIR_I && !state.snooped_out[bus.index]) begin
-            tb_fail($sformatf("Evict id %0d of line %h, which the cache does not hold and no snoop took%s", head.id, {head.line, 6'b0}, at));
-          end
-          if (mine == DIR_I && state.snooped_out[bus.index]) snooped_victims++;
-          if (mine == DIR_OWNED) begin
-            error = ref_model.resolve_line(head.line, memory.read_line(head.line), "Evict (clean)", bus.index);
-            if (error != "") tb_fail(error);
-          end
-        end
-        state.dir[bus.index]         = DIR_I;
-        state.snooped_out[bus.index] = 1'b0;
-        bus.victim_by_id[head.id]  = longint'(head.line);
-        bus.victim_paired[head.id] = bus.request_by_id.exists(head.id);
-        begin
-          tnl_gnt_message message = new();
-          message.head        = '0;
-          message.head.op     = GNT_WB_ACK;
-          message.head.id     = head.id;
-          message.beats       = 1;
-          message.ready_cycle = cycle + latency();
-          bus.gnt_queue.push_back(message);
-        end
+    end
+    if (head.op == RSP_WRITEBACK) begin
+      writebacks++;
+      if (mine != DIR_OWNED) tb_fail($sformatf("WriteBack victim id %0d of line %h, which the cache holds in %s%s", head.id, {head.line, 6'b0}, mine.name(), at));
+      error = ref_model.resolve_line(head.line, data, "WriteBack", bus.index);
+      if (error != "") tb_fail(error);
+      memory.write_line(head.line, data);
+    end else begin
+      evicts++;
+      // A victim taken by a snoop before its WriteBack or Evict left still sends an Evict
+      if (mine == DIR_I && !state.snooped_out[bus.index]) begin
+        tb_fail($sformatf("Evict victim id %0d of line %h, which the cache does not hold and no snoop took%s", head.id, {head.line, 6'b0}, at));
       end
-      default: handle_snoop_response(bus, head, data);
-    endcase
+      if (mine == DIR_I && state.snooped_out[bus.index]) snooped_victims++;
+      if (mine == DIR_OWNED) begin
+        error = ref_model.resolve_line(head.line, memory.read_line(head.line), "Evict (clean)", bus.index);
+        if (error != "") tb_fail(error);
+      end
+    end
+    state.dir[bus.index]         = DIR_I;
+    state.snooped_out[bus.index] = 1'b0;
+    bus.victim_by_id[head.id]    = longint'(head.line);
+    begin
+      tnl_ack_message message = new();
+      message.ack.op      = ACK_WB_ACK;
+      message.ack.id      = head.id;
+      message.ack.error   = 1'b0;
+      message.ready_cycle = cycle + latency() + wback_delay;
+      bus.ack_queue.push_back(message);
+    end
   endfunction
 
   function void handle_snoop_response(tnl_l2_port bus, l2_rsp_t head, logic [511:0] data);

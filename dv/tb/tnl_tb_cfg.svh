@@ -50,6 +50,7 @@ class tnl_tb_cfg;
   int unsigned virtual_rate   = 0;
   int unsigned spurious_snoop = 0;
   int unsigned grant_m_rate   = 200;
+  int unsigned ack_out_delay  = 0;
 
   // ===========================================================================
   // Walker
@@ -73,6 +74,7 @@ class tnl_tb_cfg;
     grant_error    = 15;
     virtual_rate   = 25;
     spurious_snoop = 50;
+    ack_out_delay  = 2;
     walk_latency_min = 2;
     walk_latency_max = 30;
     walk_stall       = 200;

@@ -1088,7 +1088,7 @@ class tnl_tb_env;
     core.push(core.new_op(0, line_va + 56, SIZE_8, 0, 0, "after upgrade"));
     wait_settled(3000, "dr5 upgrade");
     tb_info($sformatf("dr5 upgrade %0d: requests%s, grants %0d", variant, op_list(state), state.grant_ops.size()));
-    if (state.request_ops.size() != 2 || state.request_ops[1] != REQ_UPGRADE || state.grant_ops.size() != 2 || state.grant_ops[1] != GNT_DATA) begin
+    if (state.request_ops.size() != 2 || state.request_ops[1] != REQ_UPGRADE || state.grant_ops.size() != 2 || state.grant_ops[1] != GRANT_DATA) begin
       tb_fail($sformatf("dr5 upgrade %0d: expected ReadShared and Upgrade answered with GrantData for %h, seen requests%s and %0d grants (last %s)",
                         variant, line_va, op_list(state), state.grant_ops.size(),
                         state.grant_ops.size() != 0 ? state.grant_ops[$].name() : "none"));

@@ -80,6 +80,10 @@ interface tnl_tb_if
   logic                                    l2_gnt_valid;
   logic                                    l2_gnt_ready;
   l2_gnt_t                                 l2_gnt;
+  logic                                    l2_ack_out_valid;
+  l2_ack_out_t                             l2_ack_out;
+  logic                                    l2_ack_in_valid;
+  l2_ack_in_t                              l2_ack_in;
 
   // Imprecise errors
   bus_error_t                              bus_error;

@@ -151,6 +151,7 @@ package tnl_tb_pkg;
   `include "tnl_tb_op.svh"
   `include "tnl_xlate_model.svh"
   `include "tnl_ref_model.svh"
+  `include "tnl_io_device.svh"
   `include "tnl_core_model.svh"
   `include "tnl_l2_home.svh"
   `include "tnl_walker_model.svh"

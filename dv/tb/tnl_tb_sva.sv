@@ -48,7 +48,7 @@ module tnl_tb_sva
                          bus.issue_load_ready[LOAD_PIPES-1:0] == 0 && !bus.issue_sta_ready && !bus.issue_std_ready &&
                          wakeup_valid == 0 && writeback_valid == 0 && completion_valid == 0 &&
                          !bus.flush_request.valid && !bus.walk_req_valid && !bus.walk_sfence_valid &&
-                         !bus.sfence_ready && !bus.l2_req_valid && !bus.l2_rsp_valid && !bus.l2_snp_ready &&
+                         !bus.sfence_ready && !bus.l2_req_valid && !bus.l2_rsp_valid && !bus.l2_ack_out_valid && !bus.l2_snp_ready &&
                          !bus.l2_gnt_ready && !bus.bus_error.valid && !bus.nonint;
 
   always_comb begin
@@ -169,8 +169,19 @@ module tnl_tb_sva
   // Payload ranges and forwarding
   // ===========================================================================
   a_req_cacheable: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    bus.l2_req_valid |-> (bus.l2_req.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE} && bus.l2_req.id < MSHR_ENTRIES))
-    else tb_fail("SVA a_req_cacheable: uncached request or MSHR id out of range on REQ");
+    (bus.l2_req_valid && bus.l2_req.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE}) |-> bus.l2_req.id < MSHR_ENTRIES)
+    else tb_fail("SVA a_req_cacheable: MSHR id out of range on a cacheable REQ");
+
+  a_req_op: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bus.l2_req_valid |-> bus.l2_req.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE, REQ_READ_NOSNOOP, REQ_WRITE_NOSNOOP})
+    else tb_fail("SVA a_req_op: undefined op on REQ");
+
+  a_rsp_op: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bus.l2_rsp_valid |-> bus.l2_rsp.op inside {RSP_SNOOP, RSP_WRITEBACK, RSP_EVICT})
+    else tb_fail("SVA a_rsp_op: RSP carries a message other than a snoop response, WriteBack or Evict");
+
+  a_ack_out_known: assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(bus.l2_ack_out_valid))
+    else tb_fail("SVA a_ack_out_known: l2_ack_out_valid_o is unknown");
 
   a_walk_id: assert property (@(posedge clk_i) disable iff (!rst_ni) bus.walk_req_valid |-> bus.walk_req.id < PTW_WALKS)
     else tb_fail("SVA a_walk_id: walk id beyond PTW_WALKS");
