@@ -124,27 +124,45 @@ $(eval $(call dcache_build,4,64,1))
 $(eval $(call dcache_build,8,64,2))
 $(eval $(call dcache_build,16,64,3))
 $(eval $(call dcache_build,8,2,1))
+$(eval $(call dcache_build,12,64,3))
+$(eval $(call dcache_build,4,2,2))
 
 # -----------------------------------------------------------------------------
 # Unit: MSHRs
 # -----------------------------------------------------------------------------
-MSHR_SRC := $(PKG) rtl/tnl_mshr_pkg.sv rtl/tnl_rr_arb.sv rtl/tnl_wbb.sv rtl/tnl_mshr_snoop.sv \
-            rtl/tnl_mshr_intake.sv rtl/tnl_mshr_entry.sv rtl/tnl_mshr_l2.sv rtl/tnl_mshr.sv \
-            dv/unit/mshr/tb_mshr.sv
+MSHR_SRC := $(PKG) rtl/tnl_mshr_pkg.sv rtl/tnl_rr_arb.sv rtl/tnl_wbb.sv rtl/tnl_mshr_victim.sv \
+            rtl/tnl_mshr_snoop.sv rtl/tnl_mshr_intake.sv rtl/tnl_mshr_entry.sv rtl/tnl_mshr_l2.sv \
+            rtl/tnl_mshr.sv dv/unit/mshr/tb_mshr.sv
+
+# Run name, then sizes: MSHRs, WBB lines, load pipes, sets, ways
 define mshr_build
-BUILDS += mshr_$(1)_$(2)_$(3)_$(4)
-mshr_$(1)_$(2)_$(3)_$(4)_TOP    := tb_mshr
-mshr_$(1)_$(2)_$(3)_$(4)_SRC    := $(MSHR_SRC)
-mshr_$(1)_$(2)_$(3)_$(4)_PARAMS := -GMSHR_ENTRIES=$(1) -GWBB_ENTRIES=$(2) -GLOAD_PIPES=$(3) \
-                                   -GDCACHE_SETS=$(4)
-RUNS += mshr_$(1)_$(2)_$(3)_$(4)
-mshr_$(1)_$(2)_$(3)_$(4)_BUILD  := mshr_$(1)_$(2)_$(3)_$(4)
-mshr_$(1)_$(2)_$(3)_$(4)_ARGS   := +seed=1
+BUILDS += $(1)
+$(1)_TOP    := tb_mshr
+$(1)_SRC    := $(MSHR_SRC)
+$(1)_PARAMS := -GMSHR_ENTRIES=$(2) -GWBB_ENTRIES=$(3) -GLOAD_PIPES=$(4) -GDCACHE_SETS=$(5) \
+               -GDCACHE_WAYS=$(6)
+RUNS += $(1)
+$(1)_BUILD  := $(1)
+$(1)_ARGS   := +seed=1
 endef
-$(eval $(call mshr_build,2,1,1,64))
-$(eval $(call mshr_build,16,4,2,64))
-$(eval $(call mshr_build,32,4,3,64))
-$(eval $(call mshr_build,2,1,1,2))
+$(eval $(call mshr_build,mshr_2_1_1_64,2,1,1,64,4))
+$(eval $(call mshr_build,mshr_16_4_2_64,16,4,2,64,8))
+$(eval $(call mshr_build,mshr_32_4_3_64,32,4,3,64,16))
+$(eval $(call mshr_build,mshr_8_3_3_64_w12,8,3,3,64,12))
+$(eval $(call mshr_build,mshr_2_1_1_2,2,1,1,2,4))
+$(eval $(call mshr_build,mshr_32_2_1_2_w16,32,2,1,2,16))
+
+# WbAck held 200 cycles past the next fills of the same MSHRs, then misses on
+# the victims' lines; RSP held off with a home that grants within 4 cycles
+RUNS += mshr_wback_late mshr_wback_late_min mshr_rsp_held mshr_rsp_held_min
+mshr_wback_late_BUILD     := mshr_16_4_2_64
+mshr_wback_late_ARGS      := +seed=2 +wback_extra=200
+mshr_wback_late_min_BUILD := mshr_2_1_1_64
+mshr_wback_late_min_ARGS  := +seed=2 +wback_extra=200
+mshr_rsp_held_BUILD       := mshr_16_4_2_64
+mshr_rsp_held_ARGS        := +seed=3 +rsp_ready=5 +grant_latency=4
+mshr_rsp_held_min_BUILD   := mshr_2_1_1_64
+mshr_rsp_held_min_ARGS    := +seed=3 +rsp_ready=5 +grant_latency=4
 
 # Fill rate of the MSHRs alone on a streaming miss pattern, 40-cycle L2
 BUILDS += mshr_stream

@@ -71,6 +71,8 @@ module tnl_dcache_coh
     logic [WAY_W-1:0] way;
   } way_ref_t;
 
+  typedef logic [DCACHE_WAYS-1:0][TAG_BITS-1:0] tag_row_t;
+
   // ===========================================================================
   // State flops
   // ===========================================================================
@@ -84,19 +86,41 @@ module tnl_dcache_coh
   assign high_o  = high_q;
 
   // ===========================================================================
-  // Stage A: accept and read the coherence tag copy
+  // Stage A: accept, read the coherence tag copy or write every copy
   // ===========================================================================
+  // An install carries the tag row its MSHR kept from the victim read, so it
+  // writes all copies here without a read and the port stays free for the
+  // next operation. Rows of probes and victim choices in flight take that
+  // write in stages B and C, and the MSHRs take it into the rows they keep.
   logic     accept;
+  logic     a_install;
   logic     b_valid_q;
   coh_req_t b_req_q;
 
   logic     unused_req_valid;
 
   assign unused_req_valid = b_req_q.valid;
-  assign coh_ready_o      = active_q && !(b_valid_q && (b_req_q.op == COH_INSTALL));
+  assign coh_ready_o      = active_q;
   assign accept           = coh_req_i.valid && coh_ready_o;
-  assign tag_read_o       = accept;
+  assign a_install        = accept && (coh_req_i.op == COH_INSTALL);
+  assign tag_read_o       = accept && !a_install;
   assign tag_read_set_o   = coh_req_i.line[SET_W-1:0];
+  assign tag_write_o      = a_install;
+  assign tag_write_set_o  = coh_req_i.line[SET_W-1:0];
+
+  always_comb begin
+    tag_write_row_o = coh_req_i.row[DCACHE_WAYS-1:0];
+    tag_write_row_o[coh_req_i.way[WAY_W-1:0]] = coh_req_i.line[LINE_ADDR_BITS-1:SET_BITS];
+  end
+
+  function automatic tag_row_t forward(tag_row_t row, logic [SET_W-1:0] set);
+    tag_row_t merged;
+    merged = row;
+    if (tag_write_o && (tag_write_set_o == set)) begin
+      merged[coh_req_i.way[WAY_W-1:0]] = coh_req_i.line[LINE_ADDR_BITS-1:SET_BITS];
+    end
+    return merged;
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -133,6 +157,7 @@ module tnl_dcache_coh
   logic                         is_snoop;
   logic                         is_victim;
   logic                         is_install;
+  tag_row_t                     b_row;
 
   assign b_set      = b_req_q.line[SET_W-1:0];
   assign b_high     = high_index(b_req_q.line[SET_BITS-1:0]);
@@ -141,13 +166,14 @@ module tnl_dcache_coh
   assign is_snoop   = (b_req_q.op == COH_SNP_SHARED) || (b_req_q.op == COH_SNP_INVAL);
   assign is_victim  = (b_req_q.op == COH_VICTIM);
   assign is_install = (b_req_q.op == COH_INSTALL);
+  assign b_row      = is_install ? b_req_q.row[DCACHE_WAYS-1:0] : forward(tag_row_i, b_set);
 
   always_comb begin
     hit_way = '0;
     for (int unsigned way = 0; way < DCACHE_WAYS; way++) begin
       valid_vec[way] = (b_states[way] != MESI_I);
       modified_vec[way] = (b_states[way] == MESI_M);
-      hit_vec[way] = valid_vec[way] && (tag_row_i[way] == b_tag) && (high_q[b_set][way] == b_high);
+      hit_vec[way] = valid_vec[way] && (b_row[way] == b_tag) && (high_q[b_set][way] == b_high);
       lock_vec[way]     = (sb_lock_i.valid && (sb_lock_i.set[SET_W-1:0] == b_set)
                            && (sb_lock_i.way == WAY_BITS'(way)))
                           || (amo_lock_i.valid && (amo_lock_i.set[SET_W-1:0] == b_set)
@@ -202,7 +228,7 @@ module tnl_dcache_coh
         b_retry   = !victim_found;
         b_hit     = victim_found && valid_vec[victim_way];
         b_update  = victim_found;
-        b_rsp_tag = tag_row_i[victim_way];
+        b_rsp_tag = b_row[victim_way];
       end
       COH_INSTALL: begin
         b_way    = b_req_q.way[WAY_W-1:0];
@@ -245,20 +271,6 @@ module tnl_dcache_coh
       .lookup_found_o  (victim_found),
       .lookup_way_o    (victim_way)
   );
-
-  // ---------------------------------------------------------------------------
-  // Tag write
-  // ---------------------------------------------------------------------------
-  // The row was read in stage A and nothing else writes it before this cycle,
-  // because coh_ready_o is low while an install is in stage B. That is the
-  // whole read-merge-write hazard cover for back-to-back installs.
-  always_comb begin
-    tag_write_row_o        = tag_row_i;
-    tag_write_row_o[b_way] = b_tag;
-  end
-
-  assign tag_write_o     = b_valid_q && is_install;
-  assign tag_write_set_o = b_set;
 
   // ---------------------------------------------------------------------------
   // Data read
@@ -354,19 +366,21 @@ module tnl_dcache_coh
   // ===========================================================================
   // Stage C: line data and response
   // ===========================================================================
-  logic                        c_valid_q;
-  coh_op_e                     c_op_q;
-  logic     [MSHR_ID_BITS-1:0] c_id_q;
-  logic                        c_retry_q;
-  logic                        c_hit_q;
-  logic     [       WAY_W-1:0] c_way_q;
-  mesi_e                       c_old_q;
-  logic     [    TAG_BITS-1:0] c_tag_q;
-  logic                        c_need_data_q;
-  logic                        c_change_q;
-  logic     [       SET_W-1:0] c_set_q;
-  logic     [LINE_BYTES*8-1:0] c_line;
-  coh_rsp_t                    rsp_q;
+  logic                                      c_valid_q;
+  coh_op_e                                   c_op_q;
+  logic     [MSHR_ID_BITS-1:0]               c_id_q;
+  logic                                      c_retry_q;
+  logic                                      c_hit_q;
+  logic     [       WAY_W-1:0]               c_way_q;
+  mesi_e                                     c_old_q;
+  logic     [    TAG_BITS-1:0]               c_tag_q;
+  logic                                      c_need_data_q;
+  logic                                      c_change_q;
+  logic     [       SET_W-1:0]               c_set_q;
+  logic     [LINE_BYTES*8-1:0]               c_line;
+  tag_row_t                                  c_row_q;
+  logic     [    MAX_WAYS-1:0][TAG_BITS-1:0] c_row_out;
+  coh_rsp_t                                  rsp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -381,6 +395,7 @@ module tnl_dcache_coh
       c_need_data_q <= 1'b0;
       c_change_q    <= 1'b0;
       c_set_q       <= '0;
+      c_row_q       <= '0;
     end else begin
       c_valid_q     <= b_valid_q;
       c_op_q        <= b_req_q.op;
@@ -393,6 +408,7 @@ module tnl_dcache_coh
       c_need_data_q <= b_valid_q && b_need_data;
       c_change_q    <= b_change && !is_install;
       c_set_q       <= b_set;
+      c_row_q       <= b_row;
     end
   end
 
@@ -400,6 +416,8 @@ module tnl_dcache_coh
     for (int unsigned bank = 0; bank < DC_BANKS; bank++) begin
       c_line[bank*XLEN+:XLEN] = c_need_data_q ? data_i[bank][c_way_q] : '0;
     end
+    c_row_out                  = '0;
+    c_row_out[DCACHE_WAYS-1:0] = forward(c_row_q, c_set_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -415,6 +433,7 @@ module tnl_dcache_coh
       rsp_q.state <= c_old_q;
       rsp_q.tag   <= c_tag_q;
       rsp_q.data  <= c_line;
+      rsp_q.row   <= c_row_out;
     end
   end
 
@@ -441,6 +460,9 @@ module tnl_dcache_coh
   `TNL_ASSERT(
       coh_way_in_range,
       (coh_req_i.valid && (coh_req_i.op inside {COH_INSTALL, COH_SET_STATE})) |-> (int'(coh_req_i.way) < DCACHE_WAYS))
+  `TNL_ASSERT(
+      install_way_in_range,
+      (coh_req_i.valid && coh_req_i.op == COH_INSTALL) |-> (int'(coh_req_i.way) < DCACHE_WAYS))
   `TNL_ASSERT(install_no_duplicate,
               (b_valid_q && is_install) |-> ((hit_vec & ~(DCACHE_WAYS'(1) << b_way)) == '0))
   `TNL_ASSERT(

@@ -81,6 +81,11 @@ module tnl_mshr
   localparam int unsigned EARLY_SLOTS = (MSHR_ENTRIES < MAX_SLOTS) ? MSHR_ENTRIES : MAX_SLOTS;
   localparam logic [TXN_ID_BITS-1:0] IO_ID = '1;
 
+  // A victim is held until its WbAck, about one L2 round trip after its
+  // eviction, while its MSHR is reused at once
+  localparam int unsigned VICTIM_ENTRIES = (2 * MSHR_ENTRIES > 64) ? 64 : 2 * MSHR_ENTRIES;
+  localparam int unsigned VICTIM_W = $clog2(VICTIM_ENTRIES);
+
   // Only the set index of the line is read
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [SET_W-1:0] set_of(logic [LINE_ADDR_BITS-1:0] line);
@@ -91,53 +96,55 @@ module tnl_mshr
   // ===========================================================================
   // Entry table
   // ===========================================================================
-  mshr_entry_t  [  MSHR_ENTRIES-1:0]                     entry_q;
-  logic         [  MSHR_ENTRIES-1:0]                     merge_ok;
-  logic         [  MSHR_ENTRIES-1:0]                     line_locked;
-  logic         [   DCACHE_SETS-1:0]                     set_busy;
-  logic         [   DCACHE_SETS-1:0]                     victim_busy;
-  logic         [            ID_W:0]                     free_count;
-  logic                                                  slot_free;
-  logic         [  MSHR_ENTRIES-1:0]                     free_now;
+  mshr_entry_t   [  MSHR_ENTRIES-1:0]                     entry_q;
+  logic          [  MSHR_ENTRIES-1:0]                     merge_ok;
+  logic          [  MSHR_ENTRIES-1:0]                     line_locked;
+  logic          [   DCACHE_SETS-1:0]                     set_busy;
+  logic          [   DCACHE_SETS-1:0]                     victim_busy;
+  logic          [            ID_W:0]                     free_count;
+  logic                                                   slot_free;
+  logic          [  MSHR_ENTRIES-1:0]                     free_now;
+  logic          [  MSHR_ENTRIES-1:0]                     install_next;
 
-  mshr_intake_e [    REQUESTERS-1:0]                     intake_kind;
-  logic         [    REQUESTERS-1:0][          ID_W-1:0] intake_id;
-  logic         [    REQUESTERS-1:0][LINE_ADDR_BITS-1:0] intake_line;
-  logic         [   SB_IDX_BITS-1:0]                     own_req_entry;
-  logic                                                  own_blocked;
-  logic         [          ID_W-1:0]                     own_blocker;
+  mshr_intake_e  [    REQUESTERS-1:0]                     intake_kind;
+  logic          [    REQUESTERS-1:0][          ID_W-1:0] intake_id;
+  logic          [    REQUESTERS-1:0][LINE_ADDR_BITS-1:0] intake_line;
+  logic          [   SB_IDX_BITS-1:0]                     own_req_entry;
+  logic                                                   own_blocked;
+  logic          [VICTIM_ID_BITS-1:0]                     own_blocker;
 
   // ===========================================================================
   // Post-fill hold
   // ===========================================================================
   // A filled line shifts through HOLD_CYCLES stages. Snoops to it wait, misses
   // to it replay, and its way is kept out of victim choice.
-  logic         [   HOLD_CYCLES-1:0]                     hold_valid_q;
-  logic         [   HOLD_CYCLES-1:0][LINE_ADDR_BITS-1:0] hold_line_q;
-  logic         [   HOLD_CYCLES-1:0][      WAY_BITS-1:0] hold_way_q;
-  logic                                                  hold_push;
+  logic          [   HOLD_CYCLES-1:0]                     hold_valid_q;
+  logic          [   HOLD_CYCLES-1:0][LINE_ADDR_BITS-1:0] hold_line_q;
+  logic          [   HOLD_CYCLES-1:0][      WAY_BITS-1:0] hold_way_q;
+  logic                                                   hold_push;
 
   // ===========================================================================
   // Coherence responses
   // ===========================================================================
-  logic                                                  rsp_mshr;
-  logic         [          ID_W-1:0]                     rsp_id;
-  logic                                                  victim_now;
-  logic         [LINE_ADDR_BITS-1:0]                     victim_now_line;
-  logic         [      SET_BITS-1:0]                     victim_index;
-  logic                                                  install_done;
+  logic                                                   rsp_mshr;
+  logic          [          ID_W-1:0]                     rsp_id;
+  logic                                                   victim_now;
+  logic          [VICTIM_ID_BITS-1:0]                     victim_now_id;
+  logic          [LINE_ADDR_BITS-1:0]                     victim_now_line;
+  logic          [      SET_BITS-1:0]                     victim_index;
+  logic                                                   install_done;
+  logic          [          ID_W-1:0]                     install_id;
+  coh_req_t                                               coh_q;
+  victim_entry_t [VICTIM_ENTRIES-1:0]                     victim_table;
 
-  assign rsp_mshr        = coh_rsp_i.valid && (coh_rsp_i.op != COH_SNP_SHARED) &&
-                           (coh_rsp_i.op != COH_SNP_INVAL);
+  // Installs and Upgrade state changes never retry, so their responses are
+  // not waited for
+  assign rsp_mshr = coh_rsp_i.valid && (coh_rsp_i.op == COH_PROBE || coh_rsp_i.op == COH_VICTIM);
   assign rsp_id = coh_rsp_i.id[ID_W-1:0];
   assign victim_now      = rsp_mshr && (coh_rsp_i.op == COH_VICTIM) && !coh_rsp_i.retry &&
                            (coh_rsp_i.state != MESI_I);
   assign victim_now_line = {coh_rsp_i.tag, victim_index};
 
-  // A finished install wakes its loads and sends GrantAck straight from the
-  // response, one cycle ahead of the arbiters
-  assign install_done    = rsp_mshr && !coh_rsp_i.retry &&
-                           ((coh_rsp_i.op == COH_INSTALL) || (coh_rsp_i.op == COH_SET_STATE));
 
   // ===========================================================================
   // Victim line address
@@ -152,14 +159,14 @@ module tnl_mshr
     logic                                                   install_line;
 
     assign rsp_set      = set_of(entry_q[rsp_id].line);
-    assign install_line = install_done && (coh_rsp_i.op == COH_INSTALL);
+    assign install_line = install_done && (coh_req_o.op == COH_INSTALL);
     assign victim_index = {high_q[rsp_set][coh_rsp_i.way], rsp_set};
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         high_q <= '0;
       end else if (install_line) begin
-        high_q[rsp_set][entry_q[rsp_id].way] <= entry_q[rsp_id].line[SET_BITS-1:SET_W];
+        high_q[set_of(coh_req_o.line)][coh_req_o.way] <= coh_req_o.line[SET_BITS-1:SET_W];
       end
     end
   end else begin : g_no_high
@@ -169,15 +176,16 @@ module tnl_mshr
   // ===========================================================================
   // L2 grant and acknowledgment decode
   // ===========================================================================
-  logic            gnt_ready_q;
-  logic            gnt_fire;
-  logic            gnt_data;
-  logic            gnt_read_data;
-  logic [ID_W-1:0] gnt_id;
-  logic            grant_now;
-  logic            wback_now;
-  logic            write_ack_now;
-  logic [ID_W-1:0] ack_in_id;
+  logic                      gnt_ready_q;
+  logic                      gnt_fire;
+  logic                      gnt_data;
+  logic                      gnt_read_data;
+  logic [          ID_W-1:0] gnt_id;
+  logic                      grant_now;
+  logic                      wback_now;
+  logic                      write_ack_now;
+  logic [          ID_W-1:0] ack_in_id;
+  logic [VICTIM_ID_BITS-1:0] wback_id;
 
   assign l2_gnt_ready_o = gnt_ready_q;
   assign gnt_fire       = l2_gnt_valid_i && gnt_ready_q;
@@ -185,6 +193,7 @@ module tnl_mshr
   assign gnt_read_data  = gnt_fire && (l2_gnt_i.op == GNT_READ_DATA);
   assign gnt_id         = l2_gnt_i.id[ID_W-1:0];
   assign ack_in_id      = l2_ack_in_i.id[ID_W-1:0];
+  assign wback_id       = VICTIM_ID_BITS'(l2_ack_in_i.id);
   assign grant_now      = l2_ack_in_valid_i && (l2_ack_in_i.op == ACK_GRANT);
   assign wback_now      = l2_ack_in_valid_i && (l2_ack_in_i.op == ACK_WB_ACK);
   assign write_ack_now  = l2_ack_in_valid_i && (l2_ack_in_i.op == ACK_WRITE_ACK);
@@ -242,8 +251,9 @@ module tnl_mshr
   // ===========================================================================
   tnl_mshr_intake #(
       .MSHR_ENTRIES(MSHR_ENTRIES),
-      .LOAD_PIPES  (LOAD_PIPES),
-      .DCACHE_SETS (DCACHE_SETS)
+      .LOAD_PIPES(LOAD_PIPES),
+      .DCACHE_SETS(DCACHE_SETS),
+      .VICTIM_ENTRIES(VICTIM_ENTRIES)
   ) u_intake (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -258,10 +268,11 @@ module tnl_mshr
       .hold_valid_i     (hold_valid_q),
       .hold_line_i      (hold_line_q),
       .victim_now_i     (victim_now),
-      .victim_now_id_i  (rsp_id),
+      .victim_now_id_i  (victim_now_id),
       .victim_now_line_i(victim_now_line),
       .wback_now_i      (wback_now),
-      .wback_id_i       (ack_in_id),
+      .victim_i         (victim_table),
+      .wback_id_i       (wback_id),
       .kind_o           (intake_kind),
       .id_o             (intake_id),
       .line_o           (intake_line),
@@ -394,30 +405,110 @@ module tnl_mshr
                           (coh_rsp_i.retry || coh_rsp_i.state != MESI_M);
 
   // ===========================================================================
+  // Victim table
+  // ===========================================================================
+  logic                      victim_free;
+  logic [      VICTIM_W-1:0] victim_free_index;
+  logic                      victim_reserve;
+  logic                      victim_cancel;
+  logic [      VICTIM_W-1:0] victim_fill_index;
+  logic [VICTIM_ENTRIES-1:0] victim_take;
+  logic                      victim_direct;
+
+  assign victim_fill_index = entry_q[rsp_id].victim_id[VICTIM_W-1:0];
+  assign victim_now_id = VICTIM_ID_BITS'(victim_fill_index);
+  assign victim_cancel     = rsp_mshr && (coh_rsp_i.op == COH_VICTIM) &&
+                             (coh_rsp_i.retry || coh_rsp_i.state == MESI_I);
+
+  tnl_mshr_victim #(
+      .VICTIM_ENTRIES(VICTIM_ENTRIES),
+      .WBB_ENTRIES   (WBB_ENTRIES)
+  ) u_victim (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .free_o            (victim_free),
+      .free_index_o      (victim_free_index),
+      .reserve_i         (victim_reserve),
+      .fill_i            (victim_now),
+      .cancel_i          (victim_cancel),
+      .fill_index_i      (victim_fill_index),
+      .fill_line_i       (victim_now_line),
+      .fill_dirty_i      (coh_rsp_i.state == MESI_M),
+      .fill_wbb_i        (wbb_fill_index),
+      .fill_sent_i       (victim_direct),
+      .take_i            (victim_take),
+      .wbb_claimed_i     (wbb_claimed),
+      .wbb_release_mask_i(wbb_release_mask),
+      .wback_i           (wback_now),
+      .wback_id_i        (wback_id[VICTIM_W-1:0]),
+      .entry_o           (victim_table)
+  );
+
+  // ===========================================================================
+  // Tag rows
+  // ===========================================================================
+  // Each MSHR keeps the tag row of its set from its probe or victim read, and
+  // every install taken since is merged into it, so its own install needs no
+  // second read of the coherence tag copy.
+  typedef logic [MAX_WAYS-1:0][TAG_BITS-1:0] tag_row_t;
+
+  tag_row_t [MSHR_ENTRIES-1:0] row_q;
+  logic                        install_write;
+
+  assign install_write = install_done && (coh_q.op == COH_INSTALL);
+
+  function automatic tag_row_t forward_row(tag_row_t row, logic [SET_W-1:0] set);
+    tag_row_t merged;
+    merged = row;
+    if (install_write && (set_of(coh_q.line) == set)) begin
+      merged[coh_q.way] = coh_q.line[LINE_ADDR_BITS-1:SET_BITS];
+    end
+    return merged;
+  endfunction
+
+  // Rows are data, valid only while their MSHR holds a way
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
+      if (rsp_mshr && !coh_rsp_i.retry && rsp_id == ID_W'(i)) begin
+        row_q[i] <= forward_row(coh_rsp_i.row, set_of(entry_q[i].line));
+      end else begin
+        row_q[i] <= forward_row(row_q[i], set_of(entry_q[i].line));
+      end
+    end
+  end
+
+  // ===========================================================================
   // Coherence operation port
   // ===========================================================================
-  coh_req_t                    coh_q;
-  logic                        coh_load;
-  logic     [MSHR_ENTRIES-1:0] coh_want;
-  logic                        coh_arb_valid;
-  logic     [        ID_W-1:0] coh_arb_index;
-  logic     [MSHR_ENTRIES-1:0] coh_arb_grant;
-  logic                        coh_mshr_take;
-  logic     [MSHR_ENTRIES-1:0] coh_take;
-  logic     [    MAX_WAYS-1:0] coh_exclude;
+  logic                    coh_load;
+  logic [MSHR_ENTRIES-1:0] coh_want;
+  logic                    coh_arb_valid;
+  logic [        ID_W-1:0] coh_arb_index;
+  logic [MSHR_ENTRIES-1:0] coh_arb_grant;
+  logic                    coh_mshr_take;
+  logic [MSHR_ENTRIES-1:0] coh_take;
+  logic [    MAX_WAYS-1:0] coh_exclude;
 
   assign coh_load = !coh_q.valid || coh_ready_i;
 
+  // Installs go ahead of probes and victim choices, because each one frees
+  // an MSHR
+  logic [MSHR_ENTRIES-1:0] install_want;
+  logic [MSHR_ENTRIES-1:0] coh_arb_want;
+
   always_comb begin
     for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
+      install_want[i] = entry_q[i].valid && (entry_q[i].phase == PHASE_INSTALL) && !snoop_pending[i];
       case (entry_q[i].phase)
         PHASE_PROBE: coh_want[i] = entry_q[i].valid;
         PHASE_VICTIM:
-        coh_want[i] = entry_q[i].valid && !set_busy[set_of(entry_q[i].line)] && wbb_free;
+        coh_want[i] = entry_q[i].valid && !set_busy[set_of(entry_q[i].line)] && wbb_free &&
+            victim_free;
         PHASE_INSTALL: coh_want[i] = entry_q[i].valid && !snoop_pending[i];
         default: coh_want[i] = 1'b0;
       endcase
     end
+    coh_arb_want = (install_want != '0) ? install_want : coh_want;
   end
 
   tnl_rr_arb #(
@@ -425,7 +516,7 @@ module tnl_mshr
   ) u_coh_arb (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .req_i  (coh_want),
+      .req_i  (coh_arb_want),
       .take_i (coh_mshr_take),
       .valid_o(coh_arb_valid),
       .index_o(coh_arb_index),
@@ -433,10 +524,11 @@ module tnl_mshr
   );
 
   // Snoops go first
-  assign snoop_take    = coh_load && snoop_issue_valid;
-  assign coh_mshr_take = coh_load && !snoop_issue_valid && coh_arb_valid;
-  assign coh_take      = coh_mshr_take ? coh_arb_grant : '0;
-  assign wbb_reserve   = coh_mshr_take && (entry_q[coh_arb_index].phase == PHASE_VICTIM);
+  assign snoop_take     = coh_load && snoop_issue_valid;
+  assign coh_mshr_take  = coh_load && !snoop_issue_valid && coh_arb_valid;
+  assign coh_take       = coh_mshr_take ? coh_arb_grant : '0;
+  assign wbb_reserve    = coh_mshr_take && (entry_q[coh_arb_index].phase == PHASE_VICTIM);
+  assign victim_reserve = wbb_reserve;
 
   // Victim choice skips ways reserved in the set and ways still on hold
   always_comb begin
@@ -483,6 +575,7 @@ module tnl_mshr
           default: begin
             coh_q.op    <= entry_q[coh_arb_index].no_data ? COH_SET_STATE : COH_INSTALL;
             coh_q.state <= entry_q[coh_arb_index].no_data ? MESI_M : entry_q[coh_arb_index].state;
+            coh_q.row   <= forward_row(row_q[coh_arb_index], set_of(entry_q[coh_arb_index].line));
           end
         endcase
       end
@@ -491,6 +584,14 @@ module tnl_mshr
 
   assign coh_req_o = coh_q;
 
+  // An install is complete once the dcache takes it: its loads are woken and
+  // GrantAck leaves from the same cycle, and the MSHR is free the next. Every
+  // later snoop or load sees the line, because the coherence pipe is in order
+  // and the tag and state are written before a woken load can reach S2.
+  assign install_done = coh_q.valid && coh_ready_i &&
+                        (coh_q.op == COH_INSTALL || coh_q.op == COH_SET_STATE);
+  assign install_id = coh_q.id[ID_W-1:0];
+
   // ===========================================================================
   // L2 channels
   // ===========================================================================
@@ -498,19 +599,18 @@ module tnl_mshr
   logic                    req_direct;
   logic [        ID_W-1:0] req_direct_id;
   logic                    ack_direct;
-  logic                    victim_direct;
   logic [MSHR_ENTRIES-1:0] ack_take;
-  logic [MSHR_ENTRIES-1:0] victim_take;
   logic                    gnt_park;
   logic [MSHR_ENTRIES-1:0] copy_take;
   logic                    copy_beat;
 
   tnl_mshr_l2 #(
       .MSHR_ENTRIES(MSHR_ENTRIES),
-      .WBB_ENTRIES (WBB_ENTRIES),
-      .LOAD_PIPES  (LOAD_PIPES),
-      .DCACHE_SETS (DCACHE_SETS),
-      .EARLY_SLOTS (EARLY_SLOTS)
+      .WBB_ENTRIES(WBB_ENTRIES),
+      .LOAD_PIPES(LOAD_PIPES),
+      .DCACHE_SETS(DCACHE_SETS),
+      .EARLY_SLOTS(EARLY_SLOTS),
+      .VICTIM_ENTRIES(VICTIM_ENTRIES)
   ) u_l2 (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_ni),
@@ -540,8 +640,10 @@ module tnl_mshr
       .snoop_rsp_release_index_i(snoop_rsp_release_index),
       .snoop_rsp_take_o         (snoop_rsp_take),
       .install_done_i           (install_done),
+      .install_id_i             (install_id),
       .victim_now_i             (victim_now),
-      .rsp_id_i                 (rsp_id),
+      .victim_i                 (victim_table),
+      .victim_now_id_i          (victim_now_id),
       .victim_now_line_i        (victim_now_line),
       .victim_dirty_i           (coh_rsp_i.state == MESI_M),
       .victim_data_i            (coh_rsp_i.data[BEAT_BITS-1:0]),
@@ -627,7 +729,7 @@ module tnl_mshr
   logic [ID_W-1:0] wake_index;
 
   assign wake_take  = (wake_arb_valid && !install_done) ? wake_arb_grant : '0;
-  assign wake_index = install_done ? rsp_id : wake_arb_index;
+  assign wake_index = install_done ? install_id : wake_arb_index;
   assign hold_push  = install_done || (wake_arb_valid && !entry_q[wake_arb_index].error);
 
   // Lowest waiting store-buffer entry of the chosen MSHR
@@ -658,7 +760,10 @@ module tnl_mshr
       hold_way_q      <= '0;
     end else begin
       gnt_ready_q <= 1'b1;
-      release_q <= |free_now;
+      // Release is announced when a fill takes its last beat, about three
+      // cycles before the MSHR frees, so that a replayed miss reaches S3 as it
+      // frees. The free pulses again for a miss that came too early.
+      release_q <= |free_now || |install_next;
 
       wake_q <= '0;
       if (install_done || wake_arb_valid) begin
@@ -718,56 +823,58 @@ module tnl_mshr
       .SB_ENTRIES  (SB_ENTRIES),
       .EARLY_SLOTS (EARLY_SLOTS)
   ) u_entry (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .entry_o           (entry_q),
-      .merge_ok_o        (merge_ok),
-      .line_locked_o     (line_locked),
-      .set_busy_o        (set_busy),
-      .victim_busy_o     (victim_busy),
-      .free_count_o      (free_count),
-      .slot_free_o       (slot_free),
-      .free_o            (free_now),
-      .intake_kind_i     (intake_kind),
-      .intake_id_i       (intake_id),
-      .intake_line_i     (intake_line),
-      .own_entry_i       (own_req_entry),
-      .own_blocked_i     (own_blocked),
-      .own_blocker_i     (own_blocker),
-      .coh_take_i        (coh_take),
-      .wbb_free_index_i  (wbb_free_index),
-      .rsp_mshr_i        (rsp_mshr),
-      .rsp_id_i          (rsp_id),
-      .rsp_retry_i       (coh_rsp_i.retry),
-      .rsp_hit_i         (coh_rsp_i.hit),
-      .rsp_way_i         (coh_rsp_i.way),
-      .rsp_state_i       (coh_rsp_i.state),
-      .victim_now_i      (victim_now),
-      .victim_now_line_i (victim_now_line),
-      .req_take_i        (req_take),
-      .req_direct_i      (req_direct),
-      .req_direct_id_i   (req_direct_id),
-      .gnt_data_i        (gnt_data),
-      .gnt_id_i          (gnt_id),
-      .gnt_error_i       (l2_gnt_i.error),
-      .gnt_state_i       (l2_gnt_i.state),
-      .gnt_beat_i        (l2_gnt_i.beat),
-      .gnt_last_i        (l2_gnt_i.last),
-      .grant_i           (grant_now),
-      .wback_i           (wback_now),
-      .ack_in_id_i       (ack_in_id),
-      .gnt_park_i        (gnt_park),
-      .copy_take_i       (copy_take),
-      .copy_beat_i       (copy_beat),
-      .ack_direct_i      (ack_direct),
-      .victim_direct_i   (victim_direct),
-      .ack_take_i        (ack_take),
-      .victim_take_i     (victim_take),
-      .wbb_claimed_i     (wbb_claimed),
-      .wbb_release_mask_i(wbb_release_mask),
-      .wake_take_i       (wake_take),
-      .own_take_i        (own_take),
-      .own_bit_i         (own_bit)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .entry_o            (entry_q),
+      .merge_ok_o         (merge_ok),
+      .line_locked_o      (line_locked),
+      .set_busy_o         (set_busy),
+      .victim_busy_o      (victim_busy),
+      .free_count_o       (free_count),
+      .slot_free_o        (slot_free),
+      .free_o             (free_now),
+      .install_next_o     (install_next),
+      .intake_kind_i      (intake_kind),
+      .intake_id_i        (intake_id),
+      .intake_line_i      (intake_line),
+      .own_entry_i        (own_req_entry),
+      .own_blocked_i      (own_blocked),
+      .own_blocker_i      (own_blocker),
+      .coh_take_i         (coh_take),
+      .wbb_free_index_i   (wbb_free_index),
+      .victim_free_index_i(VICTIM_ID_BITS'(victim_free_index)),
+      .rsp_mshr_i         (rsp_mshr),
+      .rsp_id_i           (rsp_id),
+      .rsp_retry_i        (coh_rsp_i.retry),
+      .rsp_hit_i          (coh_rsp_i.hit),
+      .rsp_way_i          (coh_rsp_i.way),
+      .rsp_state_i        (coh_rsp_i.state),
+      .victim_now_i       (victim_now),
+      .victim_now_line_i  (victim_now_line),
+      .victim_now_id_i    (victim_now_id),
+      .req_take_i         (req_take),
+      .req_direct_i       (req_direct),
+      .req_direct_id_i    (req_direct_id),
+      .gnt_data_i         (gnt_data),
+      .gnt_id_i           (gnt_id),
+      .gnt_error_i        (l2_gnt_i.error),
+      .gnt_state_i        (l2_gnt_i.state),
+      .gnt_beat_i         (l2_gnt_i.beat),
+      .gnt_last_i         (l2_gnt_i.last),
+      .grant_i            (grant_now),
+      .wback_i            (wback_now),
+      .ack_in_id_i        (ack_in_id),
+      .wback_id_i         (wback_id),
+      .gnt_park_i         (gnt_park),
+      .copy_take_i        (copy_take),
+      .copy_beat_i        (copy_beat),
+      .ack_direct_i       (ack_direct),
+      .install_done_i     (install_done),
+      .install_id_i       (install_id),
+      .ack_take_i         (ack_take),
+      .wake_take_i        (wake_take),
+      .own_take_i         (own_take),
+      .own_bit_i          (own_bit)
   );
 
   // ===========================================================================
@@ -776,9 +883,9 @@ module tnl_mshr
   `TNL_ASSERT(a_gnt_ready_out_of_reset, $past(rst_ni) |-> l2_gnt_ready_o)
   `TNL_ASSERT(a_ack_in_error_write_only,
               (l2_ack_in_valid_i && l2_ack_in_i.error) |-> (l2_ack_in_i.op == ACK_WRITE_ACK))
-  `TNL_ASSERT(
-      a_ack_in_id_range,
-      (grant_now || wback_now) |-> ({{(TXN_ID_BITS - ID_W) {1'b0}}, ack_in_id} == l2_ack_in_i.id))
+  `TNL_ASSERT(a_grant_id_range,
+              grant_now |-> ({{(TXN_ID_BITS - ID_W) {1'b0}}, ack_in_id} == l2_ack_in_i.id))
+  `TNL_ASSERT(a_wback_id_range, wback_now |-> (int'(l2_ack_in_i.id) < VICTIM_ENTRIES))
   `TNL_ASSERT(a_read_data_expected,
               gnt_read_data |-> (io_busy_q && io_q.op == IO_READ && l2_gnt_i.id == IO_ID))
   `TNL_ASSERT(a_write_ack_expected,

@@ -29,18 +29,20 @@ module tnl_mshr_entry
     output logic        [          ID_W:0] free_count_o,
     output logic                           slot_free_o,
     output logic        [MSHR_ENTRIES-1:0] free_o,
+    output logic        [MSHR_ENTRIES-1:0] install_next_o,
 
     // Intake
-    input mshr_intake_e [ REQUESTERS-1:0]                     intake_kind_i,
-    input logic         [ REQUESTERS-1:0][          ID_W-1:0] intake_id_i,
-    input logic         [ REQUESTERS-1:0][LINE_ADDR_BITS-1:0] intake_line_i,
-    input logic         [SB_IDX_BITS-1:0]                     own_entry_i,
-    input logic                                               own_blocked_i,
-    input logic         [       ID_W-1:0]                     own_blocker_i,
+    input mshr_intake_e [    REQUESTERS-1:0]                     intake_kind_i,
+    input logic         [    REQUESTERS-1:0][          ID_W-1:0] intake_id_i,
+    input logic         [    REQUESTERS-1:0][LINE_ADDR_BITS-1:0] intake_line_i,
+    input logic         [   SB_IDX_BITS-1:0]                     own_entry_i,
+    input logic                                                  own_blocked_i,
+    input logic         [VICTIM_ID_BITS-1:0]                     own_blocker_i,
 
     // Coherence port
     input logic  [  MSHR_ENTRIES-1:0] coh_take_i,
     input logic  [         WBB_W-1:0] wbb_free_index_i,
+    input logic  [VICTIM_ID_BITS-1:0] victim_free_index_i,
     input logic                       rsp_mshr_i,
     input logic  [          ID_W-1:0] rsp_id_i,
     input logic                       rsp_retry_i,
@@ -49,29 +51,29 @@ module tnl_mshr_entry
     input mesi_e                      rsp_state_i,
     input logic                       victim_now_i,
     input logic  [LINE_ADDR_BITS-1:0] victim_now_line_i,
+    input logic  [VICTIM_ID_BITS-1:0] victim_now_id_i,
 
     // L2 channels
-    input logic  [MSHR_ENTRIES-1:0] req_take_i,
-    input logic                     req_direct_i,
-    input logic  [        ID_W-1:0] req_direct_id_i,
-    input logic                     gnt_data_i,
-    input logic  [        ID_W-1:0] gnt_id_i,
-    input logic                     gnt_error_i,
-    input mesi_e                    gnt_state_i,
-    input logic                     gnt_beat_i,
-    input logic                     gnt_last_i,
-    input logic                     grant_i,
-    input logic                     wback_i,
-    input logic  [        ID_W-1:0] ack_in_id_i,
-    input logic                     gnt_park_i,
-    input logic  [MSHR_ENTRIES-1:0] copy_take_i,
-    input logic                     copy_beat_i,
-    input logic                     ack_direct_i,
-    input logic                     victim_direct_i,
-    input logic  [MSHR_ENTRIES-1:0] ack_take_i,
-    input logic  [MSHR_ENTRIES-1:0] victim_take_i,
-    input logic  [ WBB_ENTRIES-1:0] wbb_claimed_i,
-    input logic  [ WBB_ENTRIES-1:0] wbb_release_mask_i,
+    input logic  [  MSHR_ENTRIES-1:0] req_take_i,
+    input logic                       req_direct_i,
+    input logic  [          ID_W-1:0] req_direct_id_i,
+    input logic                       gnt_data_i,
+    input logic  [          ID_W-1:0] gnt_id_i,
+    input logic                       gnt_error_i,
+    input mesi_e                      gnt_state_i,
+    input logic                       gnt_beat_i,
+    input logic                       gnt_last_i,
+    input logic                       grant_i,
+    input logic                       wback_i,
+    input logic  [          ID_W-1:0] ack_in_id_i,
+    input logic  [VICTIM_ID_BITS-1:0] wback_id_i,
+    input logic                       gnt_park_i,
+    input logic  [  MSHR_ENTRIES-1:0] copy_take_i,
+    input logic                       copy_beat_i,
+    input logic                       ack_direct_i,
+    input logic                       install_done_i,
+    input logic  [          ID_W-1:0] install_id_i,
+    input logic  [  MSHR_ENTRIES-1:0] ack_take_i,
 
     // Wake and ownership responses sent
     input logic [MSHR_ENTRIES-1:0] wake_take_i,
@@ -149,7 +151,8 @@ module tnl_mshr_entry
   // ===========================================================================
   always_comb begin
     entry_d = entry_q;
-    free_o  = '0;
+    free_o = '0;
+    install_next_o = '0;
 
     for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
 
@@ -169,6 +172,7 @@ module tnl_mshr_entry
           PHASE_VICTIM: begin
             entry_d[i].phase      = PHASE_VICTIM_BUSY;
             entry_d[i].victim_wbb = WBB_ID_BITS'(wbb_free_index_i);
+            entry_d[i].victim_id  = victim_free_index_i;
           end
           default:     entry_d[i].phase = PHASE_INSTALL_BUSY;
         endcase
@@ -206,9 +210,6 @@ module tnl_mshr_entry
         entry_d[i].no_data = 1'b1;
         entry_d[i].state   = MESI_M;
       end
-      if (wback_i && ack_in_id_i == ID_W'(i)) begin
-        entry_d[i].victim = VICTIM_NONE;
-      end
 
       // Coherence response
       if (rsp_mshr_i && rsp_id_i == ID_W'(i)) begin
@@ -241,43 +242,33 @@ module tnl_mshr_entry
                                                                                  PHASE_REQUEST;
               entry_d[i].way_valid = 1'b1;
               entry_d[i].way = rsp_way_i;
-              entry_d[i].victim_line = victim_now_line_i;
-              case (rsp_state_i)
-                MESI_M:         entry_d[i].victim = VICTIM_WRITEBACK;
-                MESI_E, MESI_S: entry_d[i].victim = VICTIM_EVICT;
-                default:        entry_d[i].victim = VICTIM_NONE;
-              endcase
-              if (victim_direct_i) begin
-                entry_d[i].victim = VICTIM_SENT;
-              end
             end
           end
-          default: begin
-            if (rsp_retry_i) begin
-              entry_d[i].phase = PHASE_INSTALL;
-            end else begin
-              entry_d[i].phase       = PHASE_DONE;
-              entry_d[i].ack_pending = !ack_direct_i;
-              if (entry_q[i].owners != '0) begin
-                if (entry_q[i].state == MESI_S) begin
-                  entry_d[i].follow = 1'b1;
-                  entry_d[i].op     = REQ_UPGRADE;
-                end else begin
-                  entry_d[i].own_ready = 1'b1;
-                end
-              end
-            end
-          end
+          default: ;
         endcase
+      end
+
+      // Install taken by the dcache
+      if (install_done_i && install_id_i == ID_W'(i)) begin
+        entry_d[i].phase       = PHASE_DONE;
+        entry_d[i].ack_pending = !ack_direct_i;
+        if (entry_q[i].owners != '0) begin
+          if (entry_q[i].state == MESI_S) begin
+            entry_d[i].follow = 1'b1;
+            entry_d[i].op     = REQ_UPGRADE;
+          end else begin
+            entry_d[i].own_ready = 1'b1;
+          end
+        end
       end
 
       // Another entry's victim is this line: hold the request until its WbAck
       if (victim_now_i && rsp_id_i != ID_W'(i) && entry_q[i].valid &&
           entry_q[i].line == victim_now_line_i) begin
         entry_d[i].blocked = 1'b1;
-        entry_d[i].blocker = MSHR_ID_BITS'(rsp_id_i);
+        entry_d[i].blocker = victim_now_id_i;
       end
-      if (wback_i && entry_q[i].blocked && entry_q[i].blocker == MSHR_ID_BITS'(ack_in_id_i)) begin
+      if (wback_i && entry_q[i].blocked && entry_q[i].blocker == wback_id_i) begin
         entry_d[i].blocked = 1'b0;
       end
 
@@ -289,16 +280,6 @@ module tnl_mshr_entry
       // RSP messages
       if (ack_take_i[i]) begin
         entry_d[i].ack_pending = 1'b0;
-      end
-      if (victim_take_i[i]) begin
-        entry_d[i].victim = VICTIM_SENT;
-      end
-
-      // A snoop took the write-back data: the line leaves as an Evict
-      if (entry_q[i].victim == VICTIM_WRITEBACK &&
-          wbb_release_mask_i[entry_q[i].victim_wbb[WBB_W-1:0]] &&
-          wbb_claimed_i[entry_q[i].victim_wbb[WBB_W-1:0]]) begin
-        entry_d[i].victim = VICTIM_EVICT;
       end
 
       // Wake and ownership response sent
@@ -346,14 +327,14 @@ module tnl_mshr_entry
             entry_d[i].own_error = 1'b1;
           end
         end else begin
-          entry_d[i].phase = PHASE_INSTALL;
+          entry_d[i].phase  = PHASE_INSTALL;
+          install_next_o[i] = 1'b1;
         end
       end
 
       // Free as soon as the last message is out
       if (entry_d[i].valid && entry_d[i].phase == PHASE_DONE && !entry_d[i].ack_pending &&
-          !entry_d[i].wake_pending && !entry_d[i].follow && !entry_d[i].own_ready &&
-          entry_d[i].victim == VICTIM_NONE) begin
+          !entry_d[i].wake_pending && !entry_d[i].follow && !entry_d[i].own_ready) begin
         free_o[i]  = 1'b1;
         entry_d[i] = '0;
       end
@@ -370,7 +351,7 @@ module tnl_mshr_entry
               entry_d[i].op                            = REQ_READ_UNIQUE;
               entry_d[i].owners[own_entry_i[SB_W-1:0]] = 1'b1;
               entry_d[i].blocked                       = own_blocked_i;
-              entry_d[i].blocker                       = MSHR_ID_BITS'(own_blocker_i);
+              entry_d[i].blocker                       = own_blocker_i;
             end else begin
               entry_d[i].phase = PHASE_VICTIM;
               entry_d[i].op    = REQ_READ_SHARED;
@@ -439,14 +420,14 @@ module tnl_mshr_entry
   `TNL_ASSERT(
       a_grant_upgrade_only,
       grant_i |-> (entry_q[ack_in_id_i].valid && entry_q[ack_in_id_i].sent && entry_q[ack_in_id_i].op == REQ_UPGRADE && entry_q[ack_in_id_i].way_valid))
-  `TNL_ASSERT(
-      a_wback_expected,
-      wback_i |-> (entry_q[ack_in_id_i].valid && entry_q[ack_in_id_i].victim == VICTIM_SENT))
   `TNL_ASSERT(a_beat_has_room,
               gnt_data_i |-> (entry_q[gnt_id_i].way_valid || entry_q[gnt_id_i].slot_valid))
   `TNL_ASSERT(
       a_coh_rsp_expected,
-      rsp_mshr_i |-> (entry_q[rsp_id_i].valid && (entry_q[rsp_id_i].phase == PHASE_PROBE_BUSY || entry_q[rsp_id_i].phase == PHASE_VICTIM_BUSY || entry_q[rsp_id_i].phase == PHASE_INSTALL_BUSY)))
+      rsp_mshr_i |-> (entry_q[rsp_id_i].valid && (entry_q[rsp_id_i].phase == PHASE_PROBE_BUSY || entry_q[rsp_id_i].phase == PHASE_VICTIM_BUSY)))
+  `TNL_ASSERT(
+      a_install_expected,
+      install_done_i |-> (entry_q[install_id_i].valid && entry_q[install_id_i].phase == PHASE_INSTALL_BUSY))
   `TNL_ASSERT(a_direct_slot_free, req_direct_i |-> slot_free_o)
   `TNL_ASSERT(a_free_busy_entry, (free_o & ~valid_vector) == '0)
   for (genvar g = 0; g < MSHR_ENTRIES; g++) begin : g_early

@@ -6,11 +6,12 @@ module tnl_mshr_intake
   import tnl_pkg::*;
   import tnl_mshr_pkg::*;
 #(
-    parameter  int unsigned MSHR_ENTRIES = DEF_MSHR_ENTRIES,
-    parameter  int unsigned LOAD_PIPES   = DEF_LOAD_PIPES,
-    parameter  int unsigned DCACHE_SETS  = DEF_DCACHE_SETS,
-    localparam int unsigned ID_W         = $clog2(MSHR_ENTRIES),
-    localparam int unsigned REQUESTERS   = LOAD_PIPES + 1
+    parameter  int unsigned MSHR_ENTRIES   = DEF_MSHR_ENTRIES,
+    parameter  int unsigned LOAD_PIPES     = DEF_LOAD_PIPES,
+    parameter  int unsigned DCACHE_SETS    = DEF_DCACHE_SETS,
+    parameter  int unsigned VICTIM_ENTRIES = 2 * DEF_MSHR_ENTRIES,
+    localparam int unsigned ID_W           = $clog2(MSHR_ENTRIES),
+    localparam int unsigned REQUESTERS     = LOAD_PIPES + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -30,32 +31,26 @@ module tnl_mshr_intake
     input logic        [          ID_W:0] free_count_i,
 
     // Lines held after a fill, and victims not yet acknowledged
-    input logic [   HOLD_CYCLES-1:0]                     hold_valid_i,
-    input logic [   HOLD_CYCLES-1:0][LINE_ADDR_BITS-1:0] hold_line_i,
-    input logic                                          victim_now_i,
-    input logic [          ID_W-1:0]                     victim_now_id_i,
-    input logic [LINE_ADDR_BITS-1:0]                     victim_now_line_i,
-    input logic                                          wback_now_i,
-    input logic [          ID_W-1:0]                     wback_id_i,
+    input logic          [   HOLD_CYCLES-1:0]                     hold_valid_i,
+    input logic          [   HOLD_CYCLES-1:0][LINE_ADDR_BITS-1:0] hold_line_i,
+    input victim_entry_t [VICTIM_ENTRIES-1:0]                     victim_i,
+    input logic                                                   victim_now_i,
+    input logic          [VICTIM_ID_BITS-1:0]                     victim_now_id_i,
+    input logic          [LINE_ADDR_BITS-1:0]                     victim_now_line_i,
+    input logic                                                   wback_now_i,
+    input logic          [VICTIM_ID_BITS-1:0]                     wback_id_i,
 
     // Outcome per requester: the ownership request first, then the pipes
-    output mshr_intake_e [REQUESTERS-1:0]                     kind_o,
-    output logic         [REQUESTERS-1:0][          ID_W-1:0] id_o,
-    output logic         [REQUESTERS-1:0][LINE_ADDR_BITS-1:0] line_o,
-    output logic                                              own_blocked_o,
-    output logic         [      ID_W-1:0]                     own_blocker_o
+    output mshr_intake_e [    REQUESTERS-1:0]                     kind_o,
+    output logic         [    REQUESTERS-1:0][          ID_W-1:0] id_o,
+    output logic         [    REQUESTERS-1:0][LINE_ADDR_BITS-1:0] line_o,
+    output logic                                                  own_blocked_o,
+    output logic         [VICTIM_ID_BITS-1:0]                     own_blocker_o
 );
 
   `include "tnl_assert.svh"
 
   localparam int unsigned SET_W = $clog2(DCACHE_SETS);
-
-  // After a FULL answer a freed MSHR is left to the loads, which replay only
-  // some cycles after release_o. An ownership request that has waited
-  // OWN_PATIENCE cycles may take the reserved MSHR, because every MSHR
-  // completes without help from the store buffer.
-  localparam int unsigned OWN_PATIENCE = 32;
-  localparam int unsigned WAIT_W = $clog2(OWN_PATIENCE + 1);
 
   // Only the set index of the line is read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -67,36 +62,24 @@ module tnl_mshr_intake
   // ===========================================================================
   // Ownership request register
   // ===========================================================================
-  own_req_t              own_q;
-  logic                  active_q;
-  logic                  full_seen_q;
-  logic     [WAIT_W-1:0] own_wait_q;
-  logic                  own_consume;
-  logic                  own_urgent;
-  logic     [       1:0] own_need;
-  logic                  load_full;
-  logic                  load_alloc;
+  // Every ownership request comes from a committed store or the ROB head, so
+  // each may take the reserved MSHR and the head flag is not needed here.
+  own_req_t own_q;
+  logic     active_q;
+  logic     own_consume;
+  logic     unused_own_head;
 
-  assign own_urgent      = own_q.head || (own_wait_q == WAIT_W'(OWN_PATIENCE));
-  assign own_need        = own_urgent ? 2'd1 : (full_seen_q ? 2'd3 : 2'd2);
   assign own_req_ready_o = active_q && !own_q.valid;
   assign own_consume     = own_q.valid && (kind_o[0] != INTAKE_NONE);
   assign own_entry_o     = own_q.entry;
+  assign unused_own_head = own_q.head;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      own_q       <= '0;
-      active_q    <= 1'b0;
-      full_seen_q <= 1'b0;
-      own_wait_q  <= '0;
+      own_q    <= '0;
+      active_q <= 1'b0;
     end else begin
-      active_q    <= 1'b1;
-      full_seen_q <= (full_seen_q || load_full) && !load_alloc;
-      if (!own_q.valid || own_consume) begin
-        own_wait_q <= '0;
-      end else if (own_wait_q != WAIT_W'(OWN_PATIENCE)) begin
-        own_wait_q <= own_wait_q + 1'b1;
-      end
+      active_q <= 1'b1;
       if (own_req_i.valid && own_req_ready_o) begin
         own_q <= own_req_i;
       end else if (own_consume) begin
@@ -116,7 +99,7 @@ module tnl_mshr_intake
   always_comb begin
     intake_valid[0] = own_q.valid;
     line_o[0]       = own_q.line;
-    intake_need[0]  = own_need;
+    intake_need[0]  = 2'd1;
     for (int unsigned p = 0; p < LOAD_PIPES; p++) begin
       intake_valid[p+1] = miss_req_i[p].valid;
       line_o[p+1]       = miss_req_i[p].line;
@@ -169,8 +152,10 @@ module tnl_mshr_intake
           hit    = 1'b1;
           hit_id = ID_W'(i);
         end
-        if (entry_i[i].valid && entry_i[i].victim != VICTIM_NONE &&
-            entry_i[i].victim_line == line_o[r] && !(wback_now_i && wback_id_i == ID_W'(i))) begin
+      end
+      for (int unsigned v = 0; v < VICTIM_ENTRIES; v++) begin
+        if (victim_i[v].valid && victim_i[v].state != VICTIM_NONE && victim_i[v].line == line_o[r] &&
+            !(wback_now_i && wback_id_i == VICTIM_ID_BITS'(v))) begin
           victim_hit[r] = 1'b1;
         end
       end
@@ -239,10 +224,9 @@ module tnl_mshr_intake
 
   always_comb begin
     own_blocker_o = '0;
-    for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
-      if (entry_i[i].valid && entry_i[i].victim != VICTIM_NONE &&
-          entry_i[i].victim_line == own_q.line) begin
-        own_blocker_o = ID_W'(i);
+    for (int unsigned v = 0; v < VICTIM_ENTRIES; v++) begin
+      if (victim_i[v].valid && victim_i[v].state != VICTIM_NONE && victim_i[v].line == own_q.line) begin
+        own_blocker_o = VICTIM_ID_BITS'(v);
       end
     end
     if (victim_now_i && victim_now_line_i == own_q.line) begin
@@ -257,15 +241,6 @@ module tnl_mshr_intake
     for (int unsigned p = 0; p < LOAD_PIPES; p++) begin
       miss_rsp_o[p].status = intake_status[p+1];
       miss_rsp_o[p].id     = MSHR_ID_BITS'(id_o[p+1]);
-    end
-  end
-
-  always_comb begin
-    load_full  = 1'b0;
-    load_alloc = 1'b0;
-    for (int unsigned r = 1; r < REQUESTERS; r++) begin
-      load_full |= intake_valid[r] && (intake_status[r] == MISS_FULL);
-      load_alloc |= kind_o[r] == INTAKE_ALLOC;
     end
   end
 

@@ -6,16 +6,18 @@ module tnl_mshr_l2
   import tnl_pkg::*;
   import tnl_mshr_pkg::*;
 #(
-    parameter  int unsigned MSHR_ENTRIES = DEF_MSHR_ENTRIES,
-    parameter  int unsigned WBB_ENTRIES  = DEF_WBB_ENTRIES,
-    parameter  int unsigned LOAD_PIPES   = DEF_LOAD_PIPES,
-    parameter  int unsigned DCACHE_SETS  = DEF_DCACHE_SETS,
-    parameter  int unsigned EARLY_SLOTS  = MAX_SLOTS,
-    localparam int unsigned ID_W         = $clog2(MSHR_ENTRIES),
-    localparam int unsigned WBB_W        = (WBB_ENTRIES > 1) ? $clog2(WBB_ENTRIES) : 1,
-    localparam int unsigned SLOT_W       = (EARLY_SLOTS > 1) ? $clog2(EARLY_SLOTS) : 1,
-    localparam int unsigned REQUESTERS   = LOAD_PIPES + 1,
-    localparam int unsigned LINE_BITS    = LINE_BYTES * 8
+    parameter  int unsigned MSHR_ENTRIES   = DEF_MSHR_ENTRIES,
+    parameter  int unsigned WBB_ENTRIES    = DEF_WBB_ENTRIES,
+    parameter  int unsigned LOAD_PIPES     = DEF_LOAD_PIPES,
+    parameter  int unsigned DCACHE_SETS    = DEF_DCACHE_SETS,
+    parameter  int unsigned EARLY_SLOTS    = MAX_SLOTS,
+    parameter  int unsigned VICTIM_ENTRIES = 2 * DEF_MSHR_ENTRIES,
+    localparam int unsigned VICTIM_W       = $clog2(VICTIM_ENTRIES),
+    localparam int unsigned ID_W           = $clog2(MSHR_ENTRIES),
+    localparam int unsigned WBB_W          = (WBB_ENTRIES > 1) ? $clog2(WBB_ENTRIES) : 1,
+    localparam int unsigned SLOT_W         = (EARLY_SLOTS > 1) ? $clog2(EARLY_SLOTS) : 1,
+    localparam int unsigned REQUESTERS     = LOAD_PIPES + 1,
+    localparam int unsigned LINE_BITS      = LINE_BYTES * 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -40,26 +42,28 @@ module tnl_mshr_l2
     output logic                       io_take_o,
 
     // RSP channel
-    output logic                             l2_rsp_valid_o,
-    input  logic                             l2_rsp_ready_i,
-    output l2_rsp_t                          l2_rsp_o,
-    output logic                             l2_ack_out_valid_o,
-    output l2_ack_out_t                      l2_ack_out_o,
-    input  logic                             snoop_rsp_valid_i,
-    input  l2_rsp_t                          snoop_rsp_i,
-    input  logic                             snoop_rsp_release_i,
-    input  logic        [         WBB_W-1:0] snoop_rsp_release_index_i,
-    output logic                             snoop_rsp_take_o,
-    input  logic                             install_done_i,
-    input  logic                             victim_now_i,
-    input  logic        [          ID_W-1:0] rsp_id_i,
-    input  logic        [LINE_ADDR_BITS-1:0] victim_now_line_i,
-    input  logic                             victim_dirty_i,
-    input  logic        [     BEAT_BITS-1:0] victim_data_i,
-    output logic                             ack_direct_o,
-    output logic                             victim_direct_o,
-    output logic        [  MSHR_ENTRIES-1:0] ack_take_o,
-    output logic        [  MSHR_ENTRIES-1:0] victim_take_o,
+    output logic                               l2_rsp_valid_o,
+    input  logic                               l2_rsp_ready_i,
+    output l2_rsp_t                            l2_rsp_o,
+    output logic                               l2_ack_out_valid_o,
+    output l2_ack_out_t                        l2_ack_out_o,
+    input  logic                               snoop_rsp_valid_i,
+    input  l2_rsp_t                            snoop_rsp_i,
+    input  logic                               snoop_rsp_release_i,
+    input  logic          [         WBB_W-1:0] snoop_rsp_release_index_i,
+    output logic                               snoop_rsp_take_o,
+    input  logic                               install_done_i,
+    input  logic          [          ID_W-1:0] install_id_i,
+    input  logic                               victim_now_i,
+    input  victim_entry_t [VICTIM_ENTRIES-1:0] victim_i,
+    input  logic          [VICTIM_ID_BITS-1:0] victim_now_id_i,
+    input  logic          [LINE_ADDR_BITS-1:0] victim_now_line_i,
+    input  logic                               victim_dirty_i,
+    input  logic          [     BEAT_BITS-1:0] victim_data_i,
+    output logic                               ack_direct_o,
+    output logic                               victim_direct_o,
+    output logic          [  MSHR_ENTRIES-1:0] ack_take_o,
+    output logic          [VICTIM_ENTRIES-1:0] victim_take_o,
 
     // Write-back buffer
     input  logic [      WBB_W-1:0] wbb_fill_index_i,
@@ -230,7 +234,7 @@ module tnl_mshr_l2
       ack_q       <= '0;
     end else begin
       ack_valid_q <= install_done_i || ack_arb_valid;
-      ack_q.id    <= TXN_ID_BITS'(install_done_i ? rsp_id_i : ack_arb_index);
+      ack_q.id    <= TXN_ID_BITS'(install_done_i ? install_id_i : ack_arb_index);
     end
   end
 
@@ -244,26 +248,26 @@ module tnl_mshr_l2
   // straight from its coherence response, then the other entries in
   // round-robin order. A message for a line whose GrantAck has not left yet
   // waits, because the home must see the GrantAck first.
-  l2_rsp_t                        rsp_q;
-  logic                           rsp_valid_q;
-  logic                           rsp_release_q;
-  logic        [       WBB_W-1:0] rsp_release_index_q;
-  logic                           wb_second_q;
-  logic        [       WBB_W-1:0] wb_index_q;
-  l2_rsp_t                        wb_head_q;
-  logic                           rsp_load;
-  logic                           rsp_open;
-  logic        [MSHR_ENTRIES-1:0] rsp_want;
-  logic                           rsp_arb_valid;
-  logic        [        ID_W-1:0] rsp_arb_index;
-  logic        [MSHR_ENTRIES-1:0] rsp_arb_grant;
-  logic                           rsp_mshr_take;
-  logic                           snoop_ack_owed;
-  logic                           victim_ack_owed;
-  logic                           entry_ack_owed;
-  // Only the RSP fields of the chosen entry are read
+  l2_rsp_t                            rsp_q;
+  logic                               rsp_valid_q;
+  logic                               rsp_release_q;
+  logic          [         WBB_W-1:0] rsp_release_index_q;
+  logic                               wb_second_q;
+  logic          [         WBB_W-1:0] wb_index_q;
+  l2_rsp_t                            wb_head_q;
+  logic                               rsp_load;
+  logic                               rsp_open;
+  logic          [VICTIM_ENTRIES-1:0] rsp_want;
+  logic                               rsp_arb_valid;
+  logic          [      VICTIM_W-1:0] rsp_arb_index;
+  logic          [VICTIM_ENTRIES-1:0] rsp_arb_grant;
+  logic                               rsp_mshr_take;
+  logic                               snoop_ack_owed;
+  logic                               victim_ack_owed;
+  logic                               entry_ack_owed;
+  // The valid bit of the chosen victim is already in rsp_arb_valid
   /* verilator lint_off UNUSEDSIGNAL */
-  mshr_entry_t                    rsp_entry;
+  victim_entry_t                      rsp_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic ack_owed(logic [LINE_ADDR_BITS-1:0] line);
@@ -281,16 +285,16 @@ module tnl_mshr_l2
   assign rsp_open        = rsp_load && !wb_second_q && !(snoop_rsp_valid_i && !snoop_ack_owed);
 
   always_comb begin
-    for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
-      rsp_want[i] = entry_i[i].valid &&
-                    ((entry_i[i].victim == VICTIM_EVICT) ||
-                     ((entry_i[i].victim == VICTIM_WRITEBACK) &&
-                      !wbb_claimed_i[entry_i[i].victim_wbb[WBB_W-1:0]]));
+    for (int unsigned v = 0; v < VICTIM_ENTRIES; v++) begin
+      rsp_want[v] = victim_i[v].valid &&
+                    ((victim_i[v].state == VICTIM_EVICT) ||
+                     ((victim_i[v].state == VICTIM_WRITEBACK) &&
+                      !wbb_claimed_i[victim_i[v].wbb[WBB_W-1:0]]));
     end
   end
 
   tnl_rr_arb #(
-      .N(MSHR_ENTRIES)
+      .N(VICTIM_ENTRIES)
   ) u_rsp_arb (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -301,15 +305,15 @@ module tnl_mshr_l2
       .grant_o(rsp_arb_grant)
   );
 
-  assign rsp_entry = entry_i[rsp_arb_index];
+  assign rsp_entry = victim_i[rsp_arb_index];
   assign snoop_rsp_take_o = rsp_load && !wb_second_q && snoop_rsp_valid_i && !snoop_ack_owed;
   assign victim_direct_o = rsp_open && victim_now_i && !victim_ack_owed;
-  assign entry_ack_owed = ack_owed(rsp_entry.victim_line);
+  assign entry_ack_owed = ack_owed(rsp_entry.line);
   assign rsp_mshr_take = rsp_open && !victim_direct_o && rsp_arb_valid && !entry_ack_owed;
   assign wbb_start_o         = (victim_direct_o && victim_dirty_i) ||
-                               (rsp_mshr_take && (rsp_entry.victim == VICTIM_WRITEBACK));
-  assign wbb_start_index_o = victim_direct_o ? wbb_fill_index_i : rsp_entry.victim_wbb[WBB_W-1:0];
-  assign wbb_read_index_o = wb_second_q ? wb_index_q : rsp_entry.victim_wbb[WBB_W-1:0];
+                               (rsp_mshr_take && (rsp_entry.state == VICTIM_WRITEBACK));
+  assign wbb_start_index_o = victim_direct_o ? wbb_fill_index_i : rsp_entry.wbb[WBB_W-1:0];
+  assign wbb_read_index_o = wb_second_q ? wb_index_q : rsp_entry.wbb[WBB_W-1:0];
   assign wbb_release_o = rsp_valid_q && l2_rsp_ready_i && rsp_release_q;
   assign wbb_release_index_o = rsp_release_index_q;
   assign victim_take_o = rsp_mshr_take ? rsp_arb_grant : '0;
@@ -344,7 +348,7 @@ module tnl_mshr_l2
         rsp_valid_q <= 1'b1;
         rsp_q       <= '0;
         rsp_q.op    <= victim_dirty_i ? RSP_WRITEBACK : RSP_EVICT;
-        rsp_q.id    <= TXN_ID_BITS'(rsp_id_i);
+        rsp_q.id    <= TXN_ID_BITS'(victim_now_id_i);
         rsp_q.line  <= victim_now_line_i;
         rsp_q.last  <= !victim_dirty_i;
         if (victim_dirty_i) begin
@@ -354,7 +358,7 @@ module tnl_mshr_l2
           wb_index_q         <= wbb_fill_index_i;
           wb_head_q          <= '0;
           wb_head_q.op       <= RSP_WRITEBACK;
-          wb_head_q.id       <= TXN_ID_BITS'(rsp_id_i);
+          wb_head_q.id       <= TXN_ID_BITS'(victim_now_id_i);
           wb_head_q.line     <= victim_now_line_i;
           wb_head_q.has_data <= 1'b1;
         end
@@ -362,19 +366,19 @@ module tnl_mshr_l2
         rsp_valid_q <= 1'b1;
         rsp_q       <= '0;
         rsp_q.id    <= TXN_ID_BITS'(rsp_arb_index);
-        rsp_q.line  <= rsp_entry.victim_line;
+        rsp_q.line  <= rsp_entry.line;
         rsp_q.last  <= 1'b1;
-        if (rsp_entry.victim == VICTIM_WRITEBACK) begin
+        if (rsp_entry.state == VICTIM_WRITEBACK) begin
           rsp_q.op           <= RSP_WRITEBACK;
           rsp_q.has_data     <= 1'b1;
           rsp_q.last         <= 1'b0;
           rsp_q.data         <= wbb_read_data_i[BEAT_BITS-1:0];
           wb_second_q        <= 1'b1;
-          wb_index_q         <= rsp_entry.victim_wbb[WBB_W-1:0];
+          wb_index_q         <= rsp_entry.wbb[WBB_W-1:0];
           wb_head_q          <= '0;
           wb_head_q.op       <= RSP_WRITEBACK;
           wb_head_q.id       <= TXN_ID_BITS'(rsp_arb_index);
-          wb_head_q.line     <= rsp_entry.victim_line;
+          wb_head_q.line     <= rsp_entry.line;
           wb_head_q.has_data <= 1'b1;
         end else begin
           rsp_q.op <= RSP_EVICT;

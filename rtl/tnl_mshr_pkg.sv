@@ -12,6 +12,7 @@ package tnl_mshr_pkg;
   localparam int unsigned MAX_SLOTS = 4;
   localparam int unsigned MAX_OWNERS = 1 << SB_IDX_BITS;
   localparam int unsigned HOLD_CYCLES = 8;
+  localparam int unsigned VICTIM_ID_BITS = TXN_ID_BITS;  // victim entries up to 64
 
   // ===========================================================================
   // Entry state
@@ -62,11 +63,18 @@ package tnl_mshr_pkg;
     logic                      own_ready;
     logic                      own_error;
     logic [MAX_OWNERS-1:0]     owners;
-    mshr_victim_e              victim;
-    logic [LINE_ADDR_BITS-1:0] victim_line;
-    logic [WBB_ID_BITS-1:0]    victim_wbb;
-    logic                      blocked;       // line is the victim of blocker until its WbAck
-    logic [MSHR_ID_BITS-1:0]   blocker;
+    logic [WBB_ID_BITS-1:0]    victim_wbb;    // reserved for the victim choice in flight
+    logic [VICTIM_ID_BITS-1:0] victim_id;
+    logic                      blocked;       // line is victim blocker until its WbAck
+    logic [VICTIM_ID_BITS-1:0] blocker;
   } mshr_entry_t;
+
+  // An evicted line, guarded until its WbAck
+  typedef struct packed {
+    logic                      valid;
+    mshr_victim_e              state;  // VICTIM_NONE while the victim choice is in flight
+    logic [LINE_ADDR_BITS-1:0] line;
+    logic [WBB_ID_BITS-1:0]    wbb;
+  } victim_entry_t;
 
 endpackage

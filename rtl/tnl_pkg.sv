@@ -676,30 +676,32 @@ package tnl_pkg;
     COH_SNP_SHARED = 3'd1,  // downgrade to S, data if M
     COH_SNP_INVAL  = 3'd2,  // invalidate, data if M
     COH_VICTIM     = 3'd3,  // choose a victim way by PLRU, capture and invalidate it
-    COH_INSTALL    = 3'd4,  // write tag and state after the last fill beat
+    COH_INSTALL    = 3'd4,  // write the tag row and state after the last fill beat
     COH_SET_STATE  = 3'd5   // change the state of a present line (Upgrade grant)
   } coh_op_e;
 
   typedef struct packed {
-    logic                         valid;
-    coh_op_e                      op;
-    logic [MSHR_ID_BITS-1:0]      id;     // returned with the response
-    logic [LINE_ADDR_BITS-1:0]    line;
-    logic [WAY_BITS-1:0]          way;    // COH_INSTALL, COH_SET_STATE
-    logic [MAX_WAYS-1:0] exclude;         // COH_VICTIM: reserved ways
-    mesi_e                        state;  // COH_INSTALL, COH_SET_STATE
+    logic                              valid;
+    coh_op_e                           op;
+    logic [MSHR_ID_BITS-1:0]           id;     // returned with the response
+    logic [LINE_ADDR_BITS-1:0]         line;
+    logic [WAY_BITS-1:0]               way;    // COH_INSTALL, COH_SET_STATE
+    logic [MAX_WAYS-1:0] exclude;              // COH_VICTIM: reserved ways
+    mesi_e                             state;  // COH_INSTALL, COH_SET_STATE
+    logic [MAX_WAYS-1:0][TAG_BITS-1:0] row;    // COH_INSTALL: current tags of the set
   } coh_req_t;
 
   typedef struct packed {
-    logic                    valid;
-    coh_op_e                 op;
-    logic [MSHR_ID_BITS-1:0] id;
-    logic                    retry;  // line locked or no victim way: send again
-    logic                    hit;
-    logic [WAY_BITS-1:0]     way;
-    mesi_e                   state;  // state before the operation
-    logic [TAG_BITS-1:0]     tag;    // victim tag
-    logic [LINE_BYTES*8-1:0] data;   // line when the old state was M
+    logic                              valid;
+    coh_op_e                           op;
+    logic [MSHR_ID_BITS-1:0]           id;
+    logic                              retry;  // line locked or no victim way: send again
+    logic                              hit;
+    logic [WAY_BITS-1:0]               way;
+    mesi_e                             state;  // state before the operation
+    logic [TAG_BITS-1:0]               tag;    // victim tag
+    logic [LINE_BYTES*8-1:0]           data;   // line when the old state was M
+    logic [MAX_WAYS-1:0][TAG_BITS-1:0] row;    // COH_PROBE, COH_VICTIM: tags of the set
   } coh_rsp_t;
 
   typedef enum logic [0:0] {

@@ -133,6 +133,10 @@ module tb_dcache;
   int unsigned        errors;
   bit                 active;
   bit                 install_pending;
+  bit                 b_install_now;
+  logic        [37:0] b_install_line;
+  int unsigned        b_install_way;
+  bit                 m_tag_known     [DCACHE_SETS] [DCACHE_WAYS];
   logic        [37:0] install_line;
 
   // Counters
@@ -487,6 +491,33 @@ module tb_dcache;
 
   // A retried victim reports nothing else, and the tag of an invalid victim
   // is whatever the RAM held
+  // Expected row of a probe or victim response: the model's tags and the
+  // install now in stage B, whose tag write has already happened
+  logic [15:0][31:0] row_expect;
+  bit                row_known  [DCACHE_WAYS];
+
+  function automatic void rsp_row(int unsigned set);
+    row_expect = '0;
+    for (int way = 0; way < DCACHE_WAYS; way++) begin
+      row_expect[way] = m_line[set][way][37:6];
+      row_known[way]  = m_tag_known[set][way];
+    end
+    if (b_install_now && set_of(b_install_line) == set) begin
+      row_expect[b_install_way] = b_install_line[37:6];
+      row_known[b_install_way]  = 1;
+    end
+  endfunction
+
+  // Row an install carries: what its MSHR would have kept
+  function automatic logic [15:0][31:0] install_row(int unsigned set);
+    logic [15:0][31:0] row = '0;
+    for (int way = 0; way < DCACHE_WAYS; way++) row[way] = m_line[set][way][37:6];
+    if (b_valid && b_item.op == COH_INSTALL && set_of(b_item.line) == set) begin
+      row[b_item.way] = b_item.line[37:6];
+    end
+    return row;
+  endfunction
+
   function automatic bit rsp_matches(coh_expect_t wanted);
     bit full = !wanted.retry || wanted.item.kind != KIND_MSHR;
     bit tag_known = wanted.hit || wanted.op != COH_VICTIM;
@@ -664,6 +695,7 @@ module tb_dcache;
       coh_req.line  = coh_item.line;
       coh_req.way   = WAY_BITS'(coh_item.way);
       coh_req.state = coh_item.state;
+      if (coh_item.op == COH_INSTALL) coh_req.row = install_row(set_of(coh_item.line));
       if (coh_item.op == COH_VICTIM) begin
         coh_req.exclude = reserved_ways(set_of(coh_item.line)) | coh_item.extra_exclude;
       end
@@ -808,7 +840,7 @@ module tb_dcache;
     install_pending  = 0;
     b_set            = set_of(b_item.line);
     expect_data_read = 0;
-    expect_tag_write = b_valid && b_item.op == COH_INSTALL;
+    expect_tag_write = active && coh_present && coh_item.op == COH_INSTALL;
     if (b_valid && b_item.op inside {COH_SNP_SHARED, COH_SNP_INVAL, COH_VICTIM}) begin
       for (int way = 0; way < DCACHE_WAYS; way++) begin
         if (m_state[b_set][way] == MESI_M) expect_data_read = 1;
@@ -827,7 +859,10 @@ module tb_dcache;
     c_set = b_set;
 
     // Coherence handshake
-    ready_expect = active && !expect_tag_write;
+    b_install_now = b_valid && b_item.op == COH_INSTALL;
+    b_install_line = b_item.line;
+    b_install_way = b_item.way;
+    ready_expect = active;
     if (coh_ready !== ready_expect)
       fail($sformatf("coh_ready %b, expected %b", coh_ready, ready_expect));
     b_valid = coh_present && coh_ready;
@@ -841,6 +876,7 @@ module tb_dcache;
     // Coherence response and line events
     if (rsp_expect.size() != 0 && rsp_expect[0].due == cycle) begin
       coh_expect_t wanted = rsp_expect.pop_front();
+      rsp_row(set_of(wanted.item.line));
       if (!rsp_matches(wanted)) begin
         fail($sformatf(
              "coh rsp %s line %h: got %s, expected %s",
@@ -1003,7 +1039,8 @@ module tb_dcache;
       m_state[b_set][update_way] = new_state[update_way];
     end
     if (install_pending) begin
-      m_line[b_set][update_way] = install_line;
+      m_line[b_set][update_way]      = install_line;
+      m_tag_known[b_set][update_way] = 1;
     end
     for (int pass = 0; pass < 2; pass++) begin
       foreach (touches[index]) begin
@@ -1182,6 +1219,8 @@ module tb_dcache;
     errors = 0;
     coh_id = '0;
     foreach (m_line[set, way]) m_line[set][way] = '0;
+    foreach (m_tag_known[set, way]) m_tag_known[set][way] = 0;
+    foreach (m_tag_known[set, way]) m_tag_known[set][way] = 0;
 
     // Random traffic on a few hot sets
     p_load   = 70;

@@ -205,8 +205,8 @@ module tb_mshr;
   int unsigned bus_errors_expected[line_t];
 
   // Interface rules on IDs and lines, tracked from the messages
-  int unsigned evicting_id[line_t];  // victim line -> id until WbAck
-  line_t victim_of_id[int unsigned];
+  logic guarded[line_t];  // victim line until its WbAck
+  line_t victim_of_id[int unsigned];  // victim ID of a WriteBack or Evict until its WbAck
   logic ack_owed[int unsigned];  // grant given, GrantAck not seen
 
   // Uncached accesses: the one in flight and what the home answered
@@ -238,6 +238,24 @@ module tb_mshr;
   data_t cache_data[DCACHE_SETS][DCACHE_WAYS];
   int unsigned cache_lock[DCACHE_SETS][DCACHE_WAYS];
   coh_rsp_t coh_pipe[2];
+  int unsigned coh_pipe_set[2];
+  coh_rsp_t coh_response;
+  int unsigned coh_response_set;
+
+  // Coherence tag port accesses per fill, by MSHR ID
+  int unsigned port_uses[int unsigned];
+  int unsigned port_extra[int unsigned];  // probes and retried operations
+  int unsigned port_fills;
+  longint unsigned port_total;
+  int unsigned port_max;
+
+  // Tags of a set as the coherence copy holds them now
+  function automatic logic [MAX_WAYS-1:0][TAG_BITS-1:0] set_row(int unsigned set);
+    logic [MAX_WAYS-1:0][TAG_BITS-1:0] row;
+    row = '0;
+    for (int w = 0; w < DCACHE_WAYS; w++) row[w] = cache_line[set][w][LINE_ADDR_BITS-1:SET_BITS];
+    return row;
+  endfunction
   line_t last_victim;
 
   function automatic int find_way(line_t line);
@@ -310,16 +328,20 @@ module tb_mshr;
           if (cache_st[set][way] != MESI_I) begin
             line_t victim;
             victim = cache_line[set][way];
-            if (victim_of_id.exists(int'(op.id))) begin
-              fail($sformatf("id %0d chose a second victim before its WbAck", op.id));
+            if (guarded.exists(victim)) begin
+              fail($sformatf("line %h evicted again before its WbAck", victim));
             end
-            evicting_id[victim]       = int'(op.id);
-            victim_of_id[int'(op.id)] = victim;
+            guarded[victim] = 1'b1;
           end
           cache_st[set][way] = MESI_I;
         end
       end
       COH_INSTALL: begin
+        for (int w = 0; w < DCACHE_WAYS; w++) begin
+          if (w != int'(op.way) && op.row[w] != cache_line[set][w][LINE_ADDR_BITS-1:SET_BITS]) begin
+            fail($sformatf("install of %h carries a stale tag for way %0d", op.line, w));
+          end
+        end
         if (cache_st[set][op.way] != MESI_I) begin
           fail($sformatf("install of %h into a valid way %0d", op.line, op.way));
         end
@@ -358,6 +380,7 @@ module tb_mshr;
   logic        pipe_pending  [LOAD_PIPES];
   logic        pipe_full     [LOAD_PIPES];
   int unsigned pipe_since    [LOAD_PIPES];
+  int unsigned pipe_ready    [LOAD_PIPES];
   line_t       stream_next;
 
   logic        sb_busy       [SB_ENTRIES];
@@ -386,20 +409,100 @@ module tb_mshr;
   endfunction
 
   // ===========================================================================
+  // Victim IDs and test knobs
+  // ===========================================================================
+  int unsigned wbacks_done;
+  int unsigned ack_then_rsp;
+  int unsigned ack_cycle[line_t];
+  int unsigned rsp_ready_pct;  // RSP accepted in this share of cycles
+  int unsigned grant_latency;  // the home answers a REQ within this many cycles
+  int unsigned wback_extra;  // WbAck held this much longer than LATENCY
+
+  // MSHR reuse, per ID: REQ, first and last GrantData beat, GrantAck, next REQ
+  int unsigned req_at[int unsigned];
+  int unsigned first_beat_at[int unsigned];
+  int unsigned last_beat_at[int unsigned];
+  int unsigned ack_at[int unsigned];
+  longint unsigned reuse_sum[4];
+  int unsigned reuse_count[4];
+  int unsigned free_max;
+
+  function automatic void reuse_add(int unsigned part, int unsigned cycles);
+    if (cycle >= 2000 && cycle < 12000) begin
+      reuse_sum[part] += cycles;
+      reuse_count[part]++;
+    end
+  endfunction
+
+  function automatic void victim_sent(l2_rsp_t message);
+    if (victim_of_id.exists(int'(message.id))) begin
+      fail($sformatf("victim ID %0d reused by %h before its WbAck", message.id, message.line));
+    end
+    if (!guarded.exists(message.line)) begin
+      fail($sformatf("%s of %h, which was not evicted", message.op.name(), message.line));
+    end
+    victim_of_id[int'(message.id)] = message.line;
+    if (ack_cycle.exists(message.line) && cycle <= ack_cycle[message.line] + 16) ack_then_rsp++;
+  endfunction
+
+  function automatic int unsigned wback_due();
+    if (STREAM != 0) return cycle + LATENCY;
+    return cycle + wback_extra + ($urandom % LATENCY);
+  endfunction
+
+  // ===========================================================================
   // Cycle model
   // ===========================================================================
   always @(posedge clk) begin
     if (rst_n) begin
-      cycle   <= cycle + 1;
+      cycle <= cycle + 1;
 
       // ---- coherence port: response pipe and fills ----
       // accepted at h, answered during h + COH_LATENCY
-      coh_rsp <= coh_pipe[1];
+      coh_response = coh_pipe[1];
+      if (coh_response.valid && coh_response.retry &&
+          !(coh_response.op inside {COH_SNP_SHARED, COH_SNP_INVAL})) begin
+        port_extra[int'(coh_response.id)]++;
+      end
+      coh_response_set = coh_pipe_set[1];
       coh_pipe[1] = coh_pipe[0];
+      coh_pipe_set[1] = coh_pipe_set[0];
       coh_pipe[0] = '0;
+      if (coh_req.valid && coh_ready && !(coh_req.op inside {COH_SNP_SHARED, COH_SNP_INVAL})) begin
+        int unsigned id;
+        id = int'(coh_req.id);
+        if (!port_uses.exists(id)) begin
+          port_uses[id]  = 0;
+          port_extra[id] = 0;
+        end
+        port_uses[id]++;
+        if (coh_req.op == COH_PROBE) port_extra[id]++;
+        if (coh_req.op inside {COH_INSTALL, COH_SET_STATE}) begin
+          port_fills++;
+          port_total += port_uses[id];
+          if (port_uses[id] > port_max) port_max = port_uses[id];
+          if (port_uses[id] - port_extra[id] > 2) begin
+            fail($sformatf(
+                 "fill of %h took %0d coherence tag port accesses",
+                 coh_req.line,
+                 port_uses[id] - port_extra[id]
+                 ));
+          end
+          port_uses[id]  = 0;
+          port_extra[id] = 0;
+        end
+      end
+      coh_pipe_set[0] = set_of(coh_req.line);
+
       if (coh_req.valid && coh_ready) begin
         coh_pipe[0] = coh_execute(coh_req);
       end
+      // A probe or victim row carries every install taken up to this edge,
+      // the one taken now included, as the cache forwards its tag writes
+      if (coh_response.valid && coh_response.op inside {COH_PROBE, COH_VICTIM}) begin
+        coh_response.row = set_row(coh_response_set);
+      end
+      coh_rsp   <= coh_response;
       coh_ready <= STREAM ? 1'b1 : logic'(chance(85));
 
       if (fill.valid) begin
@@ -473,7 +576,11 @@ module tb_mshr;
             default:   ;
           endcase
         end
-        if (release_pulse) pipe_full[p] = 1'b0;
+        // the LQ claims a slot at once and the replay reaches S3 three cycles later
+        if (release_pulse && pipe_full[p]) begin
+          pipe_full[p]  = 1'b0;
+          pipe_ready[p] = cycle + 3;
+        end
       end
 
       for (int p = 0; p < LOAD_PIPES; p++) begin
@@ -497,7 +604,7 @@ module tb_mshr;
         if (pipe_pending[p] && find_way(pipe_line[p]) >= 0) begin
           pipe_pending[p] = 1'b0;
         end
-        if (pipe_pending[p] && !pipe_full[p]) begin
+        if (pipe_pending[p] && !pipe_full[p] && cycle >= pipe_ready[p]) begin
           miss_req[p].valid <= 1'b1;
           miss_req[p].line  <= pipe_line[p];
         end
@@ -648,17 +755,18 @@ module tb_mshr;
         line = req.addr[PA_BITS-1:LINE_OFF_BITS];
         void'(ref_of(line));
         if (req.addr[LINE_OFF_BITS-1:0] != 0) fail("REQ address is not a line address");
-        if (evicting_id.exists(line)) begin
-          fail($sformatf(
-               "REQ for %h before the WbAck of its eviction by id %0d", line, evicting_id[line]));
+        if (guarded.exists(line)) begin
+          fail($sformatf("REQ for %h before the WbAck of its eviction", line));
         end
         if (ack_owed.exists(int'(req.id)) && ack_owed[int'(req.id)]) begin
           fail($sformatf("REQ reuses id %0d before its GrantAck", req.id));
         end
+        if (ack_at.exists(int'(req.id))) reuse_add(3, cycle - ack_at[int'(req.id)]);
+        req_at[int'(req.id)] = cycle;
 
-        home_reqs.push_back('{op: req.op, id: int'(req.id),
-                            line: req.addr[PA_BITS-1:LINE_OFF_BITS],
-                            due: cycle + ((STREAM != 0) ? LATENCY - 1 : ($urandom % LATENCY))});
+        home_reqs.push_back(
+            '{op: req.op, id: int'(req.id), line: req.addr[PA_BITS-1:LINE_OFF_BITS],
+            due: cycle + ((STREAM != 0) ? LATENCY - 1 : ($urandom % grant_latency))});
       end
       req_ready <= (STREAM != 0) ? 1'b1 : logic'(chance(75));
 
@@ -756,7 +864,20 @@ module tb_mshr;
       // ---- L2 home: GNT (never waits) and ACK in ----
       if (gnt_valid && !gnt_ready) fail("GNT not ready out of reset");
       if (gnt_valid && gnt_ready) begin
-        if (gnt.op == GNT_DATA && gnt.last) ack_owed[int'(gnt.id)] = 1'b1;
+        if (gnt.op == GNT_DATA && !gnt.beat) begin
+          first_beat_at[int'(gnt.id)] = cycle;
+          if (req_at.exists(int'(gnt.id))) reuse_add(0, cycle - req_at[int'(gnt.id)]);
+        end
+        if (gnt.op == GNT_DATA && gnt.last) begin
+          ack_owed[int'(gnt.id)] = 1'b1;
+          // a refused grant installs nothing, and its victim read is not a fill's
+          if (gnt.error) begin
+            port_uses[int'(gnt.id)]  = 0;
+            port_extra[int'(gnt.id)] = 0;
+          end
+          last_beat_at[int'(gnt.id)] = cycle;
+          reuse_add(1, cycle - first_beat_at[int'(gnt.id)]);
+        end
       end
       if (gnt_queue.size() != 0) begin
         gnt_valid <= 1'b1;
@@ -771,8 +892,9 @@ module tb_mshr;
           if (!victim_of_id.exists(int'(ack_in.id))) begin
             fail($sformatf("WbAck for id %0d without a victim", ack_in.id));
           end else begin
-            evicting_id.delete(victim_of_id[int'(ack_in.id)]);
+            guarded.delete(victim_of_id[int'(ack_in.id)]);
             victim_of_id.delete(int'(ack_in.id));
+            wbacks_done++;
           end
         end else if (ack_in.op == ACK_GRANT) begin
           ack_owed[int'(ack_in.id)] = 1'b1;
@@ -800,6 +922,13 @@ module tb_mshr;
             fail($sformatf("GrantAck for id %0d matches no granted line", id));
           end
           line_busy[line] = 0;
+          ack_cycle[line] = cycle;
+          ack_at[id]      = cycle;
+          if (last_beat_at.exists(id) && !grant_error[id]) begin
+            reuse_add(2, cycle - last_beat_at[id]);
+            if (cycle - last_beat_at[id] > free_max) free_max = cycle - last_beat_at[id];
+            last_beat_at.delete(id);
+          end
         end
       end
 
@@ -907,6 +1036,7 @@ module tb_mshr;
             end
             RSP_WRITEBACK: begin
               writebacks++;
+              victim_sent(rsp);
               if (home_us[rsp.line] != HOME_OWNER) begin
                 fail($sformatf("WriteBack of %h not owned here", rsp.line));
               end
@@ -915,22 +1045,21 @@ module tb_mshr;
               end
               memory[rsp.line]  = value;
               home_us[rsp.line] = HOME_I;
-              wbacks.push_back('{id: int'(rsp.id),
-                               due: cycle + ((STREAM != 0) ? LATENCY : ($urandom % LATENCY))});
+              wbacks.push_back('{id: int'(rsp.id), due: wback_due()});
             end
             default: begin
               evicts++;
+              victim_sent(rsp);
               if (memory[rsp.line] != reference[rsp.line]) begin
                 fail($sformatf("Evict of %h loses dirty data", rsp.line));
               end
               home_us[rsp.line] = HOME_I;
-              wbacks.push_back('{id: int'(rsp.id),
-                               due: cycle + ((STREAM != 0) ? LATENCY : ($urandom % LATENCY))});
+              wbacks.push_back('{id: int'(rsp.id), due: wback_due()});
             end
           endcase
         end
       end
-      rsp_ready <= (STREAM != 0) ? 1'b1 : logic'(chance(70));
+      rsp_ready <= (STREAM != 0) ? 1'b1 : logic'(chance(rsp_ready_pct));
 
       // ---- watchdog on waiting loads ----
       if (waiters.size() != 0 && cycle > waiters[0].since + WATCHDOG) begin
@@ -945,6 +1074,8 @@ module tb_mshr;
   // ===========================================================================
   logic        trace_on;
   int unsigned cover_wbb_claim;
+  int unsigned cover_wbb_full;
+  int unsigned cover_victims_full;
   int unsigned cover_snoop_on_mshr;
   int unsigned cover_snoop_retry;
   int unsigned cover_blocked;
@@ -954,6 +1085,8 @@ module tb_mshr;
   always @(posedge clk) begin
     if (rst_n) begin
       if (dut.wbb_claim) cover_wbb_claim++;
+      if (!dut.wbb_free) cover_wbb_full++;
+      if (!dut.victim_free) cover_victims_full++;
       if (coh_rsp.valid && coh_rsp.retry && coh_rsp.op inside {COH_SNP_SHARED, COH_SNP_INVAL}) begin
         cover_snoop_retry++;
       end
@@ -1029,8 +1162,15 @@ module tb_mshr;
   // ===========================================================================
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    trace_on            = $test$plusargs("trace");
+    trace_on = $test$plusargs("trace");
+    if (!$value$plusargs("rsp_ready=%d", rsp_ready_pct)) rsp_ready_pct = 70;
+    if (!$value$plusargs("grant_latency=%d", grant_latency)) grant_latency = LATENCY;
+    if (!$value$plusargs("wback_extra=%d", wback_extra)) wback_extra = 0;
+    wbacks_done         = 0;
+    ack_then_rsp        = 0;
     cover_wbb_claim     = 0;
+    cover_wbb_full      = 0;
+    cover_victims_full  = 0;
     cover_snoop_on_mshr = 0;
     cover_snoop_retry   = 0;
     cover_blocked       = 0;
@@ -1068,6 +1208,7 @@ module tb_mshr;
     for (int p = 0; p < LOAD_PIPES; p++) begin
       pipe_pending[p] = 1'b0;
       pipe_full[p]    = 1'b0;
+      pipe_ready[p]   = 0;
       pipe_line[p]    = '0;
       pipe_since[p]   = 0;
     end
@@ -1153,9 +1294,27 @@ module tb_mshr;
     $display(
         "cover: snoop took WBB data %0d, snoop to MSHR line %0d, snoop retry %0d, blocked %0d, FULL %0d",
         cover_wbb_claim, cover_snoop_on_mshr, cover_snoop_retry, cover_blocked, cover_full);
+    $display("cover: WBB full %0d cycles, victim entries full %0d cycles", cover_wbb_full,
+             cover_victims_full);
+    $display(
+        "WbAcks %0d (held %0d cycles longer), GrantAck then RSP of the line within 16 cycles %0d",
+        wbacks_done, wback_extra, ack_then_rsp);
+    if (victim_of_id.size() != 0 || guarded.size() != 0) fail("victim never acknowledged");
+    $display(
+        "coherence tag port: %0d fills, %0.2f accesses per fill, at most %0d with probes and retries",
+        port_fills, (port_fills != 0) ? real'(port_total) / real'(port_fills) : 0.0, port_max);
     $display("uncached reads %0d writes %0d errors %0d", io_reads, io_writes, io_errors);
     if (STREAM == 0 && io_reads + io_writes == 0) fail("no uncached access completed");
     if (STREAM != 0) begin
+      real part[4];
+      for (int k = 0; k < 4; k++) begin
+        part[k] = (reuse_count[k] != 0) ? real'(reuse_sum[k]) / real'(reuse_count[k]) : 0.0;
+      end
+      $display(
+          "MSHR reuse %0.1f cycles: REQ to first beat %0.1f, beats %0.1f, last beat to GrantAck %0.1f (at most %0d), GrantAck to next REQ %0.1f",
+          part[0] + part[1] + part[2] + part[3], part[0], part[1], part[2], free_max, part[3]);
+      if (free_max > 4)
+        fail($sformatf("an MSHR took %0d cycles from its last beat to GrantAck", free_max));
       $display("fill rate %0.3f line fills per cycle (cycles 2000 to 12000, L2 latency %0d)",
                real'(fills_window) / 10000.0, LATENCY);
     end
