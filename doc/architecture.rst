@@ -237,11 +237,15 @@ port are listed below in priority order.
 Port                Users, highest first
 ==================  ================================================================================
 bank write          fill beat (beat 0 writes banks 0 to 3, beat 1 banks 4 to 7), AMO, SB drain
-bank read           victim or snoop data (one way, all 8 banks in one cycle), then loads by age. Two
-                    loads to the same row share the read.
+bank read           victim or snoop data (one way, all 8 banks in one cycle), then a drain read of one
+                    word for an AMO, then loads by age. Two loads to the same row share the read.
 load tag copy       tag write, then the load of its own pipe
 coherence tag copy  tag write, then coherence operations in order of acceptance
 ==================  ================================================================================
+
+A drain request with ``read`` set asks for one bank and writes nothing. Its
+word is returned on drain_rdata_o two cycles after the grant, and the SB
+holds the line lock from before the read until its write.
 
 A fill beat is written in the cycle after it arrives, into the way reserved by
 its MSHR, and is not refused. A read of a row written in the same cycle
@@ -257,11 +261,15 @@ coherence operation blocks the drain for one cycle. When that operation takes
 the head's own line, which it can do only before the lock is set, the head
 requests the line again.
 
-A tag write is a read-merge-write because the tag macros have no write mask.
-The row is read from the coherence copy, the new tag is merged, and every copy
-is written in the same cycle. A second write to the same set in between is
-forwarded into the merge. MESI state, PLRU and locks are flops, so an
-invalidation does not write a tag RAM.
+A tag write replaces the whole row of a set, because the tag macros have no
+write mask. Each MSHR keeps the row of its set from its probe or victim read,
+and every install accepted since is merged into that row, so the install
+writes all copies in one cycle without reading the coherence copy again.
+Probe and victim reads still in the coherence pipe take the same merge in
+stages B and C, and the MSHRs merge an install accepted in the cycle their
+response arrives. A fill therefore takes two coherence tag port cycles (the
+victim read and the install write), and a new SB line adds one probe. MESI
+state, PLRU and locks are flops, so an invalidation does not write a tag RAM.
 
 6.3 Misses and victims
 --------------------------------------------------------------------------------
@@ -271,24 +279,42 @@ Misses to one line in the same cycle, from several pipes or from the SB, are
 compared and the younger joins the older. A request that needs ownership the
 pending request will not give sets a flag, and the MSHR follows a grant in S
 with an Upgrade. One allocation per set is made per cycle. The MSHR chooses a
-victim by PLRU among ways that are not locked, not reserved and do not hold the line,
-and reserves it. An Upgrade reserves the way of its S copy, which stays
-reserved if a snoop invalidates it. One MSHR is kept for the oldest
-non-speculative requester (the SB head, and later the AMO unit).
+victim by PLRU among ways that are not locked, not reserved, not held after a
+fill and do not hold the line, and reserves it. An Upgrade reserves the way of
+its S copy, which stays reserved if a snoop invalidates it. Loads leave one
+MSHR free, which any ownership request of the SB may take, because every such
+request comes from a committed store or the ROB head.
 
-A dirty victim needs a free WBB entry before the allocation goes on. Its data is
-read into the WBB and its state cleared in one coherence operation, so a snoop
-finds the line either in the cache or in the WBB. The victim is sent on RSP as
-a WriteBack, and the WBB entry is freed once both flits are taken. A clean
-victim is sent as an Evict. The MSHR keeps the victim address until WbAck and
-sends no request for that line before it.
+A victim choice needs a free WBB entry and a free victim entry. The victim's
+data is read into the WBB and its state cleared in one coherence operation, so
+a snoop finds the line either in the cache or in the WBB. The line then takes
+its own victim ID and is sent on RSP as a WriteBack (dirty) or an Evict
+(clean), straight from the coherence response when RSP is free. The WBB entry
+is freed once both flits are taken. The victim entry holds the line address
+until the WbAck with its ID, and no request for that line is sent before it.
+There are 2 x MSHR_ENTRIES victim entries, because a victim lives about one L2
+round trip beyond the fill that evicted it while its MSHR is reused at once.
 
-Grant beats go straight into the reserved way, so GNT does not wait for space.
-After the last beat the tag and state are installed, GrantAck is sent, the
-MSHR ID is broadcast one cycle later to wake its loads, and the line is held
-against snoops for a short bounded time so that the woken loads can hit. An
-MSHR whose install has started answers later merges with a retry, so a load
-never waits on a wake that has already passed.
+A grant beat never writes a way whose line is valid. A load miss sends its REQ
+at allocation when the REQ register is idle, before its victim is chosen, and
+holds one of up to four early-grant slots. A beat that arrives before the way
+is reserved is parked in that slot and copied into the way once the victim
+operation has invalidated it. Without a free slot the REQ waits for the victim
+response, which is the cycle the line is invalidated or, for a dirty line,
+captured into the WBB. A REQ also waits while another victim choice is in
+flight in its set, because that choice may be evicting its own line. An
+assertion in the data cache checks every beat write against the line state.
+
+After the last beat the MSHR asks for the install at once, ahead of probes
+and victim choices. The install is complete when the cache accepts it, since
+it never retries: GrantAck leaves on ACK out and the wake is broadcast in the
+next cycle, and the MSHR is free. This is 3 cycles after the last beat when no
+snoop holds the coherence port. The line is then held against snoops for 8
+cycles so that the woken loads can hit. release_o is raised in the cycle after
+the last beat, so that a load replayed from WAIT_MSHR_FULL reaches S3 about
+when the MSHR frees, and again when it frees. An MSHR whose install has
+started answers later merges with a retry, so a load never waits on a wake
+that has already passed.
 
 6.4 Snoops
 --------------------------------------------------------------------------------
@@ -301,8 +327,11 @@ a victim whose WriteBack has not been sent takes the data from the WBB and
 answers I, and the WriteBack becomes an Evict, which is still sent and
 acknowledged. A snoop to a clean victim, or to a victim already sent, answers I
 without data. RSP is in order, so the home has any data sent before. A snoop
-to a locked or just-filled line waits. Locks and holds are bounded, so the
-snoop queue always drains. GNT and RSP never wait on REQ.
+to a line locked by the SB drain or an AMO, or just filled, waits, and
+lock_wait_o names the line when a lock was the cause. Locks and holds are
+bounded, so the snoop queue always drains. GNT, RSP and both acknowledgment
+channels never wait on REQ. No RSP message for a line leaves before the
+GrantAck of its latest grant.
 
 7 Translation
 ================================================================================
@@ -366,39 +395,94 @@ Liberty model yet, so the S2 data path is the least certain of these.
 11 Performance budget
 ================================================================================
 
-The targets of the Tonbridge-LSU requirements and the estimate behind each are
-listed below for the default build, per cycle, with the fill target taken on a
-streaming miss kernel at an L2 latency of 40 cycles. None of them has been
-measured yet, and the throughput tests of make test are to measure them.
+11.1 Targets
+--------------------------------------------------------------------------------
 
-===========  ==================  ======================================================================
-Target       Resource            Estimate
-===========  ==================  ======================================================================
-load-to-use  load pipe           4 cycles for an aligned DTLB and L1 hit, forwarded or not, by
-                                 construction (section 3)
-1.9 loads    load pipes, banks   Two pipes with their own tag copies. Each bank reads one row per
-                                 cycle, and loads do not share a bank port with the drain. Two loads
-                                 conflict only on one bank with different sets, and a single stream
-                                 walks the banks in order.
-0.95 stores  SQ, SB, drain       SQ to SB at one store per cycle, 8 stores merged per line. The drain
-                                 writes up to 8 words per cycle on the write ports, so a line needs
-                                 about one write cycle per 8 stores, with no load conflict.
-0.3 fills    MSHRs               15 MSHRs, each busy about 47 cycles, give 0.32.
-0.3 fills    data array          Per bank and line at most one fill write and one drain write on the
-                                 write port, and one victim read and one load read on the read port,
-                                 give a ceiling of 0.5.
-0.3 fills    WBB                 An entry is held about 4 cycles per dirty victim, so 4 entries carry 1
-                                 victim per cycle.
-0.3 fills    GNT, RSP            Two GrantData beats and one WbAck per fill give a GNT ceiling of 0.33.
-                                 GrantAck and a two-flit WriteBack give an RSP ceiling of 0.33 with
-                                 dirty victims and 0.5 with clean ones.
-0.3 fills    coherence tag port  A victim read and the read and write of the install per fill, plus one
-                                 probe per new SB line, give 0.33 on loads alone and 0.30 on a triad
-                                 with one store stream in three.
-===========  ==================  ======================================================================
+The targets of the Tonbridge-LSU requirements and the design behind each are
+listed below for the default build.
 
-The fill target therefore rests on several ceilings between 0.30 and 0.33, and
-the coherence tag port is the closest. Using the row read by the victim
-operation for the install merge, with the same-set forwarding that already
-exists, would take the install to a single write and raise that ceiling to 0.43
-on a triad.
+===========  ===================  ======================================================================
+Target       Resource             Estimate
+===========  ===================  ======================================================================
+load-to-use  load pipe            4 cycles for an aligned DTLB and L1 hit, forwarded or not, by
+                                  construction (section 3)
+1.9 loads    load pipes, banks    Two pipes with their own tag copies. Each bank reads one row per
+                                  cycle, and loads do not share a bank port with the drain. Two loads
+                                  conflict only on one bank with different sets, and a single stream
+                                  walks the banks in order.
+0.95 stores  SQ, SB, drain        SQ to SB at one store per cycle, 8 stores merged per line. The drain
+                                  writes up to 8 words per cycle on the write ports, so a line needs
+                                  about one write cycle per 8 stores, with no load conflict.
+0.3 fills    every fill resource  section 11.3
+===========  ===================  ======================================================================
+
+11.2 Streaming miss kernel
+--------------------------------------------------------------------------------
+
+The fill target is taken on the streaming miss kernel. It runs two load
+streams and one store stream in program order at default sizes, and every
+access touches a new 64-byte line. The footprint is at least four times the
+cache, so every fill evicts a valid line and every stored line later leaves as
+a dirty victim. The L2 model presents the first GrantData beat 40 cycles after
+it accepts a REQ for a line that is idle at the home, and each acknowledgment
+40 cycles after the message it answers. The figure is GrantData completions
+per cycle over at least 20,000 cycles after warm-up.
+
+On this kernel two fills in three are load lines, which leave as Evicts of E
+lines, and one in three is a store line, which takes a probe, a ReadUnique and
+later leaves as a two-flit WriteBack. Every fill sends one REQ, two GrantData
+beats, one GrantAck, one WriteBack or Evict and receives one WbAck.
+
+The 0.3 target is a memory-level-parallelism figure. A dense kernel, with two
+8-byte load streams and one store stream touching every word, needs 8
+accesses per line, so 0.3 fills per cycle needs 2.4 accesses per cycle. Each
+access holds an LQ or SQ entry from dispatch to commit, at least the 40-cycle
+L2 latency and about 6 cycles of pipeline, so 2.4 x 46 = 110 entries would be
+needed against 112 in the LQ and SQ together, with the store pipe also near
+saturation. Its bound at default sizes is therefore just under 0.3 fills per
+cycle for any design, and it has no target of its own.
+
+11.3 Fill resources
+--------------------------------------------------------------------------------
+
+Every shared resource that a fill uses is listed below with its use per fill
+and its ceiling on the streaming miss kernel, for the design as built. A
+ceiling is the fill rate at which the resource would be busy in every cycle.
+
+=======================  ===========================================  =======
+Resource                 Use per fill                                 Ceiling
+=======================  ===========================================  =======
+MSHRs (16)               reuse of 47 cycles: REQ to first beat 40.5,  0.34
+                         beats 1, last beat to GrantAck 3, GrantAck
+                         to the next REQ 2.5. Loads may use 15.
+Victim entries (32)      about 46 cycles from eviction to WbAck       0.70
+WBB (4 lines)            about 7 cycles per dirty victim, 1 in 3      1.7
+Bank write ports (8)     one fill beat write per bank, and one drain  0.96
+                         word on one bank in 8 for a store line
+Bank read ports (8)      dirty victim read on all banks (1 in 3),     2.0
+                         two load passes on one bank in 8 for a load
+                         line
+Coherence tag port       victim read, install write, and one probe    0.43
+                         for a store line
+REQ                      one request                                  1.0
+GNT                      two GrantData beats                          0.5
+RSP                      two flits for a WriteBack (1 in 3), one for  0.75
+                         an Evict
+ACK out                  one GrantAck                                 1.0
+ACK in                   one WbAck                                    1.0
+Load pipe passes (2)     a miss pass and a replay pass for a load     1.5
+                         line
+Store-address pipe       one pass for a store line                    3.0
+LQ occupancy (64)        a load held about 50 cycles, dispatch to     1.9
+                         commit
+SB occupancy (16)        a store line held about 50 cycles, early     0.96
+                         ReadUnique to its drain
+=======================  ===========================================  =======
+
+Only the MSHRs are below 0.4, as planned, and the coherence tag port is next at
+0.43. The MSHR reuse time is the one measured by the mshr_stream test, which
+drives the MSHRs alone with two load streams at an L2 latency of 40 and reports
+0.319 line fills per cycle with 15 MSHRs open to loads. The other ceilings are
+computed from the use per fill and are not measured. The kernel has not been
+run at the top level on this revision, because the top level is not yet wired
+to the new channels.

@@ -493,78 +493,99 @@ have already translated are not translated again, so the core flushes them.
 3.8 L2 channels
 --------------------------------------------------------------------------------
 
+The block talks to the L2 home over four valid/ready channels and two
+acknowledgment channels that are always accepted. REQ carries requests, RSP
+snoop responses and victims, SNP snoops, and GNT data. ACK out carries
+GrantAck and ACK in carries the dataless answers, one message per cycle each.
 The L2 channel signals are listed below.
 
-==============  ===  ========  =============================================
-Signal          Dir  Type      Meaning
-==============  ===  ========  =============================================
-l2_req_valid_o  out  logic     request channel (REQ)
-l2_req_ready_i  in   logic     the home may hold REQ off
-l2_req_o        out  l2_req_t  request payload
-l2_rsp_valid_o  out  logic     response channel (RSP), one flit per transfer
-l2_rsp_ready_i  in   logic     home takes a flit
-l2_rsp_o        out  l2_rsp_t  response flit
-l2_snp_valid_i  in   logic     snoop channel (SNP)
-l2_snp_ready_o  out  logic     block takes a snoop
-l2_snp_i        in   l2_snp_t  snoop payload
-l2_gnt_valid_i  in   logic     grant channel (GNT), one beat per transfer
-l2_gnt_ready_o  out  logic     high whenever out of reset
-l2_gnt_i        in   l2_gnt_t  grant beat
-==============  ===  ========  =============================================
+==================  ===  ============  =============================================
+Signal              Dir  Type          Meaning
+==================  ===  ============  =============================================
+l2_req_valid_o      out  logic         request channel (REQ)
+l2_req_ready_i      in   logic         the home may hold REQ off
+l2_req_o            out  l2_req_t      request payload
+l2_rsp_valid_o      out  logic         response channel (RSP), one flit per transfer
+l2_rsp_ready_i      in   logic         home takes a flit
+l2_rsp_o            out  l2_rsp_t      response flit
+l2_ack_out_valid_o  out  logic         GrantAck (ACK out), always accepted
+l2_ack_out_o        out  l2_ack_out_t  GrantAck payload
+l2_snp_valid_i      in   logic         snoop channel (SNP)
+l2_snp_ready_o      out  logic         block takes a snoop
+l2_snp_i            in   l2_snp_t      snoop payload
+l2_gnt_valid_i      in   logic         grant channel (GNT), one beat per transfer
+l2_gnt_ready_o      out  logic         high whenever out of reset
+l2_gnt_i            in   l2_gnt_t      grant beat
+l2_ack_in_valid_i   in   logic         Grant, WbAck or WriteAck (ACK in), always accepted
+l2_ack_in_i         in   l2_ack_in_t   acknowledgment payload
+==================  ===  ============  =============================================
 
 The messages are listed below. Single-flit messages have ``beat`` 0 and
 ``last`` 1. A message with data has two flits, beat 0 carrying line bytes 0 to
 31 and beat 1, with ``last`` set, carrying bytes 32 to 63.
 
-=======  =========================  ======  ============================================================
-Channel  Message                    Flits   Meaning
-=======  =========================  ======  ============================================================
-REQ      ReadShared                 1       read a line for loads, addr = line, id = MSHR ID
-REQ      ReadUnique                 1       read a line with ownership for stores
-REQ      Upgrade                    1       ownership of a line held in S
-REQ      ReadNoSnoop, WriteNoSnoop  1       uncached access, not sent in this build
-RSP      snoop response             1 or 2  snoop_id, line, shared (final state S, else I), has_data and
-                                            two flits when the line was M
-RSP      GrantAck                   1       id and line of a grant that has been installed
-RSP      WriteBack                  2       id, line, data of an M victim
-RSP      Evict                      1       id, line of a clean (E or S) victim
-SNP      SnpShared                  1       downgrade the line to S, data if M
-SNP      SnpInvalidate              1       invalidate the line, data if M
-GNT      GrantData                  2       id, state (S, E or M), error and line data
-GNT      Grant                      1       the Upgrade of id is done and the line is M
-GNT      WbAck                      1       the WriteBack or Evict sent by MSHR id is complete
-GNT      ReadData, WriteAck         1       uncached answers, never expected in this build
-=======  =========================  ======  ============================================================
+=======  ===============  ======  ===================================================================
+Channel  Message          Flits   Meaning
+=======  ===============  ======  ===================================================================
+REQ      ReadShared       1       read a line for loads, addr = line, id = MSHR ID
+REQ      ReadUnique       1       read a line with ownership for stores
+REQ      Upgrade          1       ownership of a line held in S
+REQ      ReadNoSnoop      1       uncached read of up to 8 bytes, id = 63
+REQ      WriteNoSnoop     1       uncached write of the bytes in mask, id = 63
+RSP      snoop response   1 or 2  snoop_id, line, shared (final state S, else I), has_data and two
+                                  flits when the line was M
+RSP      WriteBack        2       victim ID, line, data of an M victim
+RSP      Evict            1       victim ID, line of a clean (E or S) victim
+ACK out  GrantAck         1       MSHR ID of a grant that has been installed
+SNP      SnpShared        1       downgrade the line to S, data if M
+SNP      SnpInvalidate    1       invalidate the line, data if M
+GNT      GrantData        2       MSHR ID, state (S, E or M), error and line data
+GNT      ReadData         1       id 63, error and the 8 bytes of the uncached read in data[63:0]
+ACK in   Grant            1       the Upgrade of an MSHR ID is done and the line is M
+ACK in   WbAck            1       the WriteBack or Evict of a victim ID is complete
+ACK in   WriteAck         1       id 63, the uncached write is done, error if the home refused it
+=======  ===============  ======  ===================================================================
 
 The fields of the L2 structs are listed below.
 
-========  ================  ====  ===============================================================
-Struct    Field             Bits  Meaning
-========  ================  ====  ===============================================================
-l2_req_t  op                3     l2_req_op_e: 0 ReadShared, 1 ReadUnique, 2 Upgrade, 3
-                                  ReadNoSnoop, 4 WriteNoSnoop
-l2_req_t  id                6     MSHR ID
-l2_req_t  addr              44    byte address of the line, bits 5 to 0 zero
-l2_req_t  size, mask, data  74    uncached only, 0 on cacheable requests
-l2_rsp_t  op                2     l2_rsp_op_e: 0 snoop response, 1 GrantAck, 2 WriteBack, 3 Evict
-l2_rsp_t  id                6     MSHR ID (GrantAck, WriteBack, Evict)
-l2_rsp_t  snoop_id          8     snoop_id of the snoop answered (snoop response)
-l2_rsp_t  line              38    PA[43:6]
-l2_rsp_t  shared            1     final state of a snoop response, S (1) or I (0)
-l2_rsp_t  has_data          1     data follows in two flits
-l2_rsp_t  beat, last        2     flit number and last flit
-l2_rsp_t  data              256   half line of the flit
-l2_snp_t  op                1     l2_snp_op_e: 0 SnpShared, 1 SnpInvalidate
-l2_snp_t  snoop_id          8     returned in the response
-l2_snp_t  line              38    PA[43:6]
-l2_gnt_t  op                3     l2_gnt_op_e: 0 GrantData, 1 Grant, 2 WbAck, 3 ReadData, 4
-                                  WriteAck
-l2_gnt_t  id                6     MSHR ID of the request or of the WriteBack or Evict
-l2_gnt_t  state             2     mesi_e: 1 S, 2 E, 3 M for GrantData, 3 for Grant
-l2_gnt_t  error             1     the home refused the request
-l2_gnt_t  beat, last        2     beat number and last beat
-l2_gnt_t  data              256   half line of the beat
-========  ================  ====  ===============================================================
+============  ================  ====  ===============================================================
+Struct        Field             Bits  Meaning
+============  ================  ====  ===============================================================
+l2_req_t      op                3     l2_req_op_e: 0 ReadShared, 1 ReadUnique, 2 Upgrade, 3
+                                      ReadNoSnoop, 4 WriteNoSnoop
+l2_req_t      id                6     MSHR ID, or 63 for an uncached access
+l2_req_t      addr              44    line address (bits 5 to 0 zero), byte address when uncached
+l2_req_t      size, mask, data  74    uncached only: mem_size_e, byte lanes of the 8-byte word and
+                                      the bytes in place, 0 on cacheable requests
+l2_rsp_t      op                2     l2_rsp_op_e: 0 snoop response, 1 WriteBack, 2 Evict
+l2_rsp_t      id                6     victim ID (WriteBack, Evict)
+l2_rsp_t      snoop_id          8     snoop_id of the snoop answered (snoop response)
+l2_rsp_t      line              38    PA[43:6]
+l2_rsp_t      shared            1     final state of a snoop response, S (1) or I (0)
+l2_rsp_t      has_data          1     data follows in two flits
+l2_rsp_t      beat, last        2     flit number and last flit
+l2_rsp_t      data              256   half line of the flit
+l2_ack_out_t  id                6     MSHR ID of the grant
+l2_snp_t      op                1     l2_snp_op_e: 0 SnpShared, 1 SnpInvalidate
+l2_snp_t      snoop_id          8     returned in the response
+l2_snp_t      line              38    PA[43:6]
+l2_gnt_t      op                1     l2_gnt_op_e: 0 GrantData, 1 ReadData
+l2_gnt_t      id                6     MSHR ID, or 63 for ReadData
+l2_gnt_t      state             2     mesi_e: 1 S, 2 E, 3 M (GrantData)
+l2_gnt_t      error             1     the home refused the request
+l2_gnt_t      beat, last        2     beat number and last beat
+l2_gnt_t      data              256   half line of the beat, ReadData in bits 63 to 0
+l2_ack_in_t   op                2     l2_ack_op_e: 0 Grant, 1 WbAck, 2 WriteAck
+l2_ack_in_t   id                6     MSHR ID (Grant), victim ID (WbAck) or 63 (WriteAck)
+l2_ack_in_t   error             1     WriteAck only: the home refused the write
+============  ================  ====  ===============================================================
+
+MSHR IDs run from 0 to MSHR_ENTRIES-1 and victim IDs from 0 to 2 x
+MSHR_ENTRIES-1, at most 63. The two spaces are separate, because a victim ID
+appears only on WriteBack, Evict and WbAck. A victim ID is taken when the line
+leaves the cache and is free again at its WbAck, independent of the MSHR
+whose miss evicted the line. The MSHR is free again once its fill is installed
+and its GrantAck has been sent.
 
 The block keeps these rules:
 
@@ -584,23 +605,27 @@ The block keeps these rules:
   for that line is in flight, a request for ownership is sent (ReadUnique, or
   Upgrade from S). This covers the early request of a new entry and the second
   request of a head entry that lost its line.
-* One allocation of an MSHR ID carries one request and at most one WriteBack
-  or Evict of its victim, in either order. Where a store merged onto a
+* An MSHR ID carries one request per allocation. Where a store merged onto a
   ReadShared, a follow-up request for the same line may follow its GrantAck
   under the same ID: an Upgrade after GrantData in S, or a ReadUnique after
-  GrantData with error. The ID is allocated again
-  only after the grant has been answered with GrantAck and the WriteBack or
-  Evict has had its WbAck.
-* Each GrantData and Grant, with or without error, is answered with
-  one GrantAck, sent after the line has been written. GrantAck is sent only
-  for a grant.
+  GrantData with error. The ID is used again only after its GrantAck has been
+  sent.
+* Each GrantData and Grant, with or without error, is answered with one
+  GrantAck on ACK out. For an installed line it is sent in the cycle after the
+  tag and state write is accepted by the cache, and at most 4 cycles after the
+  last GrantData beat when no snoop is waiting for the coherence port.
+* No RSP message for a line is sent before the GrantAck of that line's latest
+  grant. The two may leave in the same cycle.
 * WriteBack is sent only for a line held in M, and snoop data only by the
   owner of the line (a line in M, or an M victim whose WriteBack has not been
   sent). A snoop response is sent only for a snoop.
 * RSP is sent in order, and the flits of one message follow each other with no
-  other flit between them.
+  other flit between them. A WriteBack or Evict may leave before or after the
+  request of the miss that evicted it.
 * Snoops are answered in the order they arrive, each exactly once, from the
   state of the line when the snoop is performed.
+* One uncached access is in flight at a time, under id 63, and it is sent on
+  REQ ahead of any waiting MSHR request.
 * ``l2_gnt_ready_o`` is high in every cycle out of reset. RSP and GNT never
   wait on REQ.
 
@@ -610,6 +635,10 @@ The home must keep these rules:
   also while the request at its head waits for a line that is busy.
 * A core is never snooped for a line whose grant it has not yet acknowledged
   with GrantAck.
+* ACK out is taken in every cycle. Messages from ACK out and RSP that arrive
+  in one cycle are taken ACK first. Where its paths can reorder the two, the
+  home holds an RSP message for a line whose GrantAck from the same core is
+  still on its way.
 * ReadShared snoops only the owner, with SnpShared. ReadUnique and Upgrade send
   SnpInvalidate to the owner and to every other core that holds the line. The
   grant is sent after every snoop response of the transaction.
@@ -627,19 +656,23 @@ The home must keep these rules:
   updated at once and WbAck is sent. The later snoop response, I without data,
   then closes the snoop. An Evict from a core that the home no longer lists is
   also taken and acknowledged.
-* Each WriteBack and Evict receives a WbAck carrying its id, including one for
-  a line that a snoop has meanwhile taken away.
+* Each WriteBack and Evict receives one WbAck carrying its victim ID, including
+  one for a line that a snoop has meanwhile taken away.
+* ReadNoSnoop is answered with ReadData and WriteNoSnoop with WriteAck, both
+  under id 63.
 * The beats of a GrantData come in order, beat 0 first. Beats of different
-  grants and other GNT messages may come between them.
+  grants and ReadData may come between them. ACK in carries at most one
+  message per cycle.
 
-WbAck and snoops travel on different channels and are not ordered with each
-other. A WbAck can arrive before a snoop that the home sent earlier, and the
-block may then already have sent a new request for the line. The snoop is
-answered from the present state of the line, which is I.
+GNT, ACK in and SNP are not ordered with each other. A WbAck can arrive before
+a snoop that the home sent earlier, and the block may then already have sent a
+new request for the line. The snoop is answered from the present state of the
+line, which is I. A Grant or WbAck may also arrive before or after GrantData
+beats of other requests.
 
 A snoop at the head of SNP is answered on RSP within 128 cycles while RSP is
 accepted. The wait covers the short hold after a fill (section 4) and a line
-locked by the store-buffer drain.
+locked by the store-buffer drain or an AMO.
 
 3.9 Bus error
 --------------------------------------------------------------------------------
@@ -829,54 +862,72 @@ property fails or when a cover is not hit. The rules that the models settle
 are stated in sections 3.8, 4 and 6.1.
 
 The two models and the result of the last run (rumur 2025.02.02, 8 threads)
-are listed below.
+are listed below. The pipeline model was not changed by the split of the
+acknowledgment channels. ``make model`` took 64 s for both models, generation
+and compilation included.
 
 ========  ==================================================  ==================================================
 Item      tnl_msg                                             tnl_pipe
 ========  ==================================================  ==================================================
-Models    L1-L2 MESI messages on REQ, RSP, SNP and GNT        Load pipe S1 to S3, LQ replay on invalidation,
-          between the caches and a home with a directory. A   store-buffer drain with its lock and refusal
-          message that a state does not expect is an error.   count, and the snoop queue head, with one rule per
-                                                              clock cycle. The home is a free environment that
-                                                              snoops, evicts, grants and writes from another
-                                                              hart.
-Size      3 caches, 1 line, 2 data values, RSP depth 3        2 loads, 2 SB entries, 2 banks, line X for stores
-                                                              and line Y for loads
-States    114,566 (535,554 rules fired)                       166,032 (1,422,144 rules fired)
-Run time  22.5 s to generate, compile and run, of which 8 s   28.7 s to generate, compile and run, of which 23 s
-          checking                                            checking
-Result    no error, 7 of 7 covers hit, liveness holds         no error, 7 of 7 covers hit, liveness holds
+Models    L1-L2 MESI messages on REQ, RSP, SNP, GNT, ACK out  Load pipe S1 to S3, LQ replay on invalidation,
+          and ACK in between the caches and a home with a     store-buffer drain with its lock and refusal
+          directory. ACK out and ACK in are not ordered with  count, and the snoop queue head, with one rule per
+          RSP and GNT. GrantAck is owed from the install      clock cycle. The home is a free environment that
+          until a separate step sends it. WriteBack and       snoops, evicts, grants and writes from another
+          Evict carry a victim ID that WbAck returns. A       hart.
+          message that a state does not expect is an error.
+Size      3 caches, 1 line, 2 data values, RSP depth 3, 2     2 loads, 2 SB entries, 2 banks, line X for stores
+          victim IDs per cache                                and line Y for loads
+States    120,836 (564,594 rules fired)                       166,032 (1,422,144 rules fired)
+Run time  14 s checking                                      24 s checking
+Result    no error, 10 of 10 covers hit, liveness holds       no error, 7 of 7 covers hit, liveness holds
 Checks    One writer at a time. Every S, E or M copy and      A drain writes only a line held in M or E at the
           every GrantData in flight holds the last write.     start and end of its cycle. Stores leave the SB in
           Memory is current when the home lists no owner. A   order. Two loads to one address keep CoRR. The
           victim is I and its address is held, with no        lock is held only while the head drains a line it
-          request sent, until its WbAck. A snoop and a grant  holds. A snoop to the SB line waits at most one
-          for one line never meet at one cache. 13            cycle on the lock (a limit of 0 fails). A head
-          unexpected-message errors on both sides, 4          that holds its line leaves within 9 cycles, 8
-          channel-overflow assertions, deadlock, and that     without progress and the cycle it leaves (a limit
-          every MSHR and victim slot can become idle again.   of 7 fails). The SB drains, snoops complete and
-                                                              loads retire.
+          request sent, until the WbAck of its ID. Victim     holds. A snoop to the SB line waits at most one
+          IDs in use match the victims held. No RSP message   cycle on the lock (a limit of 0 fails). A head
+          for a line is sent while its GrantAck is owed. A    that holds its line leaves within 9 cycles, 8
+          snoop and a grant or an owed or travelling          without progress and the cycle it leaves (a limit
+          GrantAck for one line never meet at one cache.      of 7 fails). The SB drains, snoops complete and
+          Unexpected-message errors on both sides,            loads retire.
+          channel-overflow assertions, deadlock, and that
+          every MSHR and victim slot can become idle again.
 Covers    A snoop finds an unsent WriteBack, a snoop finds a  A younger marked load is flushed, a load reading
           sent WriteBack, a snoop takes the S copy of a       in S2 is marked, a miss meets its fill, an urgent
           pending Upgrade, an Upgrade takes GrantData, a      drain bumps a load, a snoop waits on the drain
           WriteBack reaches the home ahead of a snoop         lock, the drain becomes urgent after refusals, the
-          response, a request is held for WbAck, a merged     head loses its line before its first write.
-          store follows with an Upgrade.
+          response, a request is held for WbAck, a WbAck      head loses its line before its first write.
+          comes after the line's new request was held, an
+          RSP message waits at the home behind a GrantAck
+          in flight, a GrantAck travels with RSP messages
+          queued behind it, a merged store follows with an
+          Upgrade.
 Left out  More than one line, so the order of REQ, RSP and    SQ and SB forwarding and store-load order within
-          SNP across lines and head-of-line blocking on REQ.  the hart, SB merging, the post-fill hold, the LR
-          MSHR and WBB counts, line locks and the post-fill   window and the AMO lock, S0, the DTLB and the tag
-          hold, uncached requests, grant errors and beats,    ports, and MSHR and WBB counts. Two banks stand
-          and GrantData in M for ReadShared. A victim is      for eight. The drain shares a bank port with
-          taken from any valid line without an MSHR at any    loads, which the present array does not (section
-          time, standing for the miss of another line.        4), and the other loads on that bank appear as one
-                                                              spinning load.
+          SNP across lines, head-of-line blocking on REQ and  the hart, SB merging, the post-fill hold, the LR
+          the reuse of a victim ID by a second line. MSHR,    window and the AMO lock, S0, the DTLB and the tag
+          victim entry and WBB counts, line locks and the     ports, and MSHR and WBB counts. Two banks stand
+          post-fill hold, uncached requests, grant errors     for eight. The drain shares a bank port with
+          and beats, and GrantData in M for ReadShared. A     loads, which the present array does not (section
+          victim is taken from any valid line without an      4), and the other loads on that bank appear as one
+          MSHR or an owed GrantAck at any time, standing for  spinning load.
+          the miss of another line.
 ========  ==================================================  ==================================================
 
-Two further runs of the message model found no error: RSP depth 1, which holds
-off RSP behind every message (85,238 states), and 2 caches with 1 line (7,994
-states). The message model with 2 caches and 2 lines did not finish. It was
-stopped at a 45-minute limit after about 71 million states with no error
-found, so that size is not checked.
+The home of the message model holds an RSP message whose line still has a
+GrantAck from the same cache on its way (section 3.8). A variant in which the
+home takes that message at once, so that it may arrive ahead of the GrantAck
+sent before it, found no error either (142,616 states). With this home the
+hold is therefore not needed for correctness, and it is kept as a rule for
+homes that close a transaction only on its GrantAck.
+
+Earlier runs of the message model, before the acknowledgment channels were
+split, found no error at RSP depth 1 (85,238 states) and with 2 caches and 1
+line (7,994 states). The message model with 2 caches and 2 lines did not
+finish. It was stopped at a 45-minute limit after about 71 million states with
+no error found, so that size is not checked. The reuse of a victim ID across
+lines is covered instead by the MSHR testbench runs with WbAck held 200 cycles
+(mshr_wback_late).
 
 The liveness properties show that completion stays reachable from every state,
 not that it happens under every schedule. Starvation is bounded only by the two

@@ -5,8 +5,10 @@
 -- tnl_pipe.m), uncached requests, grant errors and beats. A victim is taken
 -- from any valid line without an MSHR at any time, standing for another
 -- line's miss, so one line covers every victim race. Two lines with two
--- caches, which would add REQ, RSP and SNP order across lines, run far past
--- five minutes and are not checked.
+-- caches, which would add REQ, RSP and SNP order across lines and the reuse
+-- of a victim ID by a second line, run far past five minutes and are not
+-- checked. GrantAck and ACK in are unordered with RSP and GNT: a GrantAck in
+-- flight may reach the home before or after an RSP message behind it.
 
 -- =============================================================================
 -- Sizes
@@ -16,6 +18,7 @@ const
   NUM_LINES   : 1;
   NUM_VALUES  : 2;
   REQ_DEPTH   : NUM_LINES;
+  NUM_VICTIM_IDS : 2;
   SNP_DEPTH   : NUM_LINES;
   RSP_DEPTH   : 3;
 
@@ -23,12 +26,14 @@ type
   cache_t   : scalarset(NUM_CACHES);
   line_t    : scalarset(NUM_LINES);
   value_t   : 0..NUM_VALUES-1;
+  victim_id_t : 0..NUM_VICTIM_IDS-1;
 
   mesi_t    : enum { MESI_I, MESI_S, MESI_E, MESI_M };
   req_op_t  : enum { READ_SHARED, READ_UNIQUE, UPGRADE };
-  rsp_op_t  : enum { RSP_SNOOP, RSP_GRANT_ACK, RSP_WRITEBACK, RSP_EVICT };
+  rsp_op_t  : enum { RSP_SNOOP, RSP_WRITEBACK, RSP_EVICT };
   snp_op_t  : enum { SNP_SHARED, SNP_INVALIDATE };
-  gnt_op_t  : enum { GNT_NONE, GNT_DATA, GNT_GRANT, GNT_WB_ACK };
+  gnt_op_t  : enum { GNT_NONE, GNT_DATA };
+  ack_op_t  : enum { ACK_NONE, ACK_GRANT, ACK_WB_ACK };
 
   -- MSHR_WAIT: allocated, request not sent yet
   mshr_t    : enum { MSHR_IDLE, MSHR_WAIT, MSHR_SENT };
@@ -50,6 +55,7 @@ type
 
   rsp_msg_t : record
     op       : rsp_op_t;
+    id       : victim_id_t;
     line     : line_t;
     shared   : boolean;
     has_data : boolean;
@@ -65,6 +71,12 @@ type
     op    : gnt_op_t;
     state : mesi_t;
     data  : value_t;
+  end;
+
+  -- Grant for the line, or WbAck of a victim ID
+  ack_msg_t : record
+    op : ack_op_t;
+    id : victim_id_t;
   end;
 
   req_fifo_t : record
@@ -92,7 +104,9 @@ type
     op           : req_op_t;
     upgrade      : boolean;
     victim       : victim_t;
+    victim_id    : victim_id_t;
     victim_data  : value_t;
+    ack_owed     : boolean;  -- installed, GrantAck not yet sent
   end;
 
   home_line_t : record
@@ -113,6 +127,9 @@ var
   rsp        : array[cache_t] of rsp_fifo_t;
   snp        : array[cache_t] of snp_fifo_t;
   gnt        : array[cache_t] of array[line_t] of gnt_msg_t;
+  ack_in     : array[cache_t] of array[line_t] of ack_msg_t;
+  ack_out    : array[cache_t] of array[line_t] of boolean;  -- GrantAck in flight
+  ids_used   : array[cache_t] of array[victim_id_t] of boolean;
   last_write : array[line_t] of value_t;
 
 -- =============================================================================
@@ -142,8 +159,14 @@ procedure rsp_push(c : cache_t; op : rsp_op_t; x : line_t; shared : boolean;
 var m : rsp_msg_t;
 begin
   assert rsp[c].count < RSP_DEPTH "RSP overflow";
+  if l1[c][x].ack_owed then
+    error "RSP message ahead of the GrantAck of its line";
+  end;
   undefine m;
   m.op       := op;
+  if op != RSP_SNOOP then
+    m.id := l1[c][x].victim_id;
+  end;
   m.line     := x;
   m.shared   := shared;
   m.has_data := has_data;
@@ -184,17 +207,27 @@ begin
   undefine snp[c].entry[snp[c].count];
 end;
 
-procedure gnt_send(c : cache_t; x : line_t; op : gnt_op_t; state : mesi_t;
-                   data : value_t);
+procedure gnt_send(c : cache_t; x : line_t; state : mesi_t; data : value_t);
 begin
   assert gnt[c][x].op = GNT_NONE "GNT slot busy";
-  gnt[c][x].op := op;
-  if op != GNT_WB_ACK then
-    gnt[c][x].state := state;
+  gnt[c][x].op    := GNT_DATA;
+  gnt[c][x].state := state;
+  gnt[c][x].data  := data;
+end;
+
+procedure ack_send(c : cache_t; x : line_t; op : ack_op_t; id : victim_id_t);
+begin
+  assert ack_in[c][x].op = ACK_NONE "ACK in slot busy";
+  ack_in[c][x].op := op;
+  if op = ACK_WB_ACK then
+    ack_in[c][x].id := id;
   end;
-  if op = GNT_DATA then
-    gnt[c][x].data := data;
-  end;
+end;
+
+procedure ack_clear(c : cache_t; x : line_t);
+begin
+  undefine ack_in[c][x];
+  ack_in[c][x].op := ACK_NONE;
 end;
 
 procedure gnt_clear(c : cache_t; x : line_t);
@@ -230,9 +263,12 @@ begin
   undefine l1[c][x].upgrade;
 end;
 
--- capture and invalidate in one step
-procedure take_victim(c : cache_t; v : line_t);
+-- capture and invalidate in one step, under a victim ID of its own
+procedure take_victim(c : cache_t; v : line_t; id : victim_id_t);
 begin
+  assert !ids_used[c][id] "victim ID in use";
+  ids_used[c][id]     := true;
+  l1[c][v].victim_id  := id;
   if l1[c][v].state = MESI_M then
     l1[c][v].victim      := VICTIM_DIRTY;
     l1[c][v].victim_data := l1[c][v].data;
@@ -245,9 +281,9 @@ end;
 
 procedure install(c : cache_t; x : line_t; state : mesi_t; data : value_t);
 begin
-  l1[c][x].state := state;
-  l1[c][x].data  := data;
-  rsp_push(c, RSP_GRANT_ACK, x, false, false, 0);
+  l1[c][x].state    := state;
+  l1[c][x].data     := data;
+  l1[c][x].ack_owed := true;
   if l1[c][x].op = READ_SHARED & l1[c][x].upgrade & state = MESI_S then
     cover "merged store follows with Upgrade" true;
     mshr_alloc(c, x, UPGRADE);
@@ -273,12 +309,30 @@ ruleset c : cache_t; x : line_t do
     mshr_alloc(c, x, READ_UNIQUE);
   end;
 
-  -- another line's miss takes this way; a reserved way is never a victim
+  -- another line's miss takes this way; a reserved way is never a victim,
+  -- nor a line whose GrantAck is still owed (the post-fill hold)
   rule "victim"
-    valid(l1[c][x].state) & l1[c][x].mshr = MSHR_IDLE
+    valid(l1[c][x].state) & l1[c][x].mshr = MSHR_IDLE & !l1[c][x].ack_owed &
+    exists id : victim_id_t do !ids_used[c][id] end
+  ==>
+  var chosen : victim_id_t;
+  begin
+    chosen := 0;
+    for id : victim_id_t do
+      if ids_used[c][chosen] & !ids_used[c][id] then
+        chosen := id;
+      end;
+    end;
+    take_victim(c, x, chosen);
+  end;
+
+  -- ACK out never waits
+  rule "send GrantAck"
+    l1[c][x].ack_owed
   ==>
   begin
-    take_victim(c, x);
+    l1[c][x].ack_owed := false;
+    ack_out[c][x]     := true;
   end;
 
   -- Upgrade keeps its S way reserved, so no victim
@@ -307,7 +361,7 @@ ruleset c : cache_t; x : line_t do
 
   -- request waits for WbAck of the same line
   rule "send request"
-    l1[c][x].mshr = MSHR_WAIT & l1[c][x].victim = VICTIM_NONE &
+    l1[c][x].mshr = MSHR_WAIT & l1[c][x].victim = VICTIM_NONE & !l1[c][x].ack_owed &
     req[c].count < REQ_DEPTH
   ==>
   begin
@@ -335,7 +389,7 @@ ruleset c : cache_t; x : line_t do
 
   -- grants
   rule "receive GrantData"
-    gnt[c][x].op = GNT_DATA & rsp_room(c)
+    gnt[c][x].op = GNT_DATA
   ==>
   begin
     if l1[c][x].mshr != MSHR_SENT then
@@ -353,7 +407,7 @@ ruleset c : cache_t; x : line_t do
   end;
 
   rule "receive Grant"
-    gnt[c][x].op = GNT_GRANT & rsp_room(c)
+    ack_in[c][x].op = ACK_GRANT
   ==>
   begin
     if l1[c][x].mshr != MSHR_SENT | l1[c][x].op != UPGRADE then
@@ -363,18 +417,24 @@ ruleset c : cache_t; x : line_t do
       error "Grant without an S copy";
     end;
     install(c, x, MESI_M, l1[c][x].data);
-    gnt_clear(c, x);
+    ack_clear(c, x);
   end;
 
   rule "receive WbAck"
-    gnt[c][x].op = GNT_WB_ACK
+    ack_in[c][x].op = ACK_WB_ACK
   ==>
   begin
     if l1[c][x].victim != VICTIM_SENT then
       error "WbAck without a WriteBack or Evict";
     end;
+    if l1[c][x].victim_id != ack_in[c][x].id then
+      error "WbAck names another victim ID";
+    end;
+    cover "WbAck after the line's new request was held" l1[c][x].mshr = MSHR_WAIT;
+    ids_used[c][l1[c][x].victim_id] := false;
     l1[c][x].victim := VICTIM_NONE;
-    gnt_clear(c, x);
+    undefine l1[c][x].victim_id;
+    ack_clear(c, x);
   end;
 
 end;
@@ -534,9 +594,9 @@ ruleset x : line_t; g : mesi_t do
   begin
     c := home[x].requester;
     if home[x].op = UPGRADE & home[x].sharer[c] then
-      gnt_send(c, x, GNT_GRANT, g, 0);
+      ack_send(c, x, ACK_GRANT, 0);
     else
-      gnt_send(c, x, GNT_DATA, g, home[x].memory);
+      gnt_send(c, x, g, home[x].memory);
     end;
 
     if g = MESI_S then
@@ -552,10 +612,25 @@ ruleset x : line_t; g : mesi_t do
   end;
 end;
 
--- RSP is taken in order and never waits on REQ
+-- GrantAck is taken whenever it arrives
+ruleset c : cache_t; x : line_t do
+  rule "home takes GrantAck"
+    ack_out[c][x]
+  ==>
+  begin
+    if home[x].phase != HOME_ACK | home[x].requester != c then
+      error "GrantAck without a grant";
+    end;
+    ack_out[c][x] := false;
+    home_close(x);
+  end;
+end;
+
+-- RSP is taken in order and never waits on REQ. A message for a line whose
+-- GrantAck is still in flight waits for it, as the two channels can reorder.
 ruleset c : cache_t do
   rule "home takes response"
-    rsp[c].count > 0
+    rsp[c].count > 0 & !ack_out[c][rsp[c].entry[0].line]
   ==>
   var m : rsp_msg_t;
   begin
@@ -577,12 +652,6 @@ ruleset c : cache_t do
         h.sharer[c]  := m.shared;
         h.pending[c] := false;
 
-      case RSP_GRANT_ACK:
-        if h.phase != HOME_ACK | h.requester != c then
-          error "GrantAck without a grant";
-        end;
-        home_close(m.line);
-
       case RSP_WRITEBACK:
         if !is_owner(m.line, c) then
           error "WriteBack from a non-owner";
@@ -591,11 +660,11 @@ ruleset c : cache_t do
           h.phase = HOME_SNOOP & h.pending[c];
         h.memory := m.data;
         home_remove(m.line, c);
-        gnt_send(c, m.line, GNT_WB_ACK, MESI_I, 0);
+        ack_send(c, m.line, ACK_WB_ACK, m.id);
 
       case RSP_EVICT:
         home_remove(m.line, c);
-        gnt_send(c, m.line, GNT_WB_ACK, MESI_I, 0);
+        ack_send(c, m.line, ACK_WB_ACK, m.id);
       end;
     end;
   end;
@@ -612,7 +681,13 @@ begin
       l1[c][x].state  := MESI_I;
       l1[c][x].mshr   := MSHR_IDLE;
       l1[c][x].victim := VICTIM_NONE;
+      l1[c][x].ack_owed := false;
       gnt_clear(c, x);
+      ack_clear(c, x);
+      ack_out[c][x] := false;
+    end;
+    for id : victim_id_t do
+      ids_used[c][id] := false;
     end;
     undefine req[c];
     req[c].count := 0;
@@ -679,7 +754,21 @@ invariant "snoop and grant never meet"
     forall i : 0..SNP_DEPTH-1 do
       i < snp[c].count ->
         gnt[c][snp[c].entry[i].line].op != GNT_DATA &
-        gnt[c][snp[c].entry[i].line].op != GNT_GRANT
+        ack_in[c][snp[c].entry[i].line].op != ACK_GRANT &
+        !l1[c][snp[c].entry[i].line].ack_owed &
+        !ack_out[c][snp[c].entry[i].line]
+    end
+  end;
+
+cover "RSP held for a GrantAck in flight"
+  exists c : cache_t do
+    rsp[c].count > 0 & ack_out[c][rsp[c].entry[0].line]
+  end;
+
+cover "GrantAck reaches the home with RSP messages queued behind it"
+  exists c : cache_t do
+    exists x : line_t do
+      ack_out[c][x] & rsp[c].count > 0
     end
   end;
 
@@ -687,6 +776,16 @@ cover "request held for WbAck"
   exists c : cache_t do
     exists x : line_t do
       l1[c][x].mshr = MSHR_WAIT & l1[c][x].victim = VICTIM_SENT
+    end
+  end;
+
+invariant "victim IDs match their victims"
+  forall c : cache_t do
+    forall id : victim_id_t do
+      ids_used[c][id] =
+        exists x : line_t do
+          l1[c][x].victim != VICTIM_NONE & l1[c][x].victim_id = id
+        end
     end
   end;
 
