@@ -598,7 +598,6 @@ module tnl_mshr
   logic [MSHR_ENTRIES-1:0] req_take;
   logic                    req_direct;
   logic [        ID_W-1:0] req_direct_id;
-  logic                    ack_direct;
   logic [MSHR_ENTRIES-1:0] ack_take;
   logic                    gnt_park;
   logic [MSHR_ENTRIES-1:0] copy_take;
@@ -647,7 +646,6 @@ module tnl_mshr
       .victim_now_line_i        (victim_now_line),
       .victim_dirty_i           (coh_rsp_i.state == MESI_M),
       .victim_data_i            (coh_rsp_i.data[BEAT_BITS-1:0]),
-      .ack_direct_o             (ack_direct),
       .victim_direct_o          (victim_direct),
       .ack_take_o               (ack_take),
       .victim_take_o            (victim_take),
@@ -868,7 +866,6 @@ module tnl_mshr
       .gnt_park_i         (gnt_park),
       .copy_take_i        (copy_take),
       .copy_beat_i        (copy_beat),
-      .ack_direct_i       (ack_direct),
       .install_done_i     (install_done),
       .install_id_i       (install_id),
       .ack_take_i         (ack_take),

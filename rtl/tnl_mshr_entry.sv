@@ -70,7 +70,6 @@ module tnl_mshr_entry
     input logic                       gnt_park_i,
     input logic  [  MSHR_ENTRIES-1:0] copy_take_i,
     input logic                       copy_beat_i,
-    input logic                       ack_direct_i,
     input logic                       install_done_i,
     input logic  [          ID_W-1:0] install_id_i,
     input logic  [  MSHR_ENTRIES-1:0] ack_take_i,
@@ -203,7 +202,7 @@ module tnl_mshr_entry
         end
       end
 
-      // Grant without data, and WbAck of the victim
+      // Grant without data
       if (grant_i && ack_in_id_i == ID_W'(i)) begin
         entry_d[i].sent    = 1'b0;
         entry_d[i].granted = 1'b1;
@@ -250,8 +249,7 @@ module tnl_mshr_entry
 
       // Install taken by the dcache
       if (install_done_i && install_id_i == ID_W'(i)) begin
-        entry_d[i].phase       = PHASE_DONE;
-        entry_d[i].ack_pending = !ack_direct_i;
+        entry_d[i].phase = PHASE_DONE;
         if (entry_q[i].owners != '0) begin
           if (entry_q[i].state == MESI_S) begin
             entry_d[i].follow = 1'b1;

@@ -60,7 +60,6 @@ module tnl_mshr_l2
     input  logic          [LINE_ADDR_BITS-1:0] victim_now_line_i,
     input  logic                               victim_dirty_i,
     input  logic          [     BEAT_BITS-1:0] victim_data_i,
-    output logic                               ack_direct_o,
     output logic                               victim_direct_o,
     output logic          [  MSHR_ENTRIES-1:0] ack_take_o,
     output logic          [VICTIM_ENTRIES-1:0] victim_take_o,
@@ -196,8 +195,8 @@ module tnl_mshr_l2
   // ===========================================================================
   // ACK out
   // ===========================================================================
-  // GrantAck leaves straight from the install response, other entries (error
-  // grants) in round-robin order. The channel never waits.
+  // GrantAck is loaded in the cycle the cache takes the install, and those of
+  // refused grants in round-robin order. The channel never waits.
   l2_ack_out_t                    ack_q;
   logic                           ack_valid_q;
   logic        [MSHR_ENTRIES-1:0] ack_want;
@@ -224,7 +223,6 @@ module tnl_mshr_l2
       .grant_o(ack_arb_grant)
   );
 
-  assign ack_direct_o = install_done_i;
   assign ack_arb_take = !install_done_i && ack_arb_valid;
   assign ack_take_o   = ack_arb_take ? ack_arb_grant : '0;
 

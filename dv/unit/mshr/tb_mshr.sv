@@ -245,6 +245,7 @@ module tb_mshr;
   // Coherence tag port accesses per fill, by MSHR ID
   int unsigned port_uses[int unsigned];
   int unsigned port_extra[int unsigned];  // probes and retried operations
+  line_t port_line[int unsigned];
   int unsigned port_fills;
   longint unsigned port_total;
   int unsigned port_max;
@@ -471,10 +472,13 @@ module tb_mshr;
       if (coh_req.valid && coh_ready && !(coh_req.op inside {COH_SNP_SHARED, COH_SNP_INVAL})) begin
         int unsigned id;
         id = int'(coh_req.id);
-        if (!port_uses.exists(id)) begin
+        // a new line under this ID is a new allocation, even when the last one
+        // ended without an install
+        if (!port_uses.exists(id) || port_line[id] != coh_req.line) begin
           port_uses[id]  = 0;
           port_extra[id] = 0;
         end
+        port_line[id] = coh_req.line;
         port_uses[id]++;
         if (coh_req.op == COH_PROBE) port_extra[id]++;
         if (coh_req.op inside {COH_INSTALL, COH_SET_STATE}) begin
