@@ -49,15 +49,30 @@ $(eval $(call lq_build,128,96,3))
 # -----------------------------------------------------------------------------
 # Unit: pipe and DTLB
 # -----------------------------------------------------------------------------
-BUILDS += pipe
-pipe_TOP    := tb_pipe
-pipe_SRC    := $(PKG) rtl/tnl_pipe.sv dv/unit/pipe/tb_pipe.sv
-pipe_PARAMS :=
-RUNS += pipe_seed1 pipe_seed2
-pipe_seed1_BUILD := pipe
-pipe_seed1_ARGS  := +seed=1
-pipe_seed2_BUILD := pipe
-pipe_seed2_ARGS  := +seed=2
+PIPE_SRC := $(PKG) rtl/tnl_pipe_agu.sv rtl/tnl_pipe_xlate.sv rtl/tnl_pipe_result.sv rtl/tnl_pipe.sv \
+            dv/unit/pipe/tb_pipe.sv
+define pipe_build
+BUILDS += pipe_$(1)_$(2)
+pipe_$(1)_$(2)_TOP    := tb_pipe
+pipe_$(1)_$(2)_SRC    := $(PIPE_SRC)
+pipe_$(1)_$(2)_PARAMS := -GLQ_ENTRIES=$(1) -GSQ_ENTRIES=$(2)
+endef
+$(eval $(call pipe_build,16,12))
+$(eval $(call pipe_build,48,20))
+$(eval $(call pipe_build,64,48))
+$(eval $(call pipe_build,128,96))
+
+RUNS += pipe_seed1 pipe_seed2 pipe_16_12 pipe_48_20 pipe_128_96
+pipe_seed1_BUILD  := pipe_64_48
+pipe_seed1_ARGS   := +seed=1
+pipe_seed2_BUILD  := pipe_64_48
+pipe_seed2_ARGS   := +seed=2
+pipe_16_12_BUILD  := pipe_16_12
+pipe_16_12_ARGS   := +seed=3
+pipe_48_20_BUILD  := pipe_48_20
+pipe_48_20_ARGS   := +seed=4
+pipe_128_96_BUILD := pipe_128_96
+pipe_128_96_ARGS  := +seed=5
 
 DTLB_SRC := $(PKG) rtl/tnl_pmp.sv rtl/tnl_dtlb.sv dv/unit/dtlb/tb_dtlb.sv
 define dtlb_build

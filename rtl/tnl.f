@@ -6,6 +6,9 @@ rtl/tnl_rr_arb.sv
 rtl/tnl_plru.sv
 rtl/tnl_alloc.sv
 rtl/tnl_pmp.sv
+rtl/tnl_pipe_agu.sv
+rtl/tnl_pipe_xlate.sv
+rtl/tnl_pipe_result.sv
 rtl/tnl_pipe.sv
 rtl/tnl_dtlb.sv
 rtl/tnl_lq_oldest.sv

@@ -358,9 +358,10 @@ module tnl_dtlb
           if (alloc_port[s][p]) begin
             slot_d[s].vpn  = req_vpn[p];
             slot_d[s].asid = satp_i.asid;
-            // Only the oldest uncommitted op may walk with a store type
+            // Only the oldest uncommitted op may walk with a store type. An AMO
+            // walks as a store, because the walker sets D for both alike.
             if (req_store[p] && req_i[p].rob == commit_ptr_i) begin
-              slot_d[s].access = req_i[p].access;
+              slot_d[s].access = ACCESS_STORE;
             end
           end
         end

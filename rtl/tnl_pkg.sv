@@ -870,4 +870,79 @@ package tnl_pkg;
     logic [XLEN-1:0]           data;
   } io_store_t;
 
+  // ===========================================================================
+  // tnl_pipe: stage records
+  // ===========================================================================
+  // One pass through the pipe. A head result makes no access and carries its
+  // data in vaddr.
+  typedef struct packed {
+    logic                 valid;
+    uop_type_e            uop;
+    lq_tag_t              lq;
+    sq_tag_t              sq;
+    rob_tag_t             rob;
+    logic [PREG_BITS-1:0] dest;
+    logic [XLEN-1:0]      vaddr;       // address of this pass
+    logic [2:0]           offset;      // byte offset in the first word
+    mem_size_e            size;
+    logic                 sign;
+    logic                 fp;
+    logic                 split;
+    logic                 part;
+    logic                 bounce;
+    logic                 exc;
+    exc_cause_e           cause;
+    logic [XLEN-1:0]      tval;
+    logic                 dirty_wait;
+    logic                 done;        // head result
+    logic                 wb;
+  } pipe_pass_t;
+
+  // Byte sources captured at the end of S2
+  typedef struct packed {
+    logic [7:0]      sq_mask;
+    logic [XLEN-1:0] sq_data;
+    logic [7:0]      sb_mask;
+    logic [XLEN-1:0] sb_data;
+    logic [XLEN-1:0] dc_data;
+    logic            fwd_valid;
+    sq_tag_t         fwd_oldest;
+    logic            read_memory;
+  } pipe_merge_t;
+
+  // Outcome of S1 and S2, registered into S3
+  typedef struct packed {
+    pipe_pass_t          pass;
+    logic                translated;
+    wait_reason_e        wait_reason;
+    logic [6:0]          wait_id;
+    logic                miss;
+    logic [PPN_BITS-1:0] ppn;
+    pipe_merge_t         merge;
+    logic                wake;
+  } pipe_lookup_t;
+
+  function automatic logic pipe_killed(logic valid, rob_tag_t rob, flush_t flush);
+    return valid && flush.valid && !rob_older(rob, flush.rob);
+  endfunction
+
+  // Byte mask of one pass: the low word, or the high word of a split access
+  function automatic logic [7:0] pipe_pass_mask(mem_size_e size, logic [2:0] offset, logic part);
+    logic [15:0] mask;
+    mask = size_mask(size, offset);
+    return part ? mask[15:8] : mask[7:0];
+  endfunction
+
+  // AMO, LR and SC resolve their address in a load pipe and execute at the head
+  function automatic logic pipe_head_op(uop_type_e uop);
+    return uop inside {UOP_AMO, UOP_LR, UOP_SC};
+  endfunction
+
+  // Off the natural alignment of its size
+  function automatic logic pipe_misaligned(logic [2:0] offset, mem_size_e size);
+    logic [2:0] low;
+    low = 3'((4'd1 << size) - 4'd1);
+    return (offset & low) != 3'd0;
+  endfunction
+
 endpackage

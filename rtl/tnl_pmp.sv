@@ -165,10 +165,12 @@ module tnl_pmp
             pmp_fault = 1'b1;
           end else if (priv_i == PRIV_M && !pmp_cfg_i[i].lock) begin
             pmp_fault = 1'b0;
-          end else if (access_q == ACCESS_LOAD) begin
-            pmp_fault = !pmp_cfg_i[i].r;
           end else begin
-            pmp_fault = !pmp_cfg_i[i].w;
+            case (access_q)
+              ACCESS_LOAD:  pmp_fault = !pmp_cfg_i[i].r;
+              ACCESS_STORE: pmp_fault = !pmp_cfg_i[i].w;
+              default:      pmp_fault = !(pmp_cfg_i[i].r && pmp_cfg_i[i].w);
+            endcase
           end
         end
       end

@@ -308,6 +308,7 @@ module tb_dtlb;
         if (walk_queue[k].vpn == walk_req.vpn && walk_queue[k].asid == walk_req.asid)
           fail("two walks to one page");
       end
+      if (walk_req.access == ACCESS_AMO) fail($sformatf("walk for vpn %h with the AMO type", walk_req.vpn));
       if (walk_req.access != ACCESS_LOAD) begin
         store_walks++;
         if (!oldest_vpn.exists(walk_req.vpn))
@@ -442,7 +443,8 @@ module tb_dtlb;
     dtlb_rsp_t r;
     int        tries;
     repeat (count) begin
-      access_e access = (rnd(1, 100) <= store_percent) ? ACCESS_STORE : ACCESS_LOAD;
+      access_e access = (rnd(1, 100) <= store_percent) ? (rnd(0, 2) == 0 ? ACCESS_AMO : ACCESS_STORE) :
+          ACCESS_LOAD;
       bit      oldest = stores_oldest && rnd(0, 1);
       lookup(p, random_va(), access, oldest, r, tries);
       repeat (rnd(0, 3)) @(posedge clk);
@@ -496,7 +498,9 @@ module tb_dtlb;
       if (any) begin
         if (!all) return 1;
         if (mode == PRIV_M && !pmp_cfg[i].lock) return 0;
-        return access == ACCESS_LOAD ? !pmp_cfg[i].r : !pmp_cfg[i].w;
+        if (access == ACCESS_LOAD) return !pmp_cfg[i].r;
+        if (access == ACCESS_STORE) return !pmp_cfg[i].w;
+        return !pmp_cfg[i].r || !pmp_cfg[i].w;
       end
     end
     return (PMP_ENTRIES > 0) && (mode != PRIV_M);
@@ -554,7 +558,7 @@ module tb_dtlb;
           pmp_drive[p].valid  = (n < requests);
           pmp_drive[p].paddr  = PMP_WINDOW + 44'(rnd(0, 4300));
           pmp_drive[p].size   = mem_size_e'(rnd(0, 3));
-          pmp_drive[p].access = rnd(0, 1) ? ACCESS_STORE : ACCESS_LOAD;
+          pmp_drive[p].access = access_e'(rnd(0, 2));
         end
         #3;
         if (n > 0) begin
@@ -767,6 +771,14 @@ module tb_dtlb;
     if (!r.hit || r.dirty_wait) fail("oldest store did not get its D bit");
     if (store_walks == store_walks_before) fail("oldest store sent no store walk");
     if (!maps[5].d) fail("walker model did not see the store walk");
+
+    // An AMO follows the store rule and walks with the store type
+    lookup(PORTS - 1, map_va(6), ACCESS_AMO, 0, r, tries);
+    if (!r.hit || !r.dirty_wait) fail("speculative AMO to a page with D clear not flagged");
+    if (maps[6].d) fail("walker set D for a speculative AMO");
+    lookup(0, map_va(6), ACCESS_AMO, 1, r, tries);
+    if (!r.hit || r.dirty_wait) fail("oldest AMO did not get its D bit");
+    if (!maps[6].d) fail("walker model did not see the AMO walk");
   endtask
 
   // ===========================================================================

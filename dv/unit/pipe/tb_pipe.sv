@@ -5,6 +5,10 @@
 module tb_pipe;
   import tnl_pkg::*;
 
+  // Queue sizes only set the range of the tags the pipe compares
+  parameter int unsigned LQ_ENTRIES = 64;
+  parameter int unsigned SQ_ENTRIES = 48;
+
   localparam int unsigned WATCHDOG = 200000;
   localparam int unsigned LOAD_OPS = 20000;
   localparam logic [26:0] FAULT_VPN = 27'd6;
@@ -59,6 +63,10 @@ module tb_pipe;
   logic                         issue_ready;
   logic                         replay_claim;
   lq_replay_t                   replay;
+  uop_type_e                    replay_uop;
+  lq_barrier_t                  barrier;
+  lq_tag_t                      pred_lq;
+  store_pred_t                  pred;
   lq_issue_upd_t                issue_upd;
   lq_probe_t                    probe;
   lq_result_t                   result;
@@ -95,6 +103,10 @@ module tb_pipe;
       .issue_ready_o (issue_ready),
       .replay_claim_i(replay_claim),
       .replay_i      (replay),
+      .replay_uop_i  (replay_uop),
+      .barrier_i     (barrier),
+      .pred_lq_o     (pred_lq),
+      .pred_i        (pred),
       .issue_upd_o   (issue_upd),
       .probe_o       (probe),
       .result_o      (result),
@@ -123,6 +135,7 @@ module tb_pipe;
   // ===========================================================================
   typedef struct packed {
     bit           valid;
+    uop_type_e    uop;
     lq_tag_t      lq;
     sq_tag_t      sq;
     rob_tag_t     rob;
@@ -138,6 +151,12 @@ module tb_pipe;
     bit           exc_in;
     exc_cause_e   cause_in;
     logic [63:0]  tval_in;
+    bit           done;
+    bit           wb;
+    logic [63:0]  data;
+    store_pred_t  pred;
+    lq_barrier_t  bar;
+    bit           bar_block;
     dtlb_rsp_t    tlb;
     bit           gnt;
     dc_load_rsp_t dc;
@@ -156,6 +175,7 @@ module tb_pipe;
     wait_reason_e reason;
     logic [6:0]   id;
     bit           miss;
+    bit           io;
     logic [63:0]  word;
     bit           fwd_valid;
     sq_tag_t      fwd_oldest;
@@ -181,6 +201,10 @@ module tb_pipe;
     return int'(offset) + (1 << size) > 8;
   endfunction
 
+  function automatic bit misaligned(logic [2:0] offset, mem_size_e size);
+    return (int'(offset) % (1 << size)) != 0;
+  endfunction
+
   function automatic logic [31:0] page_ppn(logic [26:0] vpn);
     return {5'h15, vpn} ^ 32'h0003_0c00;
   endfunction
@@ -191,8 +215,33 @@ module tb_pipe;
     return r.rob.idx < f.rob.idx;
   endfunction
 
+  // Op classes: a plain load, an AMO, LR or SC, and a head result
+  function automatic bit plain(rec_t r);
+    return !r.done && r.uop == UOP_LOAD;
+  endfunction
+
+  function automatic bit head(rec_t r);
+    return !r.done && (r.uop == UOP_AMO || r.uop == UOP_LR || r.uop == UOP_SC);
+  endfunction
+
+  function automatic bit store_kind(rec_t r);
+    return r.uop == UOP_AMO || r.uop == UOP_SC;
+  endfunction
+
+  function automatic access_e rec_access(rec_t r);
+    return store_kind(r) ? ACCESS_AMO : ACCESS_LOAD;
+  endfunction
+
+  function automatic bit head_misaligned(rec_t r);
+    return head(r) && !r.exc_in && misaligned(r.offset, r.size);
+  endfunction
+
+  function automatic bit looks_up(rec_t r);
+    return r.valid && !r.done && !r.exc_in && !r.bounce && !head_misaligned(r);
+  endfunction
+
   function automatic bit translated(rec_t r);
-    return !r.exc_in && !r.bounce && r.tlb.hit;
+    return looks_up(r) && !r.bar_block && r.tlb.hit;
   endfunction
 
   // Outcome of one pass at the end of S3, written from the port contract
@@ -200,43 +249,60 @@ module tb_pipe;
     outcome_t o;
     logic [7:0] need = rec_mask(r);
     logic [7:0] from_sq, from_sb, from_dc;
+    exc_cause_e page = store_kind(r) ? EXC_STORE_PAGE : EXC_LOAD_PAGE;
+    exc_cause_e access = store_kind(r) ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
     o = '0;
     o.translated = translated(r);
-    from_sq = r.sqf.mask & need;
-    from_sb = r.sbf.mask & need & ~from_sq;
+    from_sq = plain(r) ? r.sqf.mask & need : 8'd0;
+    from_sb = plain(r) ? r.sbf.mask & need & ~from_sq : 8'd0;
     from_dc = need & ~from_sq & ~from_sb;
     for (int b = 0; b < 8; b++) begin
       o.word[b*8+:8] = from_sq[b] ? r.sqf.data[b*8+:8] : from_sb[b] ? r.sbf.data[b*8+:8] : r.dc.data[b*8+:8];
     end
     o.fwd_valid   = r.sqf.src_valid && from_sq != 0;
     o.fwd_oldest  = r.sqf.src_oldest;
-    o.read_memory = (from_sb | from_dc) != 0;
+    o.read_memory = plain(r) && (from_sb | from_dc) != 0;
     if (r.exc_in) begin
       o.exc   = 1;
       o.cause = r.cause_in;
       o.tval  = r.tval_in;
+    end else if (r.done) begin
+      o.ok = 1;
     end else if (r.bounce) begin
       o.reason = WAIT_RETRY;
+    end else if (head_misaligned(r)) begin
+      o.exc   = 1;
+      o.cause = r.uop == UOP_LR ? EXC_LOAD_MISALIGNED : EXC_STORE_MISALIGNED;
+      o.tval  = r.va;
+    end else if (r.bar_block) begin
+      o.reason = WAIT_BARRIER;
     end else if (r.tlb.page_fault) begin
       o.exc   = 1;
-      o.cause = EXC_LOAD_PAGE;
+      o.cause = page;
       o.tval  = r.va;
     end else if (r.tlb.access_fault) begin
       o.exc   = 1;
-      o.cause = EXC_LOAD_ACCESS;
+      o.cause = access;
       o.tval  = r.va;
     end else if (!r.tlb.hit) begin
       o.reason = r.tlb.no_slot ? WAIT_WALK_SLOT : WAIT_WALK;
       o.id = 7'(r.tlb.walk_id);
-    end else if (r.pmp.fault || r.pmp.attr != PMA_MEM) begin
+    end else if (r.pmp.fault || r.pmp.attr == PMA_NONE
+                 || (r.pmp.attr == PMA_IO && (head(r) || misaligned(r.offset, r.size)))) begin
       o.exc   = 1;
-      o.cause = EXC_LOAD_ACCESS;
+      o.cause = access;
       o.tval  = r.va;
+    end else if (head(r)) begin
+      o.reason = WAIT_HEAD;
     end else if (!r.gnt) begin
       o.reason = WAIT_RETRY;
     end else if (r.sqf.block != FWD_BLOCK_NONE) begin
-      o.reason = (r.sqf.block == FWD_BLOCK_DATA) ? WAIT_STORE_DATA : WAIT_STORE_LEAVE;
+      o.reason = (r.sqf.block == FWD_BLOCK_DATA) ? WAIT_STORE_DATA :
+                 (r.sqf.block == FWD_BLOCK_ADDR) ? WAIT_STORE_ADDR : WAIT_STORE_LEAVE;
       o.id = r.sqf.block_sq.idx;
+    end else if (r.pmp.attr == PMA_IO) begin
+      o.reason = WAIT_HEAD;
+      o.io     = 1;
     end else if (from_dc != 0 && !r.dc.hit) begin
       o.miss = 1;
       o.id = 7'(r.mr.id);
@@ -251,7 +317,7 @@ module tb_pipe;
   function automatic bit good_at_s2(rec_t r);
     logic [7:0] need = rec_mask(r);
     logic [7:0] from_dc = need & ~r.sqf.mask & ~r.sbf.mask;
-    return translated(r) && r.gnt && r.sqf.block == FWD_BLOCK_NONE && (from_dc == 0 || r.dc.hit);
+    return plain(r) && translated(r) && r.gnt && r.sqf.block == FWD_BLOCK_NONE && (from_dc == 0 || r.dc.hit);
   endfunction
 
   function automatic logic [63:0] ref_format(logic [127:0] raw, logic [2:0] offset, mem_size_e size,
@@ -261,6 +327,39 @@ module tb_pipe;
     logic        fill = fp ? 1'b1 : (sign ? v[8*n-1] : 1'b0);
     for (int b = n; b < 8; b++) v[b*8+:8] = {8{fill}};
     return v;
+  endfunction
+
+  // ===========================================================================
+  // Tags inside the configured queues
+  // ===========================================================================
+  function automatic lq_tag_t lq_from_seq(int unsigned seq);
+    lq_tag_t t;
+    seq    = seq % (2 * LQ_ENTRIES);
+    t.wrap = seq >= LQ_ENTRIES;
+    t.idx  = LQ_IDX_BITS'(seq % LQ_ENTRIES);
+    return t;
+  endfunction
+
+  function automatic int unsigned lq_seq(lq_tag_t t);
+    return (t.wrap ? LQ_ENTRIES : 0) + int'(t.idx);
+  endfunction
+
+  function automatic lq_tag_t random_lq();
+    return lq_from_seq(rnd(0, 2 * LQ_ENTRIES - 1));
+  endfunction
+
+  function automatic sq_tag_t random_sq();
+    sq_tag_t t;
+    t.wrap = rnd(0, 1);
+    t.idx  = SQ_IDX_BITS'(rnd(0, SQ_ENTRIES - 1));
+    return t;
+  endfunction
+
+  function automatic store_pred_t random_pred();
+    store_pred_t p;
+    p.valid = rnd(0, 3) == 0;
+    p.sq    = random_sq();
+    return p;
   endfunction
 
   // ===========================================================================
@@ -279,6 +378,16 @@ module tb_pipe;
   int unsigned bounces;
   int unsigned merges;
   int unsigned aligned_hits;
+  int unsigned head_waits;
+  int unsigned head_misaligned_faults;
+  int unsigned head_io_faults;
+  int unsigned io_waits;
+  int unsigned io_misaligned_faults;
+  int unsigned barrier_waits;
+  int unsigned store_addr_waits;
+  int unsigned done_writebacks;
+  int unsigned done_exceptions;
+  int unsigned done_killed[4];
   int          flush_percent = 3;
 
   function automatic rob_tag_t bump(rob_tag_t t);
@@ -298,9 +407,48 @@ module tb_pipe;
     return {25'd0, vpn, off};
   endfunction
 
+  function automatic uop_type_e random_uop();
+    int unsigned pick = rnd(0, 19);
+    if (pick == 0) return UOP_AMO;
+    if (pick == 1) return UOP_LR;
+    if (pick == 2) return UOP_SC;
+    return UOP_LOAD;
+  endfunction
+
+  // AMO, LR and SC are word or doubleword accesses
+  function automatic mem_size_e random_size(uop_type_e uop);
+    if (uop == UOP_LOAD) return mem_size_e'(rnd(0, 3));
+    return rnd(0, 1) ? SIZE_8 : SIZE_4;
+  endfunction
+
+  function automatic exc_cause_e random_cause();
+    exc_cause_e causes[6] = '{
+        EXC_LOAD_MISALIGNED,
+        EXC_LOAD_ACCESS,
+        EXC_STORE_MISALIGNED,
+        EXC_STORE_ACCESS,
+        EXC_LOAD_PAGE,
+        EXC_STORE_PAGE
+    };
+    return causes[rnd(0, 5)];
+  endfunction
+
+  // Barrier seen in S1: up to a full queue older or younger than the load
+  task automatic fill_barrier(ref rec_t r);
+    int d = int'(rnd(0, 2 * LQ_ENTRIES - 2)) - int'(LQ_ENTRIES - 1);
+    r.bar       = '0;
+    r.bar_block = 0;
+    if (rnd(0, 3) == 0) begin
+      r.bar.valid = 1;
+      r.bar.lq    = lq_from_seq(lq_seq(r.lq) + 2 * LQ_ENTRIES - d);
+      r.bar_block = plain(r) && d > 0;
+    end
+  endtask
+
   task automatic fill_s1_responses(ref rec_t r);
     r.tlb = '0;
     r.gnt = rnd(0, 9) != 0;
+    fill_barrier(r);
     if (r.va[38:12] == FAULT_VPN) r.tlb.page_fault = 1;
     else if (rnd(0, 29) == 0) r.tlb.access_fault = 1;
     else if (rnd(0, 14) == 0) begin
@@ -324,11 +472,11 @@ module tb_pipe;
       r.sqf.mask       = 8'(rnd32()) & (rnd(0, 1) ? need : 8'hff);
       r.sqf.data       = rnd64();
       r.sqf.src_valid  = r.sqf.mask != 0;
-      r.sqf.src_oldest = sq_tag_t'(rnd32());
+      r.sqf.src_oldest = random_sq();
     end
-    if (rnd(0, 19) == 0) begin
-      r.sqf.block    = fwd_block_e'(rnd(1, 3));
-      r.sqf.block_sq = sq_tag_t'(rnd32());
+    if (rnd(0, 14) == 0) begin
+      r.sqf.block    = fwd_block_e'(rnd(1, 4));
+      r.sqf.block_sq = random_sq();
     end
     if (rnd(0, 2) == 0) begin
       r.sbf.mask = 8'(rnd32());
@@ -337,9 +485,10 @@ module tb_pipe;
   endtask
 
   task automatic fill_s3_responses(ref rec_t r);
+    int unsigned pick = rnd(0, 39);
     r.pmp       = '0;
     r.pmp.fault = rnd(0, 39) == 0;
-    r.pmp.attr  = (rnd(0, 29) == 0) ? pma_attr_e'(rnd(0, 1) ? 2 : 0) : PMA_MEM;
+    r.pmp.attr  = (pick < 5) ? PMA_IO : (pick == 5) ? PMA_NONE : PMA_MEM;
     r.mr        = '0;
     r.mr.status = miss_status_e'(rnd(0, 2));
     r.mr.id     = 5'(rnd32());
@@ -365,6 +514,7 @@ module tb_pipe;
     if (s3.valid) fill_s3_responses(s3);
     dtlb_rsp    = s1.valid ? s1.tlb : '0;
     dc_gnt      = s1.valid ? s1.gnt : 1'b0;
+    barrier     = s1.valid ? s1.bar : '0;
     dc_rsp      = s2.valid ? s2.dc : '0;
     sq_fwd      = s2.valid ? s2.sqf : '0;
     sb_fwd      = s2.valid ? s2.sbf : '0;
@@ -376,23 +526,32 @@ module tb_pipe;
     issue_valid = 0;
     issue_load  = '0;
     replay      = '0;
+    replay_uop  = UOP_LOAD;
     if (claim_prev) begin
       replay.valid = 1;
-      replay.lq    = lq_tag_t'(rnd32());
-      replay.sq    = sq_tag_t'(rnd32());
+      replay.lq    = random_lq();
+      replay.sq    = random_sq();
       replay.rob   = next_rob;
       replay.dest  = 8'(rnd32());
       replay.vaddr = random_load_va();
-      replay.size  = mem_size_e'(rnd(0, 3));
+      replay_uop   = random_uop();
+      replay.size  = random_size(replay_uop);
       replay.sign  = rnd(0, 1);
       replay.fp    = rnd(0, 3) == 0;
+      if (rnd(0, 3) == 0) begin
+        replay.done = 1;
+        replay.data = rnd64();
+        replay.wb   = rnd(0, 3) != 0;
+      end
       if (rnd(0, 9) == 0) begin
         replay.exc   = 1;
-        replay.cause = EXC_LOAD_ACCESS;
+        replay.cause = replay.done ? random_cause() : EXC_LOAD_ACCESS;
         replay.tval  = rnd64();
+        replay.wb    = 0;
       end
       next_rob    = bump(next_rob);
       n0.valid    = 1;
+      n0.uop      = replay_uop;
       n0.lq       = replay.lq;
       n0.sq       = replay.sq;
       n0.rob      = replay.rob;
@@ -404,30 +563,35 @@ module tb_pipe;
       n0.exc_in   = replay.exc;
       n0.cause_in = replay.cause;
       n0.tval_in  = replay.tval;
+      n0.done     = replay.done;
+      n0.wb       = replay.wb;
+      n0.data     = replay.data;
       replays++;
     end else if (issue_ready && issued < LOAD_OPS && rnd(0, 9) < 8) begin
       logic [63:0] va = random_load_va();
       logic [11:0] imm = 12'(rnd(0, 1) ? rnd32() : 0);
-      issue_valid       = 1;
-      issue_load.lq     = lq_tag_t'(rnd32());
-      issue_load.sq     = sq_tag_t'(rnd32());
-      issue_load.rob    = next_rob;
-      issue_load.dest   = 8'(rnd32());
-      issue_load.offset = imm;
-      issue_load.base   = va - {{52{imm[11]}}, imm};
-      issue_load.size   = mem_size_e'(rnd(0, 3));
-      issue_load.sign   = rnd(0, 1);
-      issue_load.fp     = rnd(0, 3) == 0;
-      next_rob          = bump(next_rob);
-      n0.valid          = 1;
-      n0.lq             = issue_load.lq;
-      n0.sq             = issue_load.sq;
-      n0.rob            = issue_load.rob;
-      n0.dest           = issue_load.dest;
-      n0.va             = va;
-      n0.size           = issue_load.size;
-      n0.sign           = issue_load.sign;
-      n0.fp             = issue_load.fp;
+      issue_valid         = 1;
+      issue_load.uop_type = random_uop();
+      issue_load.lq       = random_lq();
+      issue_load.sq       = random_sq();
+      issue_load.rob      = next_rob;
+      issue_load.dest     = 8'(rnd32());
+      issue_load.offset   = imm;
+      issue_load.base     = va - {{52{imm[11]}}, imm};
+      issue_load.size     = random_size(issue_load.uop_type);
+      issue_load.sign     = rnd(0, 1);
+      issue_load.fp       = rnd(0, 3) == 0;
+      next_rob            = bump(next_rob);
+      n0.valid            = 1;
+      n0.uop              = issue_load.uop_type;
+      n0.lq               = issue_load.lq;
+      n0.sq               = issue_load.sq;
+      n0.rob              = issue_load.rob;
+      n0.dest             = issue_load.dest;
+      n0.va               = va;
+      n0.size             = issue_load.size;
+      n0.sign             = issue_load.sign;
+      n0.fp               = issue_load.fp;
       issued++;
     end else if (s1.valid && s1.split && !s1.part && !s1.bounce) begin
       n0      = s1;
@@ -436,8 +600,10 @@ module tb_pipe;
     end
     if (n0.valid && !n0.part) begin
       n0.offset = n0.va[2:0];
-      n0.split  = !n0.exc_in && crosses(n0.va[2:0], n0.size);
+      n0.split  = plain(n0) && !n0.exc_in && crosses(n0.va[2:0], n0.size);
     end
+    n0.pred = random_pred();
+    pred    = n0.pred;
 
     replay_claim = issued < LOAD_OPS && !(n0.valid && n0.split && !n0.part && rnd(0, 1) == 0) &&
         rnd(0, 9) == 0;
@@ -461,6 +627,10 @@ module tb_pipe;
       end
     end
     flush = f;
+    if (n0.done && killed(n0, f)) done_killed[0]++;
+    if (s1.done && killed(s1, f)) done_killed[1]++;
+    if (s2.done && killed(s2, f)) done_killed[2]++;
+    if (s3.done && killed(s3, f)) done_killed[3]++;
 
     #3;
 
@@ -468,21 +638,25 @@ module tb_pipe;
     checks++;
     if (issue_ready !== exp_ready)
       fail($sformatf("issue_ready %0d, expected %0d", issue_ready, exp_ready));
+    if (n0.valid && pred_lq != n0.lq) fail("pred_lq is not the S0 load");
 
     // S1 requests
-    if (dtlb_req.valid != (s1.valid && !s1.bounce && !s1.exc_in)) fail("dtlb_req valid");
-    if (s1.valid && !s1.bounce && !s1.exc_in) begin
+    if (dtlb_req.valid != looks_up(s1)) fail("dtlb_req valid");
+    if (looks_up(s1)) begin
       if (dtlb_req.vaddr != s1.va)
         fail($sformatf("dtlb vaddr %h, expected %h", dtlb_req.vaddr, s1.va));
-      if (dtlb_req.access != ACCESS_LOAD || dtlb_req.rob != s1.rob) fail("dtlb access or rob");
-      if (!dc_req.valid || dc_req.set != s1.va[11:6] || dc_req.bank != s1.va[5:3]) fail("dc_req");
-      if (!fwd_req.valid || fwd_req.sq != s1.sq || fwd_req.word_off != s1.va[11:3]
-          || fwd_req.mask != rec_mask(
-              s1
-          ))
-        fail("fwd_req");
+      if (dtlb_req.access != rec_access(s1) || dtlb_req.rob != s1.rob) fail("dtlb access or rob");
     end
-    if (issue_upd.valid != (s1.valid && !s1.part && !s1.exc_in)) fail("issue_upd valid");
+    if (dc_req.valid != (looks_up(s1) && plain(s1))) fail("dc_req valid");
+    if (fwd_req.valid != (looks_up(s1) && plain(s1))) fail("fwd_req valid");
+    if (looks_up(s1) && plain(s1)) begin
+      if (dc_req.set != s1.va[11:6] || dc_req.bank != s1.va[5:3]) fail("dc_req");
+      if (fwd_req.sq != s1.sq || fwd_req.word_off != s1.va[11:3] || fwd_req.mask != rec_mask(s1))
+        fail("fwd_req");
+      if (fwd_req.pred_valid != s1.pred.valid || (s1.pred.valid && fwd_req.pred_sq != s1.pred.sq))
+        fail("fwd_req prediction");
+    end
+    if (issue_upd.valid != (s1.valid && !s1.part && !s1.exc_in && !s1.done)) fail("issue_upd valid");
     if (issue_upd.valid && (issue_upd.lq != s1.lq || issue_upd.vaddr != s1.va || issue_upd.size != s1.size
                             || issue_upd.dest != s1.dest))
       fail("issue_upd payload");
@@ -491,12 +665,11 @@ module tb_pipe;
     if (s2.valid && translated(s2)) begin
       logic [43:0] pa = {s2.tlb.ppn, s2.va[11:0]};
       if (dc_ppn != s2.tlb.ppn || fwd_ppn != s2.tlb.ppn) fail("S2 ppn");
-      if (!pmp_req.valid || pmp_req.paddr != pa)
+      if (!pmp_req.valid || pmp_req.paddr != pa || pmp_req.access != rec_access(s2))
         fail($sformatf("pmp_req paddr %h, expected %h", pmp_req.paddr, pa));
-      if (!probe.valid || probe.lq != s2.lq || probe.part != s2.part
-          || probe.addr.word != pa[43:3] || probe.addr.mask != rec_mask(
-              s2
-          ))
+      if (probe.valid != plain(s2)) fail("probe valid");
+      if (probe.valid && (probe.lq != s2.lq || probe.part != s2.part
+          || probe.addr.word != pa[43:3] || probe.addr.mask != rec_mask(s2)))
         fail("probe");
       if (s2.part && pmp_req.size != (rec_mask(s2) [4] ? SIZE_8 : SIZE_4))
         fail("pmp_req size of second part");
@@ -545,17 +718,19 @@ module tb_pipe;
       fail($sformatf("result valid %0d, expected %0d", result.valid, exp_res.valid));
     if (exp_res.valid) begin
       if (result.lq != exp_res.lq || result.part != exp_res.part || result.wait_reason != exp_res.wait_reason
-          || result.completed != exp_res.completed || result.exc != exp_res.exc)
+          || result.completed != exp_res.completed || result.exc != exp_res.exc || result.io != exp_res.io)
         fail($sformatf(
-             "result part %0d wait %0d completed %0d exc %0d, expected %0d %0d %0d %0d",
+             "result part %0d wait %0d completed %0d exc %0d io %0d, expected %0d %0d %0d %0d %0d",
              result.part,
              result.wait_reason,
              result.completed,
              result.exc,
+             result.io,
              exp_res.part,
              exp_res.wait_reason,
              exp_res.completed,
-             exp_res.exc
+             exp_res.exc,
+             exp_res.io
              ));
       if (exp_res.wait_reason != WAIT_NONE && exp_res.wait_reason != WAIT_RETRY && result.wait_id != exp_res.wait_id)
         fail("result wait id");
@@ -598,7 +773,7 @@ module tb_pipe;
       exp_wb.valid  = s3.woken;
       exp_wb.cancel = !ok3;
       exp_wb.dest   = s3.dest;
-      exp_wb.data   = ref_format(raw, s3.offset, s3.size, s3.sign, s3.fp);
+      exp_wb.data   = s3.done ? s3.data : ref_format(raw, s3.offset, s3.size, s3.sign, s3.fp);
       exp_cmp.valid = ok3 || exc3;
       exp_cmp.rob   = s3.rob;
       exp_cmp.exc   = exc3;
@@ -606,8 +781,20 @@ module tb_pipe;
       exp_cmp.tval  = o3.tval;
       if (exc3 && s3.part && o3.tval[11:0] == 12'd0 && s3.va[38:12] == FAULT_VPN)
         split_page_faults++;
-      if (ok3 && !s3.split && s3.woken) aligned_hits++;
+      if (ok3 && !s3.split && s3.woken && plain(s3)) aligned_hits++;
       if (ok3 && o3.fwd_valid && o3.read_memory) merges++;
+      if (!k3) begin
+        if (o3.reason == WAIT_HEAD && head(s3)) head_waits++;
+        if (o3.reason == WAIT_HEAD && o3.io) io_waits++;
+        if (o3.reason == WAIT_BARRIER) barrier_waits++;
+        if (o3.reason == WAIT_STORE_ADDR) store_addr_waits++;
+        if (exc3 && head_misaligned(s3)) head_misaligned_faults++;
+        if (exc3 && head(s3) && o3.translated && s3.pmp.attr == PMA_IO && !s3.pmp.fault) head_io_faults++;
+        if (exc3 && plain(s3) && o3.translated && s3.pmp.attr == PMA_IO && !s3.pmp.fault)
+          io_misaligned_faults++;
+        if (s3.done && ok3 && s3.woken) done_writebacks++;
+        if (s3.done && exc3) done_exceptions++;
+      end
       // The second pass of a load whose first pass completed with an
       // exception reports nothing
       if (!k3 && !(second && hold.exc)) begin
@@ -626,6 +813,7 @@ module tb_pipe;
           if (hold.ok) begin
             exp_res.wait_reason = o3.reason;
             exp_res.wait_id     = o3.id;
+            exp_res.io          = o3.io;
           end
           exp_res.fwd_valid   = o3.fwd_valid || hold.fwd_valid;
           exp_res.read_memory = o3.read_memory || hold.read_memory;
@@ -634,6 +822,7 @@ module tb_pipe;
         end else if (final3) begin
           exp_res.wait_reason = o3.reason;
           exp_res.wait_id     = o3.id;
+          exp_res.io          = o3.io;
         end
       end
       if (first) begin
@@ -644,7 +833,8 @@ module tb_pipe;
 
     // Wakeup for the record moving into S3
     if (s2.valid && !killed(s2, f)) begin
-      if (!s2.split) s2.woken = good_at_s2(s2);
+      if (s2.done) s2.woken = s2.wb && !s2.exc_in;
+      else if (!s2.split) s2.woken = good_at_s2(s2);
       else if (s2.part)
         s2.woken = good_at_s2(s2) && s3.valid && s3.split && !s3.part && o3.ok && !killed(s3, f);
       else s2.woken = 0;
@@ -685,6 +875,10 @@ module tb_pipe;
       .issue_ready_o (sta_ready),
       .replay_claim_i(1'b0),
       .replay_i      ('0),
+      .replay_uop_i  (UOP_STORE),
+      .barrier_i     ('0),
+      .pred_lq_o     (),
+      .pred_i        ('0),
       .issue_upd_o   (),
       .probe_o       (),
       .result_o      (),
@@ -725,6 +919,7 @@ module tb_pipe;
   end
 
   logic [43:0] sta_pmp_fault_pa;
+  logic [31:0] sta_io_ppn;
   pmp_req_t    sta_pmp_last;
 
   always @(posedge clk) begin
@@ -734,13 +929,14 @@ module tb_pipe;
 
   always_comb begin
     sta_pmp_rsp       = '0;
-    sta_pmp_rsp.attr  = PMA_MEM;
+    sta_pmp_rsp.attr  = (sta_pmp_last.valid && sta_pmp_last.paddr[43:12] == sta_io_ppn) ? PMA_IO : PMA_MEM;
     sta_pmp_rsp.fault = sta_pmp_last.valid && sta_pmp_last.paddr[43:3] == sta_pmp_fault_pa[43:3];
   end
 
   task automatic store_case(logic [63:0] va, mem_size_e size, int miss_lookups,
                             logic [43:0] fault_pa, int expect_cycle, bit expect_exc,
-                            exc_cause_e cause, logic [63:0] tval);
+                            exc_cause_e cause, logic [63:0] tval, logic [26:0] io_vpn = '1,
+                            pma_attr_e expect_attr = PMA_MEM);
     logic        [15:0] m = 16'(((17'd1 << (17'd1 << size)) - 17'd1) << va[2:0]);
     bit                 split = m[15:8] != 0;
     int unsigned        start;
@@ -749,6 +945,7 @@ module tb_pipe;
     #1;
     sta_miss_left    = miss_lookups;
     sta_pmp_fault_pa = fault_pa;
+    sta_io_ppn       = page_ppn(io_vpn);
     sta_issue_valid  = 1;
     sta_issue.sq     = sq_tag_t'(rnd32());
     sta_issue.rob    = rob_tag_t'(rnd32());
@@ -781,7 +978,7 @@ module tb_pipe;
           if (sta.part1.valid != split) fail("sta part1 valid");
           if (split && (sta.part1.word != pa1[43:3] || sta.part1.mask != m[15:8]))
             fail("sta part1");
-          if (sta.attr != PMA_MEM) fail("sta attr");
+          if (sta.attr != expect_attr) fail($sformatf("sta attr %0d, expected %0d", sta.attr, expect_attr));
         end
       end
       @(posedge clk);
@@ -803,6 +1000,15 @@ module tb_pipe;
                64'h0000_4000);
     store_case(64'h0000_3040, SIZE_8, 3, '1, 6, 0, EXC_STORE_PAGE, 0);
     store_case(64'h0000_3ffe, SIZE_4, 2, '1, 6, 0, EXC_STORE_PAGE, 0);
+
+    // I/O: aligned stores keep the attribute, misaligned ones fault
+    store_case(64'h0000_7010, SIZE_8, 0, '1, 3, 0, EXC_STORE_PAGE, 0, 27'd7, PMA_IO);
+    store_case(64'h0000_7016, SIZE_2, 0, '1, 3, 0, EXC_STORE_PAGE, 0, 27'd7, PMA_IO);
+    store_case(64'h0000_7012, SIZE_4, 0, '1, 3, 1, EXC_STORE_ACCESS, 64'h0000_7012, 27'd7);
+    store_case(64'h0000_7021, SIZE_2, 0, '1, 3, 1, EXC_STORE_ACCESS, 64'h0000_7021, 27'd7);
+    store_case(64'h0000_701c, SIZE_8, 0, '1, 4, 1, EXC_STORE_ACCESS, 64'h0000_701c, 27'd7);
+    store_case(64'h0000_7ffc, SIZE_8, 0, '1, 4, 1, EXC_STORE_ACCESS, 64'h0000_8000, 27'd8);
+    store_case(64'h0000_7ffe, SIZE_4, 0, '1, 4, 1, EXC_STORE_ACCESS, 64'h0000_7ffe, 27'd7);
   endtask
 
   // ===========================================================================
@@ -829,6 +1035,10 @@ module tb_pipe;
     sta_issue        = '0;
     sta_miss_left    = 0;
     sta_pmp_fault_pa = '1;
+    sta_io_ppn       = '1;
+    replay_uop       = UOP_LOAD;
+    barrier          = '0;
+    pred             = '0;
     s0               = '0;
     s1               = '0;
     s2               = '0;
@@ -860,7 +1070,18 @@ module tb_pipe;
     $display("wakeups %0d, writebacks %0d, cancels %0d, aligned hits %0d, merged %0d, checks %0d",
              wakeups, writebacks, cancels, aligned_hits, merges, checks);
     if (split_page_faults == 0) fail("no split load faulted on its second page");
+    $display("head waits %0d, head misaligned %0d, head I/O faults %0d, I/O waits %0d, I/O misaligned %0d",
+             head_waits, head_misaligned_faults, head_io_faults, io_waits, io_misaligned_faults);
+    $display("barrier waits %0d, store-address waits %0d, head results written %0d, excepted %0d",
+             barrier_waits, store_addr_waits, done_writebacks, done_exceptions);
+    $display("head results flushed in S0 %0d, S1 %0d, S2 %0d, S3 %0d", done_killed[0], done_killed[1],
+             done_killed[2], done_killed[3]);
     if (aligned_hits == 0 || merges == 0 || bounces == 0) fail("coverage: a case was never hit");
+    if (head_waits == 0 || head_misaligned_faults == 0 || head_io_faults == 0 || io_waits == 0
+        || io_misaligned_faults == 0 || barrier_waits == 0 || store_addr_waits == 0
+        || done_writebacks == 0 || done_exceptions == 0)
+      fail("coverage: a head-op case was never hit");
+    foreach (done_killed[k]) if (done_killed[k] == 0) fail($sformatf("coverage: no head result flushed in S%0d", k));
     if (wakeups != writebacks) fail("wakeups and writebacks differ");
     if (errors == 0) $display("TEST PASSED tb_pipe");
     else $display("TEST FAILED tb_pipe: %0d errors", errors);
