@@ -79,6 +79,9 @@ tnl_top     instances and wiring                                                
 3 Load pipeline
 ================================================================================
 
+3.1 Stages
+--------------------------------------------------------------------------------
+
 A load issued in cycle t passes one stage per cycle and writes back from a
 register in t+4, so a dependent op can issue in t+4. The work of each stage is
 listed below.
@@ -88,16 +91,19 @@ Stage     Work
 ========  ================================================================================
 S0 (t)    Add base and offset, detect an 8-byte crossing, pick the bank from VA[5:3]. A
           replay claimed by the LQ in the cycle before takes the slot instead of a new
-          issue.
-S1        DTLB lookup and permission check. Read the pipe tag copy at set VA[11:6].
-          Request the data bank, which reads all ways at that row. Compare the SQ and SB
-          on PA[11:3] and byte mask, which equal the virtual bits.
+          issue. The LQ tag of the op is sent to the LQ, which answers with its store-set
+          prediction in the same cycle.
+S1        DTLB lookup and permission check. Compare the LQ tag with the oldest barrier.
+          Read the pipe tag copy at set VA[11:6]. Request the data bank, which reads all
+          ways at that row. Compare the SQ and SB on PA[11:3] and byte mask, which equal
+          the virtual bits, and send the registered prediction with the SQ request.
 S2        Tag compare against the DTLB PPN and way select. Confirm SQ and SB matches on
           the PPN and pick the youngest older source per byte. Register the PMP and PMA
           compares. Decide hit, miss or block, and register the wakeup.
 S3        Apply the PMP and PMA result, which turns a fault into a cancel and an exception
-          completion. Merge bytes with priority SQ, SB, cache. Align, sign- or
-          zero-extend, NaN-box. Send a miss to the MSHRs. Drive the wakeup.
+          completion and sends an I/O load to the ROB head. Merge bytes with priority SQ,
+          SB, cache. Align, sign- or zero-extend, NaN-box. Send a miss to the MSHRs.
+          Drive the wakeup.
 WB (t+4)  Drive writeback and completion from registers and write the outcome of the pass
           into the LQ entry.
 ========  ================================================================================
@@ -110,6 +116,94 @@ that cannot finish records in the LQ entry why it stopped and what it waits on
 (an SQ index, a walk ID or an MSHR ID), using the wait reasons of
 ``wait_reason_e``. The LQ replays the oldest ready load for each pipe, claiming
 the slot a cycle ahead by dropping the registered issue ready.
+
+``tnl_pipe`` is a wrapper around three stage modules, listed below. The store-address
+pipe uses the same modules with ``IS_STORE`` set.
+
+===================  ======  ===================================================================
+Module               Stages  Contents
+===================  ======  ===================================================================
+``tnl_pipe_agu``     S0      source select, address add, split, second-pass and held-pass
+                             registers, issue ready, store re-issue buffer
+``tnl_pipe_xlate``   S1, S2  DTLB, barrier and alignment checks, bank and forwarding requests,
+                             PMP request, byte-source select, wakeup decision
+``tnl_pipe_result``  S3, WB  PMP and PMA outcome, miss request, byte merge, split hold, align
+                             and extend, writeback, completion, LQ result or SQ update
+===================  ======  ===================================================================
+
+3.2 Outcome of a pass
+--------------------------------------------------------------------------------
+
+Every pass ends in exactly one outcome. The rows below are checked in order, and
+the first that applies decides. A plain load is a ``UOP_LOAD`` that is not a
+head result. AMO and SC take the store causes and LR the load causes.
+
+===  ===========================================================  ===================================
+Row  Condition                                                    Outcome
+===  ===========================================================  ===================================
+1    replay with ``exc`` set                                      completion with its cause and tval
+2    head result (``done``)                                       completion, writeback when ``wb``
+3    first pass sent back because a replay claimed the slot       ``WAIT_RETRY``
+4    AMO, LR or SC off its natural alignment                      misaligned (AMO, SC 6, LR 4)
+5    plain load younger than the oldest barrier                   ``WAIT_BARRIER``
+6    DTLB page fault                                              page fault (13, 15)
+7    DTLB access fault                                            access fault (5, 7)
+8    DTLB miss                                                    ``WAIT_WALK``, ``WAIT_WALK_SLOT``
+9    PMP fault, PMA no memory, or PMA I/O for an AMO, LR, SC or   access fault (5, 7)
+     for an access off its natural alignment
+10   AMO, LR or SC                                                ``WAIT_HEAD``, ``io`` = 0
+11   bank or tag port lost                                        ``WAIT_RETRY``
+12   SQ block: no data, partial cover or atomic source, or        ``WAIT_STORE_DATA``,
+     predicted store without an address                           ``WAIT_STORE_LEAVE``,
+                                                                  ``WAIT_STORE_ADDR``
+13   PMA I/O                                                      ``WAIT_HEAD``, ``io`` = 1
+14   cache miss                                                   ``WAIT_MSHR``, ``WAIT_MSHR_FULL``
+                                                                  or ``WAIT_RETRY``
+15   none of the above                                            writeback and completion
+===  ===========================================================  ===================================
+
+The tval of a fault is the first address of its pass, so the second part of a
+split load reports the start of its word. The misaligned check of an AMO, LR or
+SC ranks above translation faults and needs no DTLB lookup. For a plain load,
+rows 9 and 13 are only known in S3, after the wakeup of t+3, so they end with a
+cancel in t+4.
+The barrier and every other row that turns a plain load into a wait are known
+by S2, so no wakeup is sent for them. A load stopped by the barrier is not
+translated and reports no address, so it is not seen by the store-address
+search or by a line event until it runs again.
+
+3.3 Ops at the ROB head
+--------------------------------------------------------------------------------
+
+AMO, LR and SC are issued on a load port. They translate with the AMO access type
+(LR with the load type), are checked against PMP and PMA, and leave the pipe
+with ``WAIT_HEAD`` and the word address and byte mask of the access. They make no
+cache access, no forwarding request and no miss request, take no second pass,
+and send no wakeup. An aligned plain load to an I/O region leaves in the same
+way with ``io`` set, after a cancel in t+4. ``tnl_amo`` and ``tnl_io`` perform
+these ops once they reach the ROB head.
+
+A result produced at the head comes back from the LQ as a replay with ``done``
+set. It takes the slot like a replay and makes no access, and its data rides in
+the address field of the stage registers. Its events are listed below, for a
+claim in t-1.
+
+=====  ==========================================================================
+Cycle  Event
+=====  ==========================================================================
+t      the result enters S0
+t+3    wakeup, when ``wb`` is set and no exception is carried
+t+4    writeback with ``cancel`` clear and the extended data, completion with
+       ``exc``, ``cause`` and ``tval``, LQ result with ``WAIT_NONE`` and
+       ``completed`` set
+=====  ==========================================================================
+
+A flush that kills the result in any stage removes it like a load. In S3 that
+turns the writeback of t+4 into a cancel and suppresses the completion.
+
+The store-address pipe applies the I/O rule of row 9 to stores. A misaligned
+store to an I/O region completes with a store access fault, and an aligned one
+writes its SQ entry with the attribute ``PMA_IO``.
 
 4 Store path
 ================================================================================
@@ -318,6 +412,14 @@ applied in S3. sfence.vma waits until the block is drained, invalidates the
 matching entries (keeping global entries for an ASID-specific fence), marks the
 walks in flight stale so that their responses are dropped, and is forwarded to
 the walker.
+
+An AMO or SC needs both read and write permission. The DTLB checks W, which a
+valid leaf never has without R, and the PMP checks both bits. The walker sets
+D for an AMO exactly as for a store, so an AMO that walks as the oldest op is
+sent with the store access type and the walker never sees the AMO type. An AMO
+that finds D clear before it is the oldest op is translated and waits for the
+head as usual. Its address pass through the store-address pipe at the head
+then walks with the store type and sets D.
 
 8 Flush, kill and reset
 ================================================================================

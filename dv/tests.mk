@@ -25,6 +25,7 @@ alloc_$(1)_$(2)_ARGS   := +seed=1
 endef
 $(eval $(call alloc_build,4,4))
 $(eval $(call alloc_build,16,12))
+$(eval $(call alloc_build,48,20))
 $(eval $(call alloc_build,64,48))
 $(eval $(call alloc_build,128,96))
 

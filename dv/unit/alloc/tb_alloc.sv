@@ -195,13 +195,17 @@ module tb_alloc;
           lq_need += int'(uses_lq(dispatch_uop[k].uop_type));
           sq_need += int'(uses_sq(dispatch_uop[k].uop_type));
           if (lq_need > lq_room || sq_need > sq_room) break;
-          dispatch_valid[k]   = 1'b1;
-          gap                 = ($urandom % 4 == 0) ? 1 : 0;
-          next_seq            = next_seq + gap;
-          dispatch_uop[k].rob = rob_of(next_seq);
-          dispatch_uop[k].rl  = 1'($urandom);
-          dispatch_uop[k].aq  = 1'($urandom);
-          dispatch_uop[k].pc  = 64'($urandom);
+          dispatch_valid[k]          = 1'b1;
+          gap                        = ($urandom % 4 == 0) ? 1 : 0;
+          next_seq                   = next_seq + gap;
+          dispatch_uop[k].rob        = rob_of(next_seq);
+          dispatch_uop[k].rl         = 1'($urandom);
+          dispatch_uop[k].aq         = 1'($urandom);
+          dispatch_uop[k].pc         = 64'($urandom);
+          dispatch_uop[k].amo_op     = amo_op_e'($urandom % 9);
+          dispatch_uop[k].fence_pred = 4'($urandom);
+          dispatch_uop[k].fence_succ = 4'($urandom);
+          dispatch_uop[k].fence_tso  = 1'($urandom);
           next_seq++;
         end
       end
