@@ -110,18 +110,19 @@ module tnl_pipe_result
   // An I/O region takes only naturally aligned loads and stores, and never an
   // AMO, LR or SC. An aligned I/O load goes to the ROB head.
   logic                  s3_io_region;
+  logic                  s3_io_refused;
+  logic                  s3_pmp_refused;
   logic                  s3_access_fault;
   logic                  s3_io;
   logic                  s3_exc;
   exc_cause_e            s3_cause;
   logic       [XLEN-1:0] s3_tval;
 
-  assign s3_io_region = pmp_rsp_i.attr == PMA_IO;
-  assign s3_access_fault = s3_q.translated && (pmp_rsp_i.fault || pmp_rsp_i.attr == PMA_NONE
-                           || (s3_io_region && (s3_head || pipe_misaligned(
-      s3.offset, s3.size
-  ))));
-  assign s3_io = s3_q.translated && s3_load && s3_io_region;
+  assign s3_io_region    = pmp_rsp_i.attr == PMA_IO;
+  assign s3_io_refused   = s3_io_region && (s3_head || pipe_misaligned(s3.offset, s3.size));
+  assign s3_pmp_refused  = pmp_rsp_i.fault || pmp_rsp_i.attr == PMA_NONE;
+  assign s3_access_fault = s3_q.translated && (s3_pmp_refused || s3_io_refused);
+  assign s3_io           = s3_q.translated && s3_load && s3_io_region;
 
   always_comb begin
     s3_exc   = s3.exc;
@@ -159,7 +160,7 @@ module tnl_pipe_result
     end
   end
 
-  assign s3_ok = !s3_exc && !s3_q.miss && (s3_reason == WAIT_NONE);
+  assign s3_ok            = !s3_exc && !s3_q.miss && (s3_reason == WAIT_NONE);
 
   assign miss_req_o.valid = !IS_STORE && s3.valid && s3_q.miss && !s3_exc && !s3_io && !kill3;
   assign miss_req_o.line  = {s3_q.ppn, s3.vaddr[PAGE_BITS-1:LINE_OFF_BITS]};

@@ -67,6 +67,7 @@ module tnl_pipe_xlate
   logic               s1_load;
   logic               s1_head;
   logic               s1_misaligned;
+  logic               s1_passive;
   logic               s1_lookup;
   logic               s1_barrier;
   logic               s1_translated;
@@ -74,21 +75,22 @@ module tnl_pipe_xlate
   logic         [6:0] s1_wait_id;
   pipe_pass_t         s1_out;
 
-  assign kill1 = pipe_killed(s1_q.valid, s1_q.rob, flush_i);
-  assign s1_load = !IS_STORE && s1_q.uop == UOP_LOAD && !s1_q.done;
-  assign s1_head = !IS_STORE && pipe_head_op(s1_q.uop) && !s1_q.done;
-  assign s1_misaligned = s1_head && pipe_misaligned(s1_q.offset, s1_q.size);
-  assign s1_lookup = s1_q.valid && !s1_q.bounce && !s1_q.exc && !s1_q.done && !s1_misaligned;
+  assign kill1             = pipe_killed(s1_q.valid, s1_q.rob, flush_i);
+  assign s1_load           = !IS_STORE && s1_q.uop == UOP_LOAD && !s1_q.done;
+  assign s1_head           = !IS_STORE && pipe_head_op(s1_q.uop) && !s1_q.done;
+  assign s1_misaligned     = s1_head && pipe_misaligned(s1_q.offset, s1_q.size);
+  assign s1_passive        = s1_q.exc || s1_q.done;
+  assign s1_lookup         = s1_q.valid && !s1_passive && !s1_q.bounce && !s1_misaligned;
 
   // Only plain loads wait for a barrier: the barrier ops themselves and the
   // head results that complete them must get through.
-  assign s1_barrier = s1_load && barrier_i.valid && lq_older(barrier_i.lq, s1_q.lq);
+  assign s1_barrier        = s1_load && barrier_i.valid && lq_older(barrier_i.lq, s1_q.lq);
 
-  assign dtlb_req_o.valid = s1_lookup;
-  assign dtlb_req_o.vaddr = s1_q.vaddr;
+  assign dtlb_req_o.valid  = s1_lookup;
+  assign dtlb_req_o.vaddr  = s1_q.vaddr;
   assign dtlb_req_o.access = access_of(s1_q.uop);
-  assign dtlb_req_o.rob = s1_q.rob;
-  assign dtlb_req_o.lq = s1_q.lq;
+  assign dtlb_req_o.rob    = s1_q.rob;
+  assign dtlb_req_o.lq     = s1_q.lq;
 
   // Outcome of the lookup and the bank request
   always_comb begin
@@ -96,7 +98,7 @@ module tnl_pipe_xlate
     s1_translated = 1'b0;
     s1_reason     = WAIT_NONE;
     s1_wait_id    = '0;
-    if (!s1_q.exc && !s1_q.done) begin
+    if (!s1_passive) begin
       if (s1_q.bounce) begin
         s1_reason = WAIT_RETRY;
       end else if (s1_misaligned) begin
@@ -163,6 +165,7 @@ module tnl_pipe_xlate
   logic                        s2_miss;
   wait_reason_e                s2_reason;
   logic         [         6:0] s2_wait_id;
+  logic                        s2_through;
   logic                        s2_miss_request;
   logic                        s2_ok;
   logic                        s2_wake;
@@ -202,10 +205,9 @@ module tnl_pipe_xlate
     end
   end
 
-  assign s2_miss_request = s2_q.valid && s2_translated_q && !s2_q.exc && (s2_reason == WAIT_NONE)
-                           && s2_miss;
-
-  assign s2_ok = s2_q.valid && s2_translated_q && !s2_q.exc && (s2_reason == WAIT_NONE) && !s2_miss;
+  assign s2_through      = s2_q.valid && s2_translated_q && !s2_q.exc && (s2_reason == WAIT_NONE);
+  assign s2_miss_request = s2_through && s2_miss;
+  assign s2_ok           = s2_through && !s2_miss;
 
   // Wakeup: a lone load that passed S2, the second pass of a split load once
   // the first is through S3, or a head result that writes a register
