@@ -55,13 +55,28 @@ module tnl_pipe_agu
   // A store re-issued by the SQ can meet the second pass of a split store or a
   // stall, and the store pipe has no retry path, so it waits here instead of
   // bouncing. Loads bounce and replay from the LQ.
-  lq_replay_t replay_buf_q;
-  lq_replay_t replay_buf_d;
-  lq_replay_t replay;
-  uop_type_e  replay_uop;
+  lq_replay_t            replay_buf_q;
+  lq_replay_t            replay_buf_d;
+  lq_replay_t            replay;
+  uop_type_e             replay_uop;
+  logic                  replay_done;
+  logic                  replay_passive;
+  logic                  replay_crosses;
+  logic                  replay_split;
+  logic       [XLEN-1:0] load_vaddr;
+  logic       [XLEN-1:0] store_vaddr;
 
-  assign replay     = (IS_STORE && replay_buf_q.valid) ? replay_buf_q : replay_i;
-  assign replay_uop = IS_STORE ? UOP_STORE : replay_uop_i;
+  assign replay         = (IS_STORE && replay_buf_q.valid) ? replay_buf_q : replay_i;
+  assign replay_uop     = IS_STORE ? UOP_STORE : replay_uop_i;
+
+  // A head result or a carried exception makes no access
+  assign replay_done    = !IS_STORE && replay.done;
+  assign replay_passive = replay.exc || replay_done;
+  assign replay_crosses = crosses_word(replay.vaddr[2:0], replay.size);
+  assign replay_split   = replay_crosses && !replay_passive && !pipe_head_op(replay_uop);
+
+  assign load_vaddr     = issue_load_i.base + XLEN'($signed(issue_load_i.offset));
+  assign store_vaddr    = issue_sta_i.base + XLEN'($signed(issue_sta_i.offset));
 
   always_comb begin
     s0 = '0;
@@ -71,42 +86,41 @@ module tnl_pipe_agu
         s0.vaddr = {next_q.vaddr[XLEN-1:WORD_OFF_BITS] + 1'b1, {WORD_OFF_BITS{1'b0}}};
       end
     end else if (replay.valid) begin
-      s0.valid = 1'b1;
-      s0.uop = replay_uop;
-      s0.lq = replay.lq;
-      s0.sq = replay.sq;
-      s0.rob = replay.rob;
-      s0.dest = replay.dest;
-      s0.vaddr = replay.done ? replay.data : replay.vaddr;
+      s0.valid  = 1'b1;
+      s0.uop    = replay_uop;
+      s0.lq     = replay.lq;
+      s0.sq     = replay.sq;
+      s0.rob    = replay.rob;
+      s0.dest   = replay.dest;
+      s0.vaddr  = replay_done ? replay.data : replay.vaddr;
       s0.offset = replay.vaddr[2:0];
-      s0.size = replay.size;
-      s0.sign = replay.sign;
-      s0.fp = replay.fp;
-      s0.exc = replay.exc;
-      s0.cause = replay.cause;
-      s0.tval = replay.tval;
-      s0.done = replay.done;
-      s0.wb = replay.done && replay.wb && !replay.exc;
-      s0.split = !replay.exc && !replay.done && !pipe_head_op(replay_uop) &&
-          crosses_word(replay.vaddr[2:0], replay.size);
+      s0.size   = replay.size;
+      s0.sign   = replay.sign;
+      s0.fp     = replay.fp;
+      s0.exc    = replay.exc;
+      s0.cause  = replay.cause;
+      s0.tval   = replay.tval;
+      s0.done   = replay_done;
+      s0.wb     = replay_done && replay.wb && !replay.exc;
+      s0.split  = replay_split;
     end else if (issue_fire) begin
       s0.valid = 1'b1;
       if (IS_STORE) begin
         s0.uop   = UOP_STORE;
         s0.sq    = issue_sta_i.sq;
         s0.rob   = issue_sta_i.rob;
-        s0.vaddr = issue_sta_i.base + {{(XLEN - 12) {issue_sta_i.offset[11]}}, issue_sta_i.offset};
+        s0.vaddr = store_vaddr;
         s0.size  = issue_sta_i.size;
       end else begin
-        s0.uop = issue_load_i.uop_type;
-        s0.lq = issue_load_i.lq;
-        s0.sq = issue_load_i.sq;
-        s0.rob = issue_load_i.rob;
-        s0.dest = issue_load_i.dest;
-        s0.vaddr = issue_load_i.base + {{(XLEN - 12) {issue_load_i.offset[11]}}, issue_load_i.offset};
-        s0.size = issue_load_i.size;
-        s0.sign = issue_load_i.sign;
-        s0.fp = issue_load_i.fp;
+        s0.uop   = issue_load_i.uop_type;
+        s0.lq    = issue_load_i.lq;
+        s0.sq    = issue_load_i.sq;
+        s0.rob   = issue_load_i.rob;
+        s0.dest  = issue_load_i.dest;
+        s0.vaddr = load_vaddr;
+        s0.size  = issue_load_i.size;
+        s0.sign  = issue_load_i.sign;
+        s0.fp    = issue_load_i.fp;
       end
       s0.offset = s0.vaddr[2:0];
       s0.split  = !pipe_head_op(s0.uop) && crosses_word(s0.vaddr[2:0], s0.size);

@@ -208,6 +208,7 @@ module tnl_pipe_result
     logic                   done_exc;
     logic        [XLEN-1:0] raw_low;
     logic        [XLEN-1:0] aligned;
+    logic                   hold_older;
     writeback_t             writeback_q;
     completion_t            completion_q;
     lq_result_t             result_q;
@@ -235,11 +236,14 @@ module tnl_pipe_result
       end
     end
 
-    // A pass that only records the second address reports WAIT_NONE, not completed
+    // The oldest forwarding source of a split load may come from either pass
+    assign hold_older = hold_q.fwd_valid && sq_older(hold_q.fwd_oldest, s3_q.merge.fwd_oldest);
+
+    // A pass that only records the second address reports WAIT_NONE, not
+    // completed. The second pass of a load whose first pass already completed
+    // with an exception has nothing left to report.
     always_comb begin
       result_d             = '0;
-      // The second pass of a load whose first pass already completed with an
-      // exception has nothing left to report
       result_d.valid       = s3.valid && !kill3 && !(s3_second && hold_q.exc);
       result_d.lq          = s3.lq;
       result_d.part        = s3.part;
@@ -259,9 +263,7 @@ module tnl_pipe_result
         end
         result_d.fwd_valid   = s3_q.merge.fwd_valid || hold_q.fwd_valid;
         result_d.read_memory = s3_q.merge.read_memory || hold_q.read_memory;
-        if (!s3_q.merge.fwd_valid || (hold_q.fwd_valid && sq_older(
-                hold_q.fwd_oldest, s3_q.merge.fwd_oldest
-            ))) begin
+        if (!s3_q.merge.fwd_valid || hold_older) begin
           result_d.fwd_oldest = hold_q.fwd_oldest;
         end
       end else if (s3_final) begin

@@ -388,6 +388,8 @@ module tb_pipe;
   int unsigned done_writebacks;
   int unsigned done_exceptions;
   int unsigned done_killed[4];
+  int unsigned head_misaligned_by[3][2];  // AMO, LR, SC by word and doubleword
+  int unsigned head_waits_by[3][2];
   int          flush_percent = 3;
 
   function automatic rob_tag_t bump(rob_tag_t t);
@@ -649,6 +651,7 @@ module tb_pipe;
     end
     if (dc_req.valid != (looks_up(s1) && plain(s1))) fail("dc_req valid");
     if (fwd_req.valid != (looks_up(s1) && plain(s1))) fail("fwd_req valid");
+    if (fwd_req.pred_valid && !fwd_req.valid) fail("prediction without a forwarding request");
     if (looks_up(s1) && plain(s1)) begin
       if (dc_req.set != s1.va[11:6] || dc_req.bank != s1.va[5:3]) fail("dc_req");
       if (fwd_req.sq != s1.sq || fwd_req.word_off != s1.va[11:3] || fwd_req.mask != rec_mask(s1))
@@ -788,7 +791,11 @@ module tb_pipe;
         if (o3.reason == WAIT_HEAD && o3.io) io_waits++;
         if (o3.reason == WAIT_BARRIER) barrier_waits++;
         if (o3.reason == WAIT_STORE_ADDR) store_addr_waits++;
-        if (exc3 && head_misaligned(s3)) head_misaligned_faults++;
+        if (exc3 && head_misaligned(s3)) begin
+          head_misaligned_faults++;
+          head_misaligned_by[int'(s3.uop)-int'(UOP_AMO)][s3.size == SIZE_8]++;
+        end
+        if (o3.reason == WAIT_HEAD && head(s3)) head_waits_by[int'(s3.uop)-int'(UOP_AMO)][s3.size == SIZE_8]++;
         if (exc3 && head(s3) && o3.translated && s3.pmp.attr == PMA_IO && !s3.pmp.fault) head_io_faults++;
         if (exc3 && plain(s3) && o3.translated && s3.pmp.attr == PMA_IO && !s3.pmp.fault)
           io_misaligned_faults++;
@@ -1081,6 +1088,10 @@ module tb_pipe;
         || io_misaligned_faults == 0 || barrier_waits == 0 || store_addr_waits == 0
         || done_writebacks == 0 || done_exceptions == 0)
       fail("coverage: a head-op case was never hit");
+    foreach (head_misaligned_by[u, w]) begin
+      if (head_misaligned_by[u][w] == 0 || head_waits_by[u][w] == 0)
+        fail($sformatf("coverage: head op %0d of %0d bytes never misaligned or never waited", u, 4 << w));
+    end
     foreach (done_killed[k]) if (done_killed[k] == 0) fail($sformatf("coverage: no head result flushed in S%0d", k));
     if (wakeups != writebacks) fail("wakeups and writebacks differ");
     if (errors == 0) $display("TEST PASSED tb_pipe");
