@@ -447,23 +447,32 @@ that no state expects fails an assertion.
 ================================================================================
 
 The stage loads below are estimates for the slow corner at 2.5 ns, where a
-64-bit add takes about 1.3 ns. They stand until make synth measures them.
+64-bit add takes about 1.3 ns. Where a figure has been measured, it comes from
+synthesizing the unit alone with the flow and SDC of make synth, which give
+every unit port 30 % of the period, and timing the netlist at the slow corner
+before placement. Those figures are the logic between the unit's ports or
+registers only.
 
-==========================================================================================================  ===============
-Path                                                                                                        Estimate
-==========================================================================================================  ===============
-S0 add and bank select                                                                                      1.4 ns
-S1 DTLB CAM (48 entries, 27-bit VPN and ASID), PPN mux, RAM address setup                                   1.6 ns
+==========================================================================================================  ===============  ===============================
+Path                                                                                                        Estimate         Measured
+==========================================================================================================  ===============  ===============================
+S0 add and bank select                                                                                      1.4 ns           0.58 ns, issue port to register
+S0 LQ tag to the store-set lookup                                                                           \-               0.27 ns, issue port to ``pred_lq_o``
+S1 DTLB CAM (48 entries, 27-bit VPN and ASID), PPN mux, RAM address setup                                   1.6 ns           0.97 ns, request to response
 S1 bank read arbitration (loads by age, victim read) to register-file address                               1.0 ns
 S2 tag macro clock to output (0.22 ns), 32-bit tag compare, 8:1 way mux of the data word                    1.3 ns
-S2 PMP compares (16 TOR entries, 42 bits) and PMA compares, registered, then priority and permission in S3  1.4 ns + 0.9 ns
+S2 PMP compares (16 TOR entries, 42 bits) and PMA compares, registered, then priority and permission in S3  1.4 ns + 0.9 ns  0.54 ns + under 1.0 ns
 S2 SQ PPN confirm and per-byte youngest-older select over 48 entries                                        1.6 ns
 S3 byte merge from SQ, SB and cache, align and extend                                                       1.2 ns
 STA search over 64 LQ entries, then oldest select in the next cycle                                         1.0 ns + 1.0 ns
-==========================================================================================================  ===============
+==========================================================================================================  ===============  ===============================
 
-The clock-to-output time of fakeregfile_64x64 has not been read from its
-Liberty model yet, so the S2 data path is the least certain of these.
+The slowest DTLB output is ``no_slot`` of the store-address port, which passes
+the CAM, the permission check and the walk-slot choice of every port before
+it. In the load pipe alone the longest path runs from a flush to the miss
+request and meets the port budgets with 0.62 ns to spare. The clock-to-output
+time of fakeregfile_64x64 has not been read from its Liberty model yet, so the
+S2 data path is the least certain of these.
 
 11 Performance budget
 ================================================================================
