@@ -453,11 +453,11 @@ every unit port 30 % of the period, and timing the netlist at the slow corner
 before placement. Those figures are the logic between the unit's ports or
 registers only.
 
-==========================================================================================================  ===============  ===============================
+==========================================================================================================  ===============  ====================================
 Path                                                                                                        Estimate         Measured
-==========================================================================================================  ===============  ===============================
+==========================================================================================================  ===============  ====================================
 S0 add and bank select                                                                                      1.4 ns           0.58 ns, issue port to register
-S0 LQ tag to the store-set lookup                                                                           \-               0.27 ns, issue port to ``pred_lq_o``
+S0 LQ tag to the store-set lookup                                                                           none             0.27 ns, issue port to ``pred_lq_o``
 S1 DTLB CAM (48 entries, 27-bit VPN and ASID), PPN mux, RAM address setup                                   1.6 ns           0.97 ns, request to response
 S1 bank read arbitration (loads by age, victim read) to register-file address                               1.0 ns
 S2 tag macro clock to output (0.22 ns), 32-bit tag compare, 8:1 way mux of the data word                    1.3 ns
@@ -465,7 +465,7 @@ S2 PMP compares (16 TOR entries, 42 bits) and PMA compares, registered, then pri
 S2 SQ PPN confirm and per-byte youngest-older select over 48 entries                                        1.6 ns
 S3 byte merge from SQ, SB and cache, align and extend                                                       1.2 ns
 STA search over 64 LQ entries, then oldest select in the next cycle                                         1.0 ns + 1.0 ns
-==========================================================================================================  ===============  ===============================
+==========================================================================================================  ===============  ====================================
 
 The slowest DTLB output is ``no_slot`` of the store-address port, which passes
 the CAM, the permission check and the walk-slot choice of every port before
