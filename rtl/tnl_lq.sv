@@ -41,7 +41,21 @@ module tnl_lq
     input logic        walk_slot_free_i,
     input mshr_wake_t  mshr_wake_i,
     input logic        mshr_release_i,
-    input line_event_t line_event_i
+    input line_event_t line_event_i,
+
+    // Store-set prediction
+    input  mdp_pred_t   [DISPATCH_WIDTH-1:0] mdp_pred_i,
+    input  lq_tag_t     [    LOAD_PIPES-1:0] pred_lq_i,
+    output store_pred_t [    LOAD_PIPES-1:0] pred_o,
+    output mdp_train_t                       mdp_train_o,
+
+    // Ops at the ROB head
+    output head_op_t     head_op_o,
+    output lq_barrier_t  barrier_o,
+    input  head_result_t head_result_i,
+    output logic         head_result_ready_o,
+    input  head_result_t io_result_i,
+    output logic         io_result_ready_o
 );
 
   localparam int unsigned LQ_PTR_BITS = $clog2(LQ_ENTRIES);
@@ -102,6 +116,21 @@ module tnl_lq
     return ({1'b0, offset} + (4'd1 << size)) > 4'd8;
   endfunction
 
+  // FENCE.TSO orders as RW,RW
+  function automatic logic [3:0] fence_sets(logic tso, logic [3:0] sets);
+    return tso ? 4'b0011 : sets;
+  endfunction
+
+  // A FENCE with successor R or I, or an AMO or LR with aq, holds back younger loads
+  function automatic logic is_barrier(uop_type_e uop_type, logic aq, logic succ_input,
+                                      logic succ_read);
+    case (uop_type)
+      UOP_FENCE: return succ_input || succ_read;
+      UOP_AMO, UOP_LR: return aq;
+      default: return 1'b0;
+    endcase
+  endfunction
+
   function automatic sq_tag_t sq_oldest(logic valid_a, sq_tag_t a, sq_tag_t b);
     return (valid_a && sq_older(a, b)) ? a : b;
   endfunction
@@ -121,6 +150,8 @@ module tnl_lq
   sq_tag_t [LQ_ENTRIES-1:0] fwd_oldest_q, fwd_oldest_d;
   logic [LQ_ENTRIES-1:0] read_memory_q, read_memory_d;
   logic [LQ_ENTRIES-1:0][1:0] part_valid_q, part_valid_d;
+  logic [LQ_ENTRIES-1:0] io_q, io_d;
+  logic [LQ_ENTRIES-1:0] barrier_q, barrier_d;
 
   // Payload, written with the state but never reset
   logic [LQ_ENTRIES-1:0] wrap_q, wrap_d;
@@ -133,6 +164,11 @@ module tnl_lq
   logic [LQ_ENTRIES-1:0][1:0][7:0] part_mask_q, part_mask_d;
   logic [LQ_ENTRIES-1:0] sign_q, sign_d;
   logic [LQ_ENTRIES-1:0] fp_q, fp_d;
+  amo_op_e [LQ_ENTRIES-1:0] amo_op_q, amo_op_d;
+  logic [LQ_ENTRIES-1:0] aq_q, aq_d;
+  logic [LQ_ENTRIES-1:0] rl_q, rl_d;
+  logic [LQ_ENTRIES-1:0][3:0] fence_pred_q, fence_pred_d;
+  logic [LQ_ENTRIES-1:0][3:0] fence_succ_q, fence_succ_d;
 
   lq_tag_t                         head_seen_q;
 
@@ -199,6 +235,17 @@ module tnl_lq
   logic [LQ_ENTRIES-1:0] kill_now;
   logic [LQ_ENTRIES-1:0] result_now;
   logic [LQ_ENTRIES-1:0] ready;
+  logic [LQ_ENTRIES-1:0] urgent;
+  logic [LQ_ENTRIES-1:0] blocked;
+
+  // Barriers only get younger or leave, so a load that no longer sits behind
+  // the oldest one is free for good.
+  always_comb begin
+    for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
+      blocked[i] = barrier_o.valid &&
+          lq_older(barrier_o.lq, '{wrap: wrap_q[i], idx: LQ_IDX_BITS'(i)});
+    end
+  end
 
   always_comb begin
     for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
@@ -221,8 +268,8 @@ module tnl_lq
           wake_error[i] = mshr_event[0].error;
         end
         WAIT_MSHR_FULL: wake_now[i] = release_event[0];
-        // Barriers and head-only loads are safe to run at the ROB head
-        WAIT_BARRIER, WAIT_HEAD: wake_now[i] = rob_q[i] == commit_ptr_i;
+        WAIT_BARRIER: wake_now[i] = !blocked[i];
+        // WAIT_HEAD entries leave through the head op, never by replay
         default: wake_now[i] = 1'b0;
       endcase
       wake_now[i]   = wake_now[i] && state_q[i] == ENTRY_WAIT;
@@ -245,6 +292,7 @@ module tnl_lq
     for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
       ready[i] = valid_q[i] && !kill_now[i] && wake_now[i] && !result_now[i]
                && uop_type_q[i] == UOP_LOAD;
+      urgent[i] = ready[i] && reason_q[i] == WAIT_MSHR_FULL;
     end
   end
 
@@ -294,12 +342,17 @@ module tnl_lq
   // ===========================================================================
   // Replay select
   // ===========================================================================
-  logic [LOAD_PIPES-1:0]                  select;
-  logic [LOAD_PIPES-1:0][LQ_PTR_BITS-1:0] select_index;
-  logic [LOAD_PIPES-1:0]                  claim;
-  logic [LOAD_PIPES-1:0][LQ_PTR_BITS-1:0] claim_index;
-  logic [LOAD_PIPES-1:0]                  claim_split;
-  logic [LQ_ENTRIES-1:0]                  selected;
+  logic       [ LOAD_PIPES-1:0]                  select;
+  logic       [ LOAD_PIPES-1:0][LQ_PTR_BITS-1:0] select_index;
+  logic       [ LOAD_PIPES-1:0]                  claim;
+  logic       [ LOAD_PIPES-1:0][LQ_PTR_BITS-1:0] claim_index;
+  logic       [ LOAD_PIPES-1:0]                  claim_split;
+  logic       [ LQ_ENTRIES-1:0]                  selected;
+  logic       [ LOAD_PIPES-1:0]                  hold;
+  logic                                          head_claim;
+  logic       [LQ_PTR_BITS-1:0]                  head_claim_index;
+  lq_replay_t                                    head_replay;
+  logic                                          head_read;
 
   tnl_lq_sched #(
       .LQ_ENTRIES(LQ_ENTRIES),
@@ -311,6 +364,8 @@ module tnl_lq
       .valid_i       (valid_q),
       .kill_i        (kill_now),
       .head_i        (lq_head_i.idx[LQ_PTR_BITS-1:0]),
+      .urgent_i      (urgent),
+      .hold_i        (hold),
       .claim_split_i (claim_split),
       .select_o      (select),
       .select_index_o(select_index),
@@ -357,6 +412,11 @@ module tnl_lq
       replay_d[pipe].cause = cause_q[index];
       replay_d[pipe].tval = exc_q[index] ? fault_addr : '0;
     end
+
+    // A head result ranks above replays and takes pipe 0
+    if (head_claim) begin
+      replay_d[0] = head_replay;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -367,8 +427,12 @@ module tnl_lq
     end
   end
 
-  assign replay_claim_o = claim;
-  assign replay_o       = replay_q;
+  always_comb begin
+    replay_claim_o    = claim;
+    replay_claim_o[0] = claim[0] || head_claim;
+  end
+
+  assign replay_o = replay_q;
 
   // ===========================================================================
   // Entry update
@@ -383,8 +447,10 @@ module tnl_lq
 
   always_comb begin
     logic [LQ_PTR_BITS-1:0] index;
+    logic [            3:0] succ;
 
     index         = '0;
+    succ          = '0;
     valid_d       = valid_q & ~retired & ~kill_now;
     uop_type_d    = uop_type_q;
     state_d       = state_q;
@@ -407,6 +473,13 @@ module tnl_lq
     size_d        = size_q;
     sign_d        = sign_q;
     fp_d          = fp_q;
+    io_d          = io_q;
+    barrier_d     = barrier_q & valid_d;
+    amo_op_d      = amo_op_q;
+    aq_d          = aq_q;
+    rl_d          = rl_q;
+    fence_pred_d  = fence_pred_q;
+    fence_succ_d  = fence_succ_q;
 
     // Woken waiters become ready until picked
     for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
@@ -423,6 +496,11 @@ module tnl_lq
         fwd_valid_d[i]   = 1'b0;
         read_memory_d[i] = 1'b0;
       end
+    end
+
+    // Head result sent to pipe 0
+    if (head_claim) begin
+      state_d[head_claim_index] = ENTRY_PIPE;
     end
 
     // Issue, S1
@@ -468,12 +546,14 @@ module tnl_lq
           cause_d[index] = result_i[pipe].cause;
         end
         if (result_i[pipe].completed) begin
-          state_d[index] = ENTRY_DONE;
+          state_d[index]   = ENTRY_DONE;
+          barrier_d[index] = 1'b0;
         end else if (result_i[pipe].wait_reason != WAIT_NONE) begin
           state_d[index]     = ENTRY_WAIT;
           reason_d[index]    = result_woken[pipe] ? WAIT_RETRY : result_i[pipe].wait_reason;
           wait_id_d[index]   = result_i[pipe].wait_id;
           wait_part_d[index] = result_i[pipe].part;
+          io_d[index]        = result_i[pipe].wait_reason == WAIT_HEAD && result_i[pipe].io;
           if (result_error[pipe]) begin
             exc_d[index]   = 1'b1;
             cause_d[index] = EXC_LOAD_ACCESS;
@@ -487,18 +567,28 @@ module tnl_lq
       if (lq_alloc_i[slot].valid && !(flush_i.valid && !rob_older(
               lq_alloc_i[slot].uop.rob, flush_i.rob
           ))) begin
-        index                = lq_alloc_i[slot].lq.idx[LQ_PTR_BITS-1:0];
-        valid_d[index]       = 1'b1;
-        uop_type_d[index]    = lq_alloc_i[slot].uop.uop_type;
-        state_d[index]       = ENTRY_IDLE;
-        reason_d[index]      = WAIT_NONE;
-        exc_d[index]         = 1'b0;
-        fwd_valid_d[index]   = 1'b0;
+        index = lq_alloc_i[slot].lq.idx[LQ_PTR_BITS-1:0];
+        valid_d[index] = 1'b1;
+        uop_type_d[index] = lq_alloc_i[slot].uop.uop_type;
+        state_d[index] = ENTRY_IDLE;
+        reason_d[index] = WAIT_NONE;
+        exc_d[index] = 1'b0;
+        fwd_valid_d[index] = 1'b0;
         read_memory_d[index] = 1'b0;
-        part_valid_d[index]  = '0;
-        wrap_d[index]        = lq_alloc_i[slot].lq.wrap;
-        rob_d[index]         = lq_alloc_i[slot].uop.rob;
-        sq_d[index]          = lq_alloc_i[slot].sq;
+        part_valid_d[index] = '0;
+        wrap_d[index] = lq_alloc_i[slot].lq.wrap;
+        rob_d[index] = lq_alloc_i[slot].uop.rob;
+        sq_d[index] = lq_alloc_i[slot].sq;
+        io_d[index] = 1'b0;
+        succ = fence_sets(lq_alloc_i[slot].uop.fence_tso, lq_alloc_i[slot].uop.fence_succ);
+        barrier_d[index] =
+            is_barrier(lq_alloc_i[slot].uop.uop_type, lq_alloc_i[slot].uop.aq, succ[3], succ[1]);
+        amo_op_d[index] = lq_alloc_i[slot].uop.amo_op;
+        aq_d[index] = lq_alloc_i[slot].uop.aq;
+        rl_d[index] = lq_alloc_i[slot].uop.rl;
+        fence_pred_d[index] =
+            fence_sets(lq_alloc_i[slot].uop.fence_tso, lq_alloc_i[slot].uop.fence_pred);
+        fence_succ_d[index] = succ;
       end
     end
   end
@@ -520,6 +610,8 @@ module tnl_lq
       fwd_oldest_q  <= '0;
       read_memory_q <= '0;
       part_valid_q  <= '0;
+      io_q          <= '0;
+      barrier_q     <= '0;
       head_seen_q   <= '0;
     end else begin
       valid_q       <= valid_d;
@@ -534,6 +626,8 @@ module tnl_lq
       fwd_oldest_q  <= fwd_oldest_d;
       read_memory_q <= read_memory_d;
       part_valid_q  <= part_valid_d;
+      io_q          <= io_d;
+      barrier_q     <= barrier_d;
       head_seen_q   <= lq_head_i;
     end
   end
@@ -549,6 +643,11 @@ module tnl_lq
     fp_q    <= fp_d;
     part_word_q <= part_word_d;
     part_mask_q <= part_mask_d;
+    amo_op_q <= amo_op_d;
+    aq_q <= aq_d;
+    rl_q <= rl_d;
+    fence_pred_q <= fence_pred_d;
+    fence_succ_q <= fence_succ_d;
   end
 
   // ===========================================================================
@@ -557,7 +656,10 @@ module tnl_lq
   logic [LQ_ENTRIES-1:0] in_pipe;
   logic [LQ_ENTRIES-1:0] done;
   logic [LQ_PTR_BITS-1:0] flush_index;
+  flush_request_t order_request;
+  logic [LQ_PTR_BITS-1:0] order_index;
   mem_part_t [LQ_ENTRIES-1:0][1:0] part;
+  mem_part_t [LQ_ENTRIES-1:0] first_part;
 
   always_comb begin
     for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
@@ -570,6 +672,7 @@ module tnl_lq
             mask: part_mask_q[i][k]
         };
       end
+      first_part[i] = part[i][0];
     end
   end
 
@@ -584,6 +687,7 @@ module tnl_lq
       .valid_i        (valid_q),
       .kill_i         (kill_now),
       .rob_i          (rob_q),
+      .wrap_i         (wrap_q),
       .part_i         (part),
       .in_pipe_i      (in_pipe),
       .done_i         (done),
@@ -593,13 +697,129 @@ module tnl_lq
       .probe_i        (probe_i),
       .sta_i          (sta_i),
       .sta_done_o     (sta_done_o),
-      .flush_request_o(flush_request_o),
-      .flush_index_o  (flush_index)
+      .flush_request_o(order_request),
+      .flush_index_o  (order_index),
+      .train_o        (mdp_train_o)
   );
 
-  // Load-load ordering on snoops and evictions is not part of this build
-  logic unused_line_event;
-  assign unused_line_event = ^line_event_i;
+  // ===========================================================================
+  // Load-load order and the flush choice
+  // ===========================================================================
+  logic [LQ_ENTRIES-1:0] allocated;
+  logic [LQ_ENTRIES-1:0] mark;
+
+  always_comb begin
+    allocated = '0;
+    for (int unsigned slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+      if (lq_alloc_i[slot].valid) begin
+        allocated[lq_alloc_i[slot].lq.idx[LQ_PTR_BITS-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  tnl_lq_order #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .LOAD_PIPES(LOAD_PIPES)
+  ) u_order (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush_i),
+      .head_i           (lq_head_i.idx[LQ_PTR_BITS-1:0]),
+      .valid_i          (valid_q),
+      .kill_i           (kill_now),
+      .clear_i          (allocated | selected),
+      .done_i           (done),
+      .wrap_i           (wrap_q),
+      .rob_i            (rob_q),
+      .part_i           (part),
+      .probe_i          (probe_i),
+      .result_i         (result_i),
+      .line_event_i     (line_event_i),
+      .head_read_i      (head_read),
+      .head_read_index_i(head_claim_index),
+      .order_request_i  (order_request),
+      .order_index_i    (order_index),
+      .flush_request_o  (flush_request_o),
+      .flush_index_o    (flush_index),
+      .mark_o           (mark)
+  );
+
+  // ===========================================================================
+  // Ops at the ROB head and barriers
+  // ===========================================================================
+  logic [LQ_ENTRIES-1:0] at_head;
+
+  always_comb begin
+    for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
+      at_head[i] = (uop_type_q[i] == UOP_FENCE && state_q[i] == ENTRY_IDLE)
+                || (state_q[i] == ENTRY_WAIT && reason_q[i] == WAIT_HEAD);
+    end
+  end
+
+  tnl_lq_head #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .LOAD_PIPES(LOAD_PIPES)
+  ) u_head (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .commit_ptr_i       (commit_ptr_i),
+      .head_i             (lq_head_i.idx[LQ_PTR_BITS-1:0]),
+      .valid_i            (valid_q),
+      .kill_i             (kill_now),
+      .at_head_i          (at_head),
+      .barrier_i          (barrier_q),
+      .wrap_i             (wrap_q),
+      .rob_i              (rob_q),
+      .uop_type_i         (uop_type_q),
+      .amo_op_i           (amo_op_q),
+      .aq_i               (aq_q),
+      .rl_i               (rl_q),
+      .fence_pred_i       (fence_pred_q),
+      .fence_succ_i       (fence_succ_q),
+      .io_i               (io_q),
+      .vaddr_i            (vaddr_q),
+      .size_i             (size_q),
+      .sign_i             (sign_q),
+      .fp_i               (fp_q),
+      .dest_i             (dest_q),
+      .sq_i               (sq_q),
+      .part_i             (first_part),
+      .head_op_o          (head_op_o),
+      .barrier_o          (barrier_o),
+      .head_result_i      (head_result_i),
+      .head_result_ready_o(head_result_ready_o),
+      .io_result_i        (io_result_i),
+      .io_result_ready_o  (io_result_ready_o),
+      .sched_claim_i      (claim[0]),
+      .sched_split_i      (claim_split[0]),
+      .hold_o             (hold),
+      .claim_o            (head_claim),
+      .claim_index_o      (head_claim_index),
+      .claim_replay_o     (head_replay),
+      .claim_read_o       (head_read)
+  );
+
+  // ===========================================================================
+  // Store-set prediction
+  // ===========================================================================
+  tnl_lq_pred #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES),
+      .LOAD_PIPES(LOAD_PIPES)
+  ) u_pred (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .valid_i   (valid_q),
+      .kill_i    (kill_now),
+      .alloc_i   (allocated),
+      .wrap_i    (wrap_q),
+      .sq_i      (sq_q),
+      .sq_head_i (sq_head_i),
+      .mdp_pred_i(mdp_pred_i),
+      .sta_done_i(sta_done_o),
+      .pred_lq_i (pred_lq_i),
+      .pred_o    (pred_o)
+  );
 
   // Only the index is compared, because the store is live in the SQ
   logic unused_std_wrap;
@@ -636,6 +856,10 @@ module tnl_lq
   `TNL_ASSERT(
       a_flush_request_load,
       flush_request_o.valid |-> (valid_q[flush_index] && rob_q[flush_index] == flush_request_o.rob && state_q[flush_index] != ENTRY_IDLE))
+  `TNL_ASSERT(
+      a_load_load_marked,
+      (flush_request_o.valid && flush_request_o.cause == FLUSH_LOAD_LOAD) |-> (mark[flush_index] && done[flush_index]))
+  `TNL_ASSERT(a_head_op_at_head, head_op_o.valid |-> head_op_o.lq == lq_head_i)
 
   for (genvar slot = 0; slot < DISPATCH_WIDTH; slot++) begin : g_alloc_checks
     `TNL_ASSERT(a_alloc_free_entry,

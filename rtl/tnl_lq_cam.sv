@@ -20,6 +20,7 @@ module tnl_lq_cam
     input logic      [LQ_ENTRIES-1:0]      valid_i,
     input logic      [LQ_ENTRIES-1:0]      kill_i,
     input rob_tag_t  [LQ_ENTRIES-1:0]      rob_i,
+    input logic      [LQ_ENTRIES-1:0]      wrap_i,
     input mem_part_t [LQ_ENTRIES-1:0][1:0] part_i,
     input logic      [LQ_ENTRIES-1:0]      in_pipe_i,
     input logic      [LQ_ENTRIES-1:0]      done_i,
@@ -34,7 +35,8 @@ module tnl_lq_cam
     input  sta_update_t                        sta_i,
     output sta_search_done_t                   sta_done_o,
     output flush_request_t                     flush_request_o,
-    output logic             [LQ_PTR_BITS-1:0] flush_index_o
+    output logic             [LQ_PTR_BITS-1:0] flush_index_o,
+    output mdp_train_t                         train_o
 );
 
   function automatic logic part_overlap(mem_part_t a, mem_part_t b);
@@ -107,7 +109,9 @@ module tnl_lq_cam
   logic                               pick_valid;
   rob_tag_t                           pick_rob;
   logic             [LQ_PTR_BITS-1:0] pick_index;
+  logic                               pick_wrap;
   flush_request_t                     flush_request_q;
+  mdp_train_t                         train_q;
   logic             [LQ_PTR_BITS-1:0] flush_index_q;
   sta_search_done_t                   sta_done_q;
 
@@ -127,6 +131,7 @@ module tnl_lq_cam
     pick_valid = entry_found;
     pick_rob   = rob_i[entry_index];
     pick_index = entry_index;
+    pick_wrap  = wrap_i[entry_index];
     for (int unsigned pipe = 0; pipe < LOAD_PIPES; pipe++) begin
       if (store_search_q && probe_i[pipe].valid && store_overlap(
               store_part0_q, store_part1_q, probe_i[pipe].addr
@@ -140,6 +145,7 @@ module tnl_lq_cam
         pick_valid = 1'b1;
         pick_rob   = probe_i[pipe].rob;
         pick_index = probe_i[pipe].lq.idx[LQ_PTR_BITS-1:0];
+        pick_wrap  = probe_i[pipe].lq.wrap;
       end
     end
     pick_valid = pick_valid && store_alive;
@@ -160,6 +166,7 @@ module tnl_lq_cam
       flush_request_q <= '0;
       flush_index_q   <= '0;
       sta_done_q      <= '0;
+      train_q         <= '0;
     end else begin
       hit_q                 <= hit_d;
       store_valid_q         <= sta_i.valid && !killed(flush_i, sta_i.rob);
@@ -174,6 +181,9 @@ module tnl_lq_cam
       flush_index_q         <= pick_index;
       sta_done_q.valid      <= store_alive;
       sta_done_q.sq         <= store_sq_q;
+      train_q.valid         <= pick_valid;
+      train_q.lq            <= '{wrap: pick_wrap, idx: LQ_IDX_BITS'(pick_index)};
+      train_q.sq            <= store_sq_q;
     end
   end
 
@@ -187,6 +197,7 @@ module tnl_lq_cam
   assign flush_request_o = flush_request_q;
   assign flush_index_o = flush_index_q;
   assign sta_done_o = sta_done_q;
+  assign train_o = train_q;
 
   // ===========================================================================
   // Assertions

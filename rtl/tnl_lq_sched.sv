@@ -20,6 +20,12 @@ module tnl_lq_sched
     input logic [ LQ_ENTRIES-1:0] kill_i,
     input logic [LQ_PTR_BITS-1:0] head_i,
 
+    // Woken this cycle by an MSHR release, selected without the ready register
+    input logic [LQ_ENTRIES-1:0] urgent_i,
+
+    // Pipe slot kept free for a head result
+    input logic [LOAD_PIPES-1:0] hold_i,
+
     // Claimed entry needs a second pass next cycle
     input logic [LOAD_PIPES-1:0] claim_split_i,
 
@@ -42,8 +48,10 @@ module tnl_lq_sched
   logic [LOAD_PIPES-1:0][LQ_PTR_BITS-1:0] claim_index_q;
 
   // An entry picked last cycle still looks ready in ready_q, because its
-  // state changed only at the end of the select cycle.
-  assign eligible = ready_q & valid_i & ~kill_i & ~selected_q;
+  // state changed only at the end of the select cycle. A load refused for a
+  // full MSHR file skips the ready register, so that its replay reaches S3
+  // one cycle sooner after the release warning.
+  assign eligible = (ready_q | urgent_i) & valid_i & ~kill_i & ~selected_q;
 
   // ===========================================================================
   // Oldest ready entry per pipe
@@ -69,7 +77,7 @@ module tnl_lq_sched
     );
 
     // The slot after a two-pass replay belongs to its second pass
-    assign select_o[pipe]       = found[pipe] && !(claim_q[pipe] && claim_split_i[pipe]);
+    assign select_o[pipe] = found[pipe] && !hold_i[pipe] && !(claim_q[pipe] && claim_split_i[pipe]);
     assign select_index_o[pipe] = found_index[pipe];
   end
 

@@ -1,0 +1,193 @@
+// =============================================================================
+// tnl_lq_head.sv : ROB-head ops, barriers and head result slot
+// =============================================================================
+
+`include "tnl_assert.svh"
+
+module tnl_lq_head
+  import tnl_pkg::*;
+#(
+    parameter  int unsigned LQ_ENTRIES  = DEF_LQ_ENTRIES,
+    parameter  int unsigned LOAD_PIPES  = DEF_LOAD_PIPES,
+    localparam int unsigned LQ_PTR_BITS = $clog2(LQ_ENTRIES)
+) (
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input rob_tag_t                   commit_ptr_i,
+    input logic     [LQ_PTR_BITS-1:0] head_i,
+
+    // Entries
+    input logic      [LQ_ENTRIES-1:0]                valid_i,
+    input logic      [LQ_ENTRIES-1:0]                kill_i,
+    input logic      [LQ_ENTRIES-1:0]                at_head_i,
+    input logic      [LQ_ENTRIES-1:0]                barrier_i,
+    input logic      [LQ_ENTRIES-1:0]                wrap_i,
+    input rob_tag_t  [LQ_ENTRIES-1:0]                rob_i,
+    input uop_type_e [LQ_ENTRIES-1:0]                uop_type_i,
+    input amo_op_e   [LQ_ENTRIES-1:0]                amo_op_i,
+    input logic      [LQ_ENTRIES-1:0]                aq_i,
+    input logic      [LQ_ENTRIES-1:0]                rl_i,
+    input logic      [LQ_ENTRIES-1:0][          3:0] fence_pred_i,
+    input logic      [LQ_ENTRIES-1:0][          3:0] fence_succ_i,
+    input logic      [LQ_ENTRIES-1:0]                io_i,
+    input logic      [LQ_ENTRIES-1:0][     XLEN-1:0] vaddr_i,
+    input mem_size_e [LQ_ENTRIES-1:0]                size_i,
+    input logic      [LQ_ENTRIES-1:0]                sign_i,
+    input logic      [LQ_ENTRIES-1:0]                fp_i,
+    input logic      [LQ_ENTRIES-1:0][PREG_BITS-1:0] dest_i,
+    input sq_tag_t   [LQ_ENTRIES-1:0]                sq_i,
+    input mem_part_t [LQ_ENTRIES-1:0]                part_i,
+
+    // To tnl_amo and tnl_io
+    output head_op_t    head_op_o,
+    output lq_barrier_t barrier_o,
+
+    // Results from tnl_amo and tnl_io
+    input  head_result_t head_result_i,
+    output logic         head_result_ready_o,
+    input  head_result_t io_result_i,
+    output logic         io_result_ready_o,
+
+    // Pipe 0 slot
+    input  logic                         sched_claim_i,
+    input  logic                         sched_split_i,
+    output logic       [ LOAD_PIPES-1:0] hold_o,
+    output logic                         claim_o,
+    output logic       [LQ_PTR_BITS-1:0] claim_index_o,
+    output lq_replay_t                   claim_replay_o,
+    output logic                         claim_read_o
+);
+
+  // ===========================================================================
+  // Head op
+  // ===========================================================================
+  logic [LQ_PTR_BITS-1:0] head;
+
+  assign head = head_i;
+
+  always_comb begin
+    head_op_o = '0;
+    head_op_o.valid      = valid_i[head] && !kill_i[head] && at_head_i[head]
+                        && rob_i[head] == commit_ptr_i;
+    head_op_o.lq = '{wrap: wrap_i[head], idx: LQ_IDX_BITS'(head)};
+    head_op_o.rob = rob_i[head];
+    head_op_o.uop_type = uop_type_i[head];
+    head_op_o.amo_op = amo_op_i[head];
+    head_op_o.aq = aq_i[head];
+    head_op_o.rl = rl_i[head];
+    head_op_o.fence_pred = fence_pred_i[head];
+    head_op_o.fence_succ = fence_succ_i[head];
+    head_op_o.io = io_i[head];
+    head_op_o.vaddr = vaddr_i[head];
+    head_op_o.word = part_i[head].word;
+    head_op_o.mask = part_i[head].mask;
+    head_op_o.size = size_i[head];
+    head_op_o.sign = sign_i[head];
+    head_op_o.fp = fp_i[head];
+    head_op_o.dest = dest_i[head];
+    head_op_o.sq = sq_i[head];
+  end
+
+  // ===========================================================================
+  // Oldest barrier, registered
+  // ===========================================================================
+  // The register delays both the rise and the fall by a cycle. A new barrier
+  // is younger than every load already in the pipes, and a load issues at
+  // least two cycles after its dispatch, so the rise is never late for S1.
+  logic                          barrier_found;
+  logic        [LQ_PTR_BITS-1:0] barrier_index;
+  lq_barrier_t                   barrier_q;
+
+  tnl_lq_oldest #(
+      .ENTRIES(LQ_ENTRIES)
+  ) u_barrier (
+      .request_i(barrier_i & valid_i & ~kill_i),
+      .head_i   (head_i),
+      .valid_o  (barrier_found),
+      .index_o  (barrier_index)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      barrier_q <= '0;
+    end else begin
+      barrier_q.valid <= barrier_found;
+      barrier_q.lq    <= '{wrap: wrap_i[barrier_index], idx: LQ_IDX_BITS'(barrier_index)};
+    end
+  end
+
+  assign barrier_o = barrier_q;
+
+  // ===========================================================================
+  // Head result slot on pipe 0
+  // ===========================================================================
+  // While a result waits, pipe 0 selects no replay, so the slot is free within
+  // three cycles: one for a claim already made, one for its second pass.
+  logic                           split_q;
+  logic                           waiting;
+  head_result_t                   chosen;
+  logic         [LQ_PTR_BITS-1:0] index;
+
+  assign waiting = head_result_i.valid || io_result_i.valid;
+  assign chosen  = head_result_i.valid ? head_result_i : io_result_i;
+  assign index   = chosen.lq.idx[LQ_PTR_BITS-1:0];
+
+  always_comb begin
+    hold_o    = '0;
+    hold_o[0] = waiting;
+  end
+
+  assign claim_o             = waiting && !sched_claim_i && !split_q;
+  assign head_result_ready_o = claim_o && head_result_i.valid;
+  assign io_result_ready_o   = claim_o && !head_result_i.valid;
+  assign claim_index_o       = index;
+  assign claim_read_o        = claim_o && !chosen.exc && uop_type_i[index] inside {UOP_AMO, UOP_LR};
+
+  always_comb begin
+    claim_replay_o       = '0;
+    claim_replay_o.valid = claim_o && valid_i[index] && !kill_i[index];
+    claim_replay_o.lq    = chosen.lq;
+    claim_replay_o.sq    = sq_i[index];
+    claim_replay_o.rob   = chosen.rob;
+    claim_replay_o.dest  = chosen.dest;
+    claim_replay_o.vaddr = vaddr_i[index];
+    claim_replay_o.size  = size_i[index];
+    claim_replay_o.sign  = sign_i[index];
+    claim_replay_o.fp    = fp_i[index];
+    claim_replay_o.exc   = chosen.exc;
+    claim_replay_o.cause = chosen.cause;
+    claim_replay_o.tval  = chosen.tval;
+    claim_replay_o.done  = 1'b1;
+    claim_replay_o.wb    = chosen.wb;
+    claim_replay_o.data  = chosen.data;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      split_q <= 1'b0;
+    end else begin
+      split_q <= sched_claim_i && sched_split_i;
+    end
+  end
+
+  logic unused_chosen_valid;
+  assign unused_chosen_valid = chosen.valid;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `TNL_ASSERT(a_claim_free_slot, claim_o |-> !sched_claim_i)
+  `TNL_ASSERT(
+      a_result_for_head_op,
+      head_result_i.valid |-> (head_op_o.valid && head_result_i.lq == head_op_o.lq || kill_i[head_result_i.lq.idx[LQ_PTR_BITS-1:0]]))
+  `TNL_ASSERT(
+      a_io_result_for_head_op,
+      io_result_i.valid |-> (head_op_o.valid && io_result_i.lq == head_op_o.lq || kill_i[io_result_i.lq.idx[LQ_PTR_BITS-1:0]]))
+  `TNL_ASSERT(a_one_result, !(head_result_i.valid && io_result_i.valid))
+  `TNL_ASSERT_HANDSHAKE(a_head_result_held,
+                        head_result_i.valid && !kill_i[head_result_i.lq.idx[LQ_PTR_BITS-1:0]],
+                        head_result_ready_o, head_result_i)
+  `TNL_ASSERT(a_claim_bound, ($past(waiting && !claim_o, 2) && $past(waiting && !claim_o)
+                             && waiting) |-> claim_o)
+
+endmodule
