@@ -31,7 +31,8 @@ $(eval $(call alloc_build,128,96))
 # -----------------------------------------------------------------------------
 # Unit: load queue
 # -----------------------------------------------------------------------------
-LQ_SRC := $(PKG) rtl/tnl_lq_oldest.sv rtl/tnl_lq_sched.sv rtl/tnl_lq_cam.sv rtl/tnl_lq.sv \
+LQ_SRC := $(PKG) rtl/tnl_lq_oldest.sv rtl/tnl_lq_sched.sv rtl/tnl_lq_cam.sv rtl/tnl_lq_order.sv \
+          rtl/tnl_lq_head.sv rtl/tnl_lq_pred.sv rtl/tnl_lq.sv \
           dv/unit/lq/tb_lq.sv
 define lq_build
 BUILDS += lq_$(1)_$(2)_$(3)
@@ -45,6 +46,7 @@ endef
 $(eval $(call lq_build,16,12,1))
 $(eval $(call lq_build,64,48,2))
 $(eval $(call lq_build,128,96,3))
+$(eval $(call lq_build,48,20,2))
 
 # -----------------------------------------------------------------------------
 # Unit: pipe and DTLB

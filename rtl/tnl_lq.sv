@@ -399,6 +399,7 @@ module tnl_lq
       claim_lost[pipe] = !valid_q[index] || kill_now[index];
       claim_split[pipe] = claim[pipe] && two_pass(vaddr_q[index][2:0], size_q[index]);
 
+      replay_d[pipe] = '0;
       replay_d[pipe].valid = claim[pipe] && !claim_lost[pipe];
       replay_d[pipe].lq = '{wrap: wrap_q[index], idx: LQ_IDX_BITS'(index)};
       replay_d[pipe].sq = sq_q[index];
@@ -841,16 +842,8 @@ module tnl_lq
     end
   end
 
-  logic [LQ_ENTRIES-1:0] is_load;
-
-  always_comb begin
-    for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
-      is_load[i] = uop_type_q[i] == UOP_LOAD;
-    end
-  end
-
   `TNL_ASSERT(a_freed_once, (retired & ~valid_q) == '0)
-  `TNL_ASSERT(a_retire_done, (retired & is_load & ~done) == '0)
+  `TNL_ASSERT(a_retire_done, (retired & ~done) == '0)
   // the head moves one cycle before its entries are cleared
   `TNL_ASSERT(a_valid_in_window, (valid_q & ~in_window) == '0)
   `TNL_ASSERT(
@@ -869,7 +862,7 @@ module tnl_lq
   for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_pipe_checks
     `TNL_ASSERT(a_claim_then_replay,
                 claim[pipe] |=> (replay_o[pipe].valid || $past(claim_lost[pipe])))
-    `TNL_ASSERT(a_replay_after_claim, replay_o[pipe].valid |-> $past(claim[pipe]))
+    `TNL_ASSERT(a_replay_after_claim, replay_o[pipe].valid |-> $past(replay_claim_o[pipe]))
     `TNL_ASSERT(a_replay_valid_entry,
                 replay_o[pipe].valid |-> valid_q[replay_o[pipe].lq.idx[LQ_PTR_BITS-1:0]])
     `TNL_ASSERT(a_select_waiting_entry,

@@ -184,9 +184,15 @@ module tnl_lq_head
       a_io_result_for_head_op,
       io_result_i.valid |-> (head_op_o.valid && io_result_i.lq == head_op_o.lq || kill_i[io_result_i.lq.idx[LQ_PTR_BITS-1:0]]))
   `TNL_ASSERT(a_one_result, !(head_result_i.valid && io_result_i.valid))
-  `TNL_ASSERT_HANDSHAKE(a_head_result_held,
-                        head_result_i.valid && !kill_i[head_result_i.lq.idx[LQ_PTR_BITS-1:0]],
-                        head_result_ready_o, head_result_i)
+  // A result is held until taken, unless its op is killed
+  `TNL_ASSERT(a_head_result_held,
+              (head_result_i.valid && !head_result_ready_o) |=> ((head_result_i.valid && $stable
+              (head_result_i)) || !valid_i[$past(head_result_i.lq.idx[LQ_PTR_BITS-1:0])
+              ] || kill_i[$past(head_result_i.lq.idx[LQ_PTR_BITS-1:0])]))
+  `TNL_ASSERT(a_io_result_held,
+              (io_result_i.valid && !io_result_ready_o) |=> ((io_result_i.valid && $stable
+              (io_result_i)) || !valid_i[$past(io_result_i.lq.idx[LQ_PTR_BITS-1:0])
+              ] || kill_i[$past(io_result_i.lq.idx[LQ_PTR_BITS-1:0])]))
   `TNL_ASSERT(a_claim_bound, ($past(waiting && !claim_o, 2) && $past(waiting && !claim_o)
                              && waiting) |-> claim_o)
 

@@ -198,8 +198,10 @@ module tnl_lq_order
   // ===========================================================================
   // Flush choice: older ROB index first, the other one kept
   // ===========================================================================
-  // The kept request is younger than the one sent, so the flush the core makes
-  // for the winner normally removes it before it is sent.
+  // The choice uses registered requests only, so the flush input reaches the
+  // kept request but never the output in the same cycle. The kept request is
+  // younger than the one sent, so the flush the core makes for the winner
+  // normally removes it before it is sent.
   candidate_t order;
   candidate_t load_load;
   candidate_t pending;
@@ -217,19 +219,17 @@ module tnl_lq_order
     };
     load_load = load_load_q;
     pending = pending_q;
-    order.valid = order.valid && !killed(flush_i, order.rob);
-    load_load.valid = load_load.valid && !killed(flush_i, load_load.rob);
-    pending.valid = pending.valid && !killed(flush_i, pending.rob);
 
-    // Of the two that lose, only the older is kept
-    if (pending.valid && (!order.valid || rob_older(
-            pending.rob, order.rob
-        )) && (!load_load.valid || rob_older(
-            pending.rob, load_load.rob
+    // On equal ROB indices the kept request goes first, then the ordering flush.
+    // Of the two that lose, only the older is kept.
+    if (pending.valid && !(order.valid && rob_older(
+            order.rob, pending.rob
+        )) && !(load_load.valid && rob_older(
+            load_load.rob, pending.rob
         ))) begin
       winner = pending;
       loser  = older_of(order, load_load);
-    end else if (order.valid && (!load_load.valid || rob_older(order.rob, load_load.rob))) begin
+    end else if (order.valid && !(load_load.valid && rob_older(load_load.rob, order.rob))) begin
       winner = order;
       loser  = older_of(load_load, pending);
     end else begin
@@ -237,6 +237,7 @@ module tnl_lq_order
       loser  = older_of(order, pending);
     end
     pending_d = loser;
+    pending_d.valid = loser.valid && !killed(flush_i, loser.rob);
   end
 
   // ===========================================================================
@@ -271,7 +272,7 @@ module tnl_lq_order
   // Assertions
   // ===========================================================================
   `TNL_ASSERT(a_hit_marked, (hit_q & ~mark_q & valid_i) == '0)
-  `TNL_ASSERT(a_kept_younger, (winner.valid && loser.valid) |-> rob_older(winner.rob, loser.rob))
+  `TNL_ASSERT(a_kept_younger, (winner.valid && loser.valid) |-> !rob_older(loser.rob, winner.rob))
   `TNL_ASSERT(a_load_load_done,
               (load_load_q.valid && valid_i[load_load_q.index]) |-> done_i[load_load_q.index])
 

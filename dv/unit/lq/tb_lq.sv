@@ -51,6 +51,16 @@ module tb_lq;
   mshr_wake_t                            mshr_wake;
   logic                                  mshr_release;
   line_event_t                           line_event;
+  mdp_pred_t        [DISPATCH_WIDTH-1:0] mdp_pred;
+  lq_tag_t          [    LOAD_PIPES-1:0] pred_lq;
+  store_pred_t      [    LOAD_PIPES-1:0] pred;
+  mdp_train_t                            mdp_train;
+  head_op_t                              head_op;
+  lq_barrier_t                           barrier;
+  head_result_t                          head_result;
+  logic                                  head_result_ready;
+  head_result_t                          io_result;
+  logic                                  io_result_ready;
 
   tnl_lq #(
       .LQ_ENTRIES(LQ_ENTRIES),
@@ -79,7 +89,17 @@ module tb_lq;
       .walk_slot_free_i(walk_slot_free),
       .mshr_wake_i     (mshr_wake),
       .mshr_release_i  (mshr_release),
-      .line_event_i    (line_event)
+      .line_event_i    (line_event),
+      .mdp_pred_i         (mdp_pred),
+      .pred_lq_i          (pred_lq),
+      .pred_o             (pred),
+      .mdp_train_o        (mdp_train),
+      .head_op_o          (head_op),
+      .barrier_o          (barrier),
+      .head_result_i      (head_result),
+      .head_result_ready_o(head_result_ready),
+      .io_result_i        (io_result),
+      .io_result_ready_o  (io_result_ready)
   );
 
   initial clk = 1'b0;
@@ -113,6 +133,20 @@ module tb_lq;
     logic [63:0]               vaddr;
     mem_size_e                 size;
     logic [PREG_BITS-1:0]      dest;
+    bit                        sign;
+    bit                        fp;
+    int                        born;
+    uop_type_e                 uop;
+    amo_op_e                   amo_op;
+    bit                        aq;
+    bit                        rl;
+    logic [3:0]                fence_pred;
+    logic [3:0]                fence_succ;
+    bit                        io;
+    bit                        barrier;
+    bit                        mark;
+    bit                        pred_valid;
+    longint                    pred_pos;
   } entry_t;
 
   typedef struct {
@@ -157,6 +191,7 @@ module tb_lq;
     mem_part_t part0;
     mem_part_t part1;
     longint    oldest;     // smallest violating sequence number, -1 if none
+    longint    oldest_pos;
   } search_t;
 
   entry_t       ent             [LQ_ENTRIES];
@@ -200,6 +235,81 @@ module tb_lq;
   int           no_alloc_until;
   bit           draining;
 
+  typedef struct {
+    bit     valid;
+    longint pos;
+  } barrier_ref_t;
+
+  typedef struct {
+    bit           valid;
+    flush_cause_e cause;
+    longint       seq;
+  } flush_ref_t;
+
+  typedef struct {
+    bit        valid;
+    int        index;
+    longint    uid;
+    longint    sq_pos;
+  } pred_slot_t;
+
+  // Head op agent standing in for tnl_amo and tnl_io
+  typedef struct {
+    bit           busy;
+    bit           presenting;
+    int           delay;
+    int           waited;
+    int           index;
+    longint       uid;
+    longint       seq;
+    bit           io;
+    head_result_t result;
+  } agent_t;
+
+  barrier_ref_t barrier_now;
+  barrier_ref_t barrier_next;
+  agent_t       agent;
+  bit           accepted_now;
+  int           accepted_index;
+  longint       accepted_uid;
+  head_result_t accepted_result;
+  bit           done_due;
+  int           done_due_index;
+  longint       done_due_uid;
+  head_result_t done_due_result;
+  bit           head_read_next;
+  int           head_read_index;
+  longint       head_read_uid;
+  bit           head_read_now;
+  int           head_read_now_index;
+  longint       head_read_now_uid;
+  longint       ll_hits          [$];
+  flush_ref_t   ll_ring          [RING];
+  flush_ref_t   pending_flush;
+  pred_slot_t   pred_ring        [RING] [DISPATCH_WIDTH];
+  bit           lookup_valid     [LOAD_PIPES];
+
+  int           count_head       [8];
+  int           count_io_head;
+  int           count_done;
+  int           count_barrier_kind [string];
+  int           barrier_stops;
+  int           barrier_wakes;
+  int           marks_lq;
+  int           marks_s2;
+  int           marks_s3;
+  int           ll_flushes;
+  int           ll_head_hits;
+  int           choice_both;
+  int           choice_pending;
+  int           preds_set;
+  int           preds_answered;
+  int           preds_bypassed;
+  int           preds_resolved;
+  int           preds_left;
+  int           trains;
+  int           full_replays;
+
   // ===========================================================================
   // Helpers
   // ===========================================================================
@@ -229,6 +339,20 @@ module tb_lq;
     e.vaddr       = '0;
     e.size        = SIZE_1;
     e.dest        = '0;
+    e.sign        = 1'b0;
+    e.fp          = 1'b0;
+    e.born        = 0;
+    e.uop         = UOP_LOAD;
+    e.amo_op      = AMO_SWAP;
+    e.aq          = 1'b0;
+    e.rl          = 1'b0;
+    e.fence_pred  = '0;
+    e.fence_succ  = '0;
+    e.io          = 1'b0;
+    e.barrier     = 1'b0;
+    e.mark        = 1'b0;
+    e.pred_valid  = 1'b0;
+    e.pred_pos    = 0;
     return e;
   endfunction
 
@@ -317,6 +441,10 @@ module tb_lq;
     mshr_wake      = '0;
     mshr_release   = 1'b0;
     line_event     = '0;
+    mdp_pred       = '0;
+    pred_lq        = '0;
+    head_result    = '0;
+    io_result      = '0;
   endtask
 
   task automatic model_clear();
@@ -346,6 +474,18 @@ module tb_lq;
       end
     end
     foreach (claim_prev[p]) claim_prev[p] = 1'b0;
+    foreach (ll_ring[r]) ll_ring[r] = '{valid: 1'b0, cause: FLUSH_ORDER, seq: 0};
+    foreach (pred_ring[r, k]) pred_ring[r][k] = '{default: '0};
+    ll_hits.delete();
+    barrier_now    = '{default: '0};
+    barrier_next   = '{default: '0};
+    agent          = '{default: '0};
+    accepted_now   = 1'b0;
+    done_due       = 1'b0;
+    head_read_next = 1'b0;
+    head_read_now  = 1'b0;
+    pending_flush  = '{valid: 1'b0, cause: FLUSH_ORDER, seq: 0};
+    flush_loser    = '{valid: 1'b0, cause: FLUSH_ORDER, seq: 0};
     lq_head_pos    = 0;
     recent_miss_line = '0;
     lq_tail_pos    = 0;
@@ -372,6 +512,9 @@ module tb_lq;
     bit           first_waits;
     int           passes;
     wait_reason_e reasons     [10];
+    bit           head_type;
+    bit           blocked;
+    bit           head_exc;
     reasons = '{
         WAIT_RETRY,
         WAIT_STORE_DATA,
@@ -384,8 +527,12 @@ module tb_lq;
         WAIT_HEAD,
         WAIT_BARRIER
     };
+    head_type = ent[index].uop inside {UOP_AMO, UOP_LR, UOP_SC};
+    blocked = ent[index].uop == UOP_LOAD && barrier_blocks(index, barrier_now);
+    head_exc = head_type && ($urandom % 10 == 0);
     split = split_of(ent[index].vaddr, ent[index].size) && !fault;
     passes = split ? 2 : 1;
+    if (blocked) barrier_stops++;
 
     upd_ring[ring(start+1)][pipe].valid = 1'b1;
     upd_ring[ring(start+1)][pipe].seq = ent[index].uid;
@@ -395,6 +542,8 @@ module tb_lq;
     upd_ring[ring(start+1)][pipe].upd.dest = ent[index].dest;
     upd_ring[ring(start+1)][pipe].upd.vaddr = ent[index].vaddr;
     upd_ring[ring(start+1)][pipe].upd.size = ent[index].size;
+    upd_ring[ring(start+1)][pipe].upd.sign = ent[index].sign;
+    upd_ring[ring(start+1)][pipe].upd.fp = ent[index].fp;
     if (split) busy_ring[ring(start+1)][pipe] = 1'b1;
 
     finish = draining || fault || ($urandom % 3 == 0);
@@ -453,7 +602,30 @@ module tb_lq;
         endcase
         if (part == 0) first_waits = 1'b1;
       end
-      if (!fault) begin
+      // a WAIT_HEAD load is an aligned I/O load
+      if (outcome.wait_reason == WAIT_HEAD && split) outcome.wait_reason = WAIT_RETRY;
+      outcome.io = outcome.wait_reason == WAIT_HEAD;
+
+      // AMO, LR and SC resolve their address and wait for the head
+      if (!fault && head_type) begin
+        outcome.completed   = head_exc;
+        outcome.exc         = head_exc;
+        outcome.cause       = head_exc ? EXC_STORE_MISALIGNED : EXC_LOAD_ACCESS;
+        outcome.wait_reason = head_exc ? WAIT_NONE : WAIT_HEAD;
+        outcome.wait_id     = '0;
+        outcome.io          = 1'b0;
+      end else if (!fault && blocked && part == passes - 1) begin
+        outcome.completed   = 1'b0;
+        outcome.exc         = 1'b0;
+        outcome.wait_reason = WAIT_BARRIER;
+        outcome.wait_id     = '0;
+        outcome.io          = 1'b0;
+      end else if (!fault && blocked && outcome.completed) begin
+        outcome.completed = 1'b0;
+        outcome.exc       = 1'b0;
+      end
+
+      if (!fault && !head_type) begin
         longint span;
         span = ent[index].sq_bound - sq_head_pos;
         outcome.read_memory = 1'($urandom % 2);
@@ -473,11 +645,17 @@ module tb_lq;
   // Checks on the outputs at the start of a cycle
   // ===========================================================================
   task automatic check_replays();
+    check_done_replay();
     for (int p = 0; p < LOAD_PIPES; p++) begin
-      if (replay[p].valid) begin
+      if (replay[p].valid && replay[p].done) begin
+        if (p != 0) fail($sformatf("head result on pipe %0d", p));
+        if (!claim_prev[p]) fail("head result without a claim");
+        if (busy_ring[ring(cycle)][p]) fail("head result meets a second pass");
+      end else if (replay[p].valid) begin
         int i;
         i = int'(replay[p].lq.idx);
         replays++;
+        if (ent[i].reason == WAIT_MSHR_FULL) full_replays++;
         if (!claim_prev[p]) fail($sformatf("replay on pipe %0d without a claim", p));
         if (busy_ring[ring(cycle)][p]) fail($sformatf("replay on pipe %0d meets a second pass", p));
         if (i >= LQ_ENTRIES || !ent[i].valid) begin
@@ -520,11 +698,14 @@ module tb_lq;
         ent[i].part_valid  = '{0, 0};
         ent[i].fwd_valid   = 1'b0;
         ent[i].read_memory = 1'b0;
+        ent[i].mark        = 1'b0;
         schedule_access(p, i, cycle, ent[i].error);
         ent[i].error = 1'b0;
       end
     end
   endtask
+
+  flush_ref_t flush_loser;
 
   task automatic check_search();
     search_t expect_now;
@@ -535,37 +716,9 @@ module tb_lq;
     end else if (sta_done.valid && sta_done.sq != sq_of(expect_now.store_pos)) begin
       fail("sta_done tag");
     end
-    if (flush_request.valid != (expect_now.valid && expect_now.oldest >= 0)) begin
-      fail($sformatf(
-           "flush_request valid %0d expected oldest %0d",
-           flush_request.valid,
-           expect_now.valid ? expect_now.oldest : -2
-           ));
-    end else if (flush_request.valid) begin
-      violations_seen++;
-      if (flush_request.rob != rob_of(
-              expect_now.oldest
-          ) || flush_request.cause != FLUSH_ORDER) begin
-        fail($sformatf(
-             "flush_request rob %0d expected seq %0d", flush_request.rob.idx, expect_now.oldest));
-        if (trace_index == -2) begin
-          $display("  store pos %0d seq %0d", expect_now.store_pos, expect_now.store_seq);
-          foreach (ent[i])
-          $display(
-              "  entry %0d valid %0d seq %0d state %0d parts %0d%0d fwd %0d/%0d mem %0d",
-              i,
-              ent[i].valid,
-              ent[i].seq,
-              ent[i].state,
-              ent[i].part_valid[0],
-              ent[i].part_valid[1],
-              ent[i].fwd_valid,
-              ent[i].fwd_oldest,
-              ent[i].read_memory
-          );
-        end
-      end
-    end
+    if (expect_now.valid && expect_now.oldest >= 0) violations_seen++;
+    check_train(expect_now);
+    check_flush_choice(expect_now, flush_loser);
     if (expect_now.valid) searches_done++;
   endtask
 
@@ -611,17 +764,19 @@ module tb_lq;
               ) || overlap(
                   s.part1, ent[i].part_valid[k], ent[i].part_word[k], ent[i].part_mask[k]
               )) begin
-            if (s.oldest < 0 || ent[i].seq < s.oldest) s.oldest = ent[i].seq;
+            if (s.oldest < 0 || ent[i].seq < s.oldest) begin
+              s.oldest     = ent[i].seq;
+              s.oldest_pos = ent[i].pos;
+            end
           end
         end
       end
-      s.oldest = probe_hits(s, s.oldest, flush_seq, flushing);
+      probe_hits(s, flush_seq, flushing);
     end
     pending_search = s;
   endtask
 
-  function automatic longint probe_hits(search_t s, longint oldest, longint flush_seq,
-                                        bit flushing);
+  task automatic probe_hits(inout search_t s, input longint flush_seq, input bit flushing);
     for (int p = 0; p < LOAD_PIPES; p++) begin
       longint seq;
       if (!probe[p].valid) continue;
@@ -633,11 +788,13 @@ module tb_lq;
           ) || overlap(
               s.part1, 1'b1, probe[p].addr.word, probe[p].addr.mask
           )) begin
-        if (oldest < 0 || seq < oldest) oldest = seq;
+        if (s.oldest < 0 || seq < s.oldest) begin
+          s.oldest     = seq;
+          s.oldest_pos = ent[probe[p].lq.idx].pos;
+        end
       end
     end
-    return oldest;
-  endfunction
+  endtask
 
   task automatic search_second(longint flush_seq, bit flushing);
     search_t s;
@@ -647,7 +804,7 @@ module tb_lq;
     if (s.searches) begin
       // killing is by age, so a killed oldest load takes every younger one
       if (flushing && s.oldest >= flush_seq) s.oldest = -1;
-      s.oldest = probe_hits(s, s.oldest, flush_seq, flushing);
+      probe_hits(s, flush_seq, flushing);
     end
     expect_ring[ring(cycle+1)] = s;
   endtask
@@ -686,6 +843,11 @@ module tb_lq;
       mshr_wake.line  = ($urandom % 2 == 0) ? recent_miss_line : LINE_ADDR_BITS'({$urandom, $urandom});
     end
     mshr_release = ($urandom % 9 == 0);
+    if ($urandom % 5 == 0) begin
+      line_event.valid = 1'b1;
+      line_event.kind  = ($urandom % 4 == 0) ? LINE_EVENT_DOWNGRADE : LINE_EVENT_INVAL;
+      line_event.line  = LINE_ADDR_BITS'(BASE[43:6]) + LINE_ADDR_BITS'($urandom % 3);
+    end
 
     // Store address
     if ($urandom % 3 == 0) random_store_address();
@@ -703,7 +865,7 @@ module tb_lq;
     pos = sq_head_pos + longint'($urandom % span);
     if (stores[pos].resolved) return;
     size = mem_size_e'($urandom % 4);
-    addr = BASE + 64'($urandom % 64);
+    addr = BASE + 64'($urandom % 128);
     mask = mask_of(addr, size);
     sta.valid = 1'b1;
     sta.sq = sq_of(pos);
@@ -732,15 +894,17 @@ module tb_lq;
         int i;
         i = int'((lq_head_pos + n) % LQ_ENTRIES);
         if (lq_head_pos + n >= lq_tail_pos) break;
-        if (ent[i].valid && ent[i].is_load && ent[i].state == S_IDLE && !ent[i].issued
+        if (ent[i].valid && ent[i].uop != UOP_FENCE && ent[i].state == S_IDLE && !ent[i].issued
+            && ent[i].born < cycle
             && !(flushing && ent[i].seq >= flush_seq) && $urandom % 2 == 0) begin
           pick = i;
           break;
         end
       end
       if (pick < 0) continue;
-      // a two-pass access needs the next slot too
-      if (split_of(ent[pick].vaddr, ent[pick].size) && replay_claim[p]) continue;
+      // a two-pass access needs the next slot too, which a head result may claim
+      if (split_of(ent[pick].vaddr, ent[pick].size)
+          && (replay_claim[p] || (p == 0 && (head_result.valid || io_result.valid)))) continue;
       ent[pick].issued = 1'b1;
       schedule_access(p, pick, cycle, 1'b0);
     end
@@ -766,11 +930,33 @@ module tb_lq;
           lq_alloc[k].lq           = lq_of(lq_tail_pos);
           lq_alloc[k].sq           = sq_of(sq_tail_pos);
           lq_alloc[k].uop.rob      = rob_of(next_seq);
-          lq_alloc[k].uop.uop_type = ($urandom % 12 == 0) ? UOP_FENCE : UOP_LOAD;
-          vaddr                    = BASE + 64'($urandom % 64);
+          lq_alloc[k].uop.uop_type = random_uop();
+          lq_alloc[k].uop.amo_op   = amo_op_e'($urandom % 9);
+          lq_alloc[k].uop.aq       = ($urandom % 3 == 0);
+          lq_alloc[k].uop.rl       = ($urandom % 3 == 0);
+          lq_alloc[k].uop.fence_pred = 4'($urandom);
+          lq_alloc[k].uop.fence_succ = 4'($urandom);
+          lq_alloc[k].uop.fence_tso  = ($urandom % 6 == 0);
+          vaddr                    = BASE + 64'($urandom % 128);
           ent[i]                   = empty_entry();
           ent[i].valid             = 1'b1;
           ent[i].is_load           = lq_alloc[k].uop.uop_type == UOP_LOAD;
+          ent[i].uop               = lq_alloc[k].uop.uop_type;
+          ent[i].amo_op            = lq_alloc[k].uop.amo_op;
+          ent[i].aq                = lq_alloc[k].uop.aq;
+          ent[i].rl                = lq_alloc[k].uop.rl;
+          ent[i].fence_pred        = lq_alloc[k].uop.fence_tso ? 4'b0011 : lq_alloc[k].uop.fence_pred;
+          ent[i].fence_succ        = lq_alloc[k].uop.fence_tso ? 4'b0011 : lq_alloc[k].uop.fence_succ;
+          ent[i].born              = cycle;
+          ent[i].sign              = 1'($urandom);
+          ent[i].fp                = 1'($urandom);
+          // successor bits {I, O, R, W}: R or I holds younger loads back
+          case (ent[i].uop)
+            UOP_FENCE: ent[i].barrier = (ent[i].fence_succ & 4'b1010) != 0;
+            UOP_AMO, UOP_LR: ent[i].barrier = ent[i].aq;
+            default: ent[i].barrier = 1'b0;
+          endcase
+          if (ent[i].barrier) count_barrier(ent[i]);
           ent[i].seq               = next_seq;
           ent[i].uid               = next_uid++;
           ent[i].pos               = lq_tail_pos;
@@ -779,6 +965,11 @@ module tb_lq;
           ent[i].vaddr             = vaddr;
           ent[i].size              = mem_size_e'($urandom % 4);
           ent[i].dest              = PREG_BITS'($urandom);
+          if (ent[i].uop inside {UOP_AMO, UOP_LR, UOP_SC}) begin
+            ent[i].size  = ($urandom % 2 == 0) ? SIZE_4 : SIZE_8;
+            ent[i].vaddr = vaddr & ~64'((1 << int'(ent[i].size)) - 1);
+          end
+          if (ent[i].uop == UOP_LOAD && $urandom % 3 == 0) schedule_pred(i, cycle);
           rob_ops.push_back('{seq: next_seq, is_store: 1'b0, pos: lq_tail_pos, born: cycle});
           lq_tail_pos++;
           next_seq++;
@@ -808,7 +999,7 @@ module tb_lq;
       if (!op.is_store) begin
         int i;
         i = int'(op.pos % LQ_ENTRIES);
-        if (ent[i].is_load && ent[i].state != S_DONE) break;
+        if (ent[i].state != S_DONE) break;
         ent[i].valid = 1'b0;
         lq_head_pos++;
       end
@@ -839,6 +1030,24 @@ module tb_lq;
       hist_mshr_line[h][m]  = mshr_wake.line;
     end
 
+    apply_marks();
+    pred_edge(flush_seq, flushing);
+
+    // head result taken into pipe 0
+    if (accepted_now && ent[accepted_index].valid && ent[accepted_index].uid == accepted_uid
+        && !killed_now(ent[accepted_index].seq, flush_seq, flushing)) begin
+      ent[accepted_index].state = S_PIPE;
+      done_due                  = 1'b1;
+      done_due_index         = accepted_index;
+      done_due_uid           = accepted_uid;
+      done_due_result        = accepted_result;
+      if (ent[accepted_index].uop inside {UOP_AMO, UOP_LR} && !accepted_result.exc) begin
+        head_read_next  = 1'b1;
+        head_read_index = accepted_index;
+        head_read_uid   = accepted_uid;
+      end
+    end
+
     // wake stored waiters
     foreach (ent[i]) begin
       bit error;
@@ -848,7 +1057,10 @@ module tb_lq;
       case (ent[i].reason)
         WAIT_STORE_DATA, WAIT_STORE_ADDR, WAIT_STORE_LEAVE:
         hit |= store_gone(ent[i].id % SQ_ENTRIES, ent[i].sq_bound);
-        WAIT_HEAD, WAIT_BARRIER: hit = ent[i].seq == commit_seq;
+        WAIT_BARRIER: begin
+          hit = !barrier_blocks(i, barrier_now);
+          if (hit) barrier_wakes++;
+        end
         WAIT_RETRY: hit = 1'b1;
         default: ;
       endcase
@@ -893,7 +1105,8 @@ module tb_lq;
         end
         ent[i].read_memory |= r.read_memory;
         if (r.completed) begin
-          ent[i].state = S_DONE;
+          ent[i].state   = S_DONE;
+          ent[i].barrier = 1'b0;
         end else if (r.wait_reason != WAIT_NONE) begin
           bit error;
           bit hit;
@@ -903,6 +1116,7 @@ module tb_lq;
           ent[i].reason    = r.wait_reason;
           ent[i].id        = int'(r.wait_id);
           ent[i].wait_part = r.part;
+          ent[i].io        = r.wait_reason == WAIT_HEAD && r.io;
           ent[i].woken     = 1'b0;
           ent[i].reported  = 1'b0;
           window           = (r.wait_reason inside {WAIT_MSHR, WAIT_MSHR_FULL}) ? 1 : 3;
@@ -949,6 +1163,15 @@ module tb_lq;
       next_seq       = flush_seq;
       no_alloc_until = cycle + 3;
     end
+
+    barrier_now         = barrier_next;
+    head_read_now       = head_read_next;
+    head_read_now_index = head_read_index;
+    head_read_now_uid   = head_read_uid;
+    head_read_next      = 1'b0;
+    pending_flush       = flush_loser;
+    if (killed_now(pending_flush.seq, flush_seq, flushing)) pending_flush.valid = 1'b0;
+    flush_loser = '{valid: 1'b0, cause: FLUSH_ORDER, seq: 0};
   endtask
 
   function automatic longint sta_pos_of(sq_tag_t tag);
@@ -1027,6 +1250,458 @@ module tb_lq;
   endtask
 
   // ===========================================================================
+  // Ops at the ROB head, barriers, load-load order and prediction
+  // ===========================================================================
+  function automatic uop_type_e random_uop();
+    int r;
+    r = $urandom % 30;
+    if (r < 2) return UOP_FENCE;
+    if (r == 2) return UOP_AMO;
+    if (r == 3) return UOP_LR;
+    if (r == 4) return UOP_SC;
+    return UOP_LOAD;
+  endfunction
+
+  task automatic count_barrier(entry_t e);
+    string kind;
+    case (e.uop)
+      UOP_AMO: kind = "amo aq";
+      UOP_LR:  kind = "lr aq";
+      default: kind = (e.fence_succ == 4'b0011 && e.fence_pred == 4'b0011) ? "fence tso or rw,rw"
+                    : e.fence_succ[1] ? "fence succ r" : "fence succ i";
+    endcase
+    if (!count_barrier_kind.exists(kind)) count_barrier_kind[kind] = 0;
+    count_barrier_kind[kind]++;
+  endtask
+
+  // A load behind the oldest barrier that is not done
+  function automatic bit barrier_blocks(int index, barrier_ref_t b);
+    return b.valid && b.pos < ent[index].pos;
+  endfunction
+
+  function automatic logic [LINE_ADDR_BITS-1:0] line_of(logic [WORD_ADDR_BITS-1:0] word);
+    return word[WORD_ADDR_BITS-1:3];
+  endfunction
+
+  function automatic bit entry_in_line(int i, logic [LINE_ADDR_BITS-1:0] line);
+    for (int k = 0; k < 2; k++) begin
+      if (ent[i].part_valid[k] && line_of(ent[i].part_word[k]) == line) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit killed_now(longint seq, longint flush_seq, bit flushing);
+    return flushing && seq >= flush_seq;
+  endfunction
+
+  // Oldest live barrier at the start of this cycle, after this cycle's kill
+  task automatic barrier_expect(longint flush_seq, bit flushing);
+    barrier_next = '{valid: 1'b0, pos: 0};
+    foreach (ent[i]) begin
+      if (!ent[i].valid || !ent[i].barrier || ent[i].born >= cycle) continue;
+      if (killed_now(ent[i].seq, flush_seq, flushing)) continue;
+      if (!barrier_next.valid || ent[i].pos < barrier_next.pos) begin
+        barrier_next = '{valid: 1'b1, pos: ent[i].pos};
+      end
+    end
+  endtask
+
+  task automatic check_barrier();
+    if (barrier.valid != barrier_now.valid) begin
+      fail($sformatf("barrier valid %0d expected %0d", barrier.valid, barrier_now.valid));
+    end else if (barrier.valid && barrier.lq != lq_of(barrier_now.pos)) begin
+      fail($sformatf("barrier names %0d expected pos %0d", barrier.lq.idx, barrier_now.pos));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Head op
+  // ---------------------------------------------------------------------------
+  task automatic check_head_op(longint flush_seq, bit flushing);
+    int     h;
+    bit     want;
+    entry_t e;
+    h = int'(lq_head_pos % LQ_ENTRIES);
+    e = ent[h];
+    want = lq_head_pos < lq_tail_pos && e.valid && e.born < cycle && e.seq == commit_seq
+          && !killed_now(e.seq, flush_seq, flushing)
+          && ((e.uop == UOP_FENCE && e.state == S_IDLE)
+              || (e.state == S_WAIT && e.reason == WAIT_HEAD));
+    if (head_op.valid != want) begin
+      fail($sformatf("head_op valid %0d expected %0d (pos %0d seq %0d commit %0d)", head_op.valid,
+                     want, lq_head_pos, e.seq, commit_seq));
+      return;
+    end
+    if (!want) return;
+    if (head_op.lq != lq_of(e.pos) || head_op.rob != rob_of(e.seq) || head_op.uop_type != e.uop
+        || head_op.fence_pred != e.fence_pred || head_op.fence_succ != e.fence_succ
+        || head_op.aq != e.aq || head_op.rl != e.rl || head_op.amo_op != e.amo_op
+        || head_op.sq != sq_of(e.sq_bound)) begin
+      fail($sformatf("head_op fields of pos %0d", e.pos));
+    end
+    if (e.uop != UOP_FENCE && (head_op.io != e.io || head_op.vaddr != e.vaddr
+        || head_op.size != e.size || head_op.sign != e.sign || head_op.fp != e.fp
+        || head_op.dest != e.dest || head_op.word != e.part_word[0]
+        || head_op.mask != e.part_mask[0])) begin
+      fail($sformatf("head_op payload of pos %0d", e.pos));
+    end
+  endtask
+
+  // Present the result of the captured op until it is taken
+  task automatic agent_drive(longint flush_seq, bit flushing);
+    if (!agent.busy) return;
+    if (killed_now(agent.seq, flush_seq, flushing) || !ent[agent.index].valid
+        || ent[agent.index].uid != agent.uid) begin
+      agent.busy = 1'b0;
+      return;
+    end
+    if (!agent.presenting) begin
+      if (agent.delay > 0) begin
+        agent.delay--;
+        return;
+      end
+      agent.presenting = 1'b1;
+      agent.waited     = 0;
+    end
+    if (agent.io) io_result = agent.result;
+    else head_result = agent.result;
+  endtask
+
+  // After the inputs settle: the slot answer, then a new op to capture
+  task automatic agent_sample(longint flush_seq, bit flushing);
+    bit taken;
+    accepted_now = 1'b0;
+    taken        = 1'b0;
+    if (agent.busy && agent.presenting) begin
+      if ((agent.io ? head_result_ready : io_result_ready)) fail("ready of the idle result port");
+      taken = agent.io ? io_result_ready : head_result_ready;
+      if (taken) begin
+        accepted_now    = 1'b1;
+        accepted_index  = agent.index;
+        accepted_uid    = agent.uid;
+        accepted_result = agent.result;
+        agent.busy      = 1'b0;
+        count_done++;
+      end else if (++agent.waited > 2) begin
+        fail($sformatf("head result for pos %0d waited %0d cycles", ent[agent.index].pos,
+                       agent.waited));
+      end
+    end else if (head_result_ready || io_result_ready) begin
+      fail("result ready without a result");
+    end
+    if (!agent.busy && !taken && head_op.valid) begin
+      int     i;
+      entry_t e;
+      i = int'(head_op.lq.idx);
+      e = ent[i];
+      agent.busy          = 1'b1;
+      agent.presenting    = 1'b0;
+      agent.delay         = $urandom % 4;
+      agent.index         = i;
+      agent.uid           = e.uid;
+      agent.seq           = e.seq;
+      agent.io            = e.uop == UOP_LOAD;
+      agent.result        = '0;
+      agent.result.valid  = 1'b1;
+      agent.result.lq     = head_op.lq;
+      agent.result.rob    = head_op.rob;
+      agent.result.dest   = e.dest;
+      agent.result.wb     = e.uop != UOP_FENCE;
+      agent.result.data   = {$urandom, $urandom};
+      if (e.uop != UOP_FENCE && $urandom % 12 == 0) begin
+        agent.result.exc   = 1'b1;
+        agent.result.wb    = 1'b0;
+        agent.result.cause = (e.uop == UOP_LOAD) ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
+        agent.result.tval  = e.vaddr;
+      end
+      count_head[int'(e.uop)]++;
+      if (agent.io) count_io_head++;
+    end
+  endtask
+
+  // The result leaves through pipe 0 and completes at S3
+  task automatic schedule_done(int index, int start, head_result_t r);
+    result_ring[ring(start+4)][0].valid  = 1'b1;
+    result_ring[ring(start+4)][0].seq    = ent[index].uid;
+    result_ring[ring(start+4)][0].fwd_pos = 0;
+    result_ring[ring(start+4)][0].result = '0;
+    result_ring[ring(start+4)][0].result.valid = 1'b1;
+    result_ring[ring(start+4)][0].result.lq = lq_of(ent[index].pos);
+    result_ring[ring(start+4)][0].result.completed = 1'b1;
+    result_ring[ring(start+4)][0].result.exc = r.exc;
+    result_ring[ring(start+4)][0].result.cause = r.cause;
+    result_ring[ring(start+4)][0].result.tval = r.tval;
+  endtask
+
+  task automatic check_done_replay();
+    bit want;
+    want = done_due;
+    done_due = 1'b0;
+    if (replay[0].valid && replay[0].done) begin
+      int i;
+      i = int'(replay[0].lq.idx);
+      if (!want || i != done_due_index) begin
+        fail("head result replay without an accepted result");
+        return;
+      end
+      if (replay[0].rob != done_due_result.rob || replay[0].dest != done_due_result.dest
+          || replay[0].wb != done_due_result.wb || replay[0].data != done_due_result.data
+          || replay[0].exc != done_due_result.exc
+          || (replay[0].exc && (replay[0].cause != done_due_result.cause
+                                || replay[0].tval != done_due_result.tval))) begin
+        fail($sformatf("head result replay payload of pos %0d", ent[i].pos));
+      end
+      schedule_done(i, cycle, done_due_result);
+    end else if (want && ent[done_due_index].valid && ent[done_due_index].uid == done_due_uid) begin
+      fail($sformatf("accepted head result of pos %0d not replayed", ent[done_due_index].pos));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Load-load search
+  // ---------------------------------------------------------------------------
+  // Hits of this cycle's ports against the state at its start
+  task automatic ll_search(longint flush_seq, bit flushing);
+    longint hits[$];
+    int     port_count;
+    longint port_pos [LOAD_PIPES+1];
+    logic [LINE_ADDR_BITS-1:0] port_line[LOAD_PIPES+1];
+    port_count = 0;
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      int i;
+      if (!probe[p].valid) continue;
+      i = int'(probe[p].lq.idx);
+      if (killed_now(ent[i].seq, flush_seq, flushing)) continue;
+      port_pos[port_count]  = ent[i].pos;
+      port_line[port_count] = line_of(probe[p].addr.word);
+      port_count++;
+    end
+    if (head_read_now && ent[head_read_now_index].valid
+        && ent[head_read_now_index].uid == head_read_now_uid
+        && !killed_now(ent[head_read_now_index].seq, flush_seq, flushing)) begin
+      port_pos[port_count]  = ent[head_read_now_index].pos;
+      port_line[port_count] = line_of(ent[head_read_now_index].part_word[0]);
+      port_count++;
+    end
+    foreach (ent[i]) begin
+      if (!ent[i].valid || ent[i].state != S_DONE || !ent[i].mark) continue;
+      if (killed_now(ent[i].seq, flush_seq, flushing)) continue;
+      for (int q = 0; q < port_count; q++) begin
+        if (ent[i].pos > port_pos[q] && entry_in_line(i, port_line[q])) begin
+          hits.push_back(ent[i].uid);
+          if (q == port_count - 1 && head_read_now) ll_head_hits++;
+          break;
+        end
+      end
+    end
+    ll_hits = hits;
+  endtask
+
+  // Oldest hit of last cycle that is still alive
+  task automatic ll_select(longint flush_seq, bit flushing, longint hits[$]);
+    flush_ref_t pick;
+    pick = '{valid: 1'b0, cause: FLUSH_LOAD_LOAD, seq: 0};
+    foreach (ent[i]) begin
+      bit listed;
+      listed = 1'b0;
+      foreach (hits[n]) listed |= hits[n] == ent[i].uid;
+      if (!ent[i].valid || !listed) continue;
+      if (killed_now(ent[i].seq, flush_seq, flushing)) continue;
+      if (!pick.valid || ent[i].seq < pick.seq) pick = '{valid: 1'b1, cause: FLUSH_LOAD_LOAD, seq: ent[i].seq};
+    end
+    ll_ring[ring(cycle+1)] = pick;
+  endtask
+
+  function automatic flush_ref_t older_ref(flush_ref_t a, flush_ref_t b);
+    if (!a.valid) return b;
+    if (!b.valid) return a;
+    return (b.seq < a.seq) ? b : a;
+  endfunction
+
+  // Older ROB index first; on a tie the kept one, then the ordering flush
+  task automatic check_flush_choice(search_t order_now, output flush_ref_t loser);
+    flush_ref_t order;
+    flush_ref_t load_load;
+    flush_ref_t winner;
+    order     = '{valid: order_now.valid && order_now.oldest >= 0, cause: FLUSH_ORDER,
+                  seq: order_now.oldest};
+    load_load = ll_ring[ring(cycle)];
+    ll_ring[ring(cycle)] = '{valid: 1'b0, cause: FLUSH_ORDER, seq: 0};
+    if (order.valid && load_load.valid) choice_both++;
+    if (pending_flush.valid && !(order.valid && order.seq < pending_flush.seq)
+        && !(load_load.valid && load_load.seq < pending_flush.seq)) begin
+      winner = pending_flush;
+      loser  = older_ref(order, load_load);
+      choice_pending++;
+    end else if (order.valid && !(load_load.valid && load_load.seq < order.seq)) begin
+      winner = order;
+      loser  = older_ref(load_load, pending_flush);
+    end else begin
+      winner = load_load;
+      loser  = older_ref(order, pending_flush);
+    end
+    if (flush_request.valid != winner.valid) begin
+      fail($sformatf("flush_request valid %0d expected %0d (order %0d ll %0d kept %0d)",
+                     flush_request.valid, winner.valid, order.valid, load_load.valid,
+                     pending_flush.valid));
+    end else if (winner.valid && (flush_request.rob != rob_of(winner.seq)
+                                  || flush_request.cause != winner.cause)) begin
+      fail($sformatf("flush_request rob %0d cause %0d expected seq %0d cause %0d",
+                     flush_request.rob.idx, flush_request.cause, winner.seq, winner.cause));
+    end
+    if (flush_request.valid && flush_request.cause == FLUSH_LOAD_LOAD) ll_flushes++;
+  endtask
+
+  // Marks of this cycle's line event, before the pipe events update the entries
+  task automatic apply_marks();
+    logic [LINE_ADDR_BITS-1:0] line;
+    if (!line_event.valid || line_event.kind != LINE_EVENT_INVAL) return;
+    line = line_event.line;
+    foreach (ent[i]) begin
+      if (ent[i].valid && entry_in_line(i, line)) begin
+        if (!ent[i].mark && ent[i].state == S_DONE) marks_lq++;
+        ent[i].mark = 1'b1;
+      end
+    end
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      if (probe[p].valid && line_of(probe[p].addr.word) == line) begin
+        ent[probe[p].lq.idx].mark = 1'b1;
+        marks_s2++;
+      end
+      if (result[p].valid && result[p].addr.valid && line_of(result[p].addr.word) == line) begin
+        ent[result[p].lq.idx].mark = 1'b1;
+        marks_s3++;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Store-set prediction
+  // ---------------------------------------------------------------------------
+  task automatic schedule_pred(int index, int at);
+    int     delay;
+    longint pos;
+    longint span;
+    delay = 1 + int'($urandom % 2);
+    span  = ent[index].sq_bound - sq_head_pos;
+    if (span > 0 && $urandom % 4 != 0) begin
+      pos = sq_head_pos + longint'($urandom % span);
+    end else if (ent[index].sq_bound + 3 - sq_head_pos <= longint'(SQ_ENTRIES)) begin
+      pos = ent[index].sq_bound + longint'($urandom % 3);
+    end else begin
+      return;
+    end
+    for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+      if (!pred_ring[ring(at+delay)][k].valid) begin
+        pred_ring[ring(at+delay)][k] = '{valid: 1'b1, index: index, uid: ent[index].uid, sq_pos: pos};
+        return;
+      end
+    end
+  endtask
+
+  function automatic bit store_live(longint pos, longint bound);
+    return pos >= sq_head_pos && pos < bound;
+  endfunction
+
+  // Predictions of this cycle and the lookups of two random entries
+  task automatic drive_preds();
+    for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+      pred_slot_t slot;
+      slot = pred_ring[ring(cycle)][k];
+      pred_ring[ring(cycle)][k] = '{default: '0};
+      if (!slot.valid) continue;
+      mdp_pred[k].valid = 1'b1;
+      mdp_pred[k].lq    = lq_of(ent[slot.index].uid == slot.uid ? ent[slot.index].pos
+                                                                : ent[slot.index].pos + LQ_ENTRIES);
+      mdp_pred[k].sq    = sq_of(slot.sq_pos);
+    end
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      lookup_valid[p] = 1'b0;
+      for (int n = 0; n < 4; n++) begin
+        int i;
+        i = int'($urandom % LQ_ENTRIES);
+        if (ent[i].valid && ent[i].born < cycle) begin
+          pred_lq[p]      = lq_of(ent[i].pos);
+          lookup_valid[p] = 1'b1;
+          break;
+        end
+      end
+    end
+  endtask
+
+  task automatic check_preds();
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      int     i;
+      bit     want;
+      longint pos;
+      if (!lookup_valid[p]) continue;
+      i      = int'(pred_lq[p].idx);
+      want = ent[i].pred_valid && store_live(ent[i].pred_pos, ent[i].sq_bound)
+            && !(sta_done.valid && sta_done.sq == sq_of(ent[i].pred_pos));
+      pos    = ent[i].pred_pos;
+      for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+        if (mdp_pred[k].valid && mdp_pred[k].lq == pred_lq[p]) begin
+          want = 1'b1;
+          pos    = sta_pos_near(mdp_pred[k].sq, ent[i].sq_bound);
+          preds_bypassed++;
+        end
+      end
+      if (pred[p].valid != want) begin
+        fail($sformatf("pred for pos %0d valid %0d expected %0d (set %0d store %0d bound %0d head %0d)",
+                       ent[i].pos, pred[p].valid, want, ent[i].pred_valid, ent[i].pred_pos,
+                       ent[i].sq_bound, sq_head_pos));
+      end else if (want && pred[p].sq != sq_of(pos)) begin
+        fail($sformatf("pred for pos %0d names the wrong store", ent[i].pos));
+      end
+      if (want) preds_answered++;
+    end
+  endtask
+
+  // Position of an SQ tag near a load's boundary
+  function automatic longint sta_pos_near(sq_tag_t tag, longint bound);
+    for (longint pos = bound - longint'(SQ_ENTRIES); pos < bound + longint'(SQ_ENTRIES); pos++) begin
+      if (pos >= 0 && sq_of(pos) == tag) return pos;
+    end
+    return -1;
+  endfunction
+
+  // Clear on a finished search or a store that left, then write
+  task automatic pred_edge(longint flush_seq, bit flushing);
+    foreach (ent[i]) begin
+      if (!ent[i].valid || !ent[i].pred_valid) continue;
+      if (sta_done.valid && sta_done.sq == sq_of(ent[i].pred_pos)) begin
+        ent[i].pred_valid = 1'b0;
+        preds_resolved++;
+      end else if (!store_live(ent[i].pred_pos, ent[i].sq_bound)) begin
+        ent[i].pred_valid = 1'b0;
+        preds_left++;
+      end
+    end
+    for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+      int i;
+      if (!mdp_pred[k].valid) continue;
+      i = int'(mdp_pred[k].lq.idx);
+      if (!ent[i].valid || ent[i].born >= cycle || lq_of(ent[i].pos) != mdp_pred[k].lq) continue;
+      if (killed_now(ent[i].seq, flush_seq, flushing)) continue;
+      ent[i].pred_valid = 1'b1;
+      ent[i].pred_pos   = sta_pos_near(mdp_pred[k].sq, ent[i].sq_bound);
+      preds_set++;
+    end
+  endtask
+
+  task automatic check_train(search_t order_now);
+    bit want;
+    want = order_now.valid && order_now.oldest >= 0;
+    if (mdp_train.valid != want) begin
+      fail($sformatf("mdp_train valid %0d expected %0d", mdp_train.valid, want));
+    end else if (want && (mdp_train.lq != lq_of(order_now.oldest_pos)
+                            || mdp_train.sq != sq_of(order_now.store_pos))) begin
+      fail("mdp_train names the wrong load or store");
+    end
+    if (mdp_train.valid) trains++;
+  endtask
+
+  // ===========================================================================
   // Main loop
   // ===========================================================================
   task automatic run_random(int cycles);
@@ -1038,15 +1713,28 @@ module tb_lq;
       if (cycle >= stop) draining = 1'b1;
       if (draining && lq_head_pos == lq_tail_pos && cycle > stop + 50) break;
       drive_idle();
+      check_barrier();
       check_replays();
       check_search();
       check_forgotten();
       random_cycle(flush_seq, flushing);
+      barrier_expect(flush_seq, flushing);
+      agent_drive(flush_seq, flushing);
+      drive_preds();
       drive_pipes();
       random_core(flush_seq, flushing);
       commit_ops(flush_seq, flushing);
       drive_pointers();
       #1;
+      check_head_op(flush_seq, flushing);
+      agent_sample(flush_seq, flushing);
+      check_preds();
+      begin
+        longint previous_hits[$];
+        previous_hits = ll_hits;
+        ll_select(flush_seq, flushing, previous_hits);
+        ll_search(flush_seq, flushing);
+      end
       search_second(flush_seq, flushing);
       search_first(flush_seq, flushing);
       foreach (claim_prev[p]) begin
@@ -1087,6 +1775,25 @@ module tb_lq;
     void'($value$plusargs("trace=%d", trace_index));
     void'($urandom(seed));
     errors          = 0;
+    foreach (count_head[k]) count_head[k] = 0;
+    count_io_head   = 0;
+    count_done      = 0;
+    barrier_stops   = 0;
+    barrier_wakes   = 0;
+    marks_lq        = 0;
+    marks_s2        = 0;
+    marks_s3        = 0;
+    ll_flushes      = 0;
+    ll_head_hits    = 0;
+    choice_both     = 0;
+    choice_pending  = 0;
+    preds_set       = 0;
+    preds_answered  = 0;
+    preds_bypassed  = 0;
+    preds_resolved  = 0;
+    preds_left      = 0;
+    trains          = 0;
+    full_replays    = 0;
     next_uid        = 1;
     replays         = 0;
     wakes_checked   = 0;
@@ -1109,7 +1816,23 @@ module tb_lq;
         "tb_lq LQ %0d SQ %0d pipes %0d: %0d cycles, %0d replays, %0d searches, %0d violations, %0d flushes",
         LQ_ENTRIES, SQ_ENTRIES, LOAD_PIPES, cycle, replays, searches_done, violations_seen,
         flushes);
-    if (replays < 200 || violations_seen < 20 || flushes < 20) begin
+    $display("  head ops: fence %0d amo %0d lr %0d sc %0d io %0d, results through pipe 0 %0d",
+             count_head[int'(UOP_FENCE)], count_head[int'(UOP_AMO)], count_head[int'(UOP_LR)],
+             count_head[int'(UOP_SC)], count_io_head, count_done);
+    foreach (count_barrier_kind[kind]) $display("  barrier %s: %0d", kind, count_barrier_kind[kind]);
+    $display("  barrier stops %0d wakes %0d", barrier_stops, barrier_wakes);
+    $display("  marks: entry %0d, S2 %0d, S3 %0d; load-load flushes %0d (head port hits %0d)",
+             marks_lq, marks_s2, marks_s3, ll_flushes, ll_head_hits);
+    $display("  flush choice: both causes %0d, kept request sent %0d", choice_both, choice_pending);
+    $display("  predictions: set %0d answered %0d bypassed %0d resolved %0d left %0d, trains %0d",
+             preds_set, preds_answered, preds_bypassed, preds_resolved, preds_left, trains);
+    $display("  replays after a full MSHR file %0d", full_replays);
+    if (replays < 200 || violations_seen < 20 || flushes < 20 || count_head[int'(UOP_FENCE)] < 5
+        || count_head[int'(UOP_AMO)] < 5 || count_head[int'(UOP_LR)] < 5
+        || count_head[int'(UOP_SC)] < 5 || count_io_head < 5 || count_barrier_kind.size() < 5
+        || barrier_stops < 5 || marks_lq < 5 || marks_s2 < 5 || marks_s3 < 5 || ll_flushes < 5
+        || choice_both < 1 || preds_answered < 20 || preds_resolved < 5 || preds_left < 5
+        || preds_bypassed < 1 || trains < 20 || full_replays < 5) begin
       $display("TEST FAILED tb_lq: too little traffic");
     end else if (errors != 0) begin
       $display("TEST FAILED tb_lq: %0d errors", errors);
@@ -1303,6 +2026,188 @@ module tb_lq;
     flush.rob   = rob_of(12);
     lq_tail_pos = 0;
     directed_wait(46);
+    run_message_passing();
+    run_release_replay();
+  endtask
+
+  // Replay of a load seen in this cycle on any pipe
+  function automatic bit replayed(int index);
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      if (replay[p].valid && !replay[p].done && int'(replay[p].lq.idx) == index) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // One pass of entry `index` on pipe `p` that finishes, from S1 in this cycle
+  task automatic directed_pass(int p, int index, longint seq, logic [63:0] vaddr,
+                               wait_reason_e reason, int id);
+    issue_upd[p].valid = 1'b1;
+    issue_upd[p].lq    = lq_of(index);
+    issue_upd[p].vaddr = vaddr;
+    issue_upd[p].size  = SIZE_8;
+    directed_tick();
+    probe[p].valid = 1'b1;
+    probe[p].lq    = lq_of(index);
+    probe[p].rob   = rob_of(seq);
+    probe[p].addr  = '{valid: 1'b1, word: WORD_ADDR_BITS'(vaddr[43:3]), mask: 8'hff};
+    directed_tick();
+    directed_tick();
+    result[p]             = '0;
+    result[p].valid       = 1'b1;
+    result[p].lq          = lq_of(index);
+    result[p].addr        = '{valid: 1'b1, word: WORD_ADDR_BITS'(vaddr[43:3]), mask: 8'hff};
+    result[p].completed   = reason == WAIT_NONE;
+    result[p].read_memory = 1'b1;
+    result[p].wait_reason = reason;
+    result[p].wait_id     = 7'(id);
+  endtask
+
+  // ld y misses, then fence r,r, then ld x. ld x must not replay before the
+  // FENCE result has completed through pipe 0.
+  task automatic run_message_passing();
+    int     pipe_y;
+    int     pipe_x;
+    int     fence_done;
+    int     waited;
+    bit     taken;
+    pipe_y     = 0;
+    pipe_x     = 2 % LOAD_PIPES;
+    fence_done = -1;
+    commit_seq = 20;
+    drive_idle();
+    drive_pointers();
+
+    directed_alloc(0, 0, 20, 2);
+    directed_alloc(1, 1, 21, 2);
+    lq_alloc[1].uop.uop_type   = UOP_FENCE;
+    lq_alloc[1].uop.fence_pred = 4'b0010;
+    lq_alloc[1].uop.fence_succ = 4'b0010;
+    directed_alloc(2, 2, 22, 2);
+    lq_tail_pos = 3;
+    drive_pointers();
+    directed_tick();
+    directed_tick();
+    if (!barrier.valid || barrier.lq != lq_of(1)) fail("message passing: fence is not the barrier");
+
+    // ld y misses on MSHR 3, ld x stops at the barrier
+    directed_pass(pipe_y, 0, 20, BASE + 64'h200, WAIT_MSHR, 3);
+    directed_tick();
+    directed_pass(pipe_x, 2, 22, BASE + 64'h240, WAIT_BARRIER, 0);
+    directed_tick();
+    repeat (6) begin
+      if (replayed(2)) fail("message passing: ld x replayed behind the fence");
+      directed_tick();
+    end
+
+    // the fill wakes ld y, which then completes
+    mshr_wake.valid = 1'b1;
+    mshr_wake.id    = 3;
+    mshr_wake.line  = LINE_ADDR_BITS'((BASE + 64'h200) >> 6);
+    waited          = 0;
+    do begin
+      directed_tick();
+      if (replayed(2)) fail("message passing: ld x replayed before ld y");
+      waited++;
+    end while (!replayed(0) && waited < 20);
+    if (!replayed(0)) fail("message passing: ld y not replayed after its fill");
+    directed_tick();
+    directed_pass(pipe_y, 0, 20, BASE + 64'h200, WAIT_NONE, 0);
+    directed_tick();
+
+    // ld y commits and the fence is shown at the head
+    lq_head_pos = 1;
+    commit_seq  = 21;
+    drive_pointers();
+    #1;
+    if (!head_op.valid || head_op.uop_type != UOP_FENCE || head_op.lq != lq_of(1)
+        || head_op.rob != rob_of(21) || head_op.fence_pred != 4'b0010
+        || head_op.fence_succ != 4'b0010) begin
+      fail("message passing: fence not shown at the head");
+    end
+    directed_tick();
+
+    // its result takes pipe 0 and completes four cycles later
+    taken  = 1'b0;
+    waited = 0;
+    while (!taken && waited < 4) begin
+      head_result       = '0;
+      head_result.valid = 1'b1;
+      head_result.lq    = lq_of(1);
+      head_result.rob   = rob_of(21);
+      #1;
+      taken = head_result_ready;
+      if (replayed(2)) fail("message passing: ld x replayed before the fence result");
+      directed_tick();
+      waited++;
+    end
+    if (!taken) fail("message passing: fence result not taken");
+    if (!(replay[0].valid && replay[0].done && replay[0].lq == lq_of(1))) begin
+      fail("message passing: fence result not replayed on pipe 0");
+    end
+    repeat (4) begin
+      if (replayed(2)) fail("message passing: ld x replayed before the fence completed");
+      directed_tick();
+    end
+    result[0]           = '0;
+    result[0].valid     = 1'b1;
+    result[0].lq        = lq_of(1);
+    result[0].completed = 1'b1;
+    fence_done          = directed_cycle;
+    if (replayed(2)) fail("message passing: ld x replayed with the fence completion");
+    directed_tick();
+    if (!barrier.valid) fail("message passing: barrier dropped before the fence completed");
+
+    // now ld x may go
+    waited = 0;
+    while (!replayed(2) && waited < 20) begin
+      directed_tick();
+      waited++;
+    end
+    if (!replayed(2)) fail("message passing: ld x never replayed after the fence");
+    else $display("tb_lq message passing: fence completed at %0d, ld x replayed at %0d", fence_done,
+                  directed_cycle);
+    directed_tick();
+    directed_pass(pipe_x, 2, 22, BASE + 64'h240, WAIT_NONE, 0);
+    directed_tick();
+    lq_head_pos = 3;
+    commit_seq  = 23;
+    drive_pointers();
+    directed_tick();
+  endtask
+
+  // A load refused for a full MSHR file replays two cycles after the release
+  task automatic run_release_replay();
+    int pipe;
+    int release_at;
+    pipe = 3 % LOAD_PIPES;
+    directed_alloc(0, 3, 23, 2);
+    lq_tail_pos = 4;
+    drive_pointers();
+    directed_tick();
+    directed_tick();
+    directed_pass(pipe, 3, 23, BASE + 64'h280, WAIT_MSHR_FULL, 0);
+    repeat (4) begin
+      directed_tick();
+      if (replayed(3)) fail("release: replay without a release");
+    end
+    mshr_release = 1'b1;
+    release_at   = directed_cycle;
+    directed_tick();
+    if (replayed(3)) fail("release: replay one cycle after the release");
+    directed_tick();
+    if (!(replay[pipe].valid && int'(replay[pipe].lq.idx) == 3)) begin
+      fail("release: no replay two cycles after the release");
+    end else begin
+      $display("tb_lq release: MSHR release at %0d, replay in S0 at %0d, S3 at %0d", release_at,
+               directed_cycle, directed_cycle + 3);
+    end
+    directed_tick();
+    directed_pass(pipe, 3, 23, BASE + 64'h280, WAIT_NONE, 0);
+    directed_tick();
+    lq_head_pos = 4;
+    commit_seq  = 24;
+    drive_pointers();
+    directed_tick();
   endtask
 
 endmodule
