@@ -174,14 +174,18 @@ store-load order        Every executed load records the oldest SQ store it forwa
 drained                 The SB is empty and no committed store is left in the SQ.         yes
                         sfence.vma waits for it, and FENCE, AMO, LR, SC and I/O will.
 predicted dependence    The SSIT gives a store set at dispatch and the LFST names its     no
-                        last store. A load that would issue before that store has an
-                        address waits for it.
-same-address load-load  Snoop invalidations and evictions mark executed loads of the      no
-                        line, including the load in S3 and one reading the line in S2. A
-                        load reaching S3 flushes the oldest younger load to its line
-                        whose registered mark is set.
-FENCE                   An LQ barrier entry that completes at the ROB head. Predecessor   no
-                        W also waits until drained. Successor R holds younger loads.
+                        last store. The LQ keeps that store for the load and the load
+                        pipe asks the SQ to block on it. The load waits until the store
+                        has an address or has left the SQ.
+same-address load-load  Snoop invalidations and evictions mark loads of the line. Each    yes
+                        load pass in S2, and each AMO or LR taken at the ROB head,
+                        flushes the oldest younger completed load to its line that is
+                        marked.
+FENCE                   An LQ entry that is shown to tnl_amo at the ROB head and          no
+                        completes through pipe 0. Predecessor W also waits until
+                        drained. Successor R or I makes it a barrier for younger loads.
+aq                      An AMO or LR with aq is a barrier for younger loads until its     no
+                        result has completed.
 AMO, LR, SC             Executed at the ROB head once drained. An AMO or SC address       no
                         resolved in a load pipe is written to its SQ entry and makes the
                         same LQ search as a store before the op completes.
@@ -191,6 +195,90 @@ LR hold                 An LR never extends a hold already running. When a hold 
 I/O                     At the ROB head once drained, exactly once, and not replayed      no
                         after it is sent.
 ======================  ================================================================  =====
+
+5.1 Ordering in the load queue
+--------------------------------------------------------------------------------
+
+The load queue holds its own part of every rule above. Rows marked no still
+need tnl_amo, tnl_io, tnl_mdp or the load pipe.
+
+**Ops at the ROB head.** A FENCE is never issued. AMO, LR and SC resolve their
+address in a load pipe and end the pass with ``WAIT_HEAD``, as does an aligned
+I/O load. When the LQ head entry is such an op and its ROB index equals the
+commit pointer, the LQ shows it on ``head_op_o`` with the fields that tnl_amo
+and tnl_io need. FENCE.TSO is shown with both sets equal to RW. The op stays
+shown until its result is taken. The result is taken only in a cycle in which
+pipe 0 carries no replay claim and is not owed to the second pass of the
+replay claimed one cycle earlier. While a result waits, pipe 0 selects no new
+replay, so a result is taken at most two cycles after it is offered. The
+entry then passes through pipe 0 as a replay with ``done`` set, completes, and
+frees at commit like a load.
+
+**Barriers.** A FENCE whose successor set holds R or I, and an AMO or LR with
+aq, is a barrier from allocation until its own result has completed through
+pipe 0. This is two cycles after the result is taken, and it keeps every
+younger load completing after the barrier, never in the same cycle.
+``barrier_o`` names the oldest barrier one cycle after the entry state that
+produced it. The rise is never late, because a load issues at least two cycles
+after its dispatch and checks the barrier in S1. A load that ended
+``WAIT_BARRIER`` wakes as soon as ``barrier_o`` no longer names an older entry,
+which is a level test because barriers only leave or get younger.
+
+**Load-load order.** Each line event of kind ``LINE_EVENT_INVAL`` marks every
+entry that holds an address in that line (both parts of a split load count),
+and the loads shown on ``probe_i`` (S2) and ``result_i`` (S3) in that cycle.
+Marks are cleared when an entry is picked for replay or allocated. The search
+is launched by every load pass that reaches S2 with a translated address, and
+one cycle after the result of an AMO or LR is taken at the ROB head. It hits
+younger entries that have completed, are marked and hold the same line. The
+search runs earlier than the completion of the older load on purpose, because
+a younger load may be committed as soon as that completion is seen. Launching
+on every pass rather than on the finishing one only adds flushes that the
+finishing pass would have caused anyway.
+
+**Flush choice.** The store-address search and the load-load search each give
+at most one request per cycle. The older ROB index is sent. The other is kept
+and sent later unless a flush removes it, and on equal indices the kept request
+goes first, then the ordering flush. ``mdp_train_o`` pulses for every ordering
+violation whether or not its request is sent in that cycle.
+
+**Predicted store.** The prediction from ``mdp_pred_i`` is written into the
+entry when its tag matches a live entry, and a prediction that arrives in the
+cycle of the lookup is bypassed to ``pred_o``. A prediction is dropped when the
+named store finishes its search (``sta_done``), when the store is no longer
+between the SQ head and the load's boundary (it left, or it was never older
+than the load), or when the entry is allocated again. A load that ended
+``WAIT_STORE_ADDR`` wakes when the named store's address is written, which is
+two cycles ahead of ``sta_done``. A load replayed in that gap is still in the
+pipe or recorded when the search runs, so a late overlap is caught as an
+ordering violation.
+
+**Full MSHR file.** A load that ended ``WAIT_MSHR_FULL`` is selected in the
+cycle of ``mshr_release_i``, bypassing the ready register, oldest first on its
+pipe. Its replay is in S0 two cycles after the release and in S3 five cycles
+after it. With a release raised 3 cycles before the MSHR can take a miss, the
+MSHR therefore stands free for 2 cycles.
+
+**Timing.** The paths of the LQ side are listed below with the register that
+closes each one.
+
+==========================  ================================================================
+Path                        Stages
+==========================  ================================================================
+Line-event marks            The registered event is compared with two 38-bit lines per entry
+                            and ORed into the mark flops in one cycle.
+Load-load search            The S2 line from the pipe registers is compared with two lines
+                            per entry and port into a hit register. In the next cycle the
+                            oldest hit from the head goes into a request register. The head
+                            op port registers its line one cycle before its compare.
+Flush choice                Three registers feed the output, with no input in the path.
+Barrier                     The oldest barrier from the head is registered into
+                            ``barrier_o``.
+Head op                     The head entry is selected from flops and its ROB index compared
+                            with the commit pointer.
+Prediction lookup           The entry is selected from flops, with a bypass of four dispatch
+                            slots.
+==========================  ================================================================
 
 6 Cache and coherence
 ================================================================================

@@ -265,8 +265,7 @@ completion_t     cause   4     exc_cause_e: 5 load access fault, 7 store access 
                                this build)
 completion_t     tval    64    faulting virtual address, meaningful only when exc is high
 flush_request_t  valid   1     request present for one cycle
-flush_request_t  cause   1     flush_cause_e: 0 ordering violation (1 load-load is not produced
-                               in this build)
+flush_request_t  cause   1     flush_cause_e: 0 ordering violation, 1 load-load order (section 4)
 flush_request_t  rob     10    oldest offending load, to be flushed with all younger ops
 ===============  ======  ====  ================================================================
 
@@ -739,6 +738,22 @@ Second flush in recovery                           Recovery starts again from th
                                                    until two cycles after it. Each flush removes its own ops, so the
                                                    union of both is removed.
 Flush and kill in one cycle                        The kill applies.
+Snoop or eviction between two loads of one line    An invalidation or eviction marks every load of the line that has an
+                                                   address in the LQ, and the loads in S2 and S3 in that cycle. A
+                                                   downgrade marks nothing. Each load pass in S2, and each AMO or LR
+                                                   whose result is taken at the ROB head, looks for younger loads of its
+                                                   line that have completed and are marked, and the oldest one is named
+                                                   in a flush request with cause 1. The request comes two cycles after
+                                                   that S2 cycle, which is the cycle of the older load's completion. A
+                                                   mark set in the cycle of the search is not seen by it. A split load
+                                                   counts both of its lines, and the request may name a load whose value
+                                                   was right.
+Ordering and load-load flush requests              The request with the older ROB index is sent. The other is kept and
+                                                   sent in a later cycle unless a flush removes it first. On equal ROB
+                                                   indices the kept request goes first, then the ordering flush. When a
+                                                   kept request and two new ones meet, only the older of the two that
+                                                   lose is kept, because both are younger than the one sent. A request
+                                                   may name an op that a flush in the same cycle removes.
 sfence.vma with walks in flight                    sfence.vma may complete before those walks answer. Their responses are
                                                    taken and not written into the DTLB, and ops waiting on them walk
                                                    again.
@@ -788,21 +803,8 @@ FENCE and FENCE.TSO barriers                       dispatched and given an LQ en
 I/O path (ReadNoSnoop, WriteNoSnoop)               an access whose PMA is IO completes with an access fault, and no
                                                    uncached request is sent
 Store-set predictor                                no prediction, so no load waits for a store predicted to alias
-Load-load ordering search on snoops and evictions  no load-load flush request (cause 1) is raised
 Non-interruptible window                           nonint_o is always 0
 =================================================  ================================================================
-
-6.1 Load-load ordering
---------------------------------------------------------------------------------
-
-The load-load search, when it is built, keeps these rules. An invalidation or
-eviction of a line marks the executed loads of that line in the LQ, the load
-in S3, and a load that reads the line in S2 in that same cycle, because S2
-reads the state from before the invalidation. When a load reaches S3 it checks
-the registered marks of the executed younger loads to the same line, and the
-oldest marked one is named in a flush request with cause 1. A mark set in the
-same cycle as that check raises no flush, because the older load read the line
-before the invalidation.
 
 7 Registers
 ================================================================================
@@ -826,7 +828,7 @@ a Murphi model with rumur (model/tnl_msg.m and model/tnl_pipe.m). ``make
 model`` generates, compiles (``-O2 -mcx16``) and runs both, outside CI. It
 fails when rumur is missing, when a model reports an error, when a liveness
 property fails or when a cover is not hit. The rules that the models settle
-are stated in sections 3.8, 4 and 6.1.
+are stated in sections 3.8 and 4.
 
 The two models and the result of the last run (rumur 2025.02.02, 8 threads)
 are listed below.
