@@ -59,14 +59,6 @@ module tnl_lq
 );
 
   localparam int unsigned LQ_PTR_BITS = $clog2(LQ_ENTRIES);
-  localparam int unsigned SQ_PTR_BITS = $clog2(SQ_ENTRIES);
-
-  // A result written in cycle c reflects SQ and DTLB state sampled as early as
-  // S1 (c-3), so store and walk events that old still count as having woken
-  // it. The MSHR answered in S3 (c-1), and an older MSHR event may belong to a
-  // previous use of the same ID.
-  localparam int unsigned EARLY_WINDOW = 3;
-  localparam int unsigned MISS_WINDOW = 1;
 
   typedef enum logic [1:0] {
     ENTRY_IDLE = 2'd0,
@@ -74,23 +66,6 @@ module tnl_lq
     ENTRY_WAIT = 2'd2,
     ENTRY_DONE = 2'd3
   } entry_state_e;
-
-  typedef struct packed {
-    logic                   valid;
-    logic [SQ_PTR_BITS-1:0] index;
-  } store_event_t;
-
-  typedef struct packed {
-    logic                    valid;
-    logic [WALK_ID_BITS-1:0] id;
-  } walk_event_t;
-
-  typedef struct packed {
-    logic                      valid;
-    logic [MSHR_ID_BITS-1:0]   id;
-    logic                      error;
-    logic [LINE_ADDR_BITS-1:0] line;
-  } mshr_event_t;
 
   // ===========================================================================
   // Helpers
@@ -100,15 +75,6 @@ module tnl_lq
     logic below_to;
     above_from = index >= from.idx[LQ_PTR_BITS-1:0];
     below_to   = index < to.idx[LQ_PTR_BITS-1:0];
-    return (from.wrap == to.wrap) ? (above_from && below_to) : (above_from || below_to);
-  endfunction
-
-  // Store index still between the SQ head and the load's boundary
-  function automatic logic sq_between(logic [SQ_PTR_BITS-1:0] index, sq_tag_t from, sq_tag_t to);
-    logic above_from;
-    logic below_to;
-    above_from = index >= from.idx[SQ_PTR_BITS-1:0];
-    below_to   = index < to.idx[SQ_PTR_BITS-1:0];
     return (from.wrap == to.wrap) ? (above_from && below_to) : (above_from || below_to);
   endfunction
 
@@ -170,174 +136,64 @@ module tnl_lq
   logic [LQ_ENTRIES-1:0][3:0] fence_pred_q, fence_pred_d;
   logic [LQ_ENTRIES-1:0][3:0] fence_succ_q, fence_succ_d;
 
-  lq_tag_t                         head_seen_q;
+  lq_tag_t                  head_seen_q;
 
   // ===========================================================================
-  // Event history
+  // Wake conditions
   // ===========================================================================
-  store_event_t [  EARLY_WINDOW:0] std_event;
-  store_event_t [  EARLY_WINDOW:0] sta_event;
-  walk_event_t  [  EARLY_WINDOW:0] walk_event;
-  logic         [  EARLY_WINDOW:0] slot_event;
-  mshr_event_t  [   MISS_WINDOW:0] mshr_event;
-  logic         [   MISS_WINDOW:0] release_event;
-
-  store_event_t [EARLY_WINDOW-1:0] std_history_q;
-  store_event_t [EARLY_WINDOW-1:0] sta_history_q;
-  walk_event_t  [EARLY_WINDOW-1:0] walk_history_q;
-  logic         [EARLY_WINDOW-1:0] slot_history_q;
-  mshr_event_t  [ MISS_WINDOW-1:0] mshr_history_q;
-  logic         [ MISS_WINDOW-1:0] release_history_q;
-
-  assign std_event[0] = '{valid: std_valid_i, index: std_sq_i.idx[SQ_PTR_BITS-1:0]};
-  assign sta_event[0] = '{valid: sta_i.valid, index: sta_i.sq.idx[SQ_PTR_BITS-1:0]};
-  assign walk_event[0] = '{valid: walk_done_i.valid, id: walk_done_i.id};
-  assign slot_event[0] = walk_slot_free_i || walk_done_i.valid;
-  assign mshr_event[0] = '{
-          valid: mshr_wake_i.valid,
-          id: mshr_wake_i.id,
-          error: mshr_wake_i.error,
-          line: mshr_wake_i.line
-      };
-  assign release_event[0] = mshr_release_i;
-
-  assign std_event[EARLY_WINDOW:1] = std_history_q;
-  assign sta_event[EARLY_WINDOW:1] = sta_history_q;
-  assign walk_event[EARLY_WINDOW:1] = walk_history_q;
-  assign slot_event[EARLY_WINDOW:1] = slot_history_q;
-  assign mshr_event[MISS_WINDOW:1] = mshr_history_q;
-  assign release_event[MISS_WINDOW:1] = release_history_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      std_history_q     <= '0;
-      sta_history_q     <= '0;
-      walk_history_q    <= '0;
-      slot_history_q    <= '0;
-      mshr_history_q    <= '0;
-      release_history_q <= '0;
-    end else begin
-      std_history_q     <= std_event[EARLY_WINDOW-1:0];
-      sta_history_q     <= sta_event[EARLY_WINDOW-1:0];
-      walk_history_q    <= walk_event[EARLY_WINDOW-1:0];
-      slot_history_q    <= slot_event[EARLY_WINDOW-1:0];
-      mshr_history_q    <= mshr_event[MISS_WINDOW-1:0];
-      release_history_q <= release_event[MISS_WINDOW-1:0];
-    end
-  end
-
-  // ===========================================================================
-  // Wake conditions of waiting entries
-  // ===========================================================================
-  logic [LQ_ENTRIES-1:0] store_gone;
-  logic [LQ_ENTRIES-1:0] wake_now;
-  logic [LQ_ENTRIES-1:0] wake_error;
-  logic [LQ_ENTRIES-1:0] kill_now;
-  logic [LQ_ENTRIES-1:0] result_now;
-  logic [LQ_ENTRIES-1:0] ready;
-  logic [LQ_ENTRIES-1:0] urgent;
-  logic [LQ_ENTRIES-1:0] blocked;
-
-  // Barriers only get younger or leave, so a load that no longer sits behind
-  // the oldest one is free for good.
-  always_comb begin
-    for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
-      blocked[i] = barrier_o.valid &&
-          lq_older(barrier_o.lq, '{wrap: wrap_q[i], idx: LQ_IDX_BITS'(i)});
-    end
-  end
-
-  always_comb begin
-    for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
-      store_gone[i] = !sq_between(wait_id_q[i][SQ_PTR_BITS-1:0], sq_head_i, sq_q[i]);
-      wake_error[i] = 1'b0;
-      case (reason_q[i])
-        WAIT_RETRY: wake_now[i] = 1'b1;
-        WAIT_STORE_DATA:
-        wake_now[i] = store_gone[i] || (std_event[0].valid
-                                        && std_event[0].index == wait_id_q[i][SQ_PTR_BITS-1:0]);
-        WAIT_STORE_LEAVE: wake_now[i] = store_gone[i];
-        WAIT_STORE_ADDR:
-        wake_now[i] = store_gone[i] || (sta_event[0].valid
-                                        && sta_event[0].index == wait_id_q[i][SQ_PTR_BITS-1:0]);
-        WAIT_WALK:
-        wake_now[i] = walk_event[0].valid && walk_event[0].id == wait_id_q[i][WALK_ID_BITS-1:0];
-        WAIT_WALK_SLOT: wake_now[i] = slot_event[0];
-        WAIT_MSHR: begin
-          wake_now[i]   = mshr_event[0].valid && mshr_event[0].id == wait_id_q[i][MSHR_ID_BITS-1:0];
-          wake_error[i] = mshr_event[0].error;
-        end
-        WAIT_MSHR_FULL: wake_now[i] = release_event[0];
-        WAIT_BARRIER: wake_now[i] = !blocked[i];
-        // WAIT_HEAD entries leave through the head op, never by replay
-        default: wake_now[i] = 1'b0;
-      endcase
-      wake_now[i]   = wake_now[i] && state_q[i] == ENTRY_WAIT;
-      wake_error[i] = wake_error[i] && wake_now[i];
-      kill_now[i]   = flush_i.valid && valid_q[i] && !rob_older(rob_q[i], flush_i.rob);
-    end
-  end
-
-  always_comb begin
-    result_now = '0;
-    for (int unsigned pipe = 0; pipe < LOAD_PIPES; pipe++) begin
-      if (result_i[pipe].valid) begin
-        result_now[result_i[pipe].lq.idx[LQ_PTR_BITS-1:0]] = 1'b1;
-      end
-    end
-  end
+  logic    [LQ_ENTRIES-1:0] waiting;
+  logic    [LQ_ENTRIES-1:0] replayable;
+  logic    [LQ_ENTRIES-1:0] wake_now;
+  logic    [LQ_ENTRIES-1:0] wake_error;
+  logic    [LQ_ENTRIES-1:0] kill_now;
+  logic    [LQ_ENTRIES-1:0] ready;
+  logic    [LQ_ENTRIES-1:0] urgent;
+  logic    [LOAD_PIPES-1:0] result_woken;
+  logic    [LOAD_PIPES-1:0] result_error;
 
   // FENCE, LR, SC and AMO entries are never replayed from here
   always_comb begin
     for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
-      ready[i] = valid_q[i] && !kill_now[i] && wake_now[i] && !result_now[i]
-               && uop_type_q[i] == UOP_LOAD;
-      urgent[i] = ready[i] && reason_q[i] == WAIT_MSHR_FULL;
+      waiting[i]    = state_q[i] == ENTRY_WAIT;
+      replayable[i] = uop_type_q[i] == UOP_LOAD;
     end
   end
 
-  // ===========================================================================
-  // Wake of a result as it is written
-  // ===========================================================================
-  logic [LOAD_PIPES-1:0] result_woken;
-  logic [LOAD_PIPES-1:0] result_error;
-
-  always_comb begin
-    logic [ SQ_PTR_BITS-1:0] store_id;
-    logic [WALK_ID_BITS-1:0] walk_id;
-    logic [MSHR_ID_BITS-1:0] mshr_id;
-    for (int unsigned pipe = 0; pipe < LOAD_PIPES; pipe++) begin
-      store_id           = result_i[pipe].wait_id[SQ_PTR_BITS-1:0];
-      walk_id            = result_i[pipe].wait_id[WALK_ID_BITS-1:0];
-      mshr_id            = result_i[pipe].wait_id[MSHR_ID_BITS-1:0];
-      result_woken[pipe] = 1'b0;
-      result_error[pipe] = 1'b0;
-      for (int unsigned age = 0; age <= EARLY_WINDOW; age++) begin
-        case (result_i[pipe].wait_reason)
-          WAIT_STORE_DATA:
-          result_woken[pipe] |= std_event[age].valid && std_event[age].index == store_id;
-          WAIT_STORE_ADDR:
-          result_woken[pipe] |= sta_event[age].valid && sta_event[age].index == store_id;
-          WAIT_WALK: result_woken[pipe] |= walk_event[age].valid && walk_event[age].id == walk_id;
-          WAIT_WALK_SLOT: result_woken[pipe] |= slot_event[age];
-          default: ;
-        endcase
-      end
-      for (int unsigned age = 0; age <= MISS_WINDOW; age++) begin
-        if (result_i[pipe].wait_reason == WAIT_MSHR && mshr_event[age].valid
-            && mshr_event[age].id == mshr_id) begin
-          result_woken[pipe] = 1'b1;
-          // The ID may already name a later miss, so a refused fill only
-          // faults a load of its own line
-          result_error[pipe] |= mshr_event[age].error
-              && mshr_event[age].line == result_i[pipe].addr.word[WORD_ADDR_BITS-1:LINE_OFF_BITS-WORD_OFF_BITS];
-        end
-        if (result_i[pipe].wait_reason == WAIT_MSHR_FULL && release_event[age]) begin
-          result_woken[pipe] = 1'b1;
-        end
-      end
-    end
-  end
+  tnl_lq_wake #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES),
+      .LOAD_PIPES(LOAD_PIPES)
+  ) u_wake (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush_i),
+      .valid_i         (valid_q),
+      .waiting_i       (waiting),
+      .replayable_i    (replayable),
+      .reason_i        (reason_q),
+      .wait_id_i       (wait_id_q),
+      .wrap_i          (wrap_q),
+      .rob_i           (rob_q),
+      .sq_i            (sq_q),
+      .sq_head_i       (sq_head_i),
+      .barrier_i       (barrier_o),
+      .std_valid_i     (std_valid_i),
+      .std_sq_i        (std_sq_i),
+      .sta_valid_i     (sta_i.valid),
+      .sta_sq_i        (sta_i.sq),
+      .walk_done_i     (walk_done_i),
+      .walk_slot_free_i(walk_slot_free_i),
+      .mshr_wake_i     (mshr_wake_i),
+      .mshr_release_i  (mshr_release_i),
+      .result_i        (result_i),
+      .wake_o          (wake_now),
+      .wake_error_o    (wake_error),
+      .kill_o          (kill_now),
+      .ready_o         (ready),
+      .urgent_o        (urgent),
+      .result_woken_o  (result_woken),
+      .result_error_o  (result_error)
+  );
 
   // ===========================================================================
   // Replay select
@@ -821,14 +677,6 @@ module tnl_lq
       .pred_lq_i (pred_lq_i),
       .pred_o    (pred_o)
   );
-
-  // Only the index is compared, because the store is live in the SQ
-  logic unused_std_wrap;
-  assign unused_std_wrap = std_sq_i.wrap;
-
-  // Loads wait on the MSHR ID alone
-  logic unused_mshr_line;
-  assign unused_mshr_line = ^{mshr_wake_i.state, mshr_wake_i.way};
 
   // ===========================================================================
   // Assertions

@@ -61,31 +61,27 @@ module tnl_lq_head
   // ===========================================================================
   // Head op
   // ===========================================================================
-  logic [LQ_PTR_BITS-1:0] head;
-
-  assign head = head_i;
-
   always_comb begin
     head_op_o = '0;
-    head_op_o.valid      = valid_i[head] && !kill_i[head] && at_head_i[head]
-                        && rob_i[head] == commit_ptr_i;
-    head_op_o.lq = '{wrap: wrap_i[head], idx: LQ_IDX_BITS'(head)};
-    head_op_o.rob = rob_i[head];
-    head_op_o.uop_type = uop_type_i[head];
-    head_op_o.amo_op = amo_op_i[head];
-    head_op_o.aq = aq_i[head];
-    head_op_o.rl = rl_i[head];
-    head_op_o.fence_pred = fence_pred_i[head];
-    head_op_o.fence_succ = fence_succ_i[head];
-    head_op_o.io = io_i[head];
-    head_op_o.vaddr = vaddr_i[head];
-    head_op_o.word = part_i[head].word;
-    head_op_o.mask = part_i[head].mask;
-    head_op_o.size = size_i[head];
-    head_op_o.sign = sign_i[head];
-    head_op_o.fp = fp_i[head];
-    head_op_o.dest = dest_i[head];
-    head_op_o.sq = sq_i[head];
+    head_op_o.valid      = valid_i[head_i] && !kill_i[head_i] && at_head_i[head_i]
+                        && rob_i[head_i] == commit_ptr_i;
+    head_op_o.lq = '{wrap: wrap_i[head_i], idx: LQ_IDX_BITS'(head_i)};
+    head_op_o.rob = rob_i[head_i];
+    head_op_o.uop_type = uop_type_i[head_i];
+    head_op_o.amo_op = amo_op_i[head_i];
+    head_op_o.aq = aq_i[head_i];
+    head_op_o.rl = rl_i[head_i];
+    head_op_o.fence_pred = fence_pred_i[head_i];
+    head_op_o.fence_succ = fence_succ_i[head_i];
+    head_op_o.io = io_i[head_i];
+    head_op_o.vaddr = vaddr_i[head_i];
+    head_op_o.word = part_i[head_i].word;
+    head_op_o.mask = part_i[head_i].mask;
+    head_op_o.size = size_i[head_i];
+    head_op_o.sign = sign_i[head_i];
+    head_op_o.fp = fp_i[head_i];
+    head_op_o.dest = dest_i[head_i];
+    head_op_o.sq = sq_i[head_i];
   end
 
   // ===========================================================================
