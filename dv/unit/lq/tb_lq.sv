@@ -1854,6 +1854,8 @@ module tb_lq;
   int     directed_cycle;
   longint expect_flush   [int];
   longint expect_done    [int];
+  flush_cause_e expect_cause [int];
+  longint expect_train   [int];
 
   // Close the cycle and check the search outputs of the next one
   task automatic directed_tick();
@@ -1865,8 +1867,15 @@ module tb_lq;
       fail($sformatf("directed: flush_request %0d at %0d", flush_request.valid, directed_cycle));
     end else if (flush_request.valid && (flush_request.rob != rob_of(
             expect_flush[directed_cycle]
-        ) || flush_request.cause != FLUSH_ORDER)) begin
-      fail($sformatf("directed: flush_request rob at %0d", directed_cycle));
+        ) || flush_request.cause != (expect_cause.exists(
+            directed_cycle
+        ) ? expect_cause[directed_cycle] : FLUSH_ORDER))) begin
+      fail($sformatf("directed: flush_request rob or cause at %0d", directed_cycle));
+    end
+    if (expect_train.exists(directed_cycle) != mdp_train.valid) begin
+      fail($sformatf("directed: mdp_train %0d at %0d", mdp_train.valid, directed_cycle));
+    end else if (mdp_train.valid && mdp_train.lq != lq_of(expect_train[directed_cycle])) begin
+      fail($sformatf("directed: mdp_train load at %0d", directed_cycle));
     end
     if (sta_done.valid != expect_done.exists(directed_cycle)) begin
       fail($sformatf("directed: sta_done %0d at %0d", sta_done.valid, directed_cycle));
@@ -1979,12 +1988,14 @@ module tb_lq;
     directed_wait(12);
     directed_store(1, 11, word_l + 4, 8'hf0);
     expect_flush[14] = 13;
+    expect_train[14] = 0;
     expect_done[14]  = 1;
 
     // an older store over a load that read the cache
     directed_wait(16);
     directed_store(0, 10, word_l2, 8'h0f);
     expect_flush[18] = 14;
+    expect_train[18] = 1;
     expect_done[18]  = 0;
 
     // a store older than every source of a load that read no memory
@@ -1999,6 +2010,7 @@ module tb_lq;
     directed_tick();
     directed_probe(3, 16, word_l5);
     expect_flush[27] = 16;
+    expect_train[27] = 3;
     expect_done[27]  = 2;
     directed_wait(28);
     directed_result(3, word_l5, 1'b0, 0, 1'b1);
@@ -2028,6 +2040,7 @@ module tb_lq;
     directed_wait(46);
     run_message_passing();
     run_release_replay();
+    run_both_causes();
   endtask
 
   // Replay of a load seen in this cycle on any pipe
@@ -2172,6 +2185,72 @@ module tb_lq;
     lq_head_pos = 3;
     commit_seq  = 23;
     drive_pointers();
+    directed_tick();
+  endtask
+
+  // An ordering violation and a load-load hit in one cycle. Loads O, Y and L
+  // take LQ positions 4 to 6. Y read line X and is marked, O probes line X,
+  // and in the same cycle store 1 resolves over the word L read.
+  task automatic run_both_causes();
+    logic [63:0] line_x;
+    logic [63:0] word_l;
+    int          probe_at;
+    line_x = BASE + 64'h400;
+    word_l = BASE + 64'h480;
+    directed_alloc(0, 4, 30, 2);
+    directed_alloc(1, 5, 31, 2);
+    directed_alloc(2, 6, 32, 2);
+    lq_tail_pos = 7;
+    drive_pointers();
+    directed_tick();
+    directed_tick();
+    directed_pass(5 % LOAD_PIPES, 5, 31, line_x + 8, WAIT_NONE, 0);
+    directed_tick();
+    directed_pass(6 % LOAD_PIPES, 6, 32, word_l, WAIT_NONE, 0);
+    directed_tick();
+    line_event.valid = 1'b1;
+    line_event.kind  = LINE_EVENT_INVAL;
+    line_event.line  = LINE_ADDR_BITS'(line_x >> 6);
+    directed_tick();
+    directed_tick();
+
+    // O in S1, then S2 with the store in its S3
+    issue_upd[0].valid = 1'b1;
+    issue_upd[0].lq    = lq_of(4);
+    issue_upd[0].vaddr = line_x;
+    issue_upd[0].size  = SIZE_8;
+    directed_tick();
+    probe[0].valid = 1'b1;
+    probe[0].lq    = lq_of(4);
+    probe[0].rob   = rob_of(30);
+    probe[0].addr  = '{valid: 1'b1, word: WORD_ADDR_BITS'(line_x[43:3]), mask: 8'hff};
+    directed_store(1, 11, word_l, 8'h0f);
+    probe_at                 = directed_cycle;
+    expect_flush[probe_at+2] = 31;
+    expect_cause[probe_at+2] = FLUSH_LOAD_LOAD;
+    expect_train[probe_at+2] = 6;
+    expect_done[probe_at+2]  = 1;
+    expect_flush[probe_at+3] = 32;
+    directed_tick();
+    directed_tick();
+    directed_tick();
+    result[0]             = '0;
+    result[0].valid       = 1'b1;
+    result[0].lq          = lq_of(4);
+    result[0].addr        = '{valid: 1'b1, word: WORD_ADDR_BITS'(line_x[43:3]), mask: 8'hff};
+    result[0].completed   = 1'b1;
+    result[0].read_memory = 1'b1;
+    directed_tick();
+    directed_tick();
+    flush.valid = 1'b1;
+    flush.rob   = rob_of(31);
+    lq_tail_pos = 5;
+    directed_tick();
+    directed_tick();
+    lq_head_pos = 5;
+    commit_seq  = 31;
+    drive_pointers();
+    directed_tick();
     directed_tick();
   endtask
 
