@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_lq.sv : tnl_lq replay, wake-up and store-address search
+// tb_lq.sv : tnl_lq replay, ordering and head-op testbench
 // =============================================================================
 
 module tb_lq;
