@@ -216,11 +216,11 @@ frees at commit like a load.
 
 **Barriers.** A FENCE whose successor set holds R or I, and an AMO or LR with
 aq, is a barrier from allocation until its own result has completed through
-pipe 0. This is two cycles after the result is taken, and it keeps every
-younger load completing after the barrier, never in the same cycle.
-``barrier_o`` names the oldest barrier one cycle after the entry state that
-produced it. The rise is never late, because a load issues at least two cycles
-after its dispatch and checks the barrier in S1. A load that ended
+pipe 0, five cycles after the result is taken. Holding it past the taking of
+the result keeps every younger load completing after the barrier, never in the
+same cycle. ``barrier_o`` names the oldest barrier one cycle after the entry
+state that produced it. The rise is never late, because a load issues at least
+two cycles after its dispatch and checks the barrier in S1. A load that ended
 ``WAIT_BARRIER`` wakes as soon as ``barrier_o`` no longer names an older entry,
 which is a level test because barriers only leave or get younger.
 
