@@ -41,18 +41,24 @@ module tnl_lq
     input logic        walk_slot_free_i,
     input mshr_wake_t  mshr_wake_i,
     input logic        mshr_release_i,
-    input line_event_t line_event_i
+    input line_event_t line_event_i,
+
+    // Store-set prediction
+    input  mdp_pred_t   [DISPATCH_WIDTH-1:0] mdp_pred_i,
+    input  lq_tag_t     [    LOAD_PIPES-1:0] pred_lq_i,
+    output store_pred_t [    LOAD_PIPES-1:0] pred_o,
+    output mdp_train_t                       mdp_train_o,
+
+    // Ops at the ROB head
+    output head_op_t     head_op_o,
+    output lq_barrier_t  barrier_o,
+    input  head_result_t head_result_i,
+    output logic         head_result_ready_o,
+    input  head_result_t io_result_i,
+    output logic         io_result_ready_o
 );
 
   localparam int unsigned LQ_PTR_BITS = $clog2(LQ_ENTRIES);
-  localparam int unsigned SQ_PTR_BITS = $clog2(SQ_ENTRIES);
-
-  // A result written in cycle c reflects SQ and DTLB state sampled as early as
-  // S1 (c-3), so store and walk events that old still count as having woken
-  // it. The MSHR answered in S3 (c-1), and an older MSHR event may belong to a
-  // previous use of the same ID.
-  localparam int unsigned EARLY_WINDOW = 3;
-  localparam int unsigned MISS_WINDOW = 1;
 
   typedef enum logic [1:0] {
     ENTRY_IDLE = 2'd0,
@@ -60,23 +66,6 @@ module tnl_lq
     ENTRY_WAIT = 2'd2,
     ENTRY_DONE = 2'd3
   } entry_state_e;
-
-  typedef struct packed {
-    logic                   valid;
-    logic [SQ_PTR_BITS-1:0] index;
-  } store_event_t;
-
-  typedef struct packed {
-    logic                    valid;
-    logic [WALK_ID_BITS-1:0] id;
-  } walk_event_t;
-
-  typedef struct packed {
-    logic                      valid;
-    logic [MSHR_ID_BITS-1:0]   id;
-    logic                      error;
-    logic [LINE_ADDR_BITS-1:0] line;
-  } mshr_event_t;
 
   // ===========================================================================
   // Helpers
@@ -89,17 +78,23 @@ module tnl_lq
     return (from.wrap == to.wrap) ? (above_from && below_to) : (above_from || below_to);
   endfunction
 
-  // Store index still between the SQ head and the load's boundary
-  function automatic logic sq_between(logic [SQ_PTR_BITS-1:0] index, sq_tag_t from, sq_tag_t to);
-    logic above_from;
-    logic below_to;
-    above_from = index >= from.idx[SQ_PTR_BITS-1:0];
-    below_to   = index < to.idx[SQ_PTR_BITS-1:0];
-    return (from.wrap == to.wrap) ? (above_from && below_to) : (above_from || below_to);
-  endfunction
-
   function automatic logic two_pass(logic [2:0] offset, mem_size_e size);
     return ({1'b0, offset} + (4'd1 << size)) > 4'd8;
+  endfunction
+
+  // FENCE.TSO orders as RW,RW
+  function automatic logic [3:0] fence_sets(logic tso, logic [3:0] sets);
+    return tso ? 4'b0011 : sets;
+  endfunction
+
+  // A FENCE with successor R or I, or an AMO or LR with aq, holds back younger loads
+  function automatic logic is_barrier(uop_type_e uop_type, logic aq, logic succ_input,
+                                      logic succ_read);
+    case (uop_type)
+      UOP_FENCE: return succ_input || succ_read;
+      UOP_AMO, UOP_LR: return aq;
+      default: return 1'b0;
+    endcase
   endfunction
 
   function automatic sq_tag_t sq_oldest(logic valid_a, sq_tag_t a, sq_tag_t b);
@@ -121,6 +116,8 @@ module tnl_lq
   sq_tag_t [LQ_ENTRIES-1:0] fwd_oldest_q, fwd_oldest_d;
   logic [LQ_ENTRIES-1:0] read_memory_q, read_memory_d;
   logic [LQ_ENTRIES-1:0][1:0] part_valid_q, part_valid_d;
+  logic [LQ_ENTRIES-1:0] io_q, io_d;
+  logic [LQ_ENTRIES-1:0] barrier_q, barrier_d;
 
   // Payload, written with the state but never reset
   logic [LQ_ENTRIES-1:0] wrap_q, wrap_d;
@@ -133,173 +130,85 @@ module tnl_lq
   logic [LQ_ENTRIES-1:0][1:0][7:0] part_mask_q, part_mask_d;
   logic [LQ_ENTRIES-1:0] sign_q, sign_d;
   logic [LQ_ENTRIES-1:0] fp_q, fp_d;
+  amo_op_e [LQ_ENTRIES-1:0] amo_op_q, amo_op_d;
+  logic [LQ_ENTRIES-1:0] aq_q, aq_d;
+  logic [LQ_ENTRIES-1:0] rl_q, rl_d;
+  logic [LQ_ENTRIES-1:0][3:0] fence_pred_q, fence_pred_d;
+  logic [LQ_ENTRIES-1:0][3:0] fence_succ_q, fence_succ_d;
 
-  lq_tag_t                         head_seen_q;
-
-  // ===========================================================================
-  // Event history
-  // ===========================================================================
-  store_event_t [  EARLY_WINDOW:0] std_event;
-  store_event_t [  EARLY_WINDOW:0] sta_event;
-  walk_event_t  [  EARLY_WINDOW:0] walk_event;
-  logic         [  EARLY_WINDOW:0] slot_event;
-  mshr_event_t  [   MISS_WINDOW:0] mshr_event;
-  logic         [   MISS_WINDOW:0] release_event;
-
-  store_event_t [EARLY_WINDOW-1:0] std_history_q;
-  store_event_t [EARLY_WINDOW-1:0] sta_history_q;
-  walk_event_t  [EARLY_WINDOW-1:0] walk_history_q;
-  logic         [EARLY_WINDOW-1:0] slot_history_q;
-  mshr_event_t  [ MISS_WINDOW-1:0] mshr_history_q;
-  logic         [ MISS_WINDOW-1:0] release_history_q;
-
-  assign std_event[0] = '{valid: std_valid_i, index: std_sq_i.idx[SQ_PTR_BITS-1:0]};
-  assign sta_event[0] = '{valid: sta_i.valid, index: sta_i.sq.idx[SQ_PTR_BITS-1:0]};
-  assign walk_event[0] = '{valid: walk_done_i.valid, id: walk_done_i.id};
-  assign slot_event[0] = walk_slot_free_i || walk_done_i.valid;
-  assign mshr_event[0] = '{
-          valid: mshr_wake_i.valid,
-          id: mshr_wake_i.id,
-          error: mshr_wake_i.error,
-          line: mshr_wake_i.line
-      };
-  assign release_event[0] = mshr_release_i;
-
-  assign std_event[EARLY_WINDOW:1] = std_history_q;
-  assign sta_event[EARLY_WINDOW:1] = sta_history_q;
-  assign walk_event[EARLY_WINDOW:1] = walk_history_q;
-  assign slot_event[EARLY_WINDOW:1] = slot_history_q;
-  assign mshr_event[MISS_WINDOW:1] = mshr_history_q;
-  assign release_event[MISS_WINDOW:1] = release_history_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      std_history_q     <= '0;
-      sta_history_q     <= '0;
-      walk_history_q    <= '0;
-      slot_history_q    <= '0;
-      mshr_history_q    <= '0;
-      release_history_q <= '0;
-    end else begin
-      std_history_q     <= std_event[EARLY_WINDOW-1:0];
-      sta_history_q     <= sta_event[EARLY_WINDOW-1:0];
-      walk_history_q    <= walk_event[EARLY_WINDOW-1:0];
-      slot_history_q    <= slot_event[EARLY_WINDOW-1:0];
-      mshr_history_q    <= mshr_event[MISS_WINDOW-1:0];
-      release_history_q <= release_event[MISS_WINDOW-1:0];
-    end
-  end
+  lq_tag_t                  head_seen_q;
 
   // ===========================================================================
-  // Wake conditions of waiting entries
+  // Wake conditions
   // ===========================================================================
-  logic [LQ_ENTRIES-1:0] store_gone;
-  logic [LQ_ENTRIES-1:0] wake_now;
-  logic [LQ_ENTRIES-1:0] wake_error;
-  logic [LQ_ENTRIES-1:0] kill_now;
-  logic [LQ_ENTRIES-1:0] result_now;
-  logic [LQ_ENTRIES-1:0] ready;
-
-  always_comb begin
-    for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
-      store_gone[i] = !sq_between(wait_id_q[i][SQ_PTR_BITS-1:0], sq_head_i, sq_q[i]);
-      wake_error[i] = 1'b0;
-      case (reason_q[i])
-        WAIT_RETRY: wake_now[i] = 1'b1;
-        WAIT_STORE_DATA:
-        wake_now[i] = store_gone[i] || (std_event[0].valid
-                                        && std_event[0].index == wait_id_q[i][SQ_PTR_BITS-1:0]);
-        WAIT_STORE_LEAVE: wake_now[i] = store_gone[i];
-        WAIT_STORE_ADDR:
-        wake_now[i] = store_gone[i] || (sta_event[0].valid
-                                        && sta_event[0].index == wait_id_q[i][SQ_PTR_BITS-1:0]);
-        WAIT_WALK:
-        wake_now[i] = walk_event[0].valid && walk_event[0].id == wait_id_q[i][WALK_ID_BITS-1:0];
-        WAIT_WALK_SLOT: wake_now[i] = slot_event[0];
-        WAIT_MSHR: begin
-          wake_now[i]   = mshr_event[0].valid && mshr_event[0].id == wait_id_q[i][MSHR_ID_BITS-1:0];
-          wake_error[i] = mshr_event[0].error;
-        end
-        WAIT_MSHR_FULL: wake_now[i] = release_event[0];
-        // Barriers and head-only loads are safe to run at the ROB head
-        WAIT_BARRIER, WAIT_HEAD: wake_now[i] = rob_q[i] == commit_ptr_i;
-        default: wake_now[i] = 1'b0;
-      endcase
-      wake_now[i]   = wake_now[i] && state_q[i] == ENTRY_WAIT;
-      wake_error[i] = wake_error[i] && wake_now[i];
-      kill_now[i]   = flush_i.valid && valid_q[i] && !rob_older(rob_q[i], flush_i.rob);
-    end
-  end
-
-  always_comb begin
-    result_now = '0;
-    for (int unsigned pipe = 0; pipe < LOAD_PIPES; pipe++) begin
-      if (result_i[pipe].valid) begin
-        result_now[result_i[pipe].lq.idx[LQ_PTR_BITS-1:0]] = 1'b1;
-      end
-    end
-  end
+  logic    [LQ_ENTRIES-1:0] waiting;
+  logic    [LQ_ENTRIES-1:0] replayable;
+  logic    [LQ_ENTRIES-1:0] wake_now;
+  logic    [LQ_ENTRIES-1:0] wake_error;
+  logic    [LQ_ENTRIES-1:0] kill_now;
+  logic    [LQ_ENTRIES-1:0] ready;
+  logic    [LQ_ENTRIES-1:0] urgent;
+  logic    [LOAD_PIPES-1:0] result_woken;
+  logic    [LOAD_PIPES-1:0] result_error;
 
   // FENCE, LR, SC and AMO entries are never replayed from here
   always_comb begin
     for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
-      ready[i] = valid_q[i] && !kill_now[i] && wake_now[i] && !result_now[i]
-               && uop_type_q[i] == UOP_LOAD;
+      waiting[i]    = state_q[i] == ENTRY_WAIT;
+      replayable[i] = uop_type_q[i] == UOP_LOAD;
     end
   end
 
-  // ===========================================================================
-  // Wake of a result as it is written
-  // ===========================================================================
-  logic [LOAD_PIPES-1:0] result_woken;
-  logic [LOAD_PIPES-1:0] result_error;
-
-  always_comb begin
-    logic [ SQ_PTR_BITS-1:0] store_id;
-    logic [WALK_ID_BITS-1:0] walk_id;
-    logic [MSHR_ID_BITS-1:0] mshr_id;
-    for (int unsigned pipe = 0; pipe < LOAD_PIPES; pipe++) begin
-      store_id           = result_i[pipe].wait_id[SQ_PTR_BITS-1:0];
-      walk_id            = result_i[pipe].wait_id[WALK_ID_BITS-1:0];
-      mshr_id            = result_i[pipe].wait_id[MSHR_ID_BITS-1:0];
-      result_woken[pipe] = 1'b0;
-      result_error[pipe] = 1'b0;
-      for (int unsigned age = 0; age <= EARLY_WINDOW; age++) begin
-        case (result_i[pipe].wait_reason)
-          WAIT_STORE_DATA:
-          result_woken[pipe] |= std_event[age].valid && std_event[age].index == store_id;
-          WAIT_STORE_ADDR:
-          result_woken[pipe] |= sta_event[age].valid && sta_event[age].index == store_id;
-          WAIT_WALK: result_woken[pipe] |= walk_event[age].valid && walk_event[age].id == walk_id;
-          WAIT_WALK_SLOT: result_woken[pipe] |= slot_event[age];
-          default: ;
-        endcase
-      end
-      for (int unsigned age = 0; age <= MISS_WINDOW; age++) begin
-        if (result_i[pipe].wait_reason == WAIT_MSHR && mshr_event[age].valid
-            && mshr_event[age].id == mshr_id) begin
-          result_woken[pipe] = 1'b1;
-          // The ID may already name a later miss, so a refused fill only
-          // faults a load of its own line
-          result_error[pipe] |= mshr_event[age].error
-              && mshr_event[age].line == result_i[pipe].addr.word[WORD_ADDR_BITS-1:LINE_OFF_BITS-WORD_OFF_BITS];
-        end
-        if (result_i[pipe].wait_reason == WAIT_MSHR_FULL && release_event[age]) begin
-          result_woken[pipe] = 1'b1;
-        end
-      end
-    end
-  end
+  tnl_lq_wake #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES),
+      .LOAD_PIPES(LOAD_PIPES)
+  ) u_wake (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush_i),
+      .valid_i         (valid_q),
+      .waiting_i       (waiting),
+      .replayable_i    (replayable),
+      .reason_i        (reason_q),
+      .wait_id_i       (wait_id_q),
+      .wrap_i          (wrap_q),
+      .rob_i           (rob_q),
+      .sq_i            (sq_q),
+      .sq_head_i       (sq_head_i),
+      .barrier_i       (barrier_o),
+      .std_valid_i     (std_valid_i),
+      .std_sq_i        (std_sq_i),
+      .sta_valid_i     (sta_i.valid),
+      .sta_sq_i        (sta_i.sq),
+      .walk_done_i     (walk_done_i),
+      .walk_slot_free_i(walk_slot_free_i),
+      .mshr_wake_i     (mshr_wake_i),
+      .mshr_release_i  (mshr_release_i),
+      .result_i        (result_i),
+      .wake_o          (wake_now),
+      .wake_error_o    (wake_error),
+      .kill_o          (kill_now),
+      .ready_o         (ready),
+      .urgent_o        (urgent),
+      .result_woken_o  (result_woken),
+      .result_error_o  (result_error)
+  );
 
   // ===========================================================================
   // Replay select
   // ===========================================================================
-  logic [LOAD_PIPES-1:0]                  select;
-  logic [LOAD_PIPES-1:0][LQ_PTR_BITS-1:0] select_index;
-  logic [LOAD_PIPES-1:0]                  claim;
-  logic [LOAD_PIPES-1:0][LQ_PTR_BITS-1:0] claim_index;
-  logic [LOAD_PIPES-1:0]                  claim_split;
-  logic [LQ_ENTRIES-1:0]                  selected;
+  logic       [ LOAD_PIPES-1:0]                  select;
+  logic       [ LOAD_PIPES-1:0][LQ_PTR_BITS-1:0] select_index;
+  logic       [ LOAD_PIPES-1:0]                  claim;
+  logic       [ LOAD_PIPES-1:0][LQ_PTR_BITS-1:0] claim_index;
+  logic       [ LOAD_PIPES-1:0]                  claim_split;
+  logic       [ LQ_ENTRIES-1:0]                  selected;
+  logic       [ LOAD_PIPES-1:0]                  hold;
+  logic                                          head_claim;
+  logic       [LQ_PTR_BITS-1:0]                  head_claim_index;
+  lq_replay_t                                    head_replay;
+  logic                                          head_read;
 
   tnl_lq_sched #(
       .LQ_ENTRIES(LQ_ENTRIES),
@@ -311,6 +220,8 @@ module tnl_lq
       .valid_i       (valid_q),
       .kill_i        (kill_now),
       .head_i        (lq_head_i.idx[LQ_PTR_BITS-1:0]),
+      .urgent_i      (urgent),
+      .hold_i        (hold),
       .claim_split_i (claim_split),
       .select_o      (select),
       .select_index_o(select_index),
@@ -344,6 +255,7 @@ module tnl_lq
       claim_lost[pipe] = !valid_q[index] || kill_now[index];
       claim_split[pipe] = claim[pipe] && two_pass(vaddr_q[index][2:0], size_q[index]);
 
+      replay_d[pipe] = '0;
       replay_d[pipe].valid = claim[pipe] && !claim_lost[pipe];
       replay_d[pipe].lq = '{wrap: wrap_q[index], idx: LQ_IDX_BITS'(index)};
       replay_d[pipe].sq = sq_q[index];
@@ -357,6 +269,11 @@ module tnl_lq
       replay_d[pipe].cause = cause_q[index];
       replay_d[pipe].tval = exc_q[index] ? fault_addr : '0;
     end
+
+    // A head result ranks above replays and takes pipe 0
+    if (head_claim) begin
+      replay_d[0] = head_replay;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -367,8 +284,12 @@ module tnl_lq
     end
   end
 
-  assign replay_claim_o = claim;
-  assign replay_o       = replay_q;
+  always_comb begin
+    replay_claim_o    = claim;
+    replay_claim_o[0] = claim[0] || head_claim;
+  end
+
+  assign replay_o = replay_q;
 
   // ===========================================================================
   // Entry update
@@ -383,8 +304,10 @@ module tnl_lq
 
   always_comb begin
     logic [LQ_PTR_BITS-1:0] index;
+    logic [            3:0] succ;
 
     index         = '0;
+    succ          = '0;
     valid_d       = valid_q & ~retired & ~kill_now;
     uop_type_d    = uop_type_q;
     state_d       = state_q;
@@ -407,6 +330,13 @@ module tnl_lq
     size_d        = size_q;
     sign_d        = sign_q;
     fp_d          = fp_q;
+    io_d          = io_q;
+    barrier_d     = barrier_q & valid_d;
+    amo_op_d      = amo_op_q;
+    aq_d          = aq_q;
+    rl_d          = rl_q;
+    fence_pred_d  = fence_pred_q;
+    fence_succ_d  = fence_succ_q;
 
     // Woken waiters become ready until picked
     for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
@@ -423,6 +353,11 @@ module tnl_lq
         fwd_valid_d[i]   = 1'b0;
         read_memory_d[i] = 1'b0;
       end
+    end
+
+    // Head result sent to pipe 0
+    if (head_claim) begin
+      state_d[head_claim_index] = ENTRY_PIPE;
     end
 
     // Issue, S1
@@ -468,12 +403,14 @@ module tnl_lq
           cause_d[index] = result_i[pipe].cause;
         end
         if (result_i[pipe].completed) begin
-          state_d[index] = ENTRY_DONE;
+          state_d[index]   = ENTRY_DONE;
+          barrier_d[index] = 1'b0;
         end else if (result_i[pipe].wait_reason != WAIT_NONE) begin
           state_d[index]     = ENTRY_WAIT;
           reason_d[index]    = result_woken[pipe] ? WAIT_RETRY : result_i[pipe].wait_reason;
           wait_id_d[index]   = result_i[pipe].wait_id;
           wait_part_d[index] = result_i[pipe].part;
+          io_d[index]        = result_i[pipe].wait_reason == WAIT_HEAD && result_i[pipe].io;
           if (result_error[pipe]) begin
             exc_d[index]   = 1'b1;
             cause_d[index] = EXC_LOAD_ACCESS;
@@ -487,18 +424,28 @@ module tnl_lq
       if (lq_alloc_i[slot].valid && !(flush_i.valid && !rob_older(
               lq_alloc_i[slot].uop.rob, flush_i.rob
           ))) begin
-        index                = lq_alloc_i[slot].lq.idx[LQ_PTR_BITS-1:0];
-        valid_d[index]       = 1'b1;
-        uop_type_d[index]    = lq_alloc_i[slot].uop.uop_type;
-        state_d[index]       = ENTRY_IDLE;
-        reason_d[index]      = WAIT_NONE;
-        exc_d[index]         = 1'b0;
-        fwd_valid_d[index]   = 1'b0;
+        index = lq_alloc_i[slot].lq.idx[LQ_PTR_BITS-1:0];
+        valid_d[index] = 1'b1;
+        uop_type_d[index] = lq_alloc_i[slot].uop.uop_type;
+        state_d[index] = ENTRY_IDLE;
+        reason_d[index] = WAIT_NONE;
+        exc_d[index] = 1'b0;
+        fwd_valid_d[index] = 1'b0;
         read_memory_d[index] = 1'b0;
-        part_valid_d[index]  = '0;
-        wrap_d[index]        = lq_alloc_i[slot].lq.wrap;
-        rob_d[index]         = lq_alloc_i[slot].uop.rob;
-        sq_d[index]          = lq_alloc_i[slot].sq;
+        part_valid_d[index] = '0;
+        wrap_d[index] = lq_alloc_i[slot].lq.wrap;
+        rob_d[index] = lq_alloc_i[slot].uop.rob;
+        sq_d[index] = lq_alloc_i[slot].sq;
+        io_d[index] = 1'b0;
+        succ = fence_sets(lq_alloc_i[slot].uop.fence_tso, lq_alloc_i[slot].uop.fence_succ);
+        barrier_d[index] =
+            is_barrier(lq_alloc_i[slot].uop.uop_type, lq_alloc_i[slot].uop.aq, succ[3], succ[1]);
+        amo_op_d[index] = lq_alloc_i[slot].uop.amo_op;
+        aq_d[index] = lq_alloc_i[slot].uop.aq;
+        rl_d[index] = lq_alloc_i[slot].uop.rl;
+        fence_pred_d[index] =
+            fence_sets(lq_alloc_i[slot].uop.fence_tso, lq_alloc_i[slot].uop.fence_pred);
+        fence_succ_d[index] = succ;
       end
     end
   end
@@ -520,6 +467,8 @@ module tnl_lq
       fwd_oldest_q  <= '0;
       read_memory_q <= '0;
       part_valid_q  <= '0;
+      io_q          <= '0;
+      barrier_q     <= '0;
       head_seen_q   <= '0;
     end else begin
       valid_q       <= valid_d;
@@ -534,6 +483,8 @@ module tnl_lq
       fwd_oldest_q  <= fwd_oldest_d;
       read_memory_q <= read_memory_d;
       part_valid_q  <= part_valid_d;
+      io_q          <= io_d;
+      barrier_q     <= barrier_d;
       head_seen_q   <= lq_head_i;
     end
   end
@@ -549,6 +500,11 @@ module tnl_lq
     fp_q    <= fp_d;
     part_word_q <= part_word_d;
     part_mask_q <= part_mask_d;
+    amo_op_q <= amo_op_d;
+    aq_q <= aq_d;
+    rl_q <= rl_d;
+    fence_pred_q <= fence_pred_d;
+    fence_succ_q <= fence_succ_d;
   end
 
   // ===========================================================================
@@ -557,7 +513,10 @@ module tnl_lq
   logic [LQ_ENTRIES-1:0] in_pipe;
   logic [LQ_ENTRIES-1:0] done;
   logic [LQ_PTR_BITS-1:0] flush_index;
+  flush_request_t order_request;
+  logic [LQ_PTR_BITS-1:0] order_index;
   mem_part_t [LQ_ENTRIES-1:0][1:0] part;
+  mem_part_t [LQ_ENTRIES-1:0] first_part;
 
   always_comb begin
     for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
@@ -570,6 +529,7 @@ module tnl_lq
             mask: part_mask_q[i][k]
         };
       end
+      first_part[i] = part[i][0];
     end
   end
 
@@ -584,6 +544,7 @@ module tnl_lq
       .valid_i        (valid_q),
       .kill_i         (kill_now),
       .rob_i          (rob_q),
+      .wrap_i         (wrap_q),
       .part_i         (part),
       .in_pipe_i      (in_pipe),
       .done_i         (done),
@@ -593,21 +554,129 @@ module tnl_lq
       .probe_i        (probe_i),
       .sta_i          (sta_i),
       .sta_done_o     (sta_done_o),
-      .flush_request_o(flush_request_o),
-      .flush_index_o  (flush_index)
+      .flush_request_o(order_request),
+      .flush_index_o  (order_index),
+      .train_o        (mdp_train_o)
   );
 
-  // Load-load ordering on snoops and evictions is not part of this build
-  logic unused_line_event;
-  assign unused_line_event = ^line_event_i;
+  // ===========================================================================
+  // Load-load order and the flush choice
+  // ===========================================================================
+  logic [LQ_ENTRIES-1:0] allocated;
+  logic [LQ_ENTRIES-1:0] mark;
 
-  // Only the index is compared, because the store is live in the SQ
-  logic unused_std_wrap;
-  assign unused_std_wrap = std_sq_i.wrap;
+  always_comb begin
+    allocated = '0;
+    for (int unsigned slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+      if (lq_alloc_i[slot].valid) begin
+        allocated[lq_alloc_i[slot].lq.idx[LQ_PTR_BITS-1:0]] = 1'b1;
+      end
+    end
+  end
 
-  // Loads wait on the MSHR ID alone
-  logic unused_mshr_line;
-  assign unused_mshr_line = ^{mshr_wake_i.state, mshr_wake_i.way};
+  tnl_lq_order #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .LOAD_PIPES(LOAD_PIPES)
+  ) u_order (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush_i),
+      .head_i           (lq_head_i.idx[LQ_PTR_BITS-1:0]),
+      .valid_i          (valid_q),
+      .kill_i           (kill_now),
+      .clear_i          (allocated | selected),
+      .done_i           (done),
+      .wrap_i           (wrap_q),
+      .rob_i            (rob_q),
+      .part_i           (part),
+      .probe_i          (probe_i),
+      .result_i         (result_i),
+      .line_event_i     (line_event_i),
+      .head_read_i      (head_read),
+      .head_read_index_i(head_claim_index),
+      .order_request_i  (order_request),
+      .order_index_i    (order_index),
+      .flush_request_o  (flush_request_o),
+      .flush_index_o    (flush_index),
+      .mark_o           (mark)
+  );
+
+  // ===========================================================================
+  // Ops at the ROB head and barriers
+  // ===========================================================================
+  logic [LQ_ENTRIES-1:0] at_head;
+
+  always_comb begin
+    for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
+      at_head[i] = (uop_type_q[i] == UOP_FENCE && state_q[i] == ENTRY_IDLE)
+                || (state_q[i] == ENTRY_WAIT && reason_q[i] == WAIT_HEAD);
+    end
+  end
+
+  tnl_lq_head #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .LOAD_PIPES(LOAD_PIPES)
+  ) u_head (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .commit_ptr_i       (commit_ptr_i),
+      .head_i             (lq_head_i.idx[LQ_PTR_BITS-1:0]),
+      .valid_i            (valid_q),
+      .kill_i             (kill_now),
+      .at_head_i          (at_head),
+      .barrier_i          (barrier_q),
+      .wrap_i             (wrap_q),
+      .rob_i              (rob_q),
+      .uop_type_i         (uop_type_q),
+      .amo_op_i           (amo_op_q),
+      .aq_i               (aq_q),
+      .rl_i               (rl_q),
+      .fence_pred_i       (fence_pred_q),
+      .fence_succ_i       (fence_succ_q),
+      .io_i               (io_q),
+      .vaddr_i            (vaddr_q),
+      .size_i             (size_q),
+      .sign_i             (sign_q),
+      .fp_i               (fp_q),
+      .dest_i             (dest_q),
+      .sq_i               (sq_q),
+      .part_i             (first_part),
+      .head_op_o          (head_op_o),
+      .barrier_o          (barrier_o),
+      .head_result_i      (head_result_i),
+      .head_result_ready_o(head_result_ready_o),
+      .io_result_i        (io_result_i),
+      .io_result_ready_o  (io_result_ready_o),
+      .sched_claim_i      (claim[0]),
+      .sched_split_i      (claim_split[0]),
+      .hold_o             (hold),
+      .claim_o            (head_claim),
+      .claim_index_o      (head_claim_index),
+      .claim_replay_o     (head_replay),
+      .claim_read_o       (head_read)
+  );
+
+  // ===========================================================================
+  // Store-set prediction
+  // ===========================================================================
+  tnl_lq_pred #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES),
+      .LOAD_PIPES(LOAD_PIPES)
+  ) u_pred (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .valid_i   (valid_q),
+      .kill_i    (kill_now),
+      .alloc_i   (allocated),
+      .wrap_i    (wrap_q),
+      .sq_i      (sq_q),
+      .sq_head_i (sq_head_i),
+      .mdp_pred_i(mdp_pred_i),
+      .sta_done_i(sta_done_o),
+      .pred_lq_i (pred_lq_i),
+      .pred_o    (pred_o)
+  );
 
   // ===========================================================================
   // Assertions
@@ -621,21 +690,17 @@ module tnl_lq
     end
   end
 
-  logic [LQ_ENTRIES-1:0] is_load;
-
-  always_comb begin
-    for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
-      is_load[i] = uop_type_q[i] == UOP_LOAD;
-    end
-  end
-
   `TNL_ASSERT(a_freed_once, (retired & ~valid_q) == '0)
-  `TNL_ASSERT(a_retire_done, (retired & is_load & ~done) == '0)
+  `TNL_ASSERT(a_retire_done, (retired & ~done) == '0)
   // the head moves one cycle before its entries are cleared
   `TNL_ASSERT(a_valid_in_window, (valid_q & ~in_window) == '0)
   `TNL_ASSERT(
       a_flush_request_load,
       flush_request_o.valid |-> (valid_q[flush_index] && rob_q[flush_index] == flush_request_o.rob && state_q[flush_index] != ENTRY_IDLE))
+  `TNL_ASSERT(
+      a_load_load_marked,
+      (flush_request_o.valid && flush_request_o.cause == FLUSH_LOAD_LOAD) |-> (mark[flush_index] && done[flush_index]))
+  `TNL_ASSERT(a_head_op_at_head, head_op_o.valid |-> head_op_o.lq == lq_head_i)
 
   for (genvar slot = 0; slot < DISPATCH_WIDTH; slot++) begin : g_alloc_checks
     `TNL_ASSERT(a_alloc_free_entry,
@@ -645,7 +710,7 @@ module tnl_lq
   for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_pipe_checks
     `TNL_ASSERT(a_claim_then_replay,
                 claim[pipe] |=> (replay_o[pipe].valid || $past(claim_lost[pipe])))
-    `TNL_ASSERT(a_replay_after_claim, replay_o[pipe].valid |-> $past(claim[pipe]))
+    `TNL_ASSERT(a_replay_after_claim, replay_o[pipe].valid |-> $past(replay_claim_o[pipe]))
     `TNL_ASSERT(a_replay_valid_entry,
                 replay_o[pipe].valid |-> valid_q[replay_o[pipe].lq.idx[LQ_PTR_BITS-1:0]])
     `TNL_ASSERT(a_select_waiting_entry,
