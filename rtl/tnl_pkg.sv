@@ -870,4 +870,74 @@ package tnl_pkg;
     logic [XLEN-1:0]           data;
   } io_store_t;
 
+  // ===========================================================================
+  // Atomics: tnl_amo, tnl_sq and tnl_sb
+  // ===========================================================================
+  // Address pass of an AMO or SC through the store-address pipe
+  typedef struct packed {
+    logic            valid;
+    sq_tag_t         sq;
+    rob_tag_t        rob;
+    logic [XLEN-1:0] vaddr;
+    mem_size_e       size;
+  } amo_sta_req_t;
+
+  // SQ head entry as the atomics unit sees it
+  typedef struct packed {
+    logic            valid;
+    sq_tag_t         sq;
+    logic            addr_done;   // address written and LQ searched, or a fault
+    logic            data_valid;
+    logic [XLEN-1:0] data;        // as issued, not shifted into lanes
+    logic            exc;
+    exc_cause_e      cause;
+    logic [XLEN-1:0] tval;
+  } sq_head_t;
+
+  typedef enum logic [1:0] {
+    ATOMIC_RMW   = 2'd0,  // AMO: read the word, then write the word sent back
+    ATOMIC_READ  = 2'd1,  // LR: read the word only
+    ATOMIC_WRITE = 2'd2   // SC that passed: write under the held line
+  } atomic_kind_e;
+
+  typedef struct packed {
+    logic                      valid;
+    atomic_kind_e              kind;
+    logic [WORD_ADDR_BITS-1:0] word;
+    logic [7:0]                mask;
+    logic [XLEN-1:0]           data;   // ATOMIC_WRITE: bytes in place
+    logic                      held;   // line held by amo_lock: no ownership request
+    logic [WAY_BITS-1:0]       way;    // way of the held line
+  } sb_atomic_req_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic                done;   // the entry has left: written, read-only, or refused
+    logic                error;  // ownership refused by the L2
+    logic [XLEN-1:0]     data;   // old word
+    logic [SET_BITS-1:0] set;
+    logic [WAY_BITS-1:0] way;
+  } sb_atomic_rsp_t;
+
+  // New word of an AMO, same word and mask as its request
+  typedef struct packed {
+    logic            valid;
+    logic [XLEN-1:0] data;
+  } sb_atomic_write_t;
+
+  typedef enum logic [3:0] {
+    HEAD_IDLE       = 4'd0,
+    HEAD_DRAIN      = 4'd1,   // waiting for the drain (and an LR for its line)
+    HEAD_ADDRESS    = 4'd2,   // AMO or SC address pass requested
+    HEAD_ADDR_WAIT  = 4'd3,   // waiting for the SQ head to show the pass done
+    HEAD_ARM        = 4'd4,   // non-interruptible from here on
+    HEAD_SEND       = 4'd5,
+    HEAD_READ_WAIT  = 4'd6,
+    HEAD_COMPUTE    = 4'd7,
+    HEAD_WRITE      = 4'd8,
+    HEAD_WRITE_WAIT = 4'd9,
+    HEAD_RESULT     = 4'd10,
+    HEAD_COMMIT     = 4'd11
+  } head_state_e;
+
 endpackage

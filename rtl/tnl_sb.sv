@@ -33,6 +33,20 @@ module tnl_sb
     input  logic          [DC_BANKS-1:0] drain_gnt_i,
     output dc_lock_t                     lock_o,
 
+    // Atomics
+    input  sb_atomic_req_t   atomic_req_i,
+    output logic             atomic_req_ready_o,
+    input  sb_atomic_write_t atomic_write_i,
+    output sb_atomic_rsp_t   atomic_rsp_o,
+    input  dc_drain_rdata_t  drain_rdata_i,
+
+    // Uncached stores
+    output io_store_t io_store_o,
+    input  logic      io_store_done_i,
+
+    // Snoops held by a lock
+    input lock_wait_t lock_wait_i,
+
     // Waiters on the drain
     input  logic sfence_wait_i,
     input  logic barrier_wait_i,
@@ -64,6 +78,17 @@ module tnl_sb
     return (idx == idx_t'(SB_ENTRIES - 1)) ? '0 : idx + 1'b1;
   endfunction
 
+  function automatic logic [WORD_OFF_BITS-1:0] encode_word(logic [DC_BANKS-1:0] onehot);
+    logic [WORD_OFF_BITS-1:0] index;
+    index = '0;
+    for (int w = 0; w < DC_BANKS; w++) begin
+      if (onehot[w]) begin
+        index = index | WORD_OFF_BITS'(w);
+      end
+    end
+    return index;
+  endfunction
+
   function automatic logic [DC_BANKS-1:0] words_of(logic [LINE_BYTES-1:0] mask);
     logic [DC_BANKS-1:0] words;
     for (int w = 0; w < DC_BANKS; w++) begin
@@ -81,6 +106,8 @@ module tnl_sb
   vec_t                                           owned_q;
   vec_t                                           busy_q;
   vec_t                                           asked_q;
+  vec_t                                           io_q;
+  vec_t                                           atomic_q;
   logic     [ SB_ENTRIES-1:0][      WAY_BITS-1:0] way_q;
   logic     [ SB_ENTRIES-1:0][      DC_BANKS-1:0] written_q;
   logic     [ SB_ENTRIES-1:0][LINE_ADDR_BITS-1:0] line_q;
@@ -98,28 +125,89 @@ module tnl_sb
   dc_lock_t                                       lock_q;
   own_req_t                                       own_req_q;
 
+  // Atomic entry, always the head while it is valid
+  typedef enum logic [1:0] {
+    PHASE_READ      = 2'd0,  // waiting for ownership and the read grant
+    PHASE_READ_WAIT = 2'd1,  // read granted, word not back yet
+    PHASE_DATA_WAIT = 2'd2,  // AMO: waiting for the new word
+    PHASE_WRITE     = 2'd3   // ordinary masked drain of the word
+  } phase_e;
+
+  logic                              atomic_active_q;
+  atomic_kind_e                      atomic_kind_q;
+  logic                              atomic_held_q;
+  phase_e                            phase_q;
+
+  // Lock bound
+  logic                              waited_q;
+  logic                              yield_q;
+  logic         [LINE_ADDR_BITS-1:0] yield_line_q;
+
   // ===========================================================================
   // Head and drain
   // ===========================================================================
-  logic                                           head_live;
-  logic     [   DC_BANKS-1:0]                     head_pending;
-  logic                                           drain_ok;
-  logic     [   DC_BANKS-1:0]                     drain_valid;
-  logic     [   DC_BANKS-1:0]                     grant;
-  logic                                           head_done;
-  vec_t                                           head_vec;
+  logic                              head_live;
+  logic                              head_io;
+  logic                              head_atomic;
+  logic         [      DC_BANKS-1:0] head_words;
+  logic         [      DC_BANKS-1:0] head_pending;
+  logic                              head_yields;
+  logic                              drain_ok;
+  logic                              read_ok;
+  logic         [      DC_BANKS-1:0] drain_valid;
+  logic         [      DC_BANKS-1:0] grant;
+  logic         [      DC_BANKS-1:0] write_grant;
+  logic                              read_grant;
+  logic                              read_back;
+  logic                              atomic_error;
+  logic                              plain_done;
+  logic                              atomic_done;
+  logic                              head_done;
+  vec_t                              head_vec;
 
   assign head_live = valid_q[head_q] && !linger_q[head_q];
-  assign head_pending = words_of(mask_q[head_q]) & ~written_q[head_q];
-  assign drain_ok = head_live && owned_q[head_q];
-  assign drain_valid = drain_ok ? head_pending : '0;
+  assign head_io = io_q[head_q];
+  assign head_atomic = atomic_active_q;
+  assign head_words = words_of(mask_q[head_q]);
+  assign head_pending = head_words & ~written_q[head_q];
+
+  // After a snoop waited on the lock of an entry, the next entry of the same
+  // line does not drain until the snoop has taken the line (its line event).
+  // A held line is exempt, because its snoops wait for the hold, not for us.
+  assign head_yields  = yield_q && (line_q[head_q] == yield_line_q) && !(head_atomic && atomic_held_q);
+
+  assign drain_ok = head_live && owned_q[head_q] && !head_io && !head_yields
+                 && (!head_atomic || (phase_q == PHASE_WRITE));
+  assign read_ok = head_live && owned_q[head_q] && head_atomic && !head_yields
+                && (phase_q == PHASE_READ) && (atomic_kind_q != ATOMIC_WRITE);
+
+  assign drain_valid = drain_ok ? head_pending : (read_ok ? head_words : '0);
   assign grant = drain_valid & drain_gnt_i;
+  assign read_grant = read_ok && (grant != '0);
+  assign write_grant = drain_ok ? grant : '0;
+  assign read_back = head_atomic && (phase_q == PHASE_READ_WAIT) && drain_rdata_i.valid;
 
   // The head pointer moves in the cycle of the last grant, so an owned next
   // entry offers its words in the following cycle without a gap. An entry
   // whose data was dropped after an ownership error leaves without a write.
-  assign head_done = head_live && ((head_pending & ~grant) == '0)
-                  && (drain_ok || (head_pending == '0));
+  assign plain_done = ((head_pending & ~grant) == '0) && (drain_ok || (head_pending == '0));
+  assign atomic_error = own_rsp_i.valid && own_rsp_i.error
+                     && (own_rsp_i.entry[IDX_BITS-1:0] == head_q);
+  assign atomic_done = atomic_error || (read_back && (atomic_kind_q == ATOMIC_READ))
+                    || ((phase_q == PHASE_WRITE) && plain_done);
+
+  always_comb begin
+    head_done = 1'b0;
+    if (head_live) begin
+      if (head_atomic) begin
+        head_done = atomic_done;
+      end else if (head_io) begin
+        head_done = io_store_done_i;
+      end else begin
+        head_done = plain_done;
+      end
+    end
+  end
 
   for (genvar e = 0; e < SB_ENTRIES; e++) begin : g_head_vec
     assign head_vec[e] = (head_q == idx_t'(e));
@@ -129,11 +217,68 @@ module tnl_sb
     drain_o.valid  = drain_valid;
     drain_o.set    = line_q[head_q][SET_BITS-1:0];
     drain_o.way    = way_q[head_q];
-    drain_o.urgent = urgent_q;
-    drain_o.read   = 1'b0;
+    drain_o.urgent = urgent_q || head_atomic;
+    drain_o.read   = read_ok;
     for (int w = 0; w < DC_BANKS; w++) begin
       drain_o.mask[w] = mask_q[head_q][8*w+:8];
       drain_o.data[w] = data_q[head_q][64*w+:64];
+    end
+  end
+
+  // ===========================================================================
+  // Uncached stores and atomics at the head
+  // ===========================================================================
+  logic                      atomic_fire;
+  logic [LINE_ADDR_BITS-1:0] atomic_line;
+  logic [    LINE_BYTES-1:0] atomic_bytes;
+  logic [     LINE_BITS-1:0] atomic_data;
+
+  always_comb begin
+    io_store_o.valid = head_live && head_io;
+    io_store_o.word  = {line_q[head_q], encode_word(head_words)};
+    io_store_o.mask  = mask_q[head_q][8*encode_word(head_words)+:8];
+    io_store_o.data  = data_q[head_q][64*encode_word(head_words)+:64];
+  end
+
+  // Taken only into an empty buffer, so the entry is the head at once
+  assign atomic_req_ready_o = (count_q == '0) && !atomic_active_q && !commit_i.valid;
+  assign atomic_fire = atomic_req_i.valid && atomic_req_ready_o;
+  assign atomic_line = atomic_req_i.word[WORD_ADDR_BITS-1:WORD_OFF_BITS];
+  assign atomic_bytes = LINE_BYTES'(atomic_req_i.mask) << (8 * atomic_req_i.word[WORD_OFF_BITS-1:0]);
+  assign atomic_data = {LINE_WORDS{atomic_req_i.data}};
+
+  always_comb begin
+    atomic_rsp_o       = '0;
+    atomic_rsp_o.valid = head_atomic && head_live && (read_back || atomic_done);
+    atomic_rsp_o.done  = atomic_done;
+    atomic_rsp_o.error = atomic_error;
+    atomic_rsp_o.data  = drain_rdata_i.data;
+    atomic_rsp_o.set   = line_q[head_q][SET_BITS-1:0];
+    atomic_rsp_o.way   = way_q[head_q];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      atomic_active_q <= 1'b0;
+      atomic_kind_q   <= ATOMIC_RMW;
+      atomic_held_q   <= 1'b0;
+      phase_q         <= PHASE_READ;
+    end else if (atomic_fire) begin
+      atomic_active_q <= 1'b1;
+      atomic_kind_q   <= atomic_req_i.kind;
+      atomic_held_q   <= atomic_req_i.held;
+      phase_q         <= (atomic_req_i.kind == ATOMIC_WRITE) ? PHASE_WRITE : PHASE_READ;
+    end else if (head_atomic) begin
+      if (head_done) begin
+        atomic_active_q <= 1'b0;
+      end else begin
+        unique case (phase_q)
+          PHASE_READ:      if (read_grant) phase_q <= PHASE_READ_WAIT;
+          PHASE_READ_WAIT: if (read_back) phase_q <= PHASE_DATA_WAIT;
+          PHASE_DATA_WAIT: if (atomic_write_i.valid) phase_q <= PHASE_WRITE;
+          default:         phase_q <= phase_q;
+        endcase
+      end
     end
   end
 
@@ -166,7 +311,7 @@ module tnl_sb
   // check uses the word offset only, so commit_ready_o stays a short path.
   assign crosses_line   = commit_i.part1.valid
                        && (commit_i.part0.word[WORD_OFF_BITS-1:0] == WORD_OFF_BITS'(LINE_WORDS - 1));
-  assign commit_ready_o = room_one_q && (room_two_q || !crosses_line);
+  assign commit_ready_o = room_one_q && (room_two_q || !crosses_line) && !atomic_active_q;
 
   assign accept = commit_i.valid && commit_ready_o;
   assign closes = commit_i.barrier || (commit_i.attr == PMA_IO);
@@ -224,13 +369,14 @@ module tnl_sb
 
   for (genvar e = 0; e < SB_ENTRIES; e++) begin : g_from_head
     assign early_need[e] = valid_q[e] && !linger_q[e] && !asked_q[e] && !busy_q[e]
-                        && !owned_q[e] && (mask_q[e] != '0);
+                        && !owned_q[e] && !io_q[e] && (mask_q[e] != '0);
   end
 
   assign from_head = ~((vec_t'(1) << head_q) - vec_t'(1));
 
-  assign head_ask  = head_live && !owned_q[head_q] && !busy_q[head_q] && (head_pending != '0);
-  assign own_load  = !own_req_q.valid || own_req_ready_i;
+  assign head_ask  = head_live && !owned_q[head_q] && !busy_q[head_q] && !head_io
+                  && (head_pending != '0);
+  assign own_load = !own_req_q.valid || own_req_ready_i;
 
   always_comb begin
     if (head_ask) begin
@@ -276,10 +422,15 @@ module tnl_sb
 
   for (genvar e = 0; e < SB_ENTRIES; e++) begin : g_entry
     logic [LINE_BYTES-1:0] write_bytes;
+    logic                  atomic_new;
+    logic                  new_word;
 
     assign event_hit[e] = line_event_i.valid && valid_q[e] && (line_q[e] == line_event_i.line);
-    assign rsp_hit[e]   = own_rsp_i.valid && (own_rsp_i.entry[IDX_BITS-1:0] == idx_t'(e));
-    assign write_bytes  = (target0[e] ? bytes0 : '0) | (target1[e] ? bytes1 : '0);
+    assign rsp_hit[e] = own_rsp_i.valid && (own_rsp_i.entry[IDX_BITS-1:0] == idx_t'(e));
+    assign write_bytes = (target0[e] ? bytes0 : '0) | (target1[e] ? bytes1 : '0);
+    assign atomic_new = atomic_fire && (tail_q == idx_t'(e));
+    assign new_word     = head_atomic && head_vec[e] && (phase_q == PHASE_DATA_WAIT)
+                       && atomic_write_i.valid;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -289,17 +440,32 @@ module tnl_sb
         owned_q[e]   <= 1'b0;
         busy_q[e]    <= 1'b0;
         asked_q[e]   <= 1'b0;
+        io_q[e]      <= 1'b0;
+        atomic_q[e]  <= 1'b0;
         written_q[e] <= '0;
         mask_q[e]    <= '0;
       end else if (fresh[e]) begin
         valid_q[e]   <= 1'b1;
         linger_q[e]  <= 1'b0;
-        closed_q[e]  <= 1'b0;
+        closed_q[e]  <= (commit_i.attr == PMA_IO);
         owned_q[e]   <= 1'b0;
         busy_q[e]    <= 1'b0;
         asked_q[e]   <= 1'b0;
+        io_q[e]      <= (commit_i.attr == PMA_IO);
+        atomic_q[e]  <= 1'b0;
         written_q[e] <= '0;
         mask_q[e]    <= write_bytes;
+      end else if (atomic_new) begin
+        valid_q[e]   <= 1'b1;
+        linger_q[e]  <= 1'b0;
+        closed_q[e]  <= 1'b1;
+        owned_q[e]   <= atomic_req_i.held;
+        busy_q[e]    <= 1'b0;
+        asked_q[e]   <= 1'b0;
+        io_q[e]      <= 1'b0;
+        atomic_q[e]  <= 1'b1;
+        written_q[e] <= '0;
+        mask_q[e]    <= atomic_bytes;
       end else begin
         if (linger_q[e]) begin
           valid_q[e]  <= 1'b0;
@@ -313,7 +479,7 @@ module tnl_sb
         end
 
         if (head_vec[e]) begin
-          written_q[e] <= written_q[e] | grant;
+          written_q[e] <= written_q[e] | write_grant;
         end
 
         mask_q[e] <= mask_q[e] | write_bytes;
@@ -343,13 +509,19 @@ module tnl_sb
     always_ff @(posedge clk_i) begin
       if (fresh[e]) begin
         line_q[e] <= (new0 && (slot0 == idx_t'(e))) ? line0 : line1;
+      end else if (atomic_new) begin
+        line_q[e] <= atomic_line;
       end
       if (rsp_hit[e] && own_rsp_i.owned) begin
         way_q[e] <= own_rsp_i.way;
+      end else if (atomic_new) begin
+        way_q[e] <= atomic_req_i.way;
       end
       for (int b = 0; b < LINE_BYTES; b++) begin
         if (write_bytes[b]) begin
           data_q[e][8*b+:8] <= line_data[8*b+:8];
+        end else if (atomic_new || new_word) begin
+          data_q[e][8*b+:8] <= new_word ? atomic_write_i.data[8*(b%8)+:8] : atomic_data[8*b+:8];
         end
       end
     end
@@ -359,17 +531,21 @@ module tnl_sb
   // Queue pointers, urgency and lock
   // ===========================================================================
   logic                   any_grant;
+  logic                   waited_d;
   logic                   freeing;
   logic [   CNT_BITS-1:0] count_d;
   logic [REFUSE_BITS-1:0] refused_d;
   idx_t                   tail_d;
 
   assign any_grant = |grant;
+
+  // A snoop is waiting on the line of the head entry
+  assign waited_d = head_live && (waited_q || (lock_wait_i.valid && (lock_wait_i.line == line_q[head_q])));
   assign freeing = |linger_q;
-  assign count_d = count_q + CNT_BITS'(allocs) - CNT_BITS'(freeing);
+  assign count_d = count_q + CNT_BITS'(allocs) + CNT_BITS'(atomic_fire) - CNT_BITS'(freeing);
   assign tail_d = (allocs == 2'd2) ? next_idx(
       next_idx(tail_q)
-  ) : (allocs == 2'd1) ? next_idx(
+  ) : ((allocs == 2'd1) || atomic_fire) ? next_idx(
       tail_q
   ) : tail_q;
 
@@ -394,19 +570,34 @@ module tnl_sb
       started_q <= 1'b0;
       lock_q    <= '0;
       own_req_q <= '0;
+      waited_q  <= 1'b0;
+      yield_q   <= 1'b0;
+      yield_line_q <= '0;
     end else begin
-      tail_q    <= tail_d;
-      count_q    <= count_d;
+      waited_q <= waited_d && !head_done;
+      if (head_done && waited_d && !(line_event_i.valid && (line_event_i.line == line_q[head_q]))) begin
+        yield_q      <= 1'b1;
+        yield_line_q <= line_q[head_q];
+      end else if (line_event_i.valid && (line_event_i.line == yield_line_q)) begin
+        yield_q <= 1'b0;
+      end
+
+      tail_q <= tail_d;
+      count_q <= count_d;
       room_one_q <= (32'(count_d) + 1 <= SB_ENTRIES);
       room_two_q <= (32'(count_d) + 2 <= SB_ENTRIES);
       refused_q <= refused_d;
-      urgent_q  <= (refused_d == REFUSE_BITS'(URGENT_CYCLES)) || sfence_wait_i || barrier_wait_i;
+      urgent_q  <= (refused_d == REFUSE_BITS'(URGENT_CYCLES)) || sfence_wait_i || barrier_wait_i
+                || waited_d;
       started_q <= !head_done && (started_q || any_grant);
       own_req_q <= own_req_d;
       if (head_done) begin
         head_q <= next_idx(head_q);
       end
-      lock_q.valid <= any_grant || (started_q && !head_done);
+
+      // An LR hands its line to the hold of the atomics unit, which locks it
+      // from the cycle after the word returns, so the lock stays one more cycle.
+      lock_q.valid <= any_grant || (started_q && !head_done) || (read_back && head_done);
       if (any_grant) begin
         lock_q.set <= line_q[head_q][SET_BITS-1:0];
         lock_q.way <= way_q[head_q];
@@ -433,7 +624,7 @@ module tnl_sb
         .fwd_req_i(fwd_req_i[p]),
         .fwd_ppn_i(fwd_ppn_i[p]),
         .fwd_rsp_o(fwd_rsp_o[p]),
-        .visible_i(valid_q),
+        .visible_i(valid_q & ~io_q & ~atomic_q),
         .tail_i   (SB_IDX_BITS'(tail_q)),
         .line_i   (line_q),
         .mask_i   (mask_q),
@@ -446,7 +637,20 @@ module tnl_sb
   // ===========================================================================
   `TNL_ASSERT_HANDSHAKE(a_own_req_hold, own_req_o.valid, own_req_ready_i, own_req_o)
   `TNL_ASSERT_HANDSHAKE(a_commit_hold, commit_i.valid, commit_ready_o, commit_i)
-  `TNL_ASSERT(a_no_io, commit_i.valid |-> (commit_i.attr == PMA_MEM))
+  `TNL_ASSERT(a_io_single, (commit_i.valid && commit_i.attr == PMA_IO) |-> !commit_i.part1.valid)
+  `TNL_ASSERT(a_no_commit_in_atomic, atomic_active_q |-> !commit_i.valid)
+  `TNL_ASSERT(a_atomic_single, atomic_req_i.valid |-> !atomic_active_q)
+  `TNL_ASSERT_HANDSHAKE(a_atomic_req_hold, atomic_req_i.valid, atomic_req_ready_o, atomic_req_i)
+  `TNL_ASSERT(a_atomic_head, atomic_active_q |-> (atomic_q[head_q] && valid_q[head_q]))
+  `TNL_ASSERT(
+      a_held_no_event,
+      (atomic_active_q && atomic_held_q && line_event_i.valid) |-> (line_event_i.line != line_q[head_q]))
+  `TNL_ASSERT(a_rdata_expected,
+              drain_rdata_i.valid |-> (atomic_active_q && phase_q == PHASE_READ_WAIT))
+  `TNL_ASSERT(a_write_expected,
+              atomic_write_i.valid |-> (atomic_active_q && phase_q == PHASE_DATA_WAIT))
+  `TNL_ASSERT(a_io_done_expected, io_store_done_i |-> (head_live && head_io))
+  `TNL_ASSERT(a_read_one_bank, drain_o.read |-> $onehot0(drain_o.valid))
   `TNL_ASSERT(a_cross_line, (commit_i.valid && second) |-> (crosses_line == !same_line))
   `TNL_ASSERT(a_count_range, 32'(count_q) <= SB_ENTRIES)
   `TNL_ASSERT(a_room, accept |-> (32'(count_q) + 32'(allocs) <= SB_ENTRIES))

@@ -30,10 +30,14 @@ module tnl_sq
     input  sta_search_done_t sta_done_i,
     output completion_t      completion_o,
 
-    // Re-issue of a store waiting for D, once it is the oldest op
-    input  rob_tag_t   commit_ptr_i,
-    output logic       reissue_claim_o,
-    output lq_replay_t reissue_o,
+    // Re-issue of a store waiting for D, once it is the oldest op, and the
+    // address pass of an AMO or SC at the ROB head
+    input  rob_tag_t     commit_ptr_i,
+    output logic         reissue_claim_o,
+    output lq_replay_t   reissue_o,
+    input  amo_sta_req_t amo_sta_req_i,
+    output logic         amo_sta_ready_o,
+    output sq_head_t     head_o,
 
     // Forwarding to the load pipes
     input  fwd_req_t    [LOAD_PIPES-1:0]               fwd_req_i,
@@ -134,6 +138,8 @@ module tnl_sq
   sq_tag_t                                    head_q;
   logic                                       std_ready_q;
   completion_t                                completion_q;
+  exc_cause_e                                 atomic_cause_q;
+  logic        [          XLEN-1:0]           atomic_tval_q;
 
   // ===========================================================================
   // Incoming writes
@@ -159,7 +165,8 @@ module tnl_sq
   assign std_fire = std_valid_i && std_ready_o;
 
   // Data arriving after its address is shifted on the way in. Data that came
-  // first is shifted in place when the address is written.
+  // first is shifted in place when the address is written. AMO and SC data
+  // stays as issued, because it never forwards and the atomics unit reads it.
   assign sta_same_entry = sta_i.valid && (sta_i.sq == std_i.sq);
   assign std_addr_known = sta_same_entry || addr_valid_q[std_idx];
   assign std_offset = sta_same_entry ? first_byte(
@@ -293,8 +300,8 @@ module tnl_sq
         size_q[e]  <= sta_i.size;
       end
       if (entry_std[e]) begin
-        data_q[e] <= std_lanes;
-      end else if (entry_sta[e] && data_valid_q[e] && !addr_valid_q[e]) begin
+        data_q[e] <= atomic_q[e] ? std_i.data : std_lanes;
+      end else if (entry_sta[e] && data_valid_q[e] && !addr_valid_q[e] && !atomic_q[e]) begin
         data_q[e] <= sta_lanes;
       end
     end
@@ -306,24 +313,49 @@ module tnl_sq
   // Only the oldest uncommitted op qualifies, so at most one entry is ready.
   // The claim goes to the store-address pipe one cycle before the store, as a
   // replay does on a load pipe.
-  logic       reissue_claim_q;
-  idx_t       reissue_idx_q;
-  lq_replay_t reissue_q;
+  // The atomics unit's request takes the claim ahead of a store re-issue.
+  // Its entry has no address yet, so vaddr and size come with the request.
+  logic         reissue_claim_q;
+  logic         amo_claim_q;
+  idx_t         reissue_idx_q;
+  lq_replay_t   reissue_q;
+  amo_sta_req_t amo_req_q;
+  logic         amo_fire;
+  logic         amo_live;
 
-  assign reissue_pick = reissue_claim_q ? '0 : reissue_ready;
+  logic         unused_amo_valid;
+  assign unused_amo_valid = amo_req_q.valid;
+
+  assign amo_sta_ready_o = !reissue_claim_q;
+  assign amo_fire = amo_sta_req_i.valid && amo_sta_ready_o;
+  assign reissue_pick = (reissue_claim_q || amo_fire) ? '0 : reissue_ready;
+  assign amo_live        = valid_q[reissue_idx_q] && !entry_kill[reissue_idx_q]
+                        && (wrap_q[reissue_idx_q] == amo_req_q.sq.wrap);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reissue_claim_q <= 1'b0;
+      amo_claim_q     <= 1'b0;
       reissue_idx_q   <= '0;
       reissue_q       <= '0;
+      amo_req_q       <= '0;
     end else begin
-      reissue_claim_q <= |reissue_pick;
-      if (|reissue_pick) begin
+      reissue_claim_q <= (|reissue_pick) || amo_fire;
+      amo_claim_q     <= amo_fire;
+      if (amo_fire) begin
+        reissue_idx_q <= amo_sta_req_i.sq.idx[IDX_BITS-1:0];
+        amo_req_q     <= amo_sta_req_i;
+      end else if (|reissue_pick) begin
         reissue_idx_q <= encode(reissue_pick);
       end
       reissue_q <= '0;
-      if (reissue_claim_q) begin
+      if (reissue_claim_q && amo_claim_q) begin
+        reissue_q.valid <= amo_live;
+        reissue_q.sq    <= amo_req_q.sq;
+        reissue_q.rob   <= amo_req_q.rob;
+        reissue_q.vaddr <= amo_req_q.vaddr;
+        reissue_q.size  <= amo_req_q.size;
+      end else if (reissue_claim_q) begin
         reissue_q.valid <= valid_q[reissue_idx_q] && !entry_kill[reissue_idx_q];
         reissue_q.sq    <= '{wrap: wrap_q[reissue_idx_q], idx: SQ_IDX_BITS'(reissue_idx_q)};
         reissue_q.rob   <= rob_q[reissue_idx_q];
@@ -418,6 +450,34 @@ module tnl_sq
   assign release_o         = head_leaves;
   assign committed_empty_o = (head_q == sq_commit_i);
 
+  // ===========================================================================
+  // Head entry for the atomics unit
+  // ===========================================================================
+  // Only the entry at the head can be an AMO or SC executing, so one register
+  // keeps the cause and tval of a fault on its address pass.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      atomic_cause_q <= EXC_STORE_ACCESS;
+      atomic_tval_q  <= '0;
+    end else if (|(entry_sta & atomic_q) && sta_i.exc) begin
+      atomic_cause_q <= sta_i.cause;
+      atomic_tval_q  <= sta_i.tval;
+    end
+  end
+
+  always_comb begin
+    head_o = '0;
+    head_o.valid = valid_q[head_idx] && atomic_q[head_idx];
+    head_o.sq = head_q;
+    head_o.addr_done  = addr_valid_q[head_idx] && !dirty_q[head_idx]
+                     && (searched_q[head_idx] || exc_q[head_idx]);
+    head_o.data_valid = data_valid_q[head_idx];
+    head_o.data = data_q[head_idx];
+    head_o.exc = exc_q[head_idx];
+    head_o.cause = atomic_cause_q;
+    head_o.tval = atomic_tval_q;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q      <= '0;
@@ -449,6 +509,7 @@ module tnl_sq
         .fwd_ppn_i   (fwd_ppn_i[p]),
         .fwd_rsp_o   (fwd_rsp_o[p]),
         .eligible_i  (fwd_eligible),
+        .unresolved_i(valid_q & ~addr_valid_q),
         .wrap_i      (wrap_q),
         .atomic_i    (atomic_q),
         .data_valid_i(data_valid_q),

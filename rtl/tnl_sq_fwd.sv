@@ -19,6 +19,7 @@ module tnl_sq_fwd
 
     // Entry state
     input logic      [SQ_ENTRIES-1:0]           eligible_i,
+    input logic      [SQ_ENTRIES-1:0]           unresolved_i,
     input logic      [SQ_ENTRIES-1:0]           wrap_i,
     input logic      [SQ_ENTRIES-1:0]           atomic_i,
     input logic      [SQ_ENTRIES-1:0]           data_valid_i,
@@ -112,17 +113,32 @@ module tnl_sq_fwd
 
   assign below_d = (vec_t'(1) << fwd_req_i.sq.idx) - vec_t'(1);
 
+  // Predicted store: still in the queue under the same tag and older than the load
+  logic    pred_d;
+  logic    pred_q;
+  sq_tag_t pred_sq_q;
+
+  assign pred_d = fwd_req_i.valid && fwd_req_i.pred_valid
+               && (32'(fwd_req_i.pred_sq.idx) < SQ_ENTRIES)
+               && ahead_of(
+      fwd_req_i.pred_sq, fwd_req_i.sq
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       overlap_q  <= '0;
       second_q   <= '0;
       below_q    <= '0;
       req_mask_q <= '0;
+      pred_q     <= 1'b0;
+      pred_sq_q  <= '0;
     end else begin
       overlap_q  <= overlap_d;
       second_q   <= second_d;
       below_q    <= below_d;
       req_mask_q <= fwd_req_i.valid ? fwd_req_i.mask : 8'h00;
+      pred_q     <= pred_d;
+      pred_sq_q  <= fwd_req_i.pred_sq;
     end
   end
 
@@ -180,14 +196,23 @@ module tnl_sq_fwd
   logic blocked_atomic;
   logic blocked_partial;
   logic blocked_data;
+  logic blocked_addr;
 
-  assign youngest_source  = youngest(sources, below_q);
-  assign oldest_source    = oldest(sources, below_q);
+  assign youngest_source = youngest(sources, below_q);
+  assign oldest_source = oldest(sources, below_q);
   assign youngest_no_data = youngest(sources & ~data_valid_i, below_q);
 
-  assign blocked_atomic  = |(sources & atomic_i);
+  assign blocked_atomic = |(sources & atomic_i);
   assign blocked_partial = (|supplied) && (supplied != req_mask_q);
-  assign blocked_data    = |(sources & ~data_valid_i);
+  assign blocked_data = |(sources & ~data_valid_i);
+
+  // Checked in S2 against the present address state, so a store whose
+  // address was written while the load was in S1 no longer blocks it
+  assign blocked_addr = pred_q && unresolved_i[pred_sq_q.idx[$clog2(
+      SQ_ENTRIES
+  )-1:0]] && (wrap_i[pred_sq_q.idx[$clog2(
+      SQ_ENTRIES
+  )-1:0]] == pred_sq_q.wrap);
 
   // Partial and atomic cases wait until the youngest overlapping store has
   // left, which also covers every older overlapping store.
@@ -205,11 +230,11 @@ module tnl_sq_fwd
     end else if (blocked_data) begin
       fwd_rsp_o.block    = FWD_BLOCK_DATA;
       fwd_rsp_o.block_sq = tag_of(youngest_no_data, wrap_i);
+    end else if (blocked_addr) begin
+      fwd_rsp_o.block    = FWD_BLOCK_ADDR;
+      fwd_rsp_o.block_sq = pred_sq_q;
     end
   end
-
-  logic unused_pred;
-  assign unused_pred = ^{fwd_req_i.pred_valid, fwd_req_i.pred_sq};
 
   // ===========================================================================
   // Assertions
