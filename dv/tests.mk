@@ -106,6 +106,26 @@ $(eval $(call sb_build,4,3))
 $(eval $(call sb_build,16,2))
 
 # -----------------------------------------------------------------------------
+# Unit: atomics
+# -----------------------------------------------------------------------------
+AMO_SRC := $(PKG) rtl/tnl_amo_alu.sv rtl/tnl_amo.sv dv/unit/amo/tb_amo.sv
+define amo_build
+BUILDS += amo_$(1)
+amo_$(1)_TOP    := tb_amo
+amo_$(1)_SRC    := $(AMO_SRC)
+amo_$(1)_PARAMS := -GLRSC_WINDOW=$(1)
+RUNS += amo_$(1)_seed$(2)
+amo_$(1)_seed$(2)_BUILD := amo_$(1)
+amo_$(1)_seed$(2)_ARGS  := +seed=$(2)
+endef
+$(eval $(call amo_build,32,1))
+$(eval $(call amo_build,64,1))
+$(eval $(call amo_build,255,1))
+RUNS += amo_64_seed2
+amo_64_seed2_BUILD := amo_64
+amo_64_seed2_ARGS  := +seed=2
+
+# -----------------------------------------------------------------------------
 # Unit: data cache
 # -----------------------------------------------------------------------------
 DCACHE_SRC := $(PKG) rtl/tnl_ram_1rw.sv rtl/tnl_ram_1r1w.sv $(MACROS) rtl/tnl_plru.sv \

@@ -423,12 +423,14 @@ module tnl_amo
   // the store buffer is done with the line, even past the window, because
   // their access relies on the line staying owned.
   logic hold_end;
+  logic held_abort;
   logic lock_d;
   logic watch;
   logic [LINE_ADDR_BITS-1:0] watch_line;
   logic waited_now;
 
   assign hold_end = hold_q && (hold_release || kill_i || (timer_q == '0));
+  assign held_abort = (state_q == HEAD_ARM) && op_killed;
 
   assign watch      = lock_q.valid
                    || ((op_q.uop_type == UOP_LR) && (state_q inside {HEAD_SEND, HEAD_READ_WAIT}));
@@ -437,11 +439,11 @@ module tnl_amo
 
   always_comb begin
     lock_d = hold_q && !hold_end;
-    if (hold_start) begin
+    if (hold_start && !atomic_req_q.held) begin
       lock_d = 1'b1;
     end
     if (sc_take || held_busy_q || held_send) begin
-      lock_d = lock_d || !held_done;
+      lock_d = lock_d || !(held_done || held_abort);
     end
   end
 
@@ -482,7 +484,7 @@ module tnl_amo
 
       if (held_send || sc_take) begin
         held_busy_q <= 1'b1;
-      end else if (held_done || ((state_q == HEAD_ARM) && op_killed)) begin
+      end else if (held_done || held_abort) begin
         held_busy_q <= 1'b0;
       end
 
@@ -514,7 +516,9 @@ module tnl_amo
       a_result_hold,
       (result_q.valid && !head_result_ready_i && !op_killed && !killed_q) |=> (result_q.valid && $stable
       (result_q)))
-  `TNL_ASSERT_HANDSHAKE(a_sta_req_hold, sta_req_q.valid && !op_killed, amo_sta_ready_i, sta_req_q)
+  `TNL_ASSERT(a_sta_req_hold,
+              (sta_req_q.valid && !amo_sta_ready_i && !op_killed) |=> (sta_req_q.valid && $stable
+              (sta_req_q)))
   `TNL_ASSERT_HANDSHAKE(a_atomic_req_hold, atomic_req_q.valid, atomic_req_ready_i, atomic_req_q)
   `TNL_ASSERT(a_send_drained, (atomic_req_q.valid && atomic_req_ready_i) |-> !drain_wait_o)
   `TNL_ASSERT(a_no_kill_after_arm,
