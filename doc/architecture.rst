@@ -134,6 +134,23 @@ through the store-address pipe, whose DTLB lookup now walks with the store
 access type. The walker sets D, and the store completes, or completes with a
 store page fault, when that walk returns.
 
+AMO and SC entries receive their data on the store-data port like stores and
+keep it as issued, because they never forward and the atomics unit reads it
+from the head entry. Their address is written only at the ROB head, when
+``tnl_amo`` asks for an address pass. The SQ sends that pass on the same claim
+as a store re-issue, ahead of any store, with the virtual address and size
+given by the request, and the pipe then writes the entry and starts the LQ
+search as for a store. The head entry is shown to ``tnl_amo`` with its address
+state, its data and the cause and tval of a fault on the pass. An AMO or SC
+entry leaves at commit without entering the SB, because memory has already
+been written or the SC failed.
+
+A load whose store-set prediction names a store that is still in the SQ under
+the same tag, older than the load, and without an address is answered with
+``FWD_BLOCK_ADDR`` and that store's tag. The check uses the address state in
+S2, so a store whose address arrives while the load is in S1 does not hold it.
+The atomic, partial-cover and missing-data blocks take precedence.
+
 Once the commit pointer passes a store, the SQ hands it to the SB, one store
 per cycle in order. The store merges into an SB entry of the same line that is
 not draining and is not behind a barrier, or allocates a new entry. A new
@@ -149,6 +166,40 @@ line is locked from the first granted write to the last, which keeps the lock
 a few cycles long. The entry stays visible to forwarding through the cycle after
 its last write, because a load that read the same row in the cycle of the
 write received the old word. The next head is prepared during the last write.
+
+The kinds of SB entry and how each leaves the head are listed below.
+
+==========  ===============================================  ===========================================
+Entry       At the head                                      Leaves when
+==========  ===============================================  ===========================================
+store       masked words into the banks while the line is    the last word is granted
+            in M or E
+uncached    shown on ``io_store_o`` to ``tnl_io``, with no   ``io_store_done_i`` pulses
+            ownership request
+AMO         ownership, one-bank read, then the new word      the new word is granted
+            written as a masked drain
+LR          ownership, one-bank read                         the word returns
+SC          masked write of one word into the held way       the word is granted
+==========  ===============================================  ===========================================
+
+An uncached store takes its own entry, which is closed at allocation, and it
+closes every older entry, so nothing merges across it in either direction. An
+atomic request is taken only into an empty SB, so its entry is the head at
+once, and no store commits until it has left. The read of an AMO or LR is a
+drain request with ``read`` set and one bank valid, and it locks the line from
+its grant. The AMO entry keeps the lock until its new word is granted. The LR
+entry keeps the lock for one cycle after its word returns, which is the cycle
+in which the hold of ``tnl_amo`` takes over. An SC, and an LR to a line already
+held, arrive with the held way and skip the ownership request. Atomic entries
+rank above loads and are not visible to forwarding. A refused ownership
+request ends an atomic entry at once with an error response.
+
+When a snoop reports that it found the head entry's line locked, the drain
+becomes urgent, and when that entry leaves, the SB remembers the line. No later
+entry of that line drains or reads until the line event of the snoop has been
+seen, so the SB never carries its lock from one entry to the next while a
+snoop waits. A held atomic entry is exempt, because its line cannot be snooped
+until the hold ends.
 
 5 Forwarding and memory ordering
 ================================================================================
@@ -191,6 +242,66 @@ LR hold                 An LR never extends a hold already running. When a hold 
 I/O                     At the ROB head once drained, exactly once, and not replayed      no
                         after it is sent.
 ======================  ================================================================  =====
+
+5.1 Atomics
+--------------------------------------------------------------------------------
+
+``tnl_amo`` takes the op shown by the LQ at the ROB head when it is an AMO, LR,
+SC or FENCE and works through it in the steps listed below. Only one op is at
+the head at a time, so the unit holds one op and no queue.
+
+================  ==========================================================================
+Step              Work
+================  ==========================================================================
+drain             Wait until the SB is empty and no committed store is left in the SQ, with
+                  ``drain_wait_o`` raised so that the SB drain ranks above loads. A FENCE
+                  waits only when its predecessor set has W or O. An LR also waits while
+                  its line is blocked, and first releases a hold on another line.
+address           AMO and SC: request the address pass and wait until the SQ head shows the
+                  pass and the LQ search done and the data present. A fault on the pass
+                  completes the op with that fault.
+check             SC: pass when the hold runs and the reservation names the same word and
+                  size. Either way the reservation ends. A failing SC completes with 1.
+arm               AMO and passing SC: ``nonint_o`` rises. A kill in this cycle still
+                  cancels the op.
+send              One atomic request to the SB (RMW, READ or WRITE), held until taken.
+read              The old word returns from the SB. An LR starts its hold here.
+compute, write    AMO: the new word is computed in one registered step and sent back, and
+                  the SB writes it under its lock.
+result            Head result to the LQ, held until the pipe-0 slot takes it.
+commit            ``nonint_o`` stays high until the commit pointer passes the op.
+================  ==========================================================================
+
+The AMO arithmetic works on 64-bit operands. For a .w op both operands are the
+sign-extended 32-bit values, which gives the right sum, logic results and both
+signed and unsigned order in the low half, and the result is written to both
+halves of the word under the op's byte mask. The old word is registered before
+the arithmetic, and the new word after it, so the adder and comparator have a
+full cycle.
+
+The registers of the reservation and hold are listed below.
+
+===============  ===============================================================
+Register         Content
+===============  ===============================================================
+hold_q           The reservation is valid and the line is held.
+lock_q           ``amo_lock_o``: set and way of the held line. Valid while the
+                 hold runs and while a held access (passing SC, LR to the held
+                 line) is in the SB.
+hold_line_q      Line of the hold, compared with ``lock_wait_i`` and line events.
+timer_q          Cycles left in the window, loaded with LRSC_WINDOW - 1.
+resv_word_q      Word address and size of the reservation.
+resv_size_q
+waited_q         A snoop found the held line, or the line of the LR in flight,
+                 locked.
+block_q          An LR may not take block_line_q, because a snoop waited on it
+block_line_q     when its hold ended. Cleared by a line event for that line.
+===============  ===============================================================
+
+The hold ends when the window runs out, on a kill, on any SC check, and before
+an LR to another line. A held access keeps the lock past that point until the
+SB reports it done, because it relies on the line staying in M. A kill in the
+cycle of the arm step withdraws the held access before it is sent.
 
 6 Cache and coherence
 ================================================================================

@@ -744,6 +744,178 @@ sfence.vma with walks in flight                    sfence.vma may complete befor
                                                    again.
 =================================================  ======================================================================
 
+5 Atomics and barriers
+================================================================================
+
+AMO, LR, SC and FENCE execute at the ROB head, one at a time, once every older
+op has committed. Each takes an LQ entry, and AMO and SC also take an SQ
+entry, which is released at commit without a store-buffer write. The op
+completes through the writeback port of pipe 0 like a load, with a wakeup, a
+writeback when a register is written, and a completion. An I/O load shown at
+the head is handled by the uncached path, not here. The ops and what the core
+sees are listed below.
+
+========  ====================================  ====================================  ==========================
+Op        Waits at the head for                 Memory                                Result
+========  ====================================  ====================================  ==========================
+AMO       drained, then its address pass        line taken in M and locked, word      old value, sign-extended
+                                                read, new word written, lock          from 32 bits for .w
+                                                released
+LR        drained                               line taken in M, word read, line      loaded value,
+                                                held for LRSC_WINDOW cycles           sign-extended for .w
+SC        drained, then its address pass        word written under the held line      0 on success, 1 on
+                                                when the reservation check passes     failure
+FENCE     drained, when pred has W or O         none                                  completion, no writeback
+========  ====================================  ====================================  ==========================
+
+"Drained" is the condition of section 8. The address pass sends the AMO's or
+SC's address through the store-address pipe, which writes it into the SQ entry
+and searches the LQ exactly as for a store. A younger load that read the
+addressed bytes before the pass is named in a flush request, and a younger
+load that reaches them afterwards waits until the AMO or SC has left the SQ.
+The nine AMO operations of RV64A are supported at both widths. A .w operation
+works on the addressed 32-bit half of the word, signed (MIN, MAX) or unsigned
+(MINU, MAXU) as RV64A defines, and leaves the other half unchanged.
+
+5.1 Reservation and hold
+--------------------------------------------------------------------------------
+
+The reservation granule is the aligned 8-byte word. An LR sets the reservation
+to its word and size and holds the line of that word. The hold starts in the
+cycle after the word has been read and lasts LRSC_WINDOW cycles, and the
+reservation is valid exactly while the hold runs. A snoop to a held line waits
+until the hold ends. An SC passes when, in the cycle of its reservation check,
+the reservation is valid and names the same word and the same size. The check
+is made once the SC's address pass has finished and its data has arrived. A
+passing SC writes its word while the line stays held, and the hold then ends.
+Every SC ends the reservation, whether it passes or not.
+
+The rules that bound a hold are listed below.
+
+=====================================================  ==================================================================
+Case                                                   Outcome
+=====================================================  ==================================================================
+LR while a hold on the same line runs                  The word is read under the running hold. The window is not
+                                                       restarted, and the reservation moves to the new word and size.
+LR while a hold on another line runs                   The running hold ends and its line is released before the new
+                                                       LR takes its line.
+Hold ends while a snoop waited on the held line        No LR takes that line again until the snoop has been performed
+                                                       (the block sees a line event for the line). Only the most recent
+                                                       such line is remembered.
+SC passes near the end of the window                   The line stays held until the SC's word is written, 4 cycles
+                                                       past the check plus one per write refusal (section 5.5).
+AMO while a hold runs                                  The hold and the reservation are unchanged.
+Store of this hart to the held line                    Drains normally. The reservation is unchanged.
+=====================================================  ==================================================================
+
+5.2 Ordering
+--------------------------------------------------------------------------------
+
+The ordering bits are honored as listed below.
+
+===========================  ====================================================================
+Bit                          Mechanism
+===========================  ====================================================================
+rl of an AMO, LR or SC       The op waits until drained, so every older store is in memory
+                             before its access.
+aq of an AMO or LR           The op is a barrier from dispatch until its result is taken. No
+                             younger load completes before that.
+FENCE pred W or O            The FENCE completes only once drained.
+FENCE pred R or I            Met by execution at the head, since every older load has completed.
+FENCE succ R or I            The FENCE is a barrier for younger loads until it completes.
+FENCE succ W or O            Nothing, because stores leave the SQ only after commit.
+FENCE.TSO                    Treated as FENCE RW,RW.
+===========================  ====================================================================
+
+An AMO, LR or SC is performed by the memory at one point, which lies after
+every older store has reached memory and before any younger store leaves the
+block, so AMOs and LR/SC are ordered with all stores of the hart whatever
+their bits. An AMO and a passing SC are atomic: the line stays locked from the
+read of the old word to the write of the new one, and no snoop is performed in
+between.
+
+5.3 Non-interruptible window
+--------------------------------------------------------------------------------
+
+``nonint_o`` rises one cycle before an AMO's request leaves for memory, and
+in the cycle after an SC has passed its reservation check. It stays high until
+the cycle in which ``commit_ptr_i`` has moved past the op, and falls in the
+next cycle. A kill in the first cycle of the window cancels the op with no
+memory effect. The core must not kill in any later cycle of the window, and
+must not interrupt the op then. LR and FENCE do not raise the flag, and
+neither does an SC that fails or an op that takes an exception. The same output
+is raised by the uncached path for its own accesses.
+
+5.4 Requests that meet
+--------------------------------------------------------------------------------
+
+The outcome of each case where an atomic op meets another request is listed
+below.
+
+=====================================================  ==================================================================
+Case                                                   Outcome
+=====================================================  ==================================================================
+Snoop to the held line during a hold                   Waits until the hold ends, and is then performed, so the line is
+                                                       lost and the reservation with it.
+Snoop to the line of an AMO                            Performed before the AMO's read or after its write, never in
+                                                       between.
+SC without a preceding LR                              Fails with result 1 and no store.
+SC to another word, or with another size, than the LR  Fails with result 1 and no store. The reservation ends.
+SC after the window                                    Fails with result 1 and no store.
+Two SCs after one LR                                   The second fails.
+Trap or interrupt kill during an AMO, LR, SC or FENCE  The op is removed (within the window of section 5.3 only in its
+                                                       first cycle). The reservation is cleared and the held line is
+                                                       released in the next cycle.
+Kill while an LR's read is in flight                   The read finishes, no hold is started, and the LR produces no
+                                                       result.
+Kill while the LR's result waits for the pipe slot     No result is sent. The hold started by the read is released.
+Flush of younger ops                                   No effect on the head op, the reservation or the hold.
+Flush naming the head op                               The op is removed with no memory effect, unless an SC had already
+                                                       passed its check (the reservation is then used up) or an LR read
+                                                       is in flight (its hold is then not started). The reservation is
+                                                       otherwise kept.
+Younger load to the bytes of an AMO or SC              Named in a flush request if it executed before the address pass,
+                                                       otherwise it waits until the AMO or SC has left the SQ.
+Reset                                                  Clears the reservation and the hold.
+=====================================================  ==================================================================
+
+5.5 Bounds
+--------------------------------------------------------------------------------
+
+A snoop waits on a line lock for the bounded times listed below.
+
+=====================================  ==============================================================
+Lock                                   Longest wait of a snoop, in cycles
+=====================================  ==============================================================
+Store-buffer entry (store)             9, the drain of one entry. The next entry of the same line does
+                                       not drain until the snoop has been performed.
+AMO                                    read latency of the data array + 5, plus one cycle per write
+                                       refusal by a fill beat or a coherence operation on the set
+LR hold                                LRSC_WINDOW, plus 4 and the write refusals when an SC passes in
+                                       its last cycle
+=====================================  ==============================================================
+
+The LR hold can exceed the snoop bound of section 3.8, which does not count
+it. A snoop to a held line is answered within that bound plus LRSC_WINDOW + 4
+cycles and the write refusals of a passing SC.
+
+A constrained LR/SC loop succeeds on its first attempt after its LR has taken
+the line when its SC reaches the reservation check within LRSC_WINDOW cycles
+of the start of the hold. The block's own part of that path is about 16 cycles
+with the pipes free: 6 from the read to the LR's completion, and 10 from the
+SC reaching the head to its check (drain test, address pass through the
+store-address pipe and the LQ search). The remaining LRSC_WINDOW - 16 cycles
+(48 at the default of 64) are left for the core to commit the LR and bring the
+loop body and the SC to the head. Under contention by H harts on one line, a
+hart whose hold ended while a snoop waited cannot take the line again before
+that snoop has been performed, and every hold ends within LRSC_WINDOW + 4
+cycles when no write is refused. With a home that serves the requests for one
+line in arrival order, an LR therefore takes the line within
+(H - 1) x (LRSC_WINDOW + 4 + T) cycles
+of its ReadUnique reaching the home, where T is the time the home needs to
+move the line between two harts. Its loop then succeeds as above. These
+figures are derived from the design, and no test has measured them.
+
 5 Errors
 ================================================================================
 
@@ -783,13 +955,10 @@ built yet. Their ports exist, and what is seen at the ports now is listed.
 =================================================  ================================================================
 Feature                                            Seen at the ports
 =================================================  ================================================================
-AMO, LR, SC                                        dispatched and given entries, but never complete
-FENCE and FENCE.TSO barriers                       dispatched and given an LQ entry, but never complete
 I/O path (ReadNoSnoop, WriteNoSnoop)               an access whose PMA is IO completes with an access fault, and no
                                                    uncached request is sent
 Store-set predictor                                no prediction, so no load waits for a store predicted to alias
 Load-load ordering search on snoops and evictions  no load-load flush request (cause 1) is raised
-Non-interruptible window                           nonint_o is always 0
 =================================================  ================================================================
 
 6.1 Load-load ordering

@@ -87,8 +87,10 @@ sq_$(1)_$(2)_BUILD  := sq_$(1)_$(2)
 sq_$(1)_$(2)_ARGS   := +seed=1
 endef
 $(eval $(call sq_build,4,1))
-$(eval $(call sq_build,12,2))
+$(eval $(call sq_build,12,1))
+$(eval $(call sq_build,12,3))
 $(eval $(call sq_build,48,2))
+$(eval $(call sq_build,96,1))
 $(eval $(call sq_build,96,3))
 
 SB_SRC := $(PKG) rtl/tnl_sb_fwd.sv rtl/tnl_sb.sv dv/unit/sb/tb_sb.sv
@@ -102,8 +104,11 @@ sb_$(1)_$(2)_BUILD  := sb_$(1)_$(2)
 sb_$(1)_$(2)_ARGS   := +seed=1
 endef
 $(eval $(call sb_build,2,1))
+$(eval $(call sb_build,4,1))
 $(eval $(call sb_build,4,3))
+$(eval $(call sb_build,16,1))
 $(eval $(call sb_build,16,2))
+$(eval $(call sb_build,16,3))
 
 # -----------------------------------------------------------------------------
 # Unit: atomics

@@ -241,7 +241,7 @@ module tnl_sb
   end
 
   // Taken only into an empty buffer, so the entry is the head at once
-  assign atomic_req_ready_o = (count_q == '0) && !atomic_active_q && !commit_i.valid;
+  assign atomic_req_ready_o = room_one_q && (count_q == '0) && !atomic_active_q && !commit_i.valid;
   assign atomic_fire = atomic_req_i.valid && atomic_req_ready_o;
   assign atomic_line = atomic_req_i.word[WORD_ADDR_BITS-1:WORD_OFF_BITS];
   assign atomic_bytes = LINE_BYTES'(atomic_req_i.mask) << (8 * atomic_req_i.word[WORD_OFF_BITS-1:0]);

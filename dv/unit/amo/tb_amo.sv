@@ -407,6 +407,7 @@ module tb_amo;
     cur_valid   = 1;
     shown       = 0;
     present_at  = cycle + $urandom_range(4);
+    if (op.kind == K_SC && $urandom_range(19) == 0) present_at += LRSC_WINDOW - 8 + $urandom_range(16);
     passed      = 0;
     had_request = 0;
     killed      = 0;

@@ -34,6 +34,14 @@ module tb_sb;
   logic                                        sfence_wait;
   logic                                        barrier_wait;
   logic                                        empty;
+  sb_atomic_req_t                              atomic_req;
+  logic                                        atomic_req_ready;
+  sb_atomic_write_t                            atomic_write;
+  sb_atomic_rsp_t                              atomic_rsp;
+  dc_drain_rdata_t                             drain_rdata;
+  io_store_t                                   io_store;
+  logic                                        io_store_done;
+  lock_wait_t                                  lock_wait;
 
   tnl_sb #(
     .SB_ENTRIES (SB_ENTRIES),
@@ -53,6 +61,14 @@ module tb_sb;
     .drain_o         (drain),
     .drain_gnt_i     (drain_gnt),
     .lock_o          (lock),
+    .atomic_req_i       (atomic_req),
+    .atomic_req_ready_o (atomic_req_ready),
+    .atomic_write_i     (atomic_write),
+    .atomic_rsp_o       (atomic_rsp),
+    .drain_rdata_i      (drain_rdata),
+    .io_store_o         (io_store),
+    .io_store_done_i    (io_store_done),
+    .lock_wait_i        (lock_wait),
     .sfence_wait_i   (sfence_wait),
     .barrier_wait_i  (barrier_wait),
     .empty_o         (empty)
@@ -79,6 +95,8 @@ module tb_sb;
     logic [7:0]   value [64];
     logic [7:0]   written;
     bit           retired;
+    bit           io;
+    bit           atomic;
     int           stores [$];
   } entry_t;
 
@@ -125,9 +143,40 @@ module tb_sb;
   // Address pools
   logic [37:0] store_lines [5];
   logic [37:0] load_lines  [8];
+  logic [37:0] io_line;
+
+  // Atomic entry (the atomics unit is played by the testbench)
+  typedef enum int {
+    PH_READ,
+    PH_READ_WAIT,
+    PH_DATA_WAIT,
+    PH_WRITE
+  } phase_e;
+  bit             atomic_active;
+  int             atomic_id;
+  atomic_kind_e   atomic_kind;
+  bit             atomic_held;
+  phase_e         phase;
+  int             rdata_due;
+  int             write_due;
+  bit             atomic_hold;
+  int             held_line_idx;
+  logic [3:0]     held_way;
+
+  // Uncached stores in commit order, and the one at the head
+  io_store_t      io_expect [$];
+  int             io_done_due;
+
+  // Lock bound
+  bit             waited;
+  bit             yield;
+  logic [37:0]    yield_line;
+  int             serve_due [logic [37:0]];
 
   // Outputs sampled before the edge
   logic        seen_commit_ready;
+  logic        seen_atomic_ready;
+  bit          atomic_take_now;
   own_req_t    seen_own_req;
 
   // Stimulus state
@@ -137,6 +186,9 @@ module tb_sb;
   int          p_event;
   int          p_error;
   int          hot_bank;
+  int          p_io;
+  int          p_atomic;
+  int          p_lock_wait;
 
   // Counters
   int n_stores;
@@ -151,6 +203,13 @@ module tb_sb;
   int n_splits;
   int n_barriers;
   int n_resets;
+  int n_io;
+  int n_atomic [3];
+  int n_atomic_errors;
+  int n_held;
+  int n_yields;
+  int n_yield_holds;
+  int n_lock_waits;
   bit first_after_reset;
 
   function automatic void fail(string what);
@@ -182,11 +241,45 @@ module tb_sb;
     return need & ~ent[id].written;
   endfunction
 
+  function automatic bit head_yields(int h);
+    return yield && ent[h].line == yield_line && !(ent[h].atomic && atomic_held);
+  endfunction
+
+  function automatic bit read_offer();
+    int h;
+    h = head_id();
+    return h >= 0 && ent[h].atomic && ent[h].owned && !head_yields(h) && phase == PH_READ
+        && atomic_kind != ATOMIC_WRITE;
+  endfunction
+
   function automatic logic [7:0] expected_drain();
     int h;
     h = head_id();
-    if (h < 0 || !ent[h].owned) return '0;
+    if (h < 0 || !ent[h].owned || ent[h].io || head_yields(h)) return '0;
+    if (ent[h].atomic) begin
+      if (read_offer()) begin
+        logic [7:0] words;
+        for (int w = 0; w < 8; w++) words[w] = |ent[h].has[8*w+:8];
+        return words;
+      end
+      if (phase != PH_WRITE) return '0;
+    end
     return pending_words(h);
+  endfunction
+
+  function automatic logic [63:0] memory_word(logic [37:0] line, int w);
+    logic [63:0] v;
+    for (int b = 0; b < 8; b++) begin
+      logic [43:0] a;
+      a = {line, 3'(w), 3'(b)};
+      v[8*b+:8] = mem.exists(a) ? mem[a] : (a[7:0] ^ 8'h5a);
+    end
+    return v;
+  endfunction
+
+  function automatic int atomic_word_index(int h);
+    for (int w = 0; w < 8; w++) if (|ent[h].has[8*w+:8]) return w;
+    return 0;
   endfunction
 
   // ===========================================================================
@@ -198,19 +291,28 @@ module tb_sb;
     h = head_id();
     want = expected_drain();
 
-    if (commit_ready !== (!first_after_reset && (SB_ENTRIES - occupancy() >= (two_lines() ? 2 : 1)))) begin
+    if (commit_ready !== (!first_after_reset && !atomic_active
+                          && (SB_ENTRIES - occupancy() >= (two_lines() ? 2 : 1)))) begin
       fail("commit_ready");
     end
+    if (atomic_req_ready !== (!first_after_reset && occupancy() == 0 && !atomic_active && !commit.valid)) begin
+      fail("atomic_req_ready");
+    end
+    if (drain.read !== read_offer()) fail("drain read flag");
+    check_atomic_rsp();
+    check_io(h);
     if (empty !== (occupancy() == 0)) fail("empty");
     if (drain.valid !== want) fail($sformatf("drain valid %02x expected %02x", drain.valid, want));
-    if (drain.urgent !== exp_urgent) fail($sformatf("urgent %0b expected %0b", drain.urgent, exp_urgent));
+    if (drain.urgent !== (exp_urgent || atomic_active)) begin
+      fail($sformatf("urgent %0b expected %0b", drain.urgent, exp_urgent || atomic_active));
+    end
     if (lock.valid !== exp_lock.valid) fail($sformatf("lock %0b expected %0b", lock.valid, exp_lock.valid));
     if (exp_lock.valid && (lock.set !== exp_lock.set || lock.way !== exp_lock.way)) fail("lock line");
     if (want != 0) begin
       if (drain.set !== ent[h].line[5:0]) fail("drain set");
       if (drain.way !== ent[h].way) fail("drain way");
       for (int w = 0; w < 8; w++) begin
-        if (!want[w]) continue;
+        if (!want[w] || read_offer()) continue;
         if (drain.mask[w] !== ent[h].has[8*w+:8]) fail($sformatf("drain mask word %0d", w));
         for (int b = 0; b < 8; b++) begin
           if (ent[h].has[8*w+b] && drain.data[w][8*b+:8] !== ent[h].value[8*w+b]) begin
@@ -221,6 +323,60 @@ module tb_sb;
     end
     for (int p = 0; p < LOAD_PIPES; p++) begin
       if (s2[p].valid) check_load(p);
+    end
+  endtask
+
+  function automatic bit atomic_error_now();
+    int h;
+    h = head_id();
+    return atomic_active && h == atomic_id && own_rsp.valid && own_rsp.error && int'(own_rsp.entry) == ent[h].slot;
+  endfunction
+
+  function automatic bit read_back_now();
+    return atomic_active && phase == PH_READ_WAIT && drain_rdata.valid;
+  endfunction
+
+  function automatic bit atomic_done_now(logic [7:0] granted);
+    int h;
+    h = head_id();
+    if (!atomic_active || h != atomic_id) return 0;
+    if (atomic_error_now()) return 1;
+    if (read_back_now() && atomic_kind == ATOMIC_READ) return 1;
+    return phase == PH_WRITE && ((pending_words(h) & ~granted) == 0);
+  endfunction
+
+  task automatic check_atomic_rsp();
+    bit want;
+    bit done;
+    int h;
+    h = head_id();
+    done = atomic_done_now(expected_drain() & drain_gnt);
+    want = read_back_now() || done;
+    if (atomic_rsp.valid !== want) fail($sformatf("atomic rsp %0b expected %0b", atomic_rsp.valid, want));
+    if (want) begin
+      if (atomic_rsp.done !== done) fail("atomic rsp done");
+      if (atomic_rsp.error !== atomic_error_now()) fail("atomic rsp error");
+      if (read_back_now() && atomic_rsp.data !== drain_rdata.data) fail("atomic rsp data");
+      if (!atomic_error_now() && (atomic_rsp.set !== ent[h].line[5:0] || atomic_rsp.way !== ent[h].way)) begin
+        fail("atomic rsp set or way");
+      end
+    end
+  endtask
+
+  task automatic check_io(int h);
+    bit want;
+    want = h >= 0 && ent[h].io;
+    if (io_store.valid !== want) fail($sformatf("io store valid %0b expected %0b", io_store.valid, want));
+    if (want) begin
+      if (io_expect.size() == 0) begin
+        fail("io store with none committed");
+      end else if (io_store.word !== io_expect[0].word || io_store.mask !== io_expect[0].mask) begin
+        fail("io store word or mask");
+      end else begin
+        for (int b = 0; b < 8; b++) begin
+          if (io_expect[0].mask[b] && io_store.data[8*b+:8] !== io_expect[0].data[8*b+:8]) fail("io store data");
+        end
+      end
     end
   endtask
 
@@ -265,6 +421,9 @@ module tb_sb;
     logic [7:0] granted;
     bit         head_done;
     bit         accept;
+    bit         read_back;
+    bit         waited_d;
+    bit         atomic_take;
 
     h = head_id();
     offered = expected_drain();
@@ -274,19 +433,68 @@ module tb_sb;
 
     // Drain writes go to memory in allocation order
     head_done = 0;
+    read_back = read_back_now();
     if (h >= 0) begin
+      bit reading;
+      reading = read_offer();
       if (granted != 0 && !ent[h].owned) fail("write to a line not owned");
+      if (ent[h].atomic) begin
+        head_done = atomic_done_now(granted);
+      end else if (ent[h].io) begin
+        head_done = io_store_done;
+      end
       for (int w = 0; w < 8; w++) begin
-        if (!granted[w]) continue;
+        if (!granted[w] || reading) continue;
         n_words++;
         for (int b = 0; b < 8; b++) begin
           if (ent[h].has[8*w+b]) mem[{ent[h].line, 3'(w), 3'(b)}] = ent[h].value[8*w+b];
         end
       end
-      ent[h].written |= granted;
-      head_done = (pending_words(h) == 0) && (ent[h].owned || offered == 0);
-      if (ent[h].owned) ent[h].closed = 1;
+      if (!reading) ent[h].written |= granted;
+      if (!ent[h].atomic && !ent[h].io) head_done = (pending_words(h) == 0) && (ent[h].owned || offered == 0);
+      if (ent[h].owned && !head_yields(h)) ent[h].closed = 1;
+      if (ent[h].io && io_store_done) begin
+        n_io++;
+        void'(io_expect.pop_front());
+        io_done_due = -1;
+      end
+
+      // Atomic phases
+      if (ent[h].atomic && !head_done) begin
+        if (reading && granted != 0) begin
+          phase = PH_READ_WAIT;
+          rdata_due = cycle + 1 + $urandom_range(2);
+        end else if (read_back) begin
+          phase = PH_DATA_WAIT;
+          write_due = cycle + 1 + $urandom_range(3);
+        end else if (phase == PH_DATA_WAIT && atomic_write.valid) begin
+          phase = PH_WRITE;
+          model_atomic_write(h, atomic_write.data);
+        end
+      end
+      if (ent[h].atomic && head_done) begin
+        if (atomic_error_now()) n_atomic_errors++;
+        if (atomic_held) n_held++;
+        if (!atomic_error_now()) n_atomic[atomic_kind]++;
+        atomic_active = 0;
+      end
     end
+
+    // Snoops waiting on the head line
+    waited_d = (h >= 0) && (waited || (lock_wait.valid && lock_wait.line == ent[h].line));
+    if (lock_wait.valid) begin
+      n_lock_waits++;
+      if (!serve_due.exists(lock_wait.line)) serve_due[lock_wait.line] = cycle + 1 + $urandom_range(10);
+    end
+    waited = waited_d && !head_done;
+    if (head_done && waited_d && !(line_event.valid && line_event.line == ent[h].line)) begin
+      yield = 1;
+      yield_line = ent[h].line;
+      n_yields++;
+    end else if (line_event.valid && line_event.line == yield_line) begin
+      yield = 0;
+    end
+    if (yield && active.size() > 1 && ent[active[1]].line == yield_line && head_done) n_yield_holds++;
 
     // Urgency and lock
     if (head_done) begin
@@ -294,8 +502,8 @@ module tb_sb;
     end else if ((offered & ~drain_gnt) != 0 && refused < 8) begin
       refused++;
     end
-    exp_urgent = (refused == 8) || sfence_wait || barrier_wait;
-    exp_lock.valid = (granted != 0) || (started && !head_done);
+    exp_urgent = (refused == 8) || sfence_wait || barrier_wait || waited_d;
+    exp_lock.valid = (granted != 0) || (started && !head_done) || (read_back && head_done);
     if (granted != 0) begin
       exp_lock.set = ent[h].line[5:0];
       exp_lock.way = ent[h].way;
@@ -311,6 +519,7 @@ module tb_sb;
         fail("ownership request for no entry");
       end else begin
         if (ent[id].line !== seen_own_req.line) fail("ownership request line");
+        if (ent[id].io) fail("ownership request for an uncached store");
         if (ent[id].outstanding) fail("second outstanding ownership request");
         if (seen_own_req.head && id != h) fail("head request not for the head");
         if (!seen_own_req.head && ent[id].asked) fail("second early request");
@@ -326,6 +535,10 @@ module tb_sb;
     if (accept) begin
       model_commit(h);
     end
+
+    // Atomic request into the empty buffer
+    atomic_take = atomic_req.valid && seen_atomic_ready;
+    if (atomic_take) model_atomic(atomic_req);
 
     // Retire: the head lingers for one cycle
     linger_id = -1;
@@ -395,6 +608,8 @@ module tb_sb;
       e.has = '0;
       e.written = '0;
       e.retired = 0;
+      e.io = 0;
+      e.atomic = 0;
       for (int b = 0; b < 64; b++) e.value[b] = 'x;
       ent.push_back(e);
       target = ent.size() - 1;
@@ -423,6 +638,29 @@ module tb_sb;
 
     sid = st.size() - 1;
     n_stores++;
+    if (commit.attr == PMA_IO) begin
+      entry_t e;
+      foreach (active[i]) ent[active[i]].closed = 1;
+      e.line = commit.part0.word[40:3];
+      e.slot = tail_slot;
+      e.closed = 1;
+      e.dropped = 0;
+      e.owned = 0;
+      e.asked = 0;
+      e.outstanding = 0;
+      e.way = '0;
+      e.has = 64'(commit.part0.mask) << (8 * commit.part0.word[2:0]);
+      e.written = '0;
+      e.retired = 0;
+      e.io = 1;
+      e.atomic = 0;
+      for (int b = 0; b < 64; b++) e.value[b] = 'x;
+      ent.push_back(e);
+      active.push_back(ent.size() - 1);
+      tail_slot = (tail_slot + 1) % SB_ENTRIES;
+      io_expect.push_back('{valid: 1'b1, word: commit.part0.word, mask: commit.part0.mask, data: commit.data0});
+      return;
+    end
     if (commit.barrier) begin
       n_barriers++;
       foreach (active[i]) ent[active[i]].closed = 1;
@@ -448,6 +686,58 @@ module tb_sb;
       n_splits++;
       place(sid, line1, bytes1, value1, 1'b0, head);
     end
+  endtask
+
+  // Atomic entry taken into the empty buffer
+  task automatic model_atomic(sb_atomic_req_t req);
+    entry_t e;
+    int     w;
+    w = int'(req.word[2:0]);
+    e.line = req.word[40:3];
+    e.slot = tail_slot;
+    e.closed = 1;
+    e.dropped = 0;
+    e.owned = req.held;
+    e.asked = 0;
+    e.outstanding = 0;
+    e.way = req.held ? req.way : '0;
+    e.has = 64'(req.mask) << (8 * w);
+    e.written = '0;
+    e.retired = 0;
+    e.io = 0;
+    e.atomic = 1;
+    for (int b = 0; b < 64; b++) e.value[b] = 'x;
+    ent.push_back(e);
+    active.push_back(ent.size() - 1);
+    tail_slot = (tail_slot + 1) % SB_ENTRIES;
+    atomic_active = 1;
+    atomic_id = ent.size() - 1;
+    atomic_kind = req.kind;
+    atomic_held = req.held;
+    phase = (req.kind == ATOMIC_WRITE) ? PH_WRITE : PH_READ;
+    if (req.kind == ATOMIC_WRITE) model_atomic_write(atomic_id, req.data);
+  endtask
+
+  // The word an atomic writes, kept as a store so the memory check covers it
+  task automatic model_atomic_write(int id, logic [63:0] data);
+    store_t s;
+    int     w;
+    w = atomic_word_index(id);
+    s.nbytes = 0;
+    for (int k = 0; k < 8; k++) begin
+      s.pa[k] = '0;
+      s.value[k] = '0;
+      s.dropped[k] = 0;
+    end
+    for (int b = 0; b < 8; b++) begin
+      if (!ent[id].has[8*w+b]) continue;
+      s.pa[s.nbytes]    = {ent[id].line, 3'(w), 3'(b)};
+      s.value[s.nbytes] = data[8*b+:8];
+      s.nbytes++;
+      ent[id].value[8*w+b] = data[8*b+:8];
+    end
+    st.push_back(s);
+    ent[id].stores.push_back(st.size() - 1);
   endtask
 
   // ===========================================================================
@@ -500,6 +790,30 @@ module tb_sb;
     end
   endtask
 
+  task automatic new_io_store();
+    store_t s;
+    int     size;
+    int     sizes [4] = '{1, 2, 4, 8};
+    logic [2:0] at;
+    size = sizes[$urandom_range(3)];
+    at = 3'($urandom_range(7)) & ~3'(size - 1);
+    s.nbytes = 0;
+    for (int k = 0; k < 8; k++) begin
+      s.pa[k] = '0;
+      s.value[k] = '0;
+      s.dropped[k] = 0;
+    end
+    st.push_back(s);
+    commit = '0;
+    commit.valid = 1'b1;
+    commit.attr  = PMA_IO;
+    commit.data0 = {$urandom, $urandom};
+    commit.data1 = {$urandom, $urandom};
+    commit.part0.valid = 1'b1;
+    commit.part0.word  = {io_line, 3'($urandom_range(7))};
+    commit.part0.mask  = 8'((1 << size) - 1) << at;
+  endtask
+
   function automatic logic [7:0] random_mask();
     int first;
     int last;
@@ -518,13 +832,67 @@ module tb_sb;
     int h;
     h = head_id();
 
-    // Committed stores, held until taken
+    // Committed stores, held until taken, none around an atomic
     if (!commit_hold) begin
       commit = '0;
-      if (traffic && $urandom_range(99) < p_commit) begin
-        new_store();
+      if (traffic && !atomic_active && !atomic_req.valid && (cycle % 400 >= 150) && $urandom_range(99) < p_commit) begin
+        if ($urandom_range(99) < p_io) new_io_store();
+        else new_store();
         commit_hold = 1;
       end
+    end
+
+    // Atomic requests into an empty buffer
+    if (!atomic_req.valid && traffic && !atomic_active && !commit_hold && occupancy() == 0
+        && $urandom_range(99) < p_atomic) begin
+      int pick;
+      int w;
+      pick = $urandom_range(99);
+      w = $urandom_range(7);
+      atomic_req = '0;
+      atomic_req.valid = 1'b1;
+      atomic_req.word  = {store_lines[$urandom_range(4)], 3'(w)};
+      atomic_req.mask  = ($urandom_range(2) == 0) ? 8'hff : (($urandom_range(1) != 0) ? 8'hf0 : 8'h0f);
+      atomic_req.data  = {$urandom, $urandom};
+      atomic_req.way   = 4'($urandom);
+      if (pick < 40) begin
+        atomic_req.kind = ATOMIC_RMW;
+      end else if (pick < 65) begin
+        atomic_req.kind = ATOMIC_READ;
+      end else if (pick < 85) begin
+        atomic_req.kind = ATOMIC_WRITE;
+        atomic_req.held = 1'b1;
+      end else begin
+        atomic_req.kind = ATOMIC_READ;
+        atomic_req.held = 1'b1;
+      end
+    end
+
+    // Word returned by a read, new word of an AMO, uncached store done
+    drain_rdata = '0;
+    if (atomic_active && phase == PH_READ_WAIT && cycle >= rdata_due) begin
+      drain_rdata.valid = 1'b1;
+      drain_rdata.data  = memory_word(ent[atomic_id].line, atomic_word_index(atomic_id));
+    end
+    atomic_write = '0;
+    if (atomic_active && phase == PH_DATA_WAIT && cycle >= write_due) begin
+      atomic_write.valid = 1'b1;
+      atomic_write.data  = {$urandom, $urandom};
+    end
+    io_store_done = 1'b0;
+    if (h >= 0 && ent[h].io) begin
+      if (io_done_due < 0) io_done_due = cycle + 1 + $urandom_range(8);
+      io_store_done = (cycle >= io_done_due);
+    end
+
+    // Snoops that find a line locked
+    lock_wait = '0;
+    if (h >= 0 && !ent[h].io && $urandom_range(99) < p_lock_wait) begin
+      lock_wait.valid = 1'b1;
+      lock_wait.line  = ent[h].line;
+    end else if ($urandom_range(99) < 2) begin
+      lock_wait.valid = 1'b1;
+      lock_wait.line  = store_lines[$urandom_range(4)];
     end
 
     // Drain grants: a busy bank refuses unless the drain is urgent
@@ -554,11 +922,29 @@ module tb_sb;
       bit          writing;
       line = store_lines[$urandom_range(4)];
       writing = (h >= 0) && (ent[h].line == line) && (started || (drain.valid & drain_gnt) != 0);
+      if (atomic_active && atomic_held && ent[atomic_id].line == line) writing = 1;
       if (!writing && !(own_rsp.valid && own_rsp.line == line)) begin
         line_event.valid = 1'b1;
         line_event.kind  = ($urandom_range(1) != 0) ? LINE_EVENT_INVAL : LINE_EVENT_DOWNGRADE;
         line_event.line  = line;
         n_events++;
+      end
+    end
+
+    // A snoop that waited is served once the line is free
+    if (!line_event.valid) begin
+      foreach (serve_due[line]) begin
+        bit writing;
+        writing = (h >= 0) && (ent[h].line == line) && (started || (drain.valid & drain_gnt) != 0);
+        if (atomic_active && atomic_held && ent[atomic_id].line == line) writing = 1;
+        if (cycle >= serve_due[line] && !writing && !(own_rsp.valid && own_rsp.line == line)) begin
+          line_event.valid = 1'b1;
+          line_event.kind  = LINE_EVENT_INVAL;
+          line_event.line  = line;
+          serve_due.delete(line);
+          n_events++;
+          break;
+        end
       end
     end
 
@@ -583,10 +969,22 @@ module tb_sb;
     end
   endtask
 
+  bit trace;
+
   task automatic tick();
     #2;
+    if (trace) begin
+      int h;
+      h = head_id();
+      $display("%0d: line %h bar %0b attr %0d dutcount %0d closed %b valid %b occ %0d head %0d atomic %0b ph %0d io %0b owned %0b drain %02x read %0b gnt %02x rdata %0b wr %0b rsp %0b/%0b commit %0b/%0b areq %0b/%0b own %0b/%0b lock %0b",
+               cycle, commit.part0.word[40:3], commit.barrier, commit.attr, dut.count_q, dut.closed_q, dut.valid_q, occupancy(), h, atomic_active, phase, (h >= 0) ? ent[h].io : 0, (h >= 0) ? ent[h].owned : 0,
+               drain.valid, drain.read, drain_gnt, drain_rdata.valid, atomic_write.valid, atomic_rsp.valid,
+               atomic_rsp.done, commit.valid, commit_ready, atomic_req.valid, atomic_req_ready, own_rsp.valid,
+               own_rsp.error, lock.valid);
+    end
     check_outputs();
     seen_commit_ready = commit_ready;
+    seen_atomic_ready = atomic_req_ready;
     seen_own_req      = own_req;
     if (drain.urgent && drain.valid != 0) n_urgent++;
     for (int p = 0; p < LOAD_PIPES; p++) begin
@@ -594,8 +992,8 @@ module tb_sb;
       s1[p].ids   = {};
       s1[p].has   = {};
       if (fwd_req[p].valid) begin
-        foreach (active[i]) s1[p].ids.push_back(active[i]);
-        if (linger_id >= 0) s1[p].ids.push_back(linger_id);
+        foreach (active[i]) if (!ent[active[i]].io && !ent[active[i]].atomic) s1[p].ids.push_back(active[i]);
+        if (linger_id >= 0 && !ent[linger_id].io && !ent[linger_id].atomic) s1[p].ids.push_back(linger_id);
         foreach (s1[p].ids[i]) s1[p].has.push_back(ent[s1[p].ids[i]].has[8*s1[p].word_pa[5:3]+:8]);
       end
     end
@@ -603,7 +1001,10 @@ module tb_sb;
     #1;
     cycle++;
     if (commit.valid && seen_commit_ready) commit_hold = 0;
+    if (atomic_req.valid && seen_atomic_ready) atomic_take_now = 1;
     model_edge();
+    if (atomic_take_now) atomic_req = '0;
+    atomic_take_now = 0;
     for (int p = 0; p < LOAD_PIPES; p++) begin
       s2[p] = s1[p];
       fwd_ppn[p] = s2[p].word_pa[43:12];
@@ -622,7 +1023,8 @@ module tb_sb;
   task automatic mid_reset();
     rst_n = 1'b0;
     #1;
-    if (commit_ready !== 1'b0 || own_req.valid !== 1'b0 || drain.valid !== '0 || lock.valid !== 1'b0) begin
+    if (commit_ready !== 1'b0 || own_req.valid !== 1'b0 || drain.valid !== '0 || lock.valid !== 1'b0
+        || atomic_req_ready !== 1'b0 || atomic_rsp.valid !== 1'b0 || io_store.valid !== 1'b0) begin
       fail("outputs active in reset");
     end
     foreach (active[i]) begin
@@ -647,6 +1049,17 @@ module tb_sb;
     linger_id = -1;
     tail_slot = 0;
     pend = {};
+    atomic_active = 0;
+    atomic_req = '0;
+    atomic_write = '0;
+    drain_rdata = '0;
+    io_store_done = 1'b0;
+    io_done_due = -1;
+    io_expect = {};
+    lock_wait = '0;
+    waited = 0;
+    yield = 0;
+    serve_due.delete();
     refused = 0;
     started = 0;
     exp_urgent = 0;
@@ -680,6 +1093,7 @@ module tb_sb;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    trace = $test$plusargs("trace");
 
     ppn_a = $urandom;
     ppn_b = $urandom;
@@ -690,6 +1104,15 @@ module tb_sb;
 
     linger_id = -1;
     tail_slot = 0;
+    io_line = {$urandom, 6'd9};
+    atomic_active = 0;
+    atomic_take_now = 0;
+    io_done_due = -1;
+    waited = 0;
+    yield = 0;
+    p_io = 8;
+    p_atomic = 10;
+    p_lock_wait = 4;
     cycle = 0;
     errors = 0;
     refused = 0;
@@ -714,6 +1137,11 @@ module tb_sb;
     drain_gnt = '0;
     sfence_wait = 1'b0;
     barrier_wait = 1'b0;
+    atomic_req = '0;
+    atomic_write = '0;
+    drain_rdata = '0;
+    io_store_done = 1'b0;
+    lock_wait = '0;
 
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
@@ -739,11 +1167,14 @@ module tb_sb;
     hot_bank = -1;
     p_gnt = 70;
     p_event = 5;
-    for (int i = 0; i < 4000 && (occupancy() > 0 || commit_hold); i++) begin
+    p_atomic = 0;
+    p_lock_wait = 0;
+    for (int i = 0; i < 4000 && (occupancy() > 0 || commit_hold || atomic_req.valid || serve_due.num() > 0); i++) begin
       drive_cycle(1'b0);
       tick();
     end
     if (occupancy() > 0 || !empty) fail("store buffer did not drain");
+    if (io_expect.size() != 0) fail("uncached stores left undone");
 
     // Every byte holds the youngest store to it that was not dropped
     begin
@@ -764,6 +1195,13 @@ module tb_sb;
              SB_ENTRIES, LOAD_PIPES, n_stores, n_merges, n_splits, n_barriers, n_words);
     $display("fwd bytes %0d lingering %0d events %0d re-requests %0d errors %0d urgent %0d resets %0d",
              n_fwd_bytes, n_linger_fwd, n_events, n_rerequests, n_errors, n_urgent, n_resets);
+    $display("io %0d, atomics rmw %0d read %0d write %0d held %0d refused %0d, lock waits %0d yields %0d held back %0d",
+             n_io, n_atomic[ATOMIC_RMW], n_atomic[ATOMIC_READ], n_atomic[ATOMIC_WRITE], n_held, n_atomic_errors,
+             n_lock_waits, n_yields, n_yield_holds);
+    if (n_io == 0 || n_atomic[ATOMIC_RMW] == 0 || n_atomic[ATOMIC_READ] == 0 || n_atomic[ATOMIC_WRITE] == 0
+        || n_held == 0 || n_atomic_errors == 0 || n_yields == 0 || n_yield_holds == 0) begin
+      fail("an atomic, uncached or lock-bound case never occurred");
+    end
     if (n_merges == 0 || n_splits == 0 || n_events == 0 || n_rerequests == 0 || n_errors == 0
         || n_urgent == 0 || n_linger_fwd == 0 || n_fwd_bytes == 0) begin
       fail("a stimulus class never occurred");

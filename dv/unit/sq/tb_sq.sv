@@ -39,6 +39,11 @@ module tb_sq;
   logic                                        commit_ready;
   logic                                        release_pulse;
   logic                                        committed_empty;
+  logic                                        reissue_claim;
+  lq_replay_t                                  reissue;
+  amo_sta_req_t                                amo_sta_req;
+  logic                                        amo_sta_ready;
+  sq_head_t                                    head_info;
 
   tnl_sq #(
     .SQ_ENTRIES (SQ_ENTRIES),
@@ -58,8 +63,11 @@ module tb_sq;
     .sta_done_i        (sta_done),
     .completion_o      (completion),
     .commit_ptr_i      ('0),
-    .reissue_claim_o   (),
-    .reissue_o         (),
+    .reissue_claim_o   (reissue_claim),
+    .reissue_o         (reissue),
+    .amo_sta_req_i     (amo_sta_req),
+    .amo_sta_ready_o   (amo_sta_ready),
+    .head_o            (head_info),
     .fwd_req_i         (fwd_req),
     .fwd_ppn_i         (fwd_ppn),
     .fwd_rsp_o         (fwd_rsp),
@@ -104,6 +112,8 @@ module tb_sq;
     logic [7:0]  mask;
     logic [95:0] sees;
     longint      head_seq;
+    bit          pred_valid;
+    longint      pred_seq;
   } load_t;
 
   entry_t      m      [];
@@ -140,7 +150,20 @@ module tb_sq;
   int n_same_cycle;
   int n_resets;
   int n_dirty_passes;
+  int n_block_addr;
+  int n_pred_loads;
+  int n_amo_passes;
+  int n_amo_dropped;
+  int n_head_atomic;
+  int n_head_exc;
   bit first_after_reset;
+
+  // Address pass of an AMO or SC, and the fault cause the head shows
+  amo_sta_req_t amo_fired;
+  longint       amo_fired_seq;
+  int           amo_fired_at;
+  exc_cause_e   atomic_cause;
+  logic [63:0]  atomic_tval;
 
   function automatic int slot(longint seq);
     return int'(seq % SQ_ENTRIES);
@@ -179,6 +202,7 @@ module tb_sq;
     sta_done     = '0;
     fwd_req      = '0;
     commit_ready = 1'b0;
+    amo_sta_req  = '0;
   endtask
 
   // ===========================================================================
@@ -297,6 +321,7 @@ module tb_sq;
 
     block = FWD_BLOCK_NONE;
     block_seq = -1;
+    if (s2[p].pred_valid) n_pred_loads++;
     if (any_atomic) begin
       block = FWD_BLOCK_ATOMIC;
       block_seq = youngest_src;
@@ -306,6 +331,11 @@ module tb_sq;
     end else if (any_no_data) begin
       block = FWD_BLOCK_DATA;
       block_seq = youngest_no_data;
+    end else if (s2[p].pred_valid && s2[p].pred_seq < s2[p].boundary && s2[p].pred_seq >= head_seq
+                 && m[slot(s2[p].pred_seq)].valid && m[slot(s2[p].pred_seq)].seq == s2[p].pred_seq
+                 && !m[slot(s2[p].pred_seq)].addr_valid) begin
+      block = FWD_BLOCK_ADDR;
+      block_seq = s2[p].pred_seq;
     end
 
     if (errors < 3 && (rsp.mask !== supplied || rsp.block !== block)) begin
@@ -322,7 +352,7 @@ module tb_sq;
     if (rsp.block !== block) fail($sformatf("pipe %0d block %0d expected %0d", p, rsp.block, block));
     if (block != FWD_BLOCK_NONE && rsp.block_sq !== sq_tag(block_seq)) fail($sformatf("pipe %0d block_sq", p));
     for (int b = 0; b < 8; b++) begin
-      if (has[b] && m[slot(src[b])].data_valid) begin
+      if (has[b] && m[slot(src[b])].data_valid && !m[slot(src[b])].atomic) begin
         entry_t s;
         logic [7:0] want;
         s = m[slot(src[b])];
@@ -338,8 +368,41 @@ module tb_sq;
       FWD_BLOCK_DATA:    n_block_data++;
       FWD_BLOCK_PARTIAL: n_block_partial++;
       FWD_BLOCK_ATOMIC:  n_block_atomic++;
+      FWD_BLOCK_ADDR:    n_block_addr++;
       default:           if (supplied == s2[p].mask && supplied != 0) n_full_fwd++;
     endcase
+  endtask
+
+  // Head entry as the atomics unit sees it, and the address-pass claim
+  task automatic check_head();
+    entry_t h;
+    bit     want_valid;
+    h = m[slot(head_seq)];
+    want_valid = h.valid && h.seq == head_seq && head_seq < tail_seq && h.atomic;
+    if (amo_sta_ready !== !reissue_claim) fail("amo_sta_ready is not the inverse of the claim");
+    if (head_info.valid !== want_valid) fail($sformatf("head valid %0b expected %0b", head_info.valid, want_valid));
+    if (want_valid) begin
+      n_head_atomic++;
+      if (head_info.sq !== sq_tag(head_seq)) fail("head tag");
+      if (head_info.addr_done !== (h.addr_valid && !h.dirty && (h.searched || h.exc))) fail("head addr_done");
+      if (head_info.data_valid !== h.data_valid) fail("head data_valid");
+      if (h.data_valid && head_info.data !== h.value) fail("head data not as issued");
+      if (head_info.exc !== (h.addr_valid && h.exc)) fail("head exc");
+      if (h.addr_valid && h.exc) begin
+        n_head_exc++;
+        if (head_info.cause !== atomic_cause || head_info.tval !== atomic_tval) fail("head cause or tval");
+      end
+    end
+    if (amo_fired_at >= 0 && cycle == amo_fired_at + 1 && reissue_claim !== 1'b1) fail("address pass not claimed");
+    if (amo_fired_at >= 0 && cycle == amo_fired_at + 2) begin
+      bit live;
+      live = m[slot(amo_fired_seq)].valid && m[slot(amo_fired_seq)].seq == amo_fired_seq;
+      if (reissue.valid !== live) fail($sformatf("address pass valid %0b expected %0b", reissue.valid, live));
+      if (live && (reissue.sq !== amo_fired.sq || reissue.rob !== amo_fired.rob || reissue.vaddr !== amo_fired.vaddr
+                   || reissue.size !== amo_fired.size)) fail("address pass fields");
+      if (live) n_amo_passes++;
+      else n_amo_dropped++;
+    end
   endtask
 
   // Completion chosen in this cycle, reported in the next
@@ -425,6 +488,10 @@ module tb_sq;
       s = m[sta.sq.idx];
       if (s.valid && sq_tag(s.seq) == sta.sq) begin
         if (s.dirty) n_dirty_passes++;
+        if (s.atomic && sta.exc) begin
+          atomic_cause = sta.cause;
+          atomic_tval  = sta.tval;
+        end
         m[sta.sq.idx].addr_valid = 1;
         m[sta.sq.idx].exc        = sta.exc;
         m[sta.sq.idx].dirty      = sta.dirty_wait;
@@ -495,6 +562,11 @@ module tb_sq;
       if (s2[p].valid) check_load(p);
     end
     check_commit();
+    check_head();
+    if (amo_sta_req.valid && amo_sta_ready) begin
+      amo_fired    = amo_sta_req;
+      amo_fired_at = cycle;
+    end
     check_completion(expect_completion);
     choose_completion();
     for (int p = 0; p < LOAD_PIPES; p++) begin
@@ -598,6 +670,7 @@ module tb_sq;
     s1[p].boundary      = boundary;
     s1[p].word_pa       = {ppn, off, 3'b000};
     s1[p].mask          = mask;
+    s1[p].pred_valid    = 0;
   endtask
 
   function automatic logic [7:0] random_mask();
@@ -664,11 +737,35 @@ module tb_sq;
       end
     end
 
-    // Loads with random boundaries
+    // Loads with random boundaries, some with a predicted store
     for (int p = 0; p < LOAD_PIPES; p++) begin
       if ($urandom_range(99) < p_load) begin
         drive_load(p, head_seq + $urandom_range(int'(tail_seq - head_seq)),
                    page[$urandom_range(PAGES - 1)], offset[$urandom_range(OFFSETS - 1)], random_mask());
+        s1[p].pred_valid = 0;
+        if ($urandom_range(2) == 0) begin
+          longint pred;
+          pred = head_seq - 2 + $urandom_range(int'(tail_seq - head_seq) + 3);
+          if (pred < 0) pred = 0;
+          fwd_req[p].pred_valid = 1'b1;
+          fwd_req[p].pred_sq    = sq_tag(pred);
+          s1[p].pred_valid      = 1;
+          s1[p].pred_seq        = pred;
+        end
+      end
+    end
+
+    // Address pass of an AMO or SC without an address
+    if (live.size() > 0 && $urandom_range(99) < 15) begin
+      longint q;
+      q = live[$urandom_range(live.size() - 1)];
+      if (m[slot(q)].atomic && !m[slot(q)].addr_valid) begin
+        amo_sta_req.valid = 1'b1;
+        amo_sta_req.sq    = sq_tag(q);
+        amo_sta_req.rob   = rob_tag(m[slot(q)].rob);
+        amo_sta_req.vaddr = {$urandom, $urandom};
+        amo_sta_req.size  = mem_size_e'($urandom_range(2, 3));
+        amo_fired_seq     = q;
       end
     end
 
@@ -815,6 +912,7 @@ module tb_sq;
     sq_tail = '0;
     sq_commit = '0;
     first_after_reset = 1;
+    amo_fired_at = -1;
     n_resets++;
   endtask
 
@@ -842,9 +940,13 @@ module tb_sq;
     flush_rob_seq = 0;
     expect_completion = '0;
     expect_completion_seq = -1;
+    amo_fired_at = -1;
+    atomic_cause = EXC_STORE_ACCESS;
+    atomic_tval = '0;
     for (int p = 0; p < LOAD_PIPES; p++) begin
       s1[p].valid = 0;
       s2[p].valid = 0;
+      s1[p].pred_valid = 0;
     end
     idle_inputs();
     sq_head = '0;
@@ -893,9 +995,12 @@ module tb_sq;
     $display("fwd bytes %0d full %0d block data %0d partial %0d atomic %0d departed %0d same-cycle sta/std %0d",
              n_fwd_bytes, n_full_fwd, n_block_data, n_block_partial, n_block_atomic, n_departed_fwd, n_same_cycle);
     $display("stores passed again after waiting for D %0d", n_dirty_passes);
+    $display("predicted loads %0d blocked on the address %0d, AMO passes %0d (dropped %0d), head atomics %0d (exc %0d)",
+             n_pred_loads, n_block_addr, n_amo_passes, n_amo_dropped, n_head_atomic, n_head_exc);
     if (n_block_data == 0 || n_block_partial == 0 || n_block_atomic == 0 || n_full_fwd == 0
         || n_commits == 0 || n_flushes == 0 || n_exc_completions == 0 || n_departed_fwd == 0
-        || n_dirty_passes == 0) begin
+        || n_dirty_passes == 0 || n_block_addr == 0 || n_amo_passes == 0 || n_head_atomic == 0
+        || n_head_exc == 0) begin
       fail("a stimulus class never occurred");
     end
     if (errors == 0) $display("TEST PASSED tb_sq");
