@@ -88,6 +88,7 @@ sq_$(1)_$(2)_ARGS   := +seed=1
 endef
 $(eval $(call sq_build,4,1))
 $(eval $(call sq_build,12,1))
+$(eval $(call sq_build,12,2))
 $(eval $(call sq_build,12,3))
 $(eval $(call sq_build,48,2))
 $(eval $(call sq_build,96,1))

@@ -120,7 +120,6 @@ module tnl_amo
   logic [XLEN-1:0] alu_old;
   logic [XLEN-1:0] alu_new;
   logic [XLEN-1:0] read_old;
-  logic [XLEN-1:0] read_new;
 
   tnl_amo_alu u_alu (
       .op_i       (op_q.amo_op),
@@ -133,20 +132,15 @@ module tnl_amo
   );
 
   // LR value straight from the read
-  tnl_amo_alu u_extend (
-      .op_i       (AMO_SWAP),
-      .word_i     (is_word),
-      .upper_i    (upper),
-      .memory_i   (atomic_rsp_i.data),
-      .operand_i  ('0),
-      .old_value_o(read_old),
-      .new_word_o (read_new)
-  );
+  logic [31:0] read_half;
+
+  assign read_half = upper ? atomic_rsp_i.data[63:32] : atomic_rsp_i.data[31:0];
+  assign read_old  = is_word ? {{32{read_half[31]}}, read_half} : atomic_rsp_i.data;
 
   // Both event kinds mean the line has been served. aq is held by the LQ
   // barrier, rl is met by the drain, and sign and fp do not apply.
   logic unused_inputs;
-  assign unused_inputs = ^{read_new, line_event_i.kind, op_q.valid, op_q.io, op_q.aq, op_q.rl, op_q.sign,
+  assign unused_inputs = ^{line_event_i.kind, op_q.valid, op_q.io, op_q.aq, op_q.rl, op_q.sign,
                            op_q.fp, op_q.fence_succ, op_q.fence_pred[3], op_q.fence_pred[1]};
 
   // ===========================================================================

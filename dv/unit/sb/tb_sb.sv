@@ -835,7 +835,7 @@ module tb_sb;
     // Committed stores, held until taken, none around an atomic
     if (!commit_hold) begin
       commit = '0;
-      if (traffic && !atomic_active && !atomic_req.valid && (cycle % 400 >= 150) && $urandom_range(99) < p_commit) begin
+      if (traffic && !atomic_active && !atomic_req.valid && (cycle % 400 >= 200) && $urandom_range(99) < p_commit) begin
         if ($urandom_range(99) < p_io) new_io_store();
         else new_store();
         commit_hold = 1;
@@ -907,7 +907,8 @@ module tb_sb;
       own_rsp.valid = 1'b1;
       own_rsp.entry = SB_IDX_BITS'(pend[0].slot);
       own_rsp.line  = pend[0].line;
-      own_rsp.error = ($urandom_range(999) < p_error);
+      own_rsp.error = ($urandom_range(999) < p_error)
+                   || (atomic_active && pend[0].slot == ent[atomic_id].slot && $urandom_range(99) < 8);
       own_rsp.owned = !own_rsp.error;
       own_rsp.way   = 4'($urandom);
       if (own_rsp.error) n_errors++;
@@ -923,6 +924,7 @@ module tb_sb;
       line = store_lines[$urandom_range(4)];
       writing = (h >= 0) && (ent[h].line == line) && (started || (drain.valid & drain_gnt) != 0);
       if (atomic_active && atomic_held && ent[atomic_id].line == line) writing = 1;
+      if (atomic_req.valid && atomic_req.held && atomic_req.word[40:3] == line) writing = 1;
       if (!writing && !(own_rsp.valid && own_rsp.line == line)) begin
         line_event.valid = 1'b1;
         line_event.kind  = ($urandom_range(1) != 0) ? LINE_EVENT_INVAL : LINE_EVENT_DOWNGRADE;
@@ -937,6 +939,7 @@ module tb_sb;
         bit writing;
         writing = (h >= 0) && (ent[h].line == line) && (started || (drain.valid & drain_gnt) != 0);
         if (atomic_active && atomic_held && ent[atomic_id].line == line) writing = 1;
+        if (atomic_req.valid && atomic_req.held && atomic_req.word[40:3] == line) writing = 1;
         if (cycle >= serve_due[line] && !writing && !(own_rsp.valid && own_rsp.line == line)) begin
           line_event.valid = 1'b1;
           line_event.kind  = LINE_EVENT_INVAL;
@@ -1111,7 +1114,7 @@ module tb_sb;
     waited = 0;
     yield = 0;
     p_io = 8;
-    p_atomic = 10;
+    p_atomic = 25;
     p_lock_wait = 4;
     cycle = 0;
     errors = 0;
