@@ -474,7 +474,9 @@ module tnl_sb
           linger_q[e] <= 1'b1;
         end
 
-        if ((accept && closes) || (head_vec[e] && drain_ok)) begin
+        // A yielding head is closed as well, because it leaves the open set
+        // once it is owned and may lose the line again later.
+        if ((accept && closes) || (head_vec[e] && head_live && owned_q[e])) begin
           closed_q[e] <= 1'b1;
         end
 

@@ -452,7 +452,7 @@ module tb_sb;
       end
       if (!reading) ent[h].written |= granted;
       if (!ent[h].atomic && !ent[h].io) head_done = (pending_words(h) == 0) && (ent[h].owned || offered == 0);
-      if (ent[h].owned && !head_yields(h)) ent[h].closed = 1;
+      if (ent[h].owned) ent[h].closed = 1;
       if (ent[h].io && io_store_done) begin
         n_io++;
         void'(io_expect.pop_front());
