@@ -105,8 +105,11 @@ sq_$(1)_$(2)_BUILD  := sq_$(1)_$(2)
 sq_$(1)_$(2)_ARGS   := +seed=1
 endef
 $(eval $(call sq_build,4,1))
+$(eval $(call sq_build,12,1))
 $(eval $(call sq_build,12,2))
+$(eval $(call sq_build,12,3))
 $(eval $(call sq_build,48,2))
+$(eval $(call sq_build,96,1))
 $(eval $(call sq_build,96,3))
 
 SB_SRC := $(PKG) rtl/tnl_sb_fwd.sv rtl/tnl_sb.sv dv/unit/sb/tb_sb.sv
@@ -120,8 +123,31 @@ sb_$(1)_$(2)_BUILD  := sb_$(1)_$(2)
 sb_$(1)_$(2)_ARGS   := +seed=1
 endef
 $(eval $(call sb_build,2,1))
+$(eval $(call sb_build,4,1))
 $(eval $(call sb_build,4,3))
+$(eval $(call sb_build,16,1))
 $(eval $(call sb_build,16,2))
+$(eval $(call sb_build,16,3))
+
+# -----------------------------------------------------------------------------
+# Unit: atomics
+# -----------------------------------------------------------------------------
+AMO_SRC := $(PKG) rtl/tnl_amo_alu.sv rtl/tnl_amo.sv dv/unit/amo/tb_amo.sv
+define amo_build
+BUILDS += amo_$(1)
+amo_$(1)_TOP    := tb_amo
+amo_$(1)_SRC    := $(AMO_SRC)
+amo_$(1)_PARAMS := -GLRSC_WINDOW=$(1)
+RUNS += amo_$(1)_seed$(2)
+amo_$(1)_seed$(2)_BUILD := amo_$(1)
+amo_$(1)_seed$(2)_ARGS  := +seed=$(2)
+endef
+$(eval $(call amo_build,32,1))
+$(eval $(call amo_build,64,1))
+$(eval $(call amo_build,255,1))
+RUNS += amo_64_seed2
+amo_64_seed2_BUILD := amo_64
+amo_64_seed2_ARGS  := +seed=2
 
 # -----------------------------------------------------------------------------
 # Unit: data cache
