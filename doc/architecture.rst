@@ -192,6 +192,238 @@ I/O                     At the ROB head once drained, exactly once, and not repl
                         after it is sent.
 ======================  ================================================================  =====
 
+5.1 Store-set predictor
+--------------------------------------------------------------------------------
+
+``tnl_mdp`` names, for each dispatched load, the last store of its store set
+that was dispatched before it and whose address is still unknown. The LQ keeps
+that SQ tag in the load entry, and the SQ answers a forwarding request of the
+load with ``FWD_BLOCK_ADDR`` while the store is in the SQ, older than the load
+and without an address. A prediction is only a hint, because the SQ checks all
+three conditions itself.
+
+The store-set ID table (SSIT) has 1,024 entries and is indexed by a hash of the
+PC (PC[10:1] ^ PC[20:11] ^ PC[30:21]). Its 6-bit IDs are held in four replicas
+of a 256-row by 32-bit ``tnl_ram_1rw``, which maps to one fakeram7_256x32 each,
+so that every dispatch slot has its own read port. Hash bits [9:2] select the
+row and bits [1:0] the ID inside it, at row bits [6s+5:6s] for ID slot s, and
+row bits [31:24] are unused. The valid bit of each entry is a flop, so the
+table can be cleared in one cycle. The last fetched store table (LFST) has 64
+entries in flops, one per ID, each holding a valid bit and the SQ and ROB tags
+of the store. The PC hash of every load and store in flight is kept by LQ and
+SQ index for training. The plan's layout is kept.
+
+The state of the predictor is listed below for the default build.
+
+===================  ========================================  ===================
+State                Organization                              Storage
+===================  ========================================  ===================
+SSIT IDs             4 replicas of 256 x 32 bits               4 x fakeram7_256x32
+SSIT valid bits      1,024 flops                               flops
+LFST                 64 x (valid, SQ tag, ROB tag)             1,216 flops
+PC hashes            10 bits per LQ and per SQ entry           1,120 flops
+Training queue       TRAIN_DEPTH x two 10-bit hashes           80 flops
+Clear counter        20 bits                                   flops
+===================  ========================================  ===================
+
+5.1.1 Lookup
+~~~~~~~~~~~~
+
+Loads, stores, AMOs and SCs look the table up. An AMO or SC is treated as a
+store, so a load can be predicted to wait for its address. LR and FENCE take no
+part. The lookup of an op dispatched in cycle d takes the steps listed below.
+
+=====  ============================================================================
+Cycle  Step
+=====  ============================================================================
+d      The replica of the slot reads the row, and the valid bit is read from the
+       flops. A slot whose replica is taken by a training gets no lookup.
+d+1    The ID is selected from the row. A load takes the youngest store of its set
+       from earlier slots of the same group, and otherwise the LFST entry of its
+       ID. The youngest store of each set in the group is written into the LFST
+       at the end of the cycle. Ops removed by a flush in this cycle are ignored.
+d+2    ``mdp_pred_o`` carries the prediction from a register. It is dropped in
+       this cycle if a flush removes the load.
+=====  ============================================================================
+
+A group dispatched in the cycle after another sees the stores of that earlier
+group in the LFST, because they were written at the end of d+1. Stores of the
+same group have not reached the LFST and are taken from the group itself.
+
+5.1.2 Training
+~~~~~~~~~~~~~~
+
+Every ordering violation sends ``mdp_train_i`` with the LQ tag of the load and
+the SQ tag of the store. The PC hashes of both are read from the flops and put
+into a queue of ``TRAIN_DEPTH`` entries (4 by default). A training that finds
+the queue full and not moving is dropped, which costs the prediction but never
+correctness. The training engine takes one entry at a time through the cycles
+listed below.
+
+======  ==========================================================================
+Cycle   Step
+======  ==========================================================================
+read    Replica 0 reads the row of the load and replica 1 the row of the store.
+        Dispatch slots 0 and 1 get no lookup.
+merge   The new ID is chosen and merged into the row of the load, and into the
+        same row for the store when both share it. The row is written into all
+        four replicas, and both valid bits are set. No slot gets a lookup.
+write   Only when the rows differ: the row of the store is written into all four
+        replicas. No slot gets a lookup.
+======  ==========================================================================
+
+The ID is chosen by the rules below. A load and a store that already share a
+set keep it. Two sets are joined under the lower ID, and the other members of
+the higher set stay where they are until they are trained again.
+
+================================  =====================================
+Entries with a valid ID           ID written into both entries
+================================  =====================================
+neither                           next value of a 6-bit counter
+load only                         ID of the load
+store only                        ID of the store
+both                              lower of the two IDs
+================================  =====================================
+
+Because every replica is written in the same cycle and no slot reads in that
+cycle, a lookup returns either the rows before a training or the rows after
+it, or no prediction. The valid bits are written at the end of the merge
+cycle, and a lookup in the cycle after the merge or the write cannot happen
+while the engine still holds the replicas. A store whose lookup was lost to
+the engine is not written into the LFST, so a later load of that set may name
+an older store of the set or none.
+
+5.1.3 Release and clearing
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An LFST entry is released at the end of the cycle in which ``sta_done_i``
+names its store, because the SQ no longer blocks on a written address and the
+SQ tag could otherwise be reused by a later store. A flush releases every
+entry whose ROB tag it removes, so an entry never names a killed store. An
+entry is never written back to an earlier store of the set.
+
+All SSIT valid bits and all LFST entries are cleared at the end of every
+``CLEAR_INTERVAL`` cycles after reset (1,048,576 cycles, about 2.6 ms at 400
+MHz). Merged sets only grow and hash aliases only add false dependences, so
+the tables are cleared at a period long enough for a trained pair to pay off
+many times and short enough to shed stale sets soon after a program phase
+changes. The ID contents of the RAM are not cleared, and a training in the
+same cycle as the clear still sets its valid bits. Reset clears the valid
+bits, the LFST, the queue and the counters.
+
+5.1.4 Ports
+~~~~~~~~~~~
+
+The ports of ``tnl_mdp`` are listed below.
+
+==================  ===  ====================  =================================================
+Signal              Dir  Type                  Meaning
+==================  ===  ====================  =================================================
+dispatch_valid_i    in   logic [3:0]           dispatch slot k carries an op
+dispatch_uop_i      in   dispatch_uop_t [3:0]  op of slot k (type, ROB tag, PC)
+dispatch_lq_i       in   lq_tag_t [3:0]        LQ tag of slot k from the allocator
+dispatch_sq_i       in   sq_tag_t [3:0]        SQ tag of a store, AMO or SC in slot k
+flush_i             in   flush_t               merged flush and kill
+sta_done_i          in   sta_search_done_t     the address of this store has been written
+mdp_train_i         in   mdp_train_t           ordering violation, one-cycle pulse
+mdp_pred_o          out  mdp_pred_t [3:0]      prediction for the load of slot k, in cycle d+2
+==================  ===  ====================  =================================================
+
+The parameters are ``LQ_ENTRIES``, ``SQ_ENTRIES``, ``CLEAR_INTERVAL`` (from 16)
+and ``TRAIN_DEPTH`` (a power of two from 2).
+
+5.2 Uncached accesses
+--------------------------------------------------------------------------------
+
+``tnl_io`` performs loads and stores whose PMA is IO, one access at a time,
+through the uncached request port of ``tnl_mshr``. The rules seen at the ports
+of the block are given in the Tonbridge-LSU interface specification, section
+Uncached and I/O accesses.
+
+An I/O load passes through a load pipe like any load, finds PMA IO in S3 and
+ends its pass with ``WAIT_HEAD`` and ``io`` set, without data. When it is the
+oldest uncommitted op the LQ shows it on ``head_op_o``. ``tnl_io`` sends it as
+a ReadNoSnoop once the block is drained and no other uncached access is
+outstanding, and from then on the load is non-interruptible. The ReadData is
+aligned, sign- or zero-extended or NaN-boxed, and returned to the LQ as a head
+result, which takes a slot on load pipe 0 and leaves as a writeback and a
+completion. A ReadData with its error bit set returns a load access fault with
+the virtual address as tval and no writeback.
+
+An I/O store executes in the store-address pipe like any store, commits, and
+moves into its own SB entry, which no later store merges into. When that entry
+is at the SB head the SB shows it on ``io_store_o``, and ``tnl_io`` sends it as
+a WriteNoSnoop with its byte mask. The entry is freed by ``io_store_done_o``
+when the WriteAck arrives, so every later SB entry, cacheable or not, waits for
+it. A WriteAck with its error bit set frees the entry as well, and
+``tnl_mshr`` pulses ``bus_error_o`` with the address of the write.
+
+The cycles of an uncached access are listed below, for a decision taken in
+cycle c.
+
+================  ==============================================================
+Event             Outputs
+================  ==============================================================
+start             ``io_req_o.valid`` and ``nonint_o`` (load only) rise in c+1.
+                  The request is held until ``io_req_ready_i``.
+ReadData in r     ``io_result_o`` is valid from r+1 until ``io_result_ready_i``.
+WriteAck in w     ``io_store_done_o`` is high for the one cycle w+1.
+commit            ``nonint_o`` falls in the cycle after the one in which
+                  ``commit_ptr_i`` has passed the load.
+================  ==============================================================
+
+A load is started in cycle c when all of the conditions below hold in c. A
+store is started when ``io_store_i`` is valid, no access is outstanding and
+``io_store_done_o`` is low, and a store takes priority over a load. An access
+is outstanding from the cycle its request is raised through the cycle its
+response arrives.
+
+* ``head_op_i`` is valid with ``io`` set, ``uop_type`` LOAD and ``rob`` equal
+  to ``commit_ptr_i``.
+* No flush in c removes it.
+* ``drained_i`` is high.
+* No uncached access is outstanding and ``io_store_i`` is not valid.
+* No earlier I/O load is still waiting to commit (``nonint_o`` is low).
+
+The last condition makes a head op that is still shown after its result was
+taken harmless, because it is the load that is waiting to commit.
+``drain_wait_o`` is high in c+1 when every condition except ``drained_i`` held
+in c, and it makes the SB drain urgent.
+
+A flush or kill never cancels an access whose request has been raised. A load
+removed before that sends nothing. A load removed after it (only its own
+exception should cause this) clears ``nonint_o``, and its ReadData is taken and
+dropped when it arrives. A load fetched again after such a kill is sent again
+once that ReadData has arrived. Reset forgets the access in flight, which is
+safe only because the L2 is reset together with the block.
+
+The ports of ``tnl_io`` are listed below.
+
+==================  ===  =============  ===================================================
+Signal              Dir  Type           Meaning
+==================  ===  =============  ===================================================
+head_op_i           in   head_op_t      oldest LQ op waiting for the ROB head
+commit_ptr_i        in   rob_tag_t      oldest uncommitted op
+flush_i             in   flush_t        merged flush and kill
+drained_i           in   logic          SB empty and no committed store left in the SQ
+nonint_o            out  logic          a sent I/O load has not yet committed
+drain_wait_o        out  logic          an I/O load waits for the SB to drain
+io_result_o         out  head_result_t  result of the I/O load, held until ready
+io_result_ready_i   in   logic          the LQ takes the result into a pipe 0 slot
+io_req_o            out  io_req_t       ReadNoSnoop or WriteNoSnoop, held until ready
+io_req_ready_i      in   logic          ``tnl_mshr`` takes the request
+io_rsp_i            in   io_rsp_t       ReadData or WriteAck
+io_store_i          in   io_store_t     I/O store at the SB head, held until done
+io_store_done_o     out  logic          one-cycle pulse, the WriteAck of that store arrived
+==================  ===  =============  ===================================================
+
+``io_store_i`` must show the next SB entry, or nothing, from the cycle after
+``io_store_done_o``. The request carries the byte address of the first byte,
+the size, the byte mask and, for a write, the 64-bit data with its bytes in
+place. The size of a write is taken from its mask, which holds one naturally
+aligned run of 1, 2, 4 or 8 bytes because a misaligned I/O store faults in the
+store-address pipe.
+
 6 Cache and coherence
 ================================================================================
 

@@ -744,6 +744,113 @@ sfence.vma with walks in flight                    sfence.vma may complete befor
                                                    again.
 =================================================  ======================================================================
 
+5 Uncached and I/O accesses
+================================================================================
+
+An access whose PMA attribute is IO is uncached. It never allocates a line,
+never forwards to or from another access, and reaches the L2 exactly once as
+a ReadNoSnoop or WriteNoSnoop. Loads execute non-speculatively at the ROB
+head, and stores are written from the store buffer after they commit. A
+misaligned I/O access, and any AMO, LR or SC to an I/O region, completes with
+an access fault and sends nothing.
+
+5.1 Loads
+--------------------------------------------------------------------------------
+
+An I/O load is issued like any other load. Its first pass sends a wakeup that
+is followed by a cancel, and the load then waits. Once it is the oldest
+uncommitted op (``commit_ptr_i`` equals its ROB tag) and the block is drained
+(section 8), and no other uncached access is outstanding, the block sends one
+ReadNoSnoop for it. The load is never replayed after that. When the ReadData
+arrives the load writes back on a load port and completes, following the
+wakeup and writeback timing of section 3.3. The data is aligned, sign- or
+zero-extended, and NaN-boxed for a floating-point load narrower than 8 bytes,
+as for a cacheable load. A ReadData with its error bit set completes the load
+with a load access fault (cause 5, tval the virtual address of the load) and
+no writeback.
+
+``nonint_o`` is high from no later than the cycle in which the ReadNoSnoop is
+first offered on REQ until the cycle after ``commit_ptr_i`` has passed the
+load. While it is high the core must neither flush the load nor assert
+``kill_i``, except to take the access fault of this load itself. The read is
+not cancelled if the core does so anyway. Its ReadData is dropped, and a load
+fetched again at that address is sent as a second ReadNoSnoop after that
+ReadData has arrived.
+
+5.2 Stores
+--------------------------------------------------------------------------------
+
+An I/O store executes and completes like any store. After it commits it moves
+into a store buffer entry of its own, which no other store merges into.
+Entries leave the store buffer in order, so the I/O store is sent as a
+WriteNoSnoop once every older store has been written, and no younger store is
+written to the cache or sent before its WriteAck arrives. A WriteAck with its
+error bit set pulses ``bus_error_o`` with the address of the write, and the
+store is lost, because it has already committed. A flush or kill never removes
+an I/O store that has committed.
+
+5.3 L2 messages
+--------------------------------------------------------------------------------
+
+The uncached messages are listed below. At most one of them is outstanding at
+any time, and the next one is sent only after the ReadData or WriteAck of the
+previous one.
+
+============  =======  =====================================================================
+Message       Channel  Fields
+============  =======  =====================================================================
+ReadNoSnoop   REQ      op 3, id reserved for uncached accesses, addr = physical address of
+                       the first byte, size, mask = the bytes read within the 8-byte word,
+                       data 0
+WriteNoSnoop  REQ      op 4, id as above, addr = physical address of the first byte, size,
+                       mask = the bytes written within the 8-byte word, data = 64 bits with
+                       the bytes in place
+ReadData      GNT      id of the ReadNoSnoop, data bytes in place in bits [63:0], error
+WriteAck      ACK in   id of the WriteNoSnoop, error
+============  =======  =====================================================================
+
+The home answers each uncached request exactly once, after any delay, and may
+set the error bit in the answer. The answer of an uncached request is not
+ordered with the cacheable messages on GNT, ACK in or SNP.
+
+5.4 Order
+--------------------------------------------------------------------------------
+
+Uncached accesses reach the L2 in program order, one at a time. Their order
+with cacheable accesses, as seen by other harts and devices, is listed below.
+A FENCE orders what the table leaves free. It completes at the ROB head, so
+every older I/O load has its ReadData by then. A FENCE whose predecessor set
+holds O or W also waits until the block is drained, so every older I/O store
+has its WriteAck, and one whose successor set holds R or I holds younger loads
+until it completes.
+
+==========================  ==========================  ==============================================
+Earlier in program order    Later in program order      Outcome
+==========================  ==========================  ==============================================
+any load                    I/O load or I/O store       ordered, the later access is sent after the
+                                                        load has completed
+cacheable store             I/O load                    ordered, the load is sent after the store is
+                                                        written into the cache
+I/O store                   I/O load                    ordered, the load is sent after the WriteAck
+any store                   I/O store                   ordered, stores leave the store buffer in
+                                                        program order
+I/O load or I/O store       I/O load or I/O store       ordered, one access at a time
+I/O load                    cacheable store             ordered, the store is written after the load
+                                                        commits
+I/O store                   cacheable store             ordered, the store buffer drains in order
+I/O load or I/O store       cacheable load              free, the load may read before the I/O access
+                                                        is sent
+==========================  ==========================  ==============================================
+
+5.5 Flush, kill and reset
+--------------------------------------------------------------------------------
+
+An I/O load removed by a flush or kill before its ReadNoSnoop was sent sends
+nothing. Once the ReadNoSnoop has been sent, section 5.1 applies. Reset
+forgets an uncached access in flight and any I/O store still in the store
+buffer. The L2 is reset together with the block, so no ReadData or WriteAck
+may arrive for an access sent before the reset.
+
 5 Errors
 ================================================================================
 
