@@ -240,11 +240,16 @@ d      The replica of the slot reads the row, and the valid bit is read from the
        flops. A slot whose replica is taken by a training gets no lookup.
 d+1    The ID is selected from the row. A load takes the youngest store of its set
        from earlier slots of the same group, and otherwise the LFST entry of its
-       ID. The youngest store of each set in the group is written into the LFST
-       at the end of the cycle. Ops removed by a flush in this cycle are ignored.
-d+2    ``mdp_pred_o`` carries the prediction from a register. It is dropped in
-       this cycle if a flush removes the load.
+       ID, and ``mdp_pred_o`` carries the prediction in this cycle. The youngest
+       store of each set in the group is written into the LFST at the end of the
+       cycle. Ops removed by a flush in this cycle are ignored.
 =====  ============================================================================
+
+The prediction leaves combinationally from the RAM output, so that the LQ
+entry holds it by d+2, the earliest cycle in which the load can issue. The path
+is the RAM clock to output (about 0.22 ns), a 4:1 ID select, a 64:1 LFST
+select and the compares within the group, followed by the write decode of the
+LQ entry.
 
 A group dispatched in the cycle after another sees the stores of that earlier
 group in the LFST, because they were written at the end of d+1. Stores of the
@@ -287,9 +292,10 @@ both                              lower of the two IDs
 
 Because every replica is written in the same cycle and no slot reads in that
 cycle, a lookup returns either the rows before a training or the rows after
-it, or no prediction. The valid bits are written at the end of the merge
-cycle, and a lookup in the cycle after the merge or the write cannot happen
-while the engine still holds the replicas. A store whose lookup was lost to
+it, or no prediction. The valid bits of both entries are set at the end of
+the merge cycle, while the second row may still be written in the next cycle.
+No lookup can read that row in between, because the engine holds every replica
+in that cycle. A store whose lookup was lost to
 the engine is not written into the LFST, so a later load of that set may name
 an older store of the set or none.
 
@@ -326,7 +332,7 @@ dispatch_sq_i       in   sq_tag_t [3:0]        SQ tag of a store, AMO or SC in s
 flush_i             in   flush_t               merged flush and kill
 sta_done_i          in   sta_search_done_t     the address of this store has been written
 mdp_train_i         in   mdp_train_t           ordering violation, one-cycle pulse
-mdp_pred_o          out  mdp_pred_t [3:0]      prediction for the load of slot k, in cycle d+2
+mdp_pred_o          out  mdp_pred_t [3:0]      prediction for the load of slot k, in cycle d+1
 ==================  ===  ====================  =================================================
 
 The parameters are ``LQ_ENTRIES``, ``SQ_ENTRIES``, ``CLEAR_INTERVAL`` (from 16)

@@ -760,7 +760,7 @@ an access fault and sends nothing.
 An I/O load is issued like any other load. Its first pass sends a wakeup that
 is followed by a cancel, and the load then waits. Once it is the oldest
 uncommitted op (``commit_ptr_i`` equals its ROB tag) and the block is drained
-(section 8), and no other uncached access is outstanding, the block sends one
+(section Drained), and no other uncached access is outstanding, the block sends one
 ReadNoSnoop for it. The load is never replayed after that. When the ReadData
 arrives the load writes back on a load port and completes, following the
 wakeup and writeback timing of section 3.3. The data is aligned, sign- or
@@ -846,7 +846,8 @@ I/O load or I/O store       cacheable load              free, the load may read 
 --------------------------------------------------------------------------------
 
 An I/O load removed by a flush or kill before its ReadNoSnoop was sent sends
-nothing. Once the ReadNoSnoop has been sent, section 5.1 applies. Reset
+nothing. Once the ReadNoSnoop has been sent, the rules for a sent load apply
+(section Uncached and I/O accesses, Loads). Reset
 forgets an uncached access in flight and any I/O store still in the store
 buffer. The L2 is reset together with the block, so no ReadData or WriteAck
 may arrive for an access sent before the reset.

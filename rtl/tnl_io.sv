@@ -240,16 +240,24 @@ module tnl_io
   // ===========================================================================
   // Assertions
   // ===========================================================================
+  logic result_waiting;
+  logic store_mask_legal;
+
+  // A flush may withdraw a result that waits for the LQ
+  assign result_waiting = io_result_o.valid && !io_result_ready_i && !killed(
+      flush_i, io_result_o.rob
+  );
+  assign store_mask_legal = io_store_i.mask inside {8'h01, 8'h02, 8'h04, 8'h08, 8'h10, 8'h20, 8'h40,
+                                                    8'h80, 8'h03, 8'h0c, 8'h30, 8'hc0, 8'h0f, 8'hf0,
+                                                    8'hff};
+
   `TNL_ASSERT_HANDSHAKE(a_req_handshake, io_req_o.valid, io_req_ready_i, io_req_o)
-  `TNL_ASSERT_HANDSHAKE(a_result_handshake, io_result_o.valid && !killed(flush_i, io_result_o.rob),
-                        io_result_ready_i, io_result_o)
+  `TNL_ASSERT(a_result_handshake, result_waiting |=> (io_result_o.valid && $stable(io_result_o)))
   `TNL_ASSERT(a_one_outstanding, io_req_o.valid |-> busy_q)
   `TNL_ASSERT(a_rsp_expected, io_rsp_i.valid |-> (busy_q && !req_q.valid))
   `TNL_ASSERT(a_rsp_kind, io_rsp_i.valid |-> (io_rsp_i.op == busy_op_q))
   `TNL_ASSERT(a_no_double_start, !(start_load && start_store))
-  `TNL_ASSERT(
-      a_store_mask_aligned,
-      io_store_i.valid |-> (io_store_i.mask inside {8'h01, 8'h02, 8'h04, 8'h08, 8'h10, 8'h20, 8'h40, 8'h80, 8'h03, 8'h0c, 8'h30, 8'hc0, 8'h0f, 8'hf0, 8'hff}))
+  `TNL_ASSERT(a_store_mask_aligned, io_store_i.valid |-> store_mask_legal)
   `TNL_ASSERT(a_result_while_live, io_result_o.valid |-> load_live_q)
   `TNL_ASSERT_KNOWN(a_req_valid_known, io_req_o.valid)
   `TNL_ASSERT_KNOWN(a_result_valid_known, io_result_o.valid)

@@ -26,7 +26,7 @@ module tnl_mdp
     input sta_search_done_t sta_done_i,
     input mdp_train_t       mdp_train_i,
 
-    // Predictions, two cycles after dispatch
+    // Predictions, one cycle after dispatch
     output mdp_pred_t [DISPATCH_WIDTH-1:0] mdp_pred_o
 );
 
@@ -123,10 +123,6 @@ module tnl_mdp
   lq_tag_t      [DISPATCH_WIDTH-1:0] lq_q;
   sq_tag_t      [DISPATCH_WIDTH-1:0] sq_q;
   rob_tag_t     [DISPATCH_WIDTH-1:0] rob_q;
-
-  // Prediction stage
-  mdp_pred_t    [DISPATCH_WIDTH-1:0] pred_q;
-  rob_tag_t     [DISPATCH_WIDTH-1:0] pred_rob_q;
 
   // ===========================================================================
   // Port use per replica
@@ -335,8 +331,6 @@ module tnl_mdp
       lq_q          <= '0;
       sq_q          <= '0;
       rob_q         <= '0;
-      pred_q        <= '0;
-      pred_rob_q    <= '0;
     end else begin
       // Periodic clear
       clear_count_q <= clear_now ? '0 : clear_count_q + 1'b1;
@@ -380,11 +374,7 @@ module tnl_mdp
       for (int unsigned k = 0; k < DISPATCH_WIDTH; k++) begin
         rob_q[k] <= dispatch_uop_i[k].rob;
       end
-
-      // Prediction stage
-      lfst_q     <= lfst_next;
-      pred_q     <= pred;
-      pred_rob_q <= rob_q;
+      lfst_q <= lfst_next;
     end
   end
 
@@ -407,11 +397,9 @@ module tnl_mdp
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  for (genvar k = 0; k < DISPATCH_WIDTH; k++) begin : g_out
-    assign mdp_pred_o[k].valid = pred_q[k].valid && !killed(flush_i, pred_rob_q[k]);
-    assign mdp_pred_o[k].lq    = pred_q[k].lq;
-    assign mdp_pred_o[k].sq    = pred_q[k].sq;
-  end
+  // Straight from the RAM output, so that the LQ entry holds the prediction
+  // by the earliest issue cycle
+  assign mdp_pred_o = pred;
 
   logic unused_inputs;
   always_comb begin

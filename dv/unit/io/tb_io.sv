@@ -120,6 +120,7 @@ module tb_io;
   bit        script_error [$];
   logic [63:0] script_data [$];
   int        hold_drained;        // keep a cacheable SB entry draining for this many cycles
+  bit        hold_result;         // the LQ does not take the result
 
   // Counters
   int n_loads;
@@ -135,6 +136,7 @@ module tb_io;
   int n_flushes;
   int n_store_then_load;
   int n_vectors;
+  int n_withdrawn;
 
   function automatic void fail(string what);
     errors++;
@@ -528,7 +530,7 @@ module tb_io;
       l2.valid  = 0;
     end
     req_ready    = scripted ? 1'b1 : ($urandom_range(2) != 0);
-    result_ready = scripted ? 1'b1 : ($urandom_range(4) < 3);
+    result_ready = scripted ? !hold_result : ($urandom_range(4) < 3);
   endtask
 
   task automatic step();
@@ -563,6 +565,7 @@ module tb_io;
     trap_at = -1;
     flush_at = -1;
     hold_drained = 0;
+    hold_result = 0;
     reset_expect();
   endfunction
 
@@ -734,6 +737,40 @@ module tb_io;
     script_error.push_back(0);
     script_data.push_back(64'h1111_2222_3333_4444);
     run_script(500);
+
+    // Kill in the cycle of the ReadData: no result
+    script.push_back(io_load(SIZE_2, 3'd2, 0, 1));
+    script_error.push_back(0);
+    script_data.push_back(64'h0000_0000_abcd_0000);
+    scripted = 1;
+    while (!(l2.valid)) step();
+    l2.due = cycle + 5;
+    flush_at = cycle + 5;
+    flush_pos = 0;
+    repeat (8) step();
+    script.push_back(io_load(SIZE_8, 3'd0, 0, 0));
+    script_error.push_back(0);
+    script_data.push_back(64'h2222_3333_4444_5555);
+    run_script(500);
+
+    // Kill while the result waits for the LQ: the result is withdrawn
+    script.push_back(io_load(SIZE_4, 3'd4, 1, 0));
+    script_error.push_back(0);
+    script_data.push_back(64'h8765_4321_0000_0000);
+    scripted = 1;
+    hold_result = 1;
+    while (!result.valid) step();
+    repeat (3) step();
+    flush_at = cycle;
+    flush_pos = 0;
+    step();
+    n_withdrawn++;
+    repeat (2) step();
+    hold_result = 0;
+    script.push_back(io_load(SIZE_4, 3'd4, 1, 0));
+    script_error.push_back(0);
+    script_data.push_back(64'h0000_0001_0000_0000);
+    run_script(500);
   endtask
 
   // ===========================================================================
@@ -794,9 +831,9 @@ module tb_io;
              n_loads, n_stores, n_read_errors, n_write_errors, n_stale);
     $display("  %0d kills before send, %0d trap kills, %0d late kills, %0d other head ops, %0d flushes,",
              n_kill_before_send, n_trap_kills, n_late_kills, n_head_ops, n_flushes);
-    $display("  %0d resets, %0d extension vectors", n_resets, n_vectors);
+    $display("  %0d resets, %0d extension vectors, %0d withdrawn results", n_resets, n_vectors, n_withdrawn);
     if (n_loads < 200 || n_stores < 100 || n_read_errors < 5 || n_write_errors < 5 || n_stale < 10
-        || n_kill_before_send < 5 || n_trap_kills < 5 || n_late_kills != 1 || n_head_ops < 50 || n_resets != 3
+        || n_kill_before_send < 5 || n_trap_kills < 5 || n_late_kills != 3 || n_withdrawn != 1 || n_head_ops < 50 || n_resets != 3
         || n_vectors != 12 || n_store_then_load != 1) begin
       fail("a stimulus class never occurred");
     end

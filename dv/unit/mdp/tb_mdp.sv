@@ -129,7 +129,6 @@ module tb_mdp;
   int        m_next_id;
   int        m_clear_count;
   stage_t    m_stage  [SLOTS];
-  exp_pred_t m_pred   [SLOTS];
 
   // Directed expectations: cycle, slot, valid, store sequence number
   typedef struct {
@@ -200,10 +199,36 @@ module tb_mdp;
   // ===========================================================================
   // Output checks
   // ===========================================================================
+  // Prediction of the group looked up in the previous cycle
+  function automatic void predict(output exp_pred_t p [SLOTS], output bit in_set [SLOTS], input bit count);
+    for (int k = 0; k < SLOTS; k++) begin
+      in_set[k] = m_stage[k].lookup && m_stage[k].known && !killed_by(flush, m_stage[k].rob);
+    end
+    for (int k = 0; k < SLOTS; k++) begin
+      p[k] = '{valid: 0, lq: m_stage[k].lq, sq: '0, rob: m_stage[k].rob};
+      if (!(in_set[k] && m_stage[k].is_load)) continue;
+      if (m_lfst[m_stage[k].id].valid) begin
+        p[k].valid = 1;
+        p[k].sq = m_lfst[m_stage[k].id].sq;
+      end
+      for (int j = k - 1; j >= 0; j--) begin
+        if (in_set[j] && m_stage[j].is_store && m_stage[j].id == m_stage[k].id) begin
+          p[k].valid = 1;
+          p[k].sq = m_stage[j].sq;
+          if (count) n_group_preds++;
+          break;
+        end
+      end
+    end
+  endfunction
+
   task automatic check_outputs();
+    exp_pred_t m_pred [SLOTS];
+    bit        in_set [SLOTS];
+    predict(m_pred, in_set, 1);
     for (int k = 0; k < SLOTS; k++) begin
       bit want;
-      want = m_pred[k].valid && !killed_by(flush, m_pred[k].rob);
+      want = m_pred[k].valid;
       if (pred[k].valid !== want) begin
         fail($sformatf("slot %0d prediction valid %0b expected %0b", k, pred[k].valid, want));
       end else if (want && (pred[k].lq !== m_pred[k].lq || pred[k].sq !== m_pred[k].sq)) begin
@@ -268,7 +293,7 @@ module tb_mdp;
     bit        writing;
     bit        clear_now;
     bit        in_set    [SLOTS];
-    exp_pred_t next_pred [SLOTS];
+    exp_pred_t preds     [SLOTS];
     lfst_t     next_lfst [64];
     train_t    popped;
     int        merge_lh;
@@ -278,26 +303,8 @@ module tb_mdp;
     writing   = (m_state != 0);
     clear_now = (m_clear_count == CLEAR_INTERVAL - 1);
 
-    // Prediction stage for the group of the previous cycle
-    for (int k = 0; k < SLOTS; k++) begin
-      in_set[k] = m_stage[k].lookup && m_stage[k].known && !killed_by(flush, m_stage[k].rob);
-    end
-    for (int k = 0; k < SLOTS; k++) begin
-      next_pred[k] = '{valid: 0, lq: m_stage[k].lq, sq: '0, rob: m_stage[k].rob};
-      if (!(in_set[k] && m_stage[k].is_load)) continue;
-      if (m_lfst[m_stage[k].id].valid) begin
-        next_pred[k].valid = 1;
-        next_pred[k].sq = m_lfst[m_stage[k].id].sq;
-      end
-      for (int j = k - 1; j >= 0; j--) begin
-        if (in_set[j] && m_stage[j].is_store && m_stage[j].id == m_stage[k].id) begin
-          next_pred[k].valid = 1;
-          next_pred[k].sq = m_stage[j].sq;
-          n_group_preds++;
-          break;
-        end
-      end
-    end
+    // Sets of the group looked up in the previous cycle
+    predict(preds, in_set, 0);
 
     // LFST release and write
     for (int e = 0; e < 64; e++) begin
@@ -399,7 +406,6 @@ module tb_mdp;
     end
 
     m_lfst = next_lfst;
-    m_pred = next_pred;
   endtask
 
 
@@ -623,7 +629,7 @@ module tb_mdp;
     step();
     s_first = g_seq[0];
     one(0, UOP_LOAD, PC_LOAD);
-    expect_pred(cycle + 2, 0, 0, -1);
+    expect_pred(cycle + 1, 0, 0, -1);
     step();
     l_first = g_seq[0];
     idle(3);
@@ -636,7 +642,7 @@ module tb_mdp;
     step();
     s_second = g_seq[0];
     one(0, UOP_LOAD, PC_LOAD);
-    expect_pred(cycle + 2, 0, 1, s_second);
+    expect_pred(cycle + 1, 0, 1, s_second);
     step();
 
     // Same-row pair, then four slots in one group with forwarding inside it
@@ -652,8 +658,8 @@ module tb_mdp;
     one(1, UOP_LOAD, PC_LOAD2);
     one(2, UOP_STORE, PC_STORE2);
     one(3, UOP_LOAD, PC_LOAD2);
-    expect_pred(cycle + 2, 1, 1, next_seq);
-    expect_pred(cycle + 2, 3, 1, next_seq + 2);
+    expect_pred(cycle + 1, 1, 1, next_seq);
+    expect_pred(cycle + 1, 3, 1, next_seq + 2);
     step();
     foreach (group[k]) group[k] = g_seq[k];
 
@@ -662,9 +668,9 @@ module tb_mdp;
     one(1, UOP_STORE, PC_STORE);
     one(2, UOP_LOAD, PC_LOAD);
     one(3, UOP_LOAD, PC_OTHER);
-    expect_pred(cycle + 2, 0, 1, group[2]);
-    expect_pred(cycle + 2, 2, 1, next_seq + 1);
-    expect_pred(cycle + 2, 3, 0, -1);
+    expect_pred(cycle + 1, 0, 1, group[2]);
+    expect_pred(cycle + 1, 2, 1, next_seq + 1);
+    expect_pred(cycle + 1, 3, 0, -1);
     step();
     s_keep = g_seq[1];
 
@@ -673,7 +679,7 @@ module tb_mdp;
     g_sta_seq = s_keep;
     step();
     one(0, UOP_LOAD, PC_LOAD);
-    expect_pred(cycle + 2, 0, 0, -1);
+    expect_pred(cycle + 1, 0, 0, -1);
     step();
 
     // A flush releases the entry of a killed store
@@ -685,7 +691,7 @@ module tb_mdp;
     step();
     idle(2);
     one(0, UOP_LOAD, PC_LOAD);
-    expect_pred(cycle + 2, 0, 0, -1);
+    expect_pred(cycle + 1, 0, 0, -1);
     step();
 
     // Lookups that meet a training read or write
@@ -701,22 +707,22 @@ module tb_mdp;
     train_pair(x_load, y_store);
     step();
     for (int k = 0; k < SLOTS; k++) one(k, UOP_LOAD, PC_LOAD);
-    at = cycle + 2;
+    at = cycle + 1;
     expect_pred(at, 0, 0, -1);
     expect_pred(at, 1, 0, -1);
     expect_pred(at, 2, 1, s_keep);
     expect_pred(at, 3, 1, s_keep);
     step();
     for (int k = 0; k < SLOTS; k++) one(k, UOP_LOAD, PC_LOAD);
-    for (int k = 0; k < SLOTS; k++) expect_pred(cycle + 2, k, 0, -1);
+    for (int k = 0; k < SLOTS; k++) expect_pred(cycle + 1, k, 0, -1);
     step();
     for (int k = 0; k < SLOTS; k++) one(k, UOP_LOAD, PC_LOAD);
-    for (int k = 0; k < SLOTS; k++) expect_pred(cycle + 2, k, 0, -1);
+    for (int k = 0; k < SLOTS; k++) expect_pred(cycle + 1, k, 0, -1);
     step();
     one(0, UOP_LOAD, PC_LOAD);
     one(3, UOP_LOAD, PC_LOAD);
-    expect_pred(cycle + 2, 0, 1, s_keep);
-    expect_pred(cycle + 2, 3, 1, s_keep);
+    expect_pred(cycle + 1, 0, 1, s_keep);
+    expect_pred(cycle + 1, 3, 1, s_keep);
     step();
     idle(2);
 
@@ -725,7 +731,7 @@ module tb_mdp;
     one(0, UOP_STORE, PC_STOREY);
     step();
     one(2, UOP_LOAD, PC_LOADX);
-    expect_pred(cycle + 2, 2, 1, next_seq - 1);
+    expect_pred(cycle + 1, 2, 1, next_seq - 1);
     step();
     drain_all();
 
@@ -734,14 +740,14 @@ module tb_mdp;
     one(0, UOP_STORE, PC_STORE);
     step();
     one(0, UOP_LOAD, PC_LOAD);
-    expect_pred(cycle + 2, 0, 1, next_seq - 1);
+    expect_pred(cycle + 1, 0, 1, next_seq - 1);
     step();
     drain_all();
     while ((cycle % CLEAR_INTERVAL) != 1) step();
     one(0, UOP_STORE, PC_STORE);
     step();
     one(0, UOP_LOAD, PC_LOAD);
-    expect_pred(cycle + 2, 0, 0, -1);
+    expect_pred(cycle + 1, 0, 0, -1);
     step();
     drain_all();
   endtask
@@ -834,7 +840,6 @@ module tb_mdp;
     foreach (m_lfst[e]) m_lfst[e] = '{valid: 0, sq: '0, rob: '0};
     foreach (m_stage[k]) m_stage[k] = '{lookup: 0, is_load: 0, is_store: 0, known: 0, id: 0, lq: '0,
                                         sq: '0, rob: '0, seq: -1};
-    foreach (m_pred[k]) m_pred[k] = '{valid: 0, lq: '0, sq: '0, rob: '0};
     m_state       = 0;
     m_next_id     = 0;
     m_clear_count = 0;
@@ -893,7 +898,7 @@ module tb_mdp;
     reset_in_traffic();
     one(0, UOP_STORE, PC_STORE);
     one(1, UOP_LOAD, PC_LOAD);
-    expect_pred(2, 1, 0, -1);
+    expect_pred(1, 1, 0, -1);
     step();
     target = cycle + CYCLES / 2;
     while (cycle < target) begin
