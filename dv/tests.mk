@@ -221,6 +221,10 @@ $(eval $(call mdp_build,16,12))
 $(eval $(call mdp_build,64,48))
 $(eval $(call mdp_build,128,96))
 
+RUNS += mdp_64_48_seed2
+mdp_64_48_seed2_BUILD := mdp_64_48
+mdp_64_48_seed2_ARGS  := +seed=2
+
 # -----------------------------------------------------------------------------
 # Unit: uncached path
 # -----------------------------------------------------------------------------
@@ -233,4 +237,3 @@ io_seed1_BUILD := io
 io_seed1_ARGS  := +seed=1
 io_seed2_BUILD := io
 io_seed2_ARGS  := +seed=2
-io_seed2_SEED  := 2

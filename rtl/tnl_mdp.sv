@@ -40,6 +40,7 @@ module tnl_mdp
   localparam int unsigned SSIT_ROWS = SSIT_ENTRIES / IDS_PER_ROW;
   localparam int unsigned ROW_BITS = $clog2(SSIT_ROWS);
   localparam int unsigned ROW_WIDTH = 32;
+  localparam int unsigned FIELD_BITS = SSID_BITS + 1;
   localparam int unsigned LFST_ENTRIES = 1 << SSID_BITS;
   localparam int unsigned LQ_PTR_BITS = $clog2(LQ_ENTRIES);
   localparam int unsigned SQ_PTR_BITS = $clog2(SQ_ENTRIES);
@@ -73,14 +74,28 @@ module tnl_mdp
     return bits[0+:HASH_BITS] ^ bits[HASH_BITS+:HASH_BITS] ^ bits[2*HASH_BITS+:HASH_BITS];
   endfunction
 
+  // Each ID slot holds {valid, ID} in row bits [7s+6:7s]
   function automatic ssid_t id_in_row(row_t row, slot_t slot);
-    return row[SSID_BITS*slot+:SSID_BITS];
+    return row[FIELD_BITS*slot+:SSID_BITS];
+  endfunction
+
+  function automatic logic valid_in_row(row_t row, slot_t slot);
+    return row[FIELD_BITS*slot+SSID_BITS];
   endfunction
 
   function automatic row_t put_id(row_t row, slot_t slot, ssid_t id);
     row_t updated;
     updated = row;
-    updated[SSID_BITS*slot+:SSID_BITS] = id;
+    updated[FIELD_BITS*slot+:FIELD_BITS] = {1'b1, id};
+    return updated;
+  endfunction
+
+  function automatic row_t keep_valid(row_t row, logic [IDS_PER_ROW-1:0] keep);
+    row_t updated;
+    updated = row;
+    for (int unsigned slot = 0; slot < IDS_PER_ROW; slot++) begin
+      updated[FIELD_BITS*slot+SSID_BITS] = row[FIELD_BITS*slot+SSID_BITS] && keep[slot];
+    end
     return updated;
   endfunction
 
@@ -95,7 +110,7 @@ module tnl_mdp
   // ===========================================================================
   // State
   // ===========================================================================
-  logic         [  SSIT_ENTRIES-1:0] ssit_valid_q;
+  logic         [     SSIT_ROWS-1:0] row_live_q;
   lfst_entry_t  [  LFST_ENTRIES-1:0] lfst_q;
   hash_t        [    LQ_ENTRIES-1:0] load_hash_q;
   hash_t        [    SQ_ENTRIES-1:0] store_hash_q;
@@ -134,6 +149,9 @@ module tnl_mdp
   logic                              train_writing;
   logic         [DISPATCH_WIDTH-1:0] slot_free;
 
+  logic                              clear_now;
+
+  assign clear_now     = (clear_count_q == CLEAR_BITS'(CLEAR_INTERVAL - 1));
   assign train_read    = (train_state_q == TRAIN_IDLE) && (queue_count_q != '0);
   assign train_writing = (train_state_q != TRAIN_IDLE);
 
@@ -158,7 +176,7 @@ module tnl_mdp
     assign record[k]   = dispatch_valid_i[k] && !flush_i.valid && (is_load[k] || is_store[k]);
     assign lookup[k]   = record[k] && slot_free[k];
     assign hash[k]     = pc_hash(dispatch_uop_i[k].pc[1+:3*HASH_BITS]);
-    assign known[k]    = ssit_valid_q[hash[k]];
+    assign known[k]    = row_live_q[hash[k][HASH_BITS-1:SLOT_BITS]];
   end
 
   // ===========================================================================
@@ -178,25 +196,31 @@ module tnl_mdp
   // ===========================================================================
   // SSIT replicas
   // ===========================================================================
-  row_t  [DISPATCH_WIDTH-1:0] ram_rdata;
-  row_t                       row_first;
-  row_t                       row_second;
-  logic                       same_row;
-  ssid_t                      load_id;
-  ssid_t                      store_id;
-  logic                       load_known;
-  logic                       store_known;
-  ssid_t                      merged_id;
-  logic                       take_new_id;
+  row_t      [DISPATCH_WIDTH-1:0] ram_rdata;
+  row_addr_t                      load_row;
+  row_addr_t                      store_row;
+  row_t                           row_first;
+  row_t                           row_second;
+  row_t                           row_store;
+  logic                           same_row;
+  ssid_t                          load_id;
+  ssid_t                          store_id;
+  logic                           load_known;
+  logic                           store_known;
+  ssid_t                          merged_id;
+  logic                           take_new_id;
+  logic      [   IDS_PER_ROW-1:0] store_keep;
 
-  // Merge rule: an existing set is kept, and two sets join under the lower ID
-  assign load_id = id_in_row(ram_rdata[0], slot_t'(train_load_q));
-  assign store_id = id_in_row(ram_rdata[1], slot_t'(train_store_q));
-  assign load_known = ssit_valid_q[train_load_q];
-  assign store_known = ssit_valid_q[train_store_q];
-  assign same_row = (row_addr_t'(train_load_q >> SLOT_BITS) == row_addr_t'(train_store_q >> SLOT_BITS));
+  assign load_row    = row_addr_t'(train_load_q >> SLOT_BITS);
+  assign store_row   = row_addr_t'(train_store_q >> SLOT_BITS);
+  assign same_row    = (load_row == store_row);
+  assign load_id     = id_in_row(ram_rdata[0], slot_t'(train_load_q));
+  assign store_id    = id_in_row(ram_rdata[1], slot_t'(train_store_q));
+  assign load_known  = row_live_q[load_row] && valid_in_row(ram_rdata[0], slot_t'(train_load_q));
+  assign store_known = row_live_q[store_row] && valid_in_row(ram_rdata[1], slot_t'(train_store_q));
   assign take_new_id = !load_known && !store_known;
 
+  // Merge rule: an existing set is kept, and two sets join under the lower ID
   always_comb begin
     if (load_known && store_known) begin
       merged_id = (load_id < store_id) ? load_id : store_id;
@@ -207,12 +231,23 @@ module tnl_mdp
     end else begin
       merged_id = next_id_q;
     end
-    row_first  = put_id(ram_rdata[0], slot_t'(train_load_q), merged_id);
-    row_second = put_id(ram_rdata[1], slot_t'(train_store_q), merged_id);
+
+    // The other IDs of a row that is not live, or that the clear empties in
+    // this cycle, lose their valid bits when the row is written back
+    row_first = keep_valid(ram_rdata[0], {IDS_PER_ROW{row_live_q[load_row] && !clear_now}});
+    row_first = put_id(row_first, slot_t'(train_load_q), merged_id);
     if (same_row) begin
       row_first = put_id(row_first, slot_t'(train_store_q), merged_id);
     end
+    row_second = put_id(ram_rdata[1], slot_t'(train_store_q), merged_id);
   end
+
+  // The row of the store is cleaned in its own write cycle, one cycle later
+  always_comb begin
+    store_keep = {IDS_PER_ROW{row_live_q[store_row] && !clear_now}};
+    store_keep[slot_t'(train_store_q)] = 1'b1;
+  end
+  assign row_store = keep_valid(row_second_q, store_keep);
 
   for (genvar k = 0; k < DISPATCH_WIDTH; k++) begin : g_replica
     logic      enable;
@@ -222,7 +257,7 @@ module tnl_mdp
     always_comb begin
       enable = lookup[k] || train_writing || (train_read && (k < 2));
       addr   = row_addr_t'(hash[k] >> SLOT_BITS);
-      wdata  = row_second_q;
+      wdata  = row_store;
       if (train_state_q == TRAIN_MERGE) begin
         addr  = row_addr_t'(train_load_q >> SLOT_BITS);
         wdata = row_first;
@@ -252,13 +287,15 @@ module tnl_mdp
   // Prediction
   // ===========================================================================
   ssid_t       [DISPATCH_WIDTH-1:0] id;
+  logic        [DISPATCH_WIDTH-1:0] entry_valid;
   logic        [DISPATCH_WIDTH-1:0] in_set;
   mdp_pred_t   [DISPATCH_WIDTH-1:0] pred;
   lfst_entry_t [  LFST_ENTRIES-1:0] lfst_next;
 
   for (genvar k = 0; k < DISPATCH_WIDTH; k++) begin : g_id
-    assign id[k]     = id_in_row(ram_rdata[k], slot_t'(hash_q[k]));
-    assign in_set[k] = lookup_q[k] && known_q[k] && !killed(flush_i, rob_q[k]);
+    assign id[k] = id_in_row(ram_rdata[k], slot_t'(hash_q[k]));
+    assign entry_valid[k] = valid_in_row(ram_rdata[k], slot_t'(hash_q[k]));
+    assign in_set[k] = lookup_q[k] && known_q[k] && entry_valid[k] && !killed(flush_i, rob_q[k]);
   end
 
   // A store earlier in the same group has not reached the LFST yet, so it is
@@ -280,9 +317,6 @@ module tnl_mdp
   // ===========================================================================
   // LFST update
   // ===========================================================================
-  logic clear_now;
-
-  assign clear_now = (clear_count_q == CLEAR_BITS'(CLEAR_INTERVAL - 1));
 
   always_comb begin
     for (int unsigned e = 0; e < LFST_ENTRIES; e++) begin
@@ -311,7 +345,7 @@ module tnl_mdp
   // ===========================================================================
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ssit_valid_q  <= '0;
+      row_live_q    <= '0;
       lfst_q        <= '0;
       clear_count_q <= '0;
       next_id_q     <= '0;
@@ -335,7 +369,7 @@ module tnl_mdp
       // Periodic clear
       clear_count_q <= clear_now ? '0 : clear_count_q + 1'b1;
       if (clear_now) begin
-        ssit_valid_q <= '0;
+        row_live_q <= '0;
       end
 
       // Training engine
@@ -351,15 +385,17 @@ module tnl_mdp
       queue_count_q <= queue_count_q + (QUEUE_BITS + 1)'(queue_push) - (QUEUE_BITS + 1)'(queue_pop);
 
       if (train_state_q == TRAIN_MERGE) begin
-        ssit_valid_q[train_load_q]  <= 1'b1;
-        ssit_valid_q[train_store_q] <= 1'b1;
-        row_second_q                <= row_second;
-        train_state_q               <= same_row ? TRAIN_IDLE : TRAIN_WRITE;
+        row_live_q[load_row] <= 1'b1;
+        row_second_q         <= row_second;
+        train_state_q        <= same_row ? TRAIN_IDLE : TRAIN_WRITE;
         if (take_new_id) begin
           next_id_q <= next_id_q + 1'b1;
         end
       end else if (train_state_q == TRAIN_WRITE) begin
         train_state_q <= TRAIN_IDLE;
+        if (!clear_now) begin
+          row_live_q[store_row] <= 1'b1;
+        end
       end
 
       // Lookup stage

@@ -778,6 +778,9 @@ module tb_io;
   // ===========================================================================
   initial begin
     int quarter;
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
     errors = 0;
     cycle = 0;
     next_id = 0;

@@ -869,6 +869,9 @@ module tb_mdp;
   // ===========================================================================
   initial begin
     int target;
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
     errors   = 0;
     cycle    = 0;
     next_seq = 0;
