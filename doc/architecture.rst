@@ -203,23 +203,31 @@ and without an address. A prediction is only a hint, because the SQ checks all
 three conditions itself.
 
 The store-set ID table (SSIT) has 1,024 entries and is indexed by a hash of the
-PC (PC[10:1] ^ PC[20:11] ^ PC[30:21]). Its 6-bit IDs are held in four replicas
+PC (PC[10:1] ^ PC[20:11] ^ PC[30:21]). Its entries are held in four replicas
 of a 256-row by 32-bit ``tnl_ram_1rw``, which maps to one fakeram7_256x32 each,
 so that every dispatch slot has its own read port. Hash bits [9:2] select the
-row and bits [1:0] the ID inside it, at row bits [6s+5:6s] for ID slot s, and
-row bits [31:24] are unused. The valid bit of each entry is a flop, so the
-table can be cleared in one cycle. The last fetched store table (LFST) has 64
-entries in flops, one per ID, each holding a valid bit and the SQ and ROB tags
-of the store. The PC hash of every load and store in flight is kept by LQ and
-SQ index for training. The plan's layout is kept.
+row and bits [1:0] the entry inside it. Entry s of a row holds a valid bit and
+a 6-bit ID at row bits [7s+6:7s], and row bits [31:28] are unused. One live
+bit per row is kept in flops, and an entry is valid only while its row is
+live, so the table can be cleared in one cycle. The last fetched store table
+(LFST) has 64 entries in flops, one per ID, each holding a valid bit and the
+SQ and ROB tags of the store. The PC hash of every load and store in flight is
+kept by LQ and SQ index for training.
+
+The plan keeps a valid bit for each of the 1,024 entries in flops. A first
+build of that layout took about 45,000 cells in ASAP7 synthesis, because each
+of the four lookups and the two training reads selects one of 1,024 flops. The
+valid bits were therefore moved into the RAM rows beside the IDs, and only the
+256 live bits stay in flops, which keeps the one-cycle clear and leaves the
+lookup and training results unchanged.
 
 The state of the predictor is listed below for the default build.
 
 ===================  ========================================  ===================
 State                Organization                              Storage
 ===================  ========================================  ===================
-SSIT IDs             4 replicas of 256 x 32 bits               4 x fakeram7_256x32
-SSIT valid bits      1,024 flops                               flops
+SSIT entries         4 replicas of 256 x 32 bits               4 x fakeram7_256x32
+SSIT live bits       256, one per row                          flops
 LFST                 64 x (valid, SQ tag, ROB tag)             1,216 flops
 PC hashes            10 bits per LQ and per SQ entry           1,120 flops
 Training queue       TRAIN_DEPTH x two 10-bit hashes           80 flops
@@ -236,8 +244,9 @@ part. The lookup of an op dispatched in cycle d takes the steps listed below.
 =====  ============================================================================
 Cycle  Step
 =====  ============================================================================
-d      The replica of the slot reads the row, and the valid bit is read from the
-       flops. A slot whose replica is taken by a training gets no lookup.
+d      The replica of the slot reads the row, and the live bit of the row is read
+       from the flops. A slot whose replica is taken by a training gets no
+       lookup.
 d+1    The ID is selected from the row. A load takes the youngest store of its set
        from earlier slots of the same group, and otherwise the LFST entry of its
        ID, and ``mdp_pred_o`` carries the prediction in this cycle. The youngest
@@ -272,9 +281,9 @@ read    Replica 0 reads the row of the load and replica 1 the row of the store.
         Dispatch slots 0 and 1 get no lookup.
 merge   The new ID is chosen and merged into the row of the load, and into the
         same row for the store when both share it. The row is written into all
-        four replicas, and both valid bits are set. No slot gets a lookup.
+        four replicas and made live. No slot gets a lookup.
 write   Only when the rows differ: the row of the store is written into all four
-        replicas. No slot gets a lookup.
+        replicas and made live. No slot gets a lookup.
 ======  ==========================================================================
 
 The ID is chosen by the rules below. A load and a store that already share a
@@ -292,10 +301,9 @@ both                              lower of the two IDs
 
 Because every replica is written in the same cycle and no slot reads in that
 cycle, a lookup returns either the rows before a training or the rows after
-it, or no prediction. The valid bits of both entries are set at the end of
-the merge cycle, while the second row may still be written in the next cycle.
-No lookup can read that row in between, because the engine holds every replica
-in that cycle. A store whose lookup was lost to
+it, or no prediction. When a row that is not live is written, the valid bits of
+its other entries are cleared, because they hold whatever the RAM held. A
+store whose lookup was lost to
 the engine is not written into the LFST, so a later load of that set may name
 an older store of the set or none.
 
@@ -308,14 +316,16 @@ SQ tag could otherwise be reused by a later store. A flush releases every
 entry whose ROB tag it removes, so an entry never names a killed store. An
 entry is never written back to an earlier store of the set.
 
-All SSIT valid bits and all LFST entries are cleared at the end of every
+All SSIT live bits and all LFST entries are cleared at the end of every
 ``CLEAR_INTERVAL`` cycles after reset (1,048,576 cycles, about 2.6 ms at 400
 MHz). Merged sets only grow and hash aliases only add false dependences, so
 the tables are cleared at a period long enough for a trained pair to pay off
 many times and short enough to shed stale sets soon after a program phase
-changes. The ID contents of the RAM are not cleared, and a training in the
-same cycle as the clear still sets its valid bits. Reset clears the valid
-bits, the LFST, the queue and the counters.
+changes. The RAM contents are not cleared. A training whose merge cycle meets
+the clear still leaves its load and store valid, and one whose second write
+meets it leaves nothing. Reset clears the live bits, the LFST, the queue and
+the counters, so the random contents of the RAM after power-up are never
+used.
 
 5.1.4 Ports
 ~~~~~~~~~~~

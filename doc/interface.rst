@@ -752,16 +752,17 @@ never forwards to or from another access, and reaches the L2 exactly once as
 a ReadNoSnoop or WriteNoSnoop. Loads execute non-speculatively at the ROB
 head, and stores are written from the store buffer after they commit. A
 misaligned I/O access, and any AMO, LR or SC to an I/O region, completes with
-an access fault and sends nothing.
+an access fault and sends nothing. A physical address is either cacheable or
+I/O, so a cacheable and an uncached access never meet on one address.
 
 5.1 Loads
 --------------------------------------------------------------------------------
 
 An I/O load is issued like any other load. Its first pass sends a wakeup that
 is followed by a cancel, and the load then waits. Once it is the oldest
-uncommitted op (``commit_ptr_i`` equals its ROB tag) and the block is drained
-(section Drained), and no other uncached access is outstanding, the block sends one
-ReadNoSnoop for it. The load is never replayed after that. When the ReadData
+uncommitted op (``commit_ptr_i`` equals its ROB tag), the block is drained
+(section Drained) and no other uncached access is outstanding, the block sends
+one ReadNoSnoop for it. The load is never replayed after that. When the ReadData
 arrives the load writes back on a load port and completes, following the
 wakeup and writeback timing of section 3.3. The data is aligned, sign- or
 zero-extended, and NaN-boxed for a floating-point load narrower than 8 bytes,
@@ -847,10 +848,10 @@ I/O load or I/O store       cacheable load              free, the load may read 
 
 An I/O load removed by a flush or kill before its ReadNoSnoop was sent sends
 nothing. Once the ReadNoSnoop has been sent, the rules for a sent load apply
-(section Uncached and I/O accesses, Loads). Reset
-forgets an uncached access in flight and any I/O store still in the store
-buffer. The L2 is reset together with the block, so no ReadData or WriteAck
-may arrive for an access sent before the reset.
+(section Uncached and I/O accesses, Loads). Reset forgets an uncached access
+in flight and any I/O store still in the store buffer. The L2 is reset
+together with the block, so no ReadData or WriteAck may arrive for an access
+sent before the reset.
 
 5 Errors
 ================================================================================

@@ -602,6 +602,8 @@ module tb_mdp;
   localparam logic [63:0] PC_LOADX  = 64'h8000_0500;
   localparam logic [63:0] PC_STOREY = 64'h8000_0600;
   localparam logic [63:0] PC_OTHER  = 64'h8000_0900;
+  localparam logic [63:0] PC_LOADA  = 64'h8000_0304;  // also the row of PC_LOAD2
+  localparam logic [63:0] PC_STOREB = 64'h8000_0306;
 
   task automatic one(int slot, uop_type_e t, logic [63:0] pc);
     g_valid[slot] = 1;
@@ -736,18 +738,43 @@ module tb_mdp;
     drain_all();
 
     // Periodic clear: predicted just before, forgotten just after
-    while ((cycle % CLEAR_INTERVAL) != CLEAR_INTERVAL - 30) step();
+    while ((cycle % CLEAR_INTERVAL) != CLEAR_INTERVAL - 40) step();
     one(0, UOP_STORE, PC_STORE);
     step();
     one(0, UOP_LOAD, PC_LOAD);
     expect_pred(cycle + 1, 0, 1, next_seq - 1);
     step();
-    drain_all();
+    one(0, UOP_STORE, PC_STORE2);
+    step();
+    one(0, UOP_LOAD, PC_LOAD2);
+    expect_pred(cycle + 1, 0, 1, next_seq - 1);
+    step();
+
+    // A training whose merge meets the clear writes the row of PC_LOAD2 and
+    // PC_STORE2, and those two entries must not survive it
+    one(0, UOP_STORE, PC_STOREB);
+    one(1, UOP_LOAD, PC_LOADA);
+    step();
+    s_keep = g_seq[0];
+    x_load = g_seq[1];
+    while ((cycle % CLEAR_INTERVAL) != CLEAR_INTERVAL - 3) step();
+    train_pair(x_load, s_keep);
+    step();
     while ((cycle % CLEAR_INTERVAL) != 1) step();
     one(0, UOP_STORE, PC_STORE);
     step();
     one(0, UOP_LOAD, PC_LOAD);
     expect_pred(cycle + 1, 0, 0, -1);
+    step();
+    one(0, UOP_STORE, PC_STORE2);
+    step();
+    one(0, UOP_LOAD, PC_LOAD2);
+    expect_pred(cycle + 1, 0, 0, -1);
+    step();
+    one(0, UOP_STORE, PC_STOREB);
+    step();
+    one(0, UOP_LOAD, PC_LOADA);
+    expect_pred(cycle + 1, 0, 1, next_seq - 1);
     step();
     drain_all();
   endtask
