@@ -14,11 +14,19 @@ rtl/tnl_dtlb.sv
 rtl/tnl_lq_oldest.sv
 rtl/tnl_lq_sched.sv
 rtl/tnl_lq_cam.sv
+rtl/tnl_lq_head.sv
+rtl/tnl_lq_order.sv
+rtl/tnl_lq_pred.sv
+rtl/tnl_lq_wake.sv
 rtl/tnl_lq.sv
 rtl/tnl_sq_fwd.sv
 rtl/tnl_sq.sv
 rtl/tnl_sb_fwd.sv
 rtl/tnl_sb.sv
+rtl/tnl_amo_alu.sv
+rtl/tnl_amo.sv
+rtl/tnl_io.sv
+rtl/tnl_mdp.sv
 rtl/tnl_dcache_data.sv
 rtl/tnl_dcache_tags.sv
 rtl/tnl_dcache_coh.sv
@@ -27,6 +35,7 @@ rtl/tnl_wbb.sv
 rtl/tnl_mshr_snoop.sv
 rtl/tnl_mshr_intake.sv
 rtl/tnl_mshr_entry.sv
+rtl/tnl_mshr_victim.sv
 rtl/tnl_mshr_l2.sv
 rtl/tnl_mshr.sv
 rtl/tnl_top.sv

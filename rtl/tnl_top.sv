@@ -179,9 +179,45 @@ module tnl_top
   // Data arriving on the STD port, for loads waiting on it
   logic                                                std_fire;
 
-  // Features outside this build drive their outputs inactive
-  assign nonint_o     = 1'b0;
-  assign barrier_wait = 1'b0;
+  // Ops at the ROB head
+  head_op_t                                            head_op;
+  head_result_t                                        amo_result;
+  logic                                                amo_result_ready;
+  head_result_t                                        io_result;
+  logic                                                io_result_ready;
+  lq_barrier_t                                         barrier;
+  logic                                                drained;
+  logic                                                amo_nonint;
+  logic                                                io_nonint;
+  logic                                                amo_drain_wait;
+  logic                                                io_drain_wait;
+  amo_sta_req_t                                        amo_sta_req;
+  logic                                                amo_sta_ready;
+  sq_head_t                                            sq_head_info;
+  sb_atomic_req_t                                      atomic_req;
+  logic                                                atomic_req_ready;
+  sb_atomic_write_t                                    atomic_write;
+  sb_atomic_rsp_t                                      atomic_rsp;
+  dc_drain_rdata_t                                     drain_rdata;
+  dc_lock_t                                            amo_lock;
+  lock_wait_t                                          lock_wait;
+
+  // Uncached path
+  io_req_t                                             io_req;
+  logic                                                io_req_ready;
+  io_rsp_t                                             io_rsp;
+  io_store_t                                           io_store;
+  logic                                                io_store_done;
+
+  // Store-set prediction
+  mdp_pred_t        [DISPATCH_WIDTH-1:0]               mdp_pred;
+  mdp_train_t                                          mdp_train;
+  lq_tag_t          [    LOAD_PIPES-1:0]               pred_lq;
+  store_pred_t      [    LOAD_PIPES-1:0]               store_pred;
+
+  assign drained      = sb_empty && sq_committed_empty;
+  assign barrier_wait = amo_drain_wait || io_drain_wait;
+  assign nonint_o     = amo_nonint || io_nonint;
 
   // ===========================================================================
   // Allocation
@@ -231,6 +267,10 @@ module tnl_top
         .issue_ready_o (issue_load_ready_o[pipe]),
         .replay_claim_i(replay_claim[pipe]),
         .replay_i      (replay[pipe]),
+        .replay_uop_i  (UOP_LOAD),
+        .barrier_i     (barrier),
+        .pred_lq_o     (pred_lq[pipe]),
+        .pred_i        (store_pred[pipe]),
         .issue_upd_o   (issue_upd[pipe]),
         .probe_o       (probe[pipe]),
         .result_o      (result[pipe]),
@@ -272,6 +312,10 @@ module tnl_top
       .issue_ready_o (issue_sta_ready_o),
       .replay_claim_i(sta_reissue_claim),
       .replay_i      (sta_reissue),
+      .replay_uop_i  (UOP_STORE),
+      .barrier_i     ('0),
+      .pred_lq_o     (),
+      .pred_i        ('0),
       .issue_upd_o   (),
       .probe_o       (),
       .result_o      (),
@@ -347,29 +391,39 @@ module tnl_top
       .SQ_ENTRIES(SQ_ENTRIES),
       .LOAD_PIPES(LOAD_PIPES)
   ) u_lq (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .flush_i         (flush),
-      .commit_ptr_i    (commit_ptr_i),
-      .lq_alloc_i      (lq_alloc),
-      .lq_head_i       (lq_head),
-      .lq_tail_i       (lq_tail),
-      .sq_head_i       (sq_head),
-      .replay_claim_o  (replay_claim),
-      .replay_o        (replay),
-      .issue_upd_i     (issue_upd),
-      .probe_i         (probe),
-      .result_i        (result),
-      .sta_i           (sta_update),
-      .sta_done_o      (sta_done),
-      .flush_request_o (flush_request_o),
-      .std_valid_i     (std_fire),
-      .std_sq_i        (issue_std_i.sq),
-      .walk_done_i     (walk_done),
-      .walk_slot_free_i(walk_slot_free),
-      .mshr_wake_i     (mshr_wake),
-      .mshr_release_i  (mshr_release),
-      .line_event_i    (line_event)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .flush_i            (flush),
+      .commit_ptr_i       (commit_ptr_i),
+      .lq_alloc_i         (lq_alloc),
+      .lq_head_i          (lq_head),
+      .lq_tail_i          (lq_tail),
+      .sq_head_i          (sq_head),
+      .replay_claim_o     (replay_claim),
+      .replay_o           (replay),
+      .issue_upd_i        (issue_upd),
+      .probe_i            (probe),
+      .result_i           (result),
+      .sta_i              (sta_update),
+      .sta_done_o         (sta_done),
+      .flush_request_o    (flush_request_o),
+      .std_valid_i        (std_fire),
+      .std_sq_i           (issue_std_i.sq),
+      .walk_done_i        (walk_done),
+      .walk_slot_free_i   (walk_slot_free),
+      .mshr_wake_i        (mshr_wake),
+      .mshr_release_i     (mshr_release),
+      .line_event_i       (line_event),
+      .mdp_pred_i         (mdp_pred),
+      .pred_lq_i          (pred_lq),
+      .pred_o             (store_pred),
+      .mdp_train_o        (mdp_train),
+      .head_op_o          (head_op),
+      .barrier_o          (barrier),
+      .head_result_i      (amo_result),
+      .head_result_ready_o(amo_result_ready),
+      .io_result_i        (io_result),
+      .io_result_ready_o  (io_result_ready)
   );
 
   // ===========================================================================
@@ -395,6 +449,9 @@ module tnl_top
       .commit_ptr_i     (commit_ptr_i),
       .reissue_claim_o  (sta_reissue_claim),
       .reissue_o        (sta_reissue),
+      .amo_sta_req_i    (amo_sta_req),
+      .amo_sta_ready_o  (amo_sta_ready),
+      .head_o           (sq_head_info),
       .fwd_req_i        (fwd_req),
       .fwd_ppn_i        (fwd_ppn),
       .fwd_rsp_o        (sq_fwd_rsp),
@@ -411,23 +468,100 @@ module tnl_top
       .SB_ENTRIES(SB_ENTRIES),
       .LOAD_PIPES(LOAD_PIPES)
   ) u_sb (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .commit_i       (sq_to_sb),
-      .commit_ready_o (sq_to_sb_ready),
-      .fwd_req_i      (fwd_req),
-      .fwd_ppn_i      (fwd_ppn),
-      .fwd_rsp_o      (sb_fwd_rsp),
-      .own_req_o      (own_req),
-      .own_req_ready_i(own_req_ready),
-      .own_rsp_i      (own_rsp),
-      .line_event_i   (line_event),
-      .drain_o        (drain_req),
-      .drain_gnt_i    (drain_gnt),
-      .lock_o         (sb_lock),
-      .sfence_wait_i  (sfence_wait),
-      .barrier_wait_i (barrier_wait),
-      .empty_o        (sb_empty)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .commit_i          (sq_to_sb),
+      .commit_ready_o    (sq_to_sb_ready),
+      .fwd_req_i         (fwd_req),
+      .fwd_ppn_i         (fwd_ppn),
+      .fwd_rsp_o         (sb_fwd_rsp),
+      .own_req_o         (own_req),
+      .own_req_ready_i   (own_req_ready),
+      .own_rsp_i         (own_rsp),
+      .line_event_i      (line_event),
+      .drain_o           (drain_req),
+      .drain_gnt_i       (drain_gnt),
+      .lock_o            (sb_lock),
+      .atomic_req_i      (atomic_req),
+      .atomic_req_ready_o(atomic_req_ready),
+      .atomic_write_i    (atomic_write),
+      .atomic_rsp_o      (atomic_rsp),
+      .drain_rdata_i     (drain_rdata),
+      .io_store_o        (io_store),
+      .io_store_done_i   (io_store_done),
+      .lock_wait_i       (lock_wait),
+      .sfence_wait_i     (sfence_wait),
+      .barrier_wait_i    (barrier_wait),
+      .empty_o           (sb_empty)
+  );
+
+  // ===========================================================================
+  // Atomics and barriers at the ROB head
+  // ===========================================================================
+  tnl_amo #(
+      .LRSC_WINDOW(LRSC_WINDOW)
+  ) u_amo (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .commit_ptr_i       (commit_ptr_i),
+      .kill_i             (kill_i),
+      .flush_i            (flush),
+      .nonint_o           (amo_nonint),
+      .head_op_i          (head_op),
+      .head_result_o      (amo_result),
+      .head_result_ready_i(amo_result_ready),
+      .drained_i          (drained),
+      .drain_wait_o       (amo_drain_wait),
+      .amo_sta_req_o      (amo_sta_req),
+      .amo_sta_ready_i    (amo_sta_ready),
+      .sq_head_i          (sq_head_info),
+      .atomic_req_o       (atomic_req),
+      .atomic_req_ready_i (atomic_req_ready),
+      .atomic_rsp_i       (atomic_rsp),
+      .atomic_write_o     (atomic_write),
+      .amo_lock_o         (amo_lock),
+      .lock_wait_i        (lock_wait),
+      .line_event_i       (line_event)
+  );
+
+  // ===========================================================================
+  // Uncached path
+  // ===========================================================================
+  tnl_io u_io (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .head_op_i        (head_op),
+      .commit_ptr_i     (commit_ptr_i),
+      .flush_i          (flush),
+      .drained_i        (drained),
+      .nonint_o         (io_nonint),
+      .drain_wait_o     (io_drain_wait),
+      .io_result_o      (io_result),
+      .io_result_ready_i(io_result_ready),
+      .io_req_o         (io_req),
+      .io_req_ready_i   (io_req_ready),
+      .io_rsp_i         (io_rsp),
+      .io_store_i       (io_store),
+      .io_store_done_o  (io_store_done)
+  );
+
+  // ===========================================================================
+  // Store-set predictor
+  // ===========================================================================
+  tnl_mdp #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) u_mdp (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .dispatch_valid_i(dispatch_valid_i),
+      .dispatch_uop_i  (dispatch_uop_i),
+      .dispatch_lq_i   (dispatch_lq_o),
+      .dispatch_sq_i   (dispatch_sq_o),
+      .flush_i         (flush),
+      .sta_done_i      (sta_done),
+      .mdp_train_i     (mdp_train),
+      .mdp_pred_o      (mdp_pred)
   );
 
   // ===========================================================================
@@ -448,9 +582,9 @@ module tnl_top
       .drain_i      (drain_req),
       .drain_gnt_o  (drain_gnt),
       .sb_lock_i    (sb_lock),
-      .amo_lock_i   ('0),
-      .lock_wait_o  (),
-      .drain_rdata_o(),
+      .amo_lock_i   (amo_lock),
+      .lock_wait_o  (lock_wait),
+      .drain_rdata_o(drain_rdata),
       .coh_req_i    (coh_req),
       .coh_ready_o  (coh_ready),
       .coh_rsp_o    (coh_rsp),
@@ -497,9 +631,9 @@ module tnl_top
       .l2_gnt_i          (l2_gnt_i),
       .l2_ack_in_valid_i (l2_ack_in_valid_i),
       .l2_ack_in_i       (l2_ack_in_i),
-      .io_req_i          ('0),
-      .io_req_ready_o    (),
-      .io_rsp_o          (),
+      .io_req_i          (io_req),
+      .io_req_ready_o    (io_req_ready),
+      .io_rsp_o          (io_rsp),
       .bus_error_o       (bus_error_o)
   );
 
@@ -534,6 +668,6 @@ module tnl_top
 `endif
 
   logic unused_params;
-  assign unused_params = ^{ROB_ENTRIES, LRSC_WINDOW};
+  assign unused_params = ^{ROB_ENTRIES};
 
 endmodule
