@@ -3,9 +3,10 @@
 // =============================================================================
 
 typedef struct {
-  longint   cycle;
-  rob_tag_t rob;
-  int       serial;
+  longint       cycle;
+  rob_tag_t     rob;
+  int           serial;
+  flush_cause_e cause;
 } tb_flush_request_t;
 
 class tnl_core_model;
@@ -14,6 +15,7 @@ class tnl_core_model;
   tnl_tb_cfg        cfg;
   tnl_ref_model     ref_model;
   tnl_xlate_model   xlate;
+  tnl_io_device     device;
   int unsigned      hart;
 
   // ===========================================================================
@@ -51,6 +53,8 @@ class tnl_core_model;
   tnl_op       head_now;
   tnl_op       head_before;
   bit          in_reset = 1'b1;
+  bit          nonint_before;
+  tnl_op       nonint_op;
 
   // ===========================================================================
   // Controls and results visible to tests
@@ -69,6 +73,21 @@ class tnl_core_model;
   longint      last_progress;
   tb_flush_request_t requests[$];
   tnl_op       trapped[$];
+
+  // Atomics, reservation and I/O
+  tnl_op       io_program[$];
+  int unsigned io_log_seen;
+  bit          reservation_valid;
+  logic [PA_BITS-1:0] reservation_paddr;
+  int unsigned reservation_seq;
+  longint      reservation_cycle;
+  int unsigned committed_atomics;
+  int unsigned committed_io;
+  int unsigned sc_passed;
+  int unsigned sc_failed;
+  int unsigned kills_deferred;
+  int unsigned flush_requests_order;
+  int unsigned flush_requests_loadload;
 
   function new(virtual tnl_tb_if vif, tnl_tb_cfg cfg, tnl_ref_model ref_model, tnl_xlate_model xlate,
                int unsigned hart = 0);
@@ -103,6 +122,11 @@ class tnl_core_model;
     head_now        = null;
     head_before     = null;
     sfence_active   = 1'b0;
+    nonint_before   = 1'b0;
+    nonint_op       = null;
+    reservation_valid = 1'b0;
+    io_program.delete();
+    if (device != null) io_log_seen = device.log.size();
     for (int p = 0; p < MAX_PIPES; p++) begin
       wake_pending[p] = 1'b0;
       load_pick[p]    = null;
@@ -123,6 +147,7 @@ class tnl_core_model;
     op.serial        = next_serial++;
     op.program_index = next_program_index++;
     op.is_store      = is_store;
+    op.kind          = is_store ? UOP_STORE : UOP_LOAD;
     op.vaddr         = vaddr;
     op.size          = size;
     op.sign          = sign;
@@ -131,6 +156,30 @@ class tnl_core_model;
     op.offset        = 12'(rand_below(4096));
     op.base          = vaddr - {{52{op.offset[11]}}, op.offset};
     op.store_data    = rand64();
+    return op;
+  endfunction
+
+  function tnl_op new_atomic(uop_type_e kind, logic [XLEN-1:0] vaddr, mem_size_e size, amo_op_e amo_op = AMO_ADD,
+                            bit aq = 0, bit rl = 0, string label = "");
+    tnl_op op = new_op(0, vaddr, size, 0, 0, label);
+    op.kind   = kind;
+    op.amo_op = amo_op;
+    op.aq     = aq;
+    op.rl     = rl;
+    op.sign   = 1'b1;
+    op.offset = 12'(rand_below(4096));
+    op.base   = vaddr - {{52{op.offset[11]}}, op.offset};
+    // An AMO operand is any value, an SC stores fresh bytes like a store
+    op.fresh_data = (kind == UOP_SC);
+    return op;
+  endfunction
+
+  function tnl_op new_fence(logic [3:0] pred, logic [3:0] succ, bit tso = 0, string label = "");
+    tnl_op op = new_op(0, '0, SIZE_1, 0, 0, label);
+    op.kind       = UOP_FENCE;
+    op.fence_pred = pred;
+    op.fence_succ = succ;
+    op.fence_tso  = tso;
     return op;
   endfunction
 
@@ -215,17 +264,8 @@ class tnl_core_model;
       if (op.exp_exc) begin
         tb_fail($sformatf("%s completed without an exception, expected cause %0d tval %h",
                           op.describe(), op.exp_cause, op.exp_tval));
-      end else if (!op.is_store) begin
-        string error;
-        if (!op.wb_valid) tb_fail($sformatf("%s completed without data", op.describe()));
-        else begin
-          error = ref_model.check_load(op);
-          if (error != "") tb_fail(error);
-        end
-        committed_loads++;
       end else begin
-        ref_model.commit_store(op);
-        committed_stores++;
+        commit_op(op);
       end
       op.committed    = 1'b1;
       op.commit_cycle = cycle;
@@ -239,12 +279,88 @@ class tnl_core_model;
     return 1'b0;
   endfunction
 
+  function void commit_op(tnl_op op);
+    string error;
+    case (op.kind)
+      UOP_STORE: begin
+        if (op.io) io_committed(op);
+        else ref_model.commit_store(op);
+        committed_stores++;
+      end
+      UOP_FENCE: committed_atomics++;
+      UOP_LOAD: begin
+        if (!op.wb_valid) tb_fail($sformatf("%s completed without data", op.describe()));
+        else if (op.io) io_committed(op);
+        else begin
+          error = ref_model.check_load(op);
+          if (error != "") tb_fail(error);
+        end
+        committed_loads++;
+      end
+      default: begin
+        if (!op.wb_valid) tb_fail($sformatf("%s completed without data", op.describe()));
+        else commit_atomic(op);
+        committed_atomics++;
+      end
+    endcase
+  endfunction
+
+  // LR reads like a load. An SC result of 0 must come with an intact reservation
+  // of the same address, and the AMO result is the value it replaced.
+  function void commit_atomic(tnl_op op);
+    string error;
+    case (op.kind)
+      UOP_LR: begin
+        error = ref_model.check_load(op);
+        if (error != "") tb_fail(error);
+        reservation_valid = 1'b1;
+        reservation_paddr = op.byte_paddr[0];
+        reservation_seq   = op.wb_seq;
+        reservation_cycle = op.wb_cycle;
+      end
+      UOP_SC: begin
+        if (op.wb_data == 0) begin
+          sc_passed++;
+          if (!reservation_valid || reservation_paddr != op.byte_paddr[0]) begin
+            tb_fail($sformatf("%s succeeded without a reservation for its address (reservation %0d at %h)",
+                              op.describe(), reservation_valid, reservation_paddr));
+          end else if (!ref_model.reservation_intact(op.byte_paddr[0], reservation_seq)) begin
+            tb_fail($sformatf("%s succeeded after another hart wrote its line since the LR", op.describe()));
+          end
+          if (!op.effect_known) begin
+            tb_fail_late("SC without nonint", $sformatf("%s passed but nonint_o did not rise before its result", op.describe()));
+            ref_model.perform_atomic(op);
+          end
+        end else begin
+          sc_failed++;
+          if (op.wb_data != 1) tb_fail($sformatf("%s wrote back %h, an SC result is 0 or 1", op.describe(), op.wb_data));
+          if (op.effect_known) tb_fail($sformatf("%s failed after nonint_o showed it passing its reservation check", op.describe()));
+        end
+        reservation_valid = 1'b0;
+      end
+      default: begin
+        if (!op.effect_known) begin
+          tb_fail_late("AMO without nonint", $sformatf("%s completed but nonint_o did not rise while it held its line", op.describe()));
+          ref_model.perform_atomic(op);
+        end
+        if (op.wb_data != op.expected_result) begin
+          tb_fail($sformatf("%s returned %h, expected %h (the value it replaced, operand %h)",
+                            op.describe(), op.wb_data, op.expected_result, op.store_data));
+        end
+      end
+    endcase
+  endfunction
+
   function void check_exception(tnl_op op);
     bit allowed;
     allowed = op.exp_exc && op.cause == op.exp_cause && op.tval == op.exp_tval;
     // A load waiting on a refused fill completes with an access fault
     if (!allowed && !op.is_store && op.cause == EXC_LOAD_ACCESS && ref_model.grant_error_between(op) &&
         (op.tval == op.vaddr || (op.split && op.tval == op.second_part_vaddr))) begin
+      allowed = 1'b1;
+    end
+    if (!allowed && op.io && op.io_matched && op.io_access.error && op.cause == (op.is_store ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS) &&
+        op.tval == op.vaddr) begin
       allowed = 1'b1;
     end
     if (!allowed) begin
@@ -262,13 +378,12 @@ class tnl_core_model;
 
   function void retire(tnl_op op);
     by_rob.delete(rob_key(op.rob));
-    if (!op.is_store) begin
+    if (op.writes_rd()) begin
       by_dest.delete(op.dest);
       dest_free.push_back(op.dest);
-      lq_owner.delete({op.lq.wrap, op.lq.idx});
-    end else begin
-      sq_owner.delete({op.sq.wrap, op.sq.idx});
     end
+    if (op.takes_lq()) lq_owner.delete({op.lq.wrap, op.lq.idx});
+    if (op.takes_sq()) sq_owner.delete({op.sq.wrap, op.sq.idx});
   endfunction
 
   // ===========================================================================
@@ -328,7 +443,7 @@ class tnl_core_model;
           vif.issue_load[p].size   = op.size;
           vif.issue_load[p].sign   = op.sign;
           vif.issue_load[p].fp     = op.fp;
-          vif.issue_load[p].uop_type = UOP_LOAD;
+          vif.issue_load[p].uop_type = op.kind;
         end
       end
     end
@@ -362,7 +477,10 @@ class tnl_core_model;
       remove_from(0, 1'b1, 1'b1);
       return 1'b1;
     end
-    if (directed_kill || (rob.size() != 0 && cfg.kill_rate != 0 && chance(cfg.kill_rate))) begin
+    // Interrupts wait while the block reports a non-interruptible op
+    if (vif.nonint && (directed_kill || (rob.size() != 0 && cfg.kill_rate != 0 && chance(cfg.kill_rate)))) begin
+      kills_deferred++;
+    end else if (directed_kill || (rob.size() != 0 && cfg.kill_rate != 0 && chance(cfg.kill_rate))) begin
       directed_kill   = 1'b0;
       request_pending = 1'b0;
       directed_flush  = null;
@@ -380,8 +498,11 @@ class tnl_core_model;
         break;
       end
     end
+    // A mispredicted branch is older than the ops it flushes, so an op at the
+    // head that nothing uncommitted precedes is never flushed at random
     if (target < 0 && rob.size() != 0 && cfg.flush_rate != 0 && chance(cfg.flush_rate)) begin
       target = rand_below(rob.size());
+      if (target == 0 && rob[0].at_head()) target = -1;
     end
     request_pending = 1'b0;
     directed_flush  = null;
@@ -399,6 +520,8 @@ class tnl_core_model;
     while (rob.size() > first) removed.push_front(rob.pop_back());
     foreach (removed[i]) begin
       tnl_op op = removed[i];
+      if (op.io_matched) tb_fail($sformatf("%s removed by a %s after its uncached access was sent", op.describe(), choose(kill, "kill", "flush")));
+      if (op.effect_known) tb_fail($sformatf("%s removed by a %s after nonint_o showed it performed", op.describe(), choose(kill, "kill", "flush")));
       op.killed     = 1'b1;
       op.kill_cycle = cycle;
       retire(op);
@@ -411,6 +534,7 @@ class tnl_core_model;
       fetch_queue.push_front(removed[i].refetch(next_serial++));
     end
     next_tag = from_tag;
+    if (kill) reservation_valid = 1'b0;
     tb_trace($sformatf("%s from rob %s, %0d ops removed", choose(kill, "kill", "flush"), rob_str(from_tag), removed.size()));
     if (kill) vif.kill = 1'b1;
     else begin
@@ -442,13 +566,14 @@ class tnl_core_model;
     for (int slot = 0; slot < DISPATCH_WIDTH && taken < want && fetch_queue.size() != 0; slot++) begin
       tnl_op op = fetch_queue[0];
       if (cfg.sparse_slots != 0 && chance(cfg.sparse_slots)) continue;
-      if (!op.is_store && (lq_left == 0 || dest_free.size() == 0)) break;
-      if (op.is_store && sq_left == 0) break;
+      if (op.takes_lq() && lq_left == 0) break;
+      if (op.writes_rd() && dest_free.size() == 0) break;
+      if (op.takes_sq() && sq_left == 0) break;
       if (rob_distance(commit_pointer(), next_tag, cfg.rob_entries) + 2 >= cfg.rob_entries) break;
       void'(fetch_queue.pop_front());
       if (cfg.rob_gap_rate != 0 && chance(cfg.rob_gap_rate)) next_tag = rob_next(next_tag, cfg.rob_entries);
       xlate.translate_op(op);
-      if (op.is_store && op.fresh_data && !op.data_assigned && !op.exp_exc) begin
+      if (op.issues_data() && op.fresh_data && !op.data_assigned && !op.exp_exc && !op.io) begin
         for (int i = 0; i < int'(op.bytes); i++) op.store_data[8*i+:8] = ref_model.fresh_value(op.byte_paddr[i]);
         op.data_assigned = 1'b1;
       end
@@ -456,22 +581,28 @@ class tnl_core_model;
       next_tag          = rob_next(next_tag, cfg.rob_entries);
       op.dispatch_cycle = cycle;
       op.dispatch_seq   = ref_model.seq;
-      if (!op.is_store) begin
+      if (op.writes_rd()) begin
         op.dest = dest_free.pop_front();
         by_dest[op.dest] = op;
-        lq_left--;
-        waiting_load.push_back(op);
-      end else begin
-        sq_left--;
-        waiting_sta.push_back(op);
-        waiting_std.push_back(op);
       end
+      if (op.takes_lq()) lq_left--;
+      if (op.takes_sq()) sq_left--;
+      if (op.issues_load()) waiting_load.push_back(op);
+      if (op.kind == UOP_STORE) waiting_sta.push_back(op);
+      if (op.issues_data()) waiting_std.push_back(op);
+      if (op.io) io_program.push_back(op);
       by_rob[rob_key(op.rob)] = op;
       rob.push_back(op);
       dispatch_group[slot] = op;
       vif.dispatch_valid[slot]          = 1'b1;
       vif.dispatch_uop[slot]            = '0;
-      vif.dispatch_uop[slot].uop_type   = op.is_store ? UOP_STORE : UOP_LOAD;
+      vif.dispatch_uop[slot].uop_type   = op.kind;
+      vif.dispatch_uop[slot].amo_op     = op.amo_op;
+      vif.dispatch_uop[slot].aq         = op.aq;
+      vif.dispatch_uop[slot].rl         = op.rl;
+      vif.dispatch_uop[slot].fence_pred = op.fence_pred;
+      vif.dispatch_uop[slot].fence_succ = op.fence_succ;
+      vif.dispatch_uop[slot].fence_tso  = op.fence_tso;
       vif.dispatch_uop[slot].rob        = op.rob;
       vif.dispatch_uop[slot].pc         = 64'h8000_0000 + 4 * longint'(op.program_index);
       dispatched++;
@@ -531,6 +662,90 @@ class tnl_core_model;
       end
     end
     if (vif.walk_sfence_valid && !sfence_done) tb_fail("walk_sfence_valid_o without an sfence.vma transfer");
+
+    sample_nonint();
+    while (device != null && io_log_seen < device.log.size()) begin
+      tnl_io_access entry = device.log[io_log_seen];
+      io_log_seen++;
+      if (entry.port == hart) match_io(entry);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Non-interruptible window and uncached accesses
+  // ===========================================================================
+  // An AMO or SC at the head that raises nonint_o has taken its line or passed
+  // its reservation check, so its store is entered in the reference model now
+  function void sample_nonint();
+    tnl_op head = (rob.size() != 0) ? rob[0] : null;
+    if (vif.nonint && !nonint_before) begin
+      nonint_op = head;
+      if (head != null && head.kind inside {UOP_AMO, UOP_SC} && head.load_issued && !head.effect_known && !head.completed) begin
+        ref_model.perform_atomic(head);
+        tb_trace($sformatf("nonint: %s performed, result %h", head.describe(), head.expected_result));
+      end
+    end
+    nonint_before = vif.nonint;
+  endfunction
+
+  // Uncached accesses reach the device exactly once and in program order
+  function void match_io(tnl_io_access entry);
+    tnl_op op = null;
+    while (io_program.size() != 0 && (io_program[0].io_matched || io_program[0].killed)) void'(io_program.pop_front());
+    foreach (io_program[i]) begin
+      if (!io_program[i].io_matched && !io_program[i].killed) begin
+        op = io_program[i];
+        break;
+      end
+    end
+    if (op == null) begin
+      tb_fail($sformatf("device access %s with no uncached op of this hart waiting for it", entry.describe()));
+      return;
+    end
+    if (entry.write != op.is_store || entry.addr != op.byte_paddr[0] || entry.size != op.size) begin
+      tb_fail($sformatf("device access %s, the next uncached op in program order is %s at PA %h", entry.describe(), op.describe(), op.byte_paddr[0]));
+      return;
+    end
+    if (op.is_store) begin
+      for (int i = 0; i < int'(op.bytes); i++) begin
+        if (entry.data[8*(entry.addr[2:0]+i)+:8] != op.store_data[8*i+:8]) begin
+          tb_fail($sformatf("device write %s carries other data than %s (data %h)", entry.describe(), op.describe(), op.store_data));
+          break;
+        end
+      end
+      if (!op.committed) tb_fail($sformatf("%s reached the device before it committed", op.describe()));
+    end else if (rob.size() == 0 || rob[0] != op) begin
+      tb_fail($sformatf("%s reached the device while it was not the oldest uncommitted op", op.describe()));
+    end
+    op.io_matched = 1'b1;
+    op.io_access  = entry;
+    tb_trace($sformatf("device %s for %s", entry.describe(), op.describe()));
+  endfunction
+
+  function void io_committed(tnl_op op);
+    committed_io++;
+    if (op.is_store) return;
+    if (!op.io_matched) begin
+      tb_fail($sformatf("%s completed without a device read", op.describe()));
+      return;
+    end
+    begin
+      logic [XLEN-1:0] expected = '0;
+      int unsigned     n = op.bytes;
+      for (int i = 0; i < int'(n); i++) expected[8*i+:8] = op.io_access.data[8*(op.io_access.addr[2:0]+i)+:8];
+      if (n < 8) begin
+        if (op.fp) expected = expected | ~((64'd1 << (8 * n)) - 1);
+        else if (op.sign && expected[8*n-1]) expected = expected | ~((64'd1 << (8 * n)) - 1);
+      end
+      if (op.wb_data != expected) tb_fail($sformatf("%s returned %h, the device read gave %h", op.describe(), op.wb_data, expected));
+    end
+  endfunction
+
+  // Committed uncached stores that never reached the device
+  function int unsigned io_stores_unsent();
+    int unsigned count = 0;
+    foreach (io_program[i]) if (io_program[i].committed && !io_program[i].io_matched) count++;
+    return count;
   endfunction
 
   function void sample_dispatch();
@@ -540,12 +755,13 @@ class tnl_core_model;
       op.lq = vif.dispatch_lq[slot];
       op.sq = vif.dispatch_sq[slot];
       op.tags_known = 1'b1;
-      if (!op.is_store) begin
+      if (op.takes_lq()) begin
         int unsigned key = {op.lq.wrap, op.lq.idx};
         if (op.lq.idx >= cfg.lq_entries) tb_fail($sformatf("%s got LQ index %0d beyond LQ_ENTRIES", op.describe(), op.lq.idx));
         if (lq_owner.exists(key)) tb_fail($sformatf("%s got LQ tag %0d/%0d, still held by %s", op.describe(), op.lq.idx, op.lq.wrap, lq_owner[key].describe()));
         lq_owner[key] = op;
-      end else begin
+      end
+      if (op.takes_sq()) begin
         int unsigned key = {op.sq.wrap, op.sq.idx};
         if (op.sq.idx >= cfg.sq_entries) tb_fail($sformatf("%s got SQ index %0d beyond SQ_ENTRIES", op.describe(), op.sq.idx));
         if (sq_owner.exists(key)) tb_fail($sformatf("%s got SQ tag %0d/%0d, still held by %s", op.describe(), op.sq.idx, op.sq.wrap, sq_owner[key].describe()));
@@ -559,15 +775,15 @@ class tnl_core_model;
       for (int j = i - 1; j >= 0; j--) begin
         tnl_op older = rob[j];
         if (!older.tags_known) continue;
-        if (older.is_store && !sq_older(older.sq, op.sq)) begin
+        if (older.takes_sq() && !sq_older(older.sq, op.sq)) begin
           tb_fail($sformatf("%s got SQ tag %0d/%0d, not younger than older %s with %0d/%0d",
                             op.describe(), op.sq.idx, op.sq.wrap, older.describe(), older.sq.idx, older.sq.wrap));
         end
-        if (!older.is_store && !op.is_store && !lq_older(older.lq, op.lq)) begin
+        if (older.takes_lq() && op.takes_lq() && !lq_older(older.lq, op.lq)) begin
           tb_fail($sformatf("%s got LQ tag %0d/%0d, not younger than older %s with %0d/%0d",
                             op.describe(), op.lq.idx, op.lq.wrap, older.describe(), older.lq.idx, older.lq.wrap));
         end
-        if (!older.is_store && op.is_store && sq_older(op.sq, older.sq)) begin
+        if (!older.takes_sq() && op.takes_sq() && sq_older(op.sq, older.sq)) begin
           tb_fail($sformatf("older %s has SQ tail %0d/%0d, younger than the tag %0d/%0d of %s",
                             older.describe(), older.sq.idx, older.sq.wrap, op.sq.idx, op.sq.wrap, op.describe()));
         end
@@ -609,7 +825,7 @@ class tnl_core_model;
   function tnl_op find_load(logic [PREG_BITS-1:0] dest);
     if (by_dest.exists(dest)) return by_dest[dest];
     for (int i = recent_killed.size() - 1; i >= 0; i--) begin
-      if (!recent_killed[i].is_store && recent_killed[i].dest == dest) return recent_killed[i];
+      if (recent_killed[i].writes_rd() && recent_killed[i].dest == dest) return recent_killed[i];
     end
     return null;
   endfunction
@@ -672,12 +888,14 @@ class tnl_core_model;
   function void sample_load_completion(int p, completion_t comp, tnl_op data_op);
     tnl_op op = completing_op(p, comp);
     if (op == null) return;
-    if (op.is_store) begin
+    if (op.kind == UOP_STORE) begin
       tb_fail($sformatf("%s completed on load port %0d", op.describe(), p));
       return;
     end
-    if (!op.load_issued) tb_fail($sformatf("%s completed before it was issued", op.describe()));
-    if (!comp.exc && data_op != op) tb_fail($sformatf("%s completed on pipe %0d without its data writeback in that cycle", op.describe(), p));
+    if (!op.load_issued && op.kind != UOP_FENCE) tb_fail($sformatf("%s completed before it was issued", op.describe()));
+    if (op.kind == UOP_FENCE && data_op != null) tb_fail($sformatf("%s completed with a data writeback of %s", op.describe(), data_op.describe()));
+    if (op.at_head() && (rob.size() == 0 || rob[0] != op)) tb_fail($sformatf("%s completed while it was not the oldest uncommitted op", op.describe()));
+    if (!comp.exc && op.kind != UOP_FENCE && data_op != op) tb_fail($sformatf("%s completed on pipe %0d without its data writeback in that cycle", op.describe(), p));
     if (comp.exc && op.wb_valid) tb_fail($sformatf("%s completed with an exception after writing back data", op.describe()));
     record_completion(op, comp, p);
   endfunction
@@ -685,7 +903,7 @@ class tnl_core_model;
   function void sample_store_completion(completion_t comp);
     tnl_op op = completing_op(cfg.load_pipes, comp);
     if (op == null) return;
-    if (!op.is_store) begin
+    if (op.kind != UOP_STORE) begin
       tb_fail($sformatf("%s completed on the store port", op.describe()));
       return;
     end
@@ -705,7 +923,7 @@ class tnl_core_model;
     if (by_rob.exists(key)) begin
       op = by_rob[key];
       entry.serial = op.serial;
-      if (op.is_store) tb_fail($sformatf("flush request names %s, a store", op.describe()));
+      if (op.kind != UOP_LOAD) tb_fail($sformatf("flush request names %s, which is not a load", op.describe()));
       else if (!op.wb_valid && !op.load_issued) tb_fail($sformatf("flush request names %s, which has not executed", op.describe()));
       op.flush_requests++;
       if (!request_pending || rob_older(request.rob, request_rob)) request_rob = request.rob;
@@ -721,7 +939,9 @@ class tnl_core_model;
         tb_fail($sformatf("flush request names ROB tag %s, which is not in flight", rob_str(request.rob)));
       end
     end
-    if (request.cause != FLUSH_ORDER) tb_fail($sformatf("flush request with cause %0d, only ordering violations are built", request.cause));
+    if (request.cause == FLUSH_ORDER) flush_requests_order++;
+    else flush_requests_loadload++;
+    entry.cause = request.cause;
     requests.push_back(entry);
   endfunction
 

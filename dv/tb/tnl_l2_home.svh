@@ -624,7 +624,7 @@ class tnl_l2_home;
     if (bus.ack_presented != null) begin
       tnl_ack_message message = bus.ack_presented;
       bus.ack_presented = null;
-      tb_trace($sformatf("ACK in %s id %0d error %0d%s", message.ack.op.name(), message.ack.id, message.ack.error, where(bus.index)));
+      tb_trace($sformatf("ACK in %s id %0d error %0d%s", ack_name(message.ack.op), message.ack.id, message.ack.error, where(bus.index)));
       case (message.ack.op)
         ACK_GRANT:     grant_delivered(bus, message.txn, GRANT_DATALESS, message.ack.error);
         ACK_WB_ACK:    bus.victim_by_id.delete(message.ack.id);

@@ -34,6 +34,11 @@ endclass
 class tnl_mem_event;
   int unsigned        hart;
   bit                 is_store;
+  uop_type_e          kind;
+  bit                 io;
+  bit                 aq;
+  bit                 rl;
+  logic [7:0]         written[8];     // AMO: the value stored
   int unsigned        program_order;
   logic [PA_BITS-1:0] paddr[8];
   int unsigned        bytes;
@@ -46,9 +51,10 @@ class tnl_event_log;
   tnl_mem_event events[$];
   int unsigned  program_order[int unsigned];
 
-  function void log_access(int unsigned hart, bit is_store, logic [PA_BITS-1:0] paddr[8],
-                           int unsigned bytes, logic [7:0] value[8], int unsigned seq);
+  function tnl_mem_event log_access(int unsigned hart, bit is_store, logic [PA_BITS-1:0] paddr[8],
+                                    int unsigned bytes, logic [7:0] value[8], int unsigned seq);
     tnl_mem_event event_record = new();
+    event_record.kind          = is_store ? UOP_STORE : UOP_LOAD;
     event_record.hart          = hart;
     event_record.is_store      = is_store;
     if (!program_order.exists(hart)) program_order[hart] = 0;
@@ -59,6 +65,7 @@ class tnl_event_log;
     event_record.seq           = seq;
     event_record.cycle         = cycle;
     events.push_back(event_record);
+    return event_record;
   endfunction
 endclass
 
@@ -112,6 +119,7 @@ endclass
 class tnl_line_state;
   tnl_store_piece pending[MAX_HARTS][$];
   longint         error_cycles[MAX_HARTS][$];
+  int unsigned    external_seq;   // seq of the latest write by another hart
 endclass
 
 // ===========================================================================
@@ -169,6 +177,13 @@ class tnl_ref_model;
   // ===========================================================================
   function void commit_store(tnl_op op);
     logic [7:0] value[8];
+    enter_pending(op);
+    for (int i = 0; i < int'(op.bytes); i++) value[i] = op.store_data[8*i+:8];
+    stores_committed++;
+    void'(log.log_access(op.hart, 1'b1, op.byte_paddr, op.bytes, value, seq));
+  endfunction
+
+  function void enter_pending(tnl_op op);
     for (int i = 0; i < int'(op.bytes); i++) begin
       logic [LINE_ADDR_BITS-1:0] line = line_of(op.byte_paddr[i]);
       tnl_line_state             state = line_state(line);
@@ -183,10 +198,7 @@ class tnl_ref_model;
       piece = state.pending[op.hart][$];
       piece.mask[offset] = 1'b1;
       piece.data[offset] = op.store_data[8*i+:8];
-      value[i] = op.store_data[8*i+:8];
     end
-    stores_committed++;
-    log.log_access(op.hart, 1'b1, op.byte_paddr, op.bytes, value, seq);
   endfunction
 
   // A store-buffer entry refused by the L2 is dropped with all its stores
@@ -272,6 +284,7 @@ class tnl_ref_model;
     logic [7:0]         value[8];
     int unsigned        logged = 0;
     seq++;
+    line_state(line).external_seq = seq;
     for (int b = 0; b < 64; b++) begin
       if (mask[b]) begin
         apply_byte({line, 6'(b)}, data[8*b+:8], 1'b0);
@@ -283,7 +296,7 @@ class tnl_ref_model;
       end
     end
     external_writes++;
-    log.log_access(hart, 1'b1, paddr, logged, value, seq);
+    void'(log.log_access(hart, 1'b1, paddr, logged, value, seq));
   endfunction
 
   function void note_grant_error(logic [LINE_ADDR_BITS-1:0] line, int unsigned hart = 0);
@@ -299,6 +312,64 @@ class tnl_ref_model;
       end
     end
     return 1'b0;
+  endfunction
+
+  // ===========================================================================
+  // Atomics at the ROB head
+  // ===========================================================================
+  // Value the hart sees now: its youngest pending store to the byte, else memory
+  function logic [7:0] current_byte(logic [PA_BITS-1:0] paddr, int unsigned hart);
+    tnl_line_state state = line_state(line_of(paddr));
+    int unsigned   offset = paddr[5:0];
+    for (int k = state.pending[hart].size() - 1; k >= 0; k--) begin
+      if (state.pending[hart][k].mask[offset]) return state.pending[hart][k].data[offset];
+    end
+    return byte_state(paddr).value;
+  endfunction
+
+  // An AMO that holds its line, or an SC that passed, enters its store now.
+  // The AMO reads the value it replaces here, so its result is exact.
+  function void perform_atomic(tnl_op op);
+    logic [63:0] old_value = '0;
+    logic [63:0] new_value;
+    bit          word = (op.size == SIZE_4);
+    int unsigned n = op.bytes;
+    for (int i = 0; i < int'(n); i++) old_value[8*i+:8] = current_byte(op.byte_paddr[i], op.hart);
+    if (op.kind == UOP_AMO) begin
+      new_value          = amo_compute(op.amo_op, old_value, op.store_data, word);
+      op.expected_result = word ? {{32{old_value[31]}}, old_value[31:0]} : old_value;
+    end else begin
+      new_value          = op.store_data;
+      op.expected_result = '0;
+    end
+    op.effect_known = 1'b1;
+    op.effect_cycle = cycle;
+    begin
+      tnl_op effect = new();
+      tnl_mem_event record;
+      logic [7:0] read_bytes[8];
+      logic [7:0] written[8];
+      effect.hart       = op.hart;
+      effect.serial     = op.serial;
+      effect.bytes      = n;
+      effect.byte_paddr = op.byte_paddr;
+      effect.store_data = new_value;
+      for (int i = 0; i < 8; i++) begin
+        read_bytes[i] = old_value[8*i+:8];
+        written[i]    = new_value[8*i+:8];
+      end
+      enter_pending(effect);
+      record = log.log_access(op.hart, 1'b1, op.byte_paddr, n, read_bytes, seq);
+      record.kind    = op.kind;
+      record.aq      = op.aq;
+      record.rl      = op.rl;
+      record.written = written;
+    end
+  endfunction
+
+  // No other hart wrote the line since the LR read it
+  function bit reservation_intact(logic [PA_BITS-1:0] paddr, int unsigned lr_seq);
+    return line_state(line_of(paddr)).external_seq <= lr_seq;
   endfunction
 
   // ===========================================================================
@@ -378,7 +449,12 @@ class tnl_ref_model;
       bstate.floor[op.hart] = hit;
     end
     for (int i = 0; i < 8; i++) paddr[i] = op.byte_paddr[i];
-    log.log_access(op.hart, 1'b0, paddr, n, raw, seq);
+    begin
+      tnl_mem_event record = log.log_access(op.hart, 1'b0, paddr, n, raw, seq);
+      record.kind = op.kind;
+      record.aq   = op.aq;
+      record.rl   = op.rl;
+    end
     loads_checked++;
     return "";
   endfunction

@@ -46,6 +46,7 @@ class tnl_tb_env;
     core      = new(vif, cfg, ref_model, xlate);
     home      = new(cfg, ref_model);
     home.connect(0, vif);
+    core.device = home.device;
     walker    = new(vif, cfg, xlate, core);
   endfunction
 
@@ -133,6 +134,9 @@ class tnl_tb_env;
     $display("summary: L2 %0d requests, %0d fills, %0d grant errors, %0d snoops, %0d writebacks, %0d evicts, %0d other-hart writes, %0d walks, %0d loads checked",
              home.requests, home.fills, home.grant_errors, home.snoops, home.writebacks, home.evicts,
              home.virtual_writes, walker.walks, ref_model.loads_checked);
+    $display("summary: %0d atomics and fences committed, SC %0d passed %0d failed, %0d uncached ops committed, %0d device accesses, %0d kills held by nonint_o, flush requests %0d ordering %0d load-load, %0d RSP messages held",
+             core.committed_atomics, core.sc_passed, core.sc_failed, core.committed_io, home.device.log.size(), core.kills_deferred,
+             core.flush_requests_order, core.flush_requests_loadload, home.held_rsp_messages);
     foreach (late_count[kind]) $display("summary: %0d cases of '%s'", late_count[kind], kind);
     if (failed) $display("TEST FAILED %s: %s", test_name, fail_reason);
     else if (late_failed) $display("TEST FAILED %s: %s", test_name, late_reason);
@@ -215,6 +219,7 @@ class tnl_tb_env;
     if (error != "") tb_fail(error);
     error = home.final_check();
     if (error != "") tb_fail(error);
+    if (core.io_stores_unsent() != 0) tb_fail($sformatf("%0d committed uncached stores never reached the device", core.io_stores_unsent()));
     if (vif.lq_free != cfg.lq_entries || vif.sq_free != cfg.sq_entries) begin
       tb_fail($sformatf("idle free counts are LQ %0d of %0d, SQ %0d of %0d", vif.lq_free, cfg.lq_entries, vif.sq_free, cfg.sq_entries));
     end

@@ -10,7 +10,14 @@ class tnl_op;
   int unsigned     hart;
   int unsigned     serial;
   int unsigned     program_index;
-  bit              is_store;
+  uop_type_e       kind = UOP_LOAD;
+  bit              is_store;        // plain store: kind is UOP_STORE
+  amo_op_e         amo_op;
+  bit              aq;
+  bit              rl;
+  logic [3:0]      fence_pred;      // {I, O, R, W}
+  logic [3:0]      fence_succ;
+  bit              fence_tso;
   mem_size_e       size;
   bit              sign;
   bit              fp;
@@ -42,6 +49,7 @@ class tnl_op;
   logic [XLEN-1:0]      exp_tval;
   logic [XLEN-1:0]      second_part_vaddr;
   bit                   split;
+  bit                   io;
 
   // ===========================================================================
   // Run state
@@ -76,12 +84,26 @@ class tnl_op;
   longint               commit_cycle = -1;
   int unsigned          flush_requests;
 
+  // Atomics and I/O
+  bit                   effect_known;     // AMO or passing SC entered in the reference model
+  longint               effect_cycle = -1;
+  logic [XLEN-1:0]      expected_result;
+  bit                   io_matched;
+  tnl_io_access         io_access;
+
   function tnl_op refetch(int unsigned new_serial);
     tnl_op copy = new();
     copy.hart          = hart;
     copy.serial        = new_serial;
     copy.program_index = program_index;
+    copy.kind          = kind;
     copy.is_store      = is_store;
+    copy.amo_op        = amo_op;
+    copy.aq            = aq;
+    copy.rl            = rl;
+    copy.fence_pred    = fence_pred;
+    copy.fence_succ    = fence_succ;
+    copy.fence_tso     = fence_tso;
     copy.size          = size;
     copy.sign          = sign;
     copy.fp            = fp;
@@ -103,13 +125,52 @@ class tnl_op;
     return 1 << size;
   endfunction
 
+  function bit takes_lq();
+    return kind != UOP_STORE;
+  endfunction
+
+  function bit takes_sq();
+    return kind inside {UOP_STORE, UOP_AMO, UOP_SC};
+  endfunction
+
+  function bit issues_load();
+    return kind inside {UOP_LOAD, UOP_AMO, UOP_LR, UOP_SC};
+  endfunction
+
+  function bit issues_data();
+    return kind inside {UOP_STORE, UOP_AMO, UOP_SC};
+  endfunction
+
+  function bit writes_rd();
+    return kind inside {UOP_LOAD, UOP_AMO, UOP_LR, UOP_SC};
+  endfunction
+
+  function bit store_like();
+    return kind inside {UOP_STORE, UOP_AMO, UOP_SC};
+  endfunction
+
+  function bit at_head();
+    return kind inside {UOP_AMO, UOP_LR, UOP_SC, UOP_FENCE} || (kind == UOP_LOAD && io);
+  endfunction
+
   function string describe();
     string text;
-    text = choose(is_store, "store", "load");
+    case (kind)
+      UOP_LOAD:  text = "load";
+      UOP_STORE: text = "store";
+      UOP_AMO:   text = $sformatf("amo%s.%s", amo_name(amo_op), choose(size == SIZE_4, "w", "d"));
+      UOP_LR:    text = $sformatf("lr.%s", choose(size == SIZE_4, "w", "d"));
+      UOP_SC:    text = $sformatf("sc.%s", choose(size == SIZE_4, "w", "d"));
+      default:   text = $sformatf("fence %b,%b%s", fence_pred, fence_succ, choose(fence_tso, " tso", ""));
+    endcase
+    if (aq) text = {text, ".aq"};
+    if (rl) text = {text, ".rl"};
+    if (io) text = {text, " io"};
     if (label != "") text = {text, " ", label};
+    if (kind == UOP_FENCE) return {text, $sformatf(" #%0d rob=%s", serial, rob_str(rob))};
     text = {text, $sformatf(" #%0d rob=%s va=%h size=%0d", serial, rob_str(rob), vaddr, size_bytes())};
-    if (!is_store && sign) text = {text, " signed"};
-    if (!is_store && fp) text = {text, " fp"};
+    if (kind == UOP_LOAD && sign) text = {text, " signed"};
+    if (kind == UOP_LOAD && fp) text = {text, " fp"};
     return text;
   endfunction
 

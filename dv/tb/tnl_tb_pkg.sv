@@ -144,14 +144,66 @@ package tnl_tb_pkg;
     return total;
   endfunction
 
+  // Enum names spelled out: the C++ that Verilator emits for .name() of these
+  // enums inside classes does not compile
+  function automatic string amo_name(amo_op_e op);
+    case (op)
+      AMO_SWAP: return "swap";
+      AMO_ADD:  return "add";
+      AMO_XOR:  return "xor";
+      AMO_AND:  return "and";
+      AMO_OR:   return "or";
+      AMO_MIN:  return "min";
+      AMO_MAX:  return "max";
+      AMO_MINU: return "minu";
+      default:  return "maxu";
+    endcase
+  endfunction
+
+  function automatic string ack_name(l2_ack_op_e op);
+    case (op)
+      ACK_GRANT:  return "Grant";
+      ACK_WB_ACK: return "WbAck";
+      default:    return "WriteAck";
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // AMO arithmetic
+  // ===========================================================================
+  // New memory value of an AMO, in the low 4 or 8 bytes
+  function automatic logic [63:0] amo_compute(amo_op_e op, logic [63:0] old, logic [63:0] operand, bit word);
+    logic [63:0] a = old;
+    logic [63:0] b = operand;
+    logic        less_signed;
+    logic        less_unsigned;
+    if (word) begin
+      a = {{32{old[31]}}, old[31:0]};
+      b = {{32{operand[31]}}, operand[31:0]};
+    end
+    less_signed   = $signed(a) < $signed(b);
+    less_unsigned = word ? (a[31:0] < b[31:0]) : (a < b);
+    case (op)
+      AMO_SWAP: return b;
+      AMO_ADD:  return a + b;
+      AMO_XOR:  return a ^ b;
+      AMO_AND:  return a & b;
+      AMO_OR:   return a | b;
+      AMO_MIN:  return less_signed ? a : b;
+      AMO_MAX:  return less_signed ? b : a;
+      AMO_MINU: return less_unsigned ? a : b;
+      default:  return less_unsigned ? b : a;
+    endcase
+  endfunction
+
   // ===========================================================================
   // Classes
   // ===========================================================================
   `include "tnl_tb_cfg.svh"
+  `include "tnl_io_device.svh"
   `include "tnl_tb_op.svh"
   `include "tnl_xlate_model.svh"
   `include "tnl_ref_model.svh"
-  `include "tnl_io_device.svh"
   `include "tnl_core_model.svh"
   `include "tnl_l2_home.svh"
   `include "tnl_walker_model.svh"

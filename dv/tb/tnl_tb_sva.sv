@@ -198,7 +198,7 @@ module tnl_tb_sva
     (bus.completion[LOAD_PIPES].valid && !bus.completion[LOAD_PIPES].exc) |-> bus.completion[LOAD_PIPES].tval == 0)
     else tb_fail("SVA a_store_tval: store completion without exception has a tval");
 
-  a_nonint: assert property (@(posedge clk_i) disable iff (!rst_ni) !bus.nonint)
-    else tb_fail("SVA a_nonint: nonint_o raised, nothing in this build can raise it");
+  a_nonint_no_kill: assert property (@(posedge clk_i) disable iff (!rst_ni) bus.nonint |-> !bus.kill)
+    else tb_fail("SVA a_nonint_no_kill: the core model killed while nonint_o was high");
 
 endmodule

@@ -77,7 +77,7 @@ class tnl_walker_model;
       return response;
     end
     pte.a = 1'b1;
-    if (request.access == ACCESS_STORE && pte.w) pte.d = 1'b1;
+    if (request.access != ACCESS_LOAD && pte.w) pte.d = 1'b1;
     xlate.set_leaf(level, {request.vpn, 12'b0}, pte);
     response.ppn   = pte.ppn;
     response.level = 2'(level);
@@ -92,7 +92,7 @@ class tnl_walker_model;
   endfunction
 
   function bit op_touches_page(tnl_op op, logic [VPN_BITS-1:0] vpn);
-    if (op == null || !op.is_store) return 1'b0;
+    if (op == null || !op.store_like()) return 1'b0;
     if (op.vaddr[38:12] == vpn) return 1'b1;
     return op.split && op.second_part_vaddr[38:12] == vpn;
   endfunction
@@ -108,10 +108,13 @@ class tnl_walker_model;
       if (id_busy.exists(request.id)) tb_fail($sformatf("walk id %0d reused before its response", request.id));
       if (request.asid != xlate.satp.asid) tb_fail($sformatf("walk for VPN %h carries ASID %h, satp has %h", request.vpn, request.asid, xlate.satp.asid));
       if (xlate.satp.mode != 4'd8 || xlate.priv == PRIV_M) tb_fail($sformatf("walk for VPN %h while translation is off", request.vpn));
-      if (request.access == ACCESS_AMO) tb_fail($sformatf("walk for VPN %h with the AMO access type", request.vpn));
-      if (request.access == ACCESS_STORE) begin
+      if (request.access == ACCESS_AMO && !op_touches_page(core.head_now, request.vpn) && !op_touches_page(core.head_before, request.vpn)) begin
+        tb_fail($sformatf("AMO-type walk for VPN %h while the oldest uncommitted op is %s",
+                          request.vpn, (core.head_now == null) ? string'("none") : core.head_now.describe()));
+      end
+      if (request.access != ACCESS_LOAD) begin
         store_walks[request.vpn]++;
-        if (!op_touches_page(core.head_now, request.vpn) && !op_touches_page(core.head_before, request.vpn)) begin
+        if (request.access == ACCESS_STORE && !op_touches_page(core.head_now, request.vpn) && !op_touches_page(core.head_before, request.vpn)) begin
           tb_fail($sformatf("store-type walk for VPN %h while the oldest uncommitted op is %s",
                             request.vpn, (core.head_now == null) ? string'("none") : core.head_now.describe()));
         end

@@ -232,7 +232,7 @@ class tnl_xlate_model;
   // ===========================================================================
   // Translate one part (bytes inside one 8-byte word)
   // ===========================================================================
-  function tb_xlate_t translate(logic [XLEN-1:0] vaddr, int unsigned bytes, bit is_store);
+  function tb_xlate_t translate(logic [XLEN-1:0] vaddr, int unsigned bytes, bit is_store, bit needs_read = 0);
     tb_xlate_t result;
     tb_pte_t   pte;
     int        level;
@@ -258,7 +258,7 @@ class tnl_xlate_model;
       if (priv == PRIV_U && !pte.u) result.page_fault = 1'b1;
       if (priv == PRIV_S && pte.u && !sum) result.page_fault = 1'b1;
       if (is_store && !pte.w) result.page_fault = 1'b1;
-      if (!is_store && !(pte.r || (pte.x && mxr))) result.page_fault = 1'b1;
+      if ((!is_store || needs_read) && !(pte.r || (pte.x && mxr))) result.page_fault = 1'b1;
       if (result.page_fault) return result;
       result.paddr = leaf_paddr(pte, level, vaddr);
     end else begin
@@ -269,7 +269,7 @@ class tnl_xlate_model;
       result.paddr = vaddr[PA_BITS-1:0];
     end
     result.attr = pma_attr(result.paddr);
-    if (result.attr != PMA_MEM) result.access_fault = 1'b1;
+    if (result.attr == PMA_NONE) result.access_fault = 1'b1;
     if (pmp_denies(result.paddr, bytes, is_store)) result.access_fault = 1'b1;
     return result;
   endfunction
@@ -282,6 +282,7 @@ class tnl_xlate_model;
     int unsigned     total;
     int unsigned     filled;
     tb_xlate_t       result;
+    bit              store_like;
     total   = op.size_bytes();
     op.bytes = total;
     part_vaddr[0] = op.vaddr;
@@ -301,15 +302,37 @@ class tnl_xlate_model;
     op.exp_exc           = 1'b0;
     op.exp_cause         = EXC_LOAD_ACCESS;
     op.exp_tval          = '0;
+    op.io                = 1'b0;
+    if (op.kind == UOP_FENCE) return;
+    store_like = op.store_like();
+
+    // Atomics must be naturally aligned
+    if (op.kind != UOP_LOAD && op.kind != UOP_STORE && (op.vaddr & (total - 1)) != 0) begin
+      op.exp_exc   = 1'b1;
+      op.exp_tval  = op.vaddr;
+      op.exp_cause = (op.kind == UOP_LR) ? EXC_LOAD_MISALIGNED : EXC_STORE_MISALIGNED;
+      return;
+    end
+
     filled = 0;
     for (int part = 0; part < int'(parts); part++) begin
-      result = translate(part_vaddr[part], part_bytes[part], op.is_store);
+      result = translate(part_vaddr[part], part_bytes[part], store_like, op.kind == UOP_AMO);
       if (result.page_fault || result.access_fault) begin
         op.exp_exc   = 1'b1;
         op.exp_tval  = part_vaddr[part];
-        if (result.page_fault) op.exp_cause = op.is_store ? EXC_STORE_PAGE : EXC_LOAD_PAGE;
-        else op.exp_cause = op.is_store ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
+        if (result.page_fault) op.exp_cause = store_like ? EXC_STORE_PAGE : EXC_LOAD_PAGE;
+        else op.exp_cause = store_like ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
         return;
+      end
+      // I/O: plain and naturally aligned accesses only
+      if (result.attr == PMA_IO) begin
+        if (!(op.kind inside {UOP_LOAD, UOP_STORE}) || (op.vaddr & (total - 1)) != 0 || parts == 2) begin
+          op.exp_exc   = 1'b1;
+          op.exp_tval  = part_vaddr[part];
+          op.exp_cause = store_like ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
+          return;
+        end
+        op.io = 1'b1;
       end
       for (int i = 0; i < int'(part_bytes[part]); i++) begin
         op.byte_paddr[filled] = result.paddr + i;
