@@ -184,16 +184,27 @@ top_max_PARAMS := -GLQ_ENTRIES=128 -GSQ_ENTRIES=96 -GLOAD_PIPES=3 -GDCACHE_WAYS=
                   -GDTLB_ENTRIES=64
 top_max_OPT    := -O0
 
+# Sizes that are not powers of two
+BUILDS += top_odd
+top_odd_TOP    := tb_top
+top_odd_SRC    := $(TB_SRC)
+top_odd_PARAMS := -GLQ_ENTRIES=48 -GSQ_ENTRIES=20 -GDCACHE_WAYS=12
+top_odd_OPT    := -O0
+
 define top_run
 RUNS += top_$(1)
 top_$(1)_BUILD := top
 top_$(1)_ARGS  := +test=$(1) +seed=1
 endef
 $(foreach test,smoke latency random reset dr1 split_fault snoop_loadload fill_flush \
-  sta_violation dbit store_error tput_hit tput_miss dr2 dr4 dr5 dr7 dr10 dreissue, \
+  sta_violation dbit store_error tput_hit tput_miss tput_dense dr2 dr4 dr5 dr7 dr10 dreissue \
+  amo_ops lrsc lrsc_snoop lrsc_window lrsc_flush aq_rl fence_sets spinlock amo_load atomic_kill \
+  fr1 fr2 ack_victim io_basic io_error io_random io_reset storeset storeset_mix reset_first \
+  random_atomic, \
   $(eval $(call top_run,$(test))))
+top_tput_miss_TIMEOUT := 900
 
-RUNS += top_random_seed2 top_random_seed3 top_min_random top_max_random
+RUNS += top_random_seed2 top_random_seed3 top_min_random top_max_random top_odd_random
 top_random_seed2_BUILD := top
 top_random_seed2_ARGS  := +test=random +seed=2
 top_random_seed3_BUILD := top
@@ -202,3 +213,14 @@ top_min_random_BUILD   := top_min
 top_min_random_ARGS    := +test=random +seed=1 +ops=2500
 top_max_random_BUILD   := top_max
 top_max_random_ARGS    := +test=random +seed=1 +ops=2500
+top_odd_random_BUILD   := top_odd
+top_odd_random_ARGS    := +test=random +seed=1 +ops=2500
+
+# Atomics, fences and uncached ops at the ends of the ranges
+RUNS += top_min_random_atomic top_max_random_atomic top_odd_random_atomic
+top_min_random_atomic_BUILD := top_min
+top_min_random_atomic_ARGS  := +test=random_atomic +seed=4 +ops=2000
+top_max_random_atomic_BUILD := top_max
+top_max_random_atomic_ARGS  := +test=random_atomic +seed=4 +ops=2000
+top_odd_random_atomic_BUILD := top_odd
+top_odd_random_atomic_ARGS  := +test=random_atomic +seed=4 +ops=2000

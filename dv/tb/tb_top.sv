@@ -126,7 +126,7 @@ module tb_top
   // ===========================================================================
   initial begin
     tnl_tb_cfg   cfg;
-    tnl_tb_env   env;
+    tnl_tb_tests env;
     string       name;
     int unsigned value;
 

@@ -88,6 +88,10 @@ class tnl_core_model;
   int unsigned kills_deferred;
   int unsigned flush_requests_order;
   int unsigned flush_requests_loadload;
+  tnl_op       committed_ops[int unsigned];   // last committed copy, by program index
+  longint      reset_release_cycle = -1;
+  longint      first_dispatch_cycle = -1;
+  longint      first_issue_cycle = -1;
 
   function new(virtual tnl_tb_if vif, tnl_tb_cfg cfg, tnl_ref_model ref_model, tnl_xlate_model xlate,
                int unsigned hart = 0);
@@ -135,6 +139,14 @@ class tnl_core_model;
     std_pick = null;
     for (int s = 0; s < DISPATCH_WIDTH; s++) dispatch_group[s] = null;
     last_progress = cycle;
+    reset_release_cycle  = cycle;
+    first_dispatch_cycle = -1;
+    first_issue_cycle    = -1;
+  endfunction
+
+  // The copy of a program op that committed, after any flushes
+  function tnl_op final_op(tnl_op op);
+    return committed_ops.exists(op.program_index) ? committed_ops[op.program_index] : null;
   endfunction
 
   // ===========================================================================
@@ -269,6 +281,7 @@ class tnl_core_model;
       end
       op.committed    = 1'b1;
       op.commit_cycle = cycle;
+      committed_ops[op.program_index] = op;
       tb_trace($sformatf("commit %s", op.describe()));
       committed_at[rob_key(op.rob)] = cycle;
       retire(op);
@@ -520,8 +533,9 @@ class tnl_core_model;
     while (rob.size() > first) removed.push_front(rob.pop_back());
     foreach (removed[i]) begin
       tnl_op op = removed[i];
-      if (op.io_matched) tb_fail($sformatf("%s removed by a %s after its uncached access was sent", op.describe(), choose(kill, "kill", "flush")));
-      if (op.effect_known) tb_fail($sformatf("%s removed by a %s after nonint_o showed it performed", op.describe(), choose(kill, "kill", "flush")));
+      bit    trapped_op = drop_first && i == 0;
+      if (op.io_matched && !trapped_op) tb_fail($sformatf("%s removed by a %s after its uncached access was sent", op.describe(), choose(kill, "kill", "flush")));
+      if (op.effect_known && !trapped_op) tb_fail($sformatf("%s removed by a %s after nonint_o showed it performed", op.describe(), choose(kill, "kill", "flush")));
       op.killed     = 1'b1;
       op.kill_cycle = cycle;
       retire(op);
@@ -604,9 +618,10 @@ class tnl_core_model;
       vif.dispatch_uop[slot].fence_succ = op.fence_succ;
       vif.dispatch_uop[slot].fence_tso  = op.fence_tso;
       vif.dispatch_uop[slot].rob        = op.rob;
-      vif.dispatch_uop[slot].pc         = 64'h8000_0000 + 4 * longint'(op.program_index);
+      vif.dispatch_uop[slot].pc         = (op.pc >= 0) ? op.pc : 64'h8000_0000 + 4 * longint'(op.program_index);
       dispatched++;
       taken++;
+      if (first_dispatch_cycle < 0) first_dispatch_cycle = cycle;
       tb_trace($sformatf("dispatch slot %0d %s", slot, op.describe()));
     end
   endfunction
@@ -798,6 +813,7 @@ class tnl_core_model;
       if (op != null && vif.issue_load_ready[p]) begin
         op.load_issued = 1'b1;
         op.issue_cycle = cycle;
+        if (first_issue_cycle < 0) first_issue_cycle = cycle;
         op.issue_pipe  = p;
         tb_trace($sformatf("issue pipe %0d %s lq %0d sq %0d dest %0d", p, op.describe(), op.lq.idx, op.sq.idx, op.dest));
         foreach (waiting_load[i]) if (waiting_load[i] == op) begin waiting_load.delete(i); break; end

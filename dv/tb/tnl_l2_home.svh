@@ -47,6 +47,8 @@ class tnl_l2_txn;
   bit                        error;
   bit                        done;
   logic [63:0]               write_mask;
+  bit                        use_data;     // write write_data instead of fresh values
+  logic [511:0]              write_data;
 endclass
 
 class tnl_l2_line;
@@ -59,6 +61,7 @@ class tnl_l2_line;
   bit          error_next_ownership;
   longint      request_cycle = -1;
   longint      grant_last_cycle = -1;
+  longint      grant_ack_cycle = -1;
   int unsigned request_count;
   l2_req_op_e  request_ops[$];
   tb_grant_e   grant_ops[$];
@@ -187,6 +190,17 @@ class tnl_l2_home;
   int unsigned      snoop_wait_max;
   int unsigned      snooped_victims;
   int unsigned      held_rsp_messages;
+  longint           ack_to_victim_min = -1;   // fewest cycles from a GrantAck to a victim message of its line
+
+  // MSHR reuse on cacheable requests: REQ to first beat, last beat to GrantAck,
+  // GrantAck to the next REQ with the same id
+  longint           first_beat_sum;
+  longint           install_sum;
+  longint           reuse_gap_sum;
+  int unsigned      first_beat_count;
+  int unsigned      install_count;
+  int unsigned      reuse_gap_count;
+  longint           last_ack_by_id[int unsigned];
 
   function new(tnl_tb_cfg cfg, tnl_ref_model ref_model, int unsigned ports = 1);
     if (ports == 0 || ports > MAX_HARTS) $fatal(1, "tnl_l2_home: %0d ports, the home serves 1 to %0d", ports, MAX_HARTS);
@@ -307,6 +321,23 @@ class tnl_l2_home;
   function int unsigned bus_errors_due(logic [LINE_ADDR_BITS-1:0] line, int unsigned index = 0);
     longint unsigned key = longint'(line);
     return port[index].bus_errors_expected.exists(key) ? port[index].bus_errors_expected[key] : 0;
+  endfunction
+
+  function void clear_reuse_stats();
+    first_beat_sum   = 0;
+    install_sum      = 0;
+    reuse_gap_sum    = 0;
+    first_beat_count = 0;
+    install_count    = 0;
+    reuse_gap_count  = 0;
+  endfunction
+
+  function string reuse_stats();
+    real first_beat = (first_beat_count != 0) ? real'(first_beat_sum) / first_beat_count : 0.0;
+    real install    = (install_count != 0) ? real'(install_sum) / install_count : 0.0;
+    real gap        = (reuse_gap_count != 0) ? real'(reuse_gap_sum) / reuse_gap_count : 0.0;
+    return $sformatf("REQ to first beat %0.1f, last beat to GrantAck %0.1f, GrantAck to next REQ of the id %0.1f, cycles on average (%0d, %0d, %0d samples)",
+                     first_beat, install, gap, first_beat_count, install_count, reuse_gap_count);
   endfunction
 
   function string final_check();
@@ -497,7 +528,7 @@ class tnl_l2_home;
       if (chance(300)) mask = mask | rand64();
       if (txn.write_mask != 0) mask = txn.write_mask;
       for (int b = 0; b < 64; b++) begin
-        if (mask[b]) data[8*b+:8] = ref_model.fresh_value({txn.line, 6'(b)});
+        if (mask[b]) data[8*b+:8] = txn.use_data ? txn.write_data[8*b+:8] : ref_model.fresh_value({txn.line, 6'(b)});
       end
       memory.write_line(txn.line, data);
       ref_model.external_write(txn.hart, txn.line, mask, data);
@@ -613,6 +644,10 @@ class tnl_l2_home;
       bus.gnt_presented = null;
       tb_trace($sformatf("GNT %s id %0d state %s error %0d beat %0d%s", message.head.op.name(), message.head.id,
                          message.head.state.name(), message.head.error, message.sent, where(bus.index)));
+      if (message.sent == 0 && message.txn != null) begin
+        first_beat_sum += cycle - message.txn.accept_cycle;
+        first_beat_count++;
+      end
       message.sent++;
       if (message.sent == message.beats) begin
         foreach (bus.gnt_queue[i]) if (bus.gnt_queue[i] == message) begin bus.gnt_queue.delete(i); break; end
@@ -674,6 +709,10 @@ class tnl_l2_home;
       return;
     end
     txn.ack_sent = 1'b1;
+    line_state(txn.line).grant_ack_cycle = cycle;
+    install_sum += cycle - txn.phase_cycle;
+    install_count++;
+    last_ack_by_id[ack.id] = cycle;
     bus.ack_transit.push_back(txn);
     bus.ack_transit_due.push_back(cycle + cfg.ack_out_delay);
   endfunction
@@ -743,6 +782,10 @@ class tnl_l2_home;
     txn.line         = line;
     txn.accept_cycle = cycle;
     bus.request_by_id[request.id] = txn;
+    if (ports == 1 && last_ack_by_id.exists(request.id)) begin
+      reuse_gap_sum += cycle - last_ack_by_id[request.id];
+      reuse_gap_count++;
+    end
     state = line_state(line);
     state.waiting.push_back(txn);
     state.request_cycle = cycle;
@@ -841,6 +884,10 @@ class tnl_l2_home;
       if (txn.line == head.line && txn.phase == PHASE_WAIT_ACK && !txn.ack_sent) begin
         tb_fail($sformatf("%s for line %h sent before the GrantAck of its grant (id %0d)%s", head.op.name(), {head.line, 6'b0}, id, where(bus.index)));
       end
+    end
+    if (head.op != RSP_SNOOP && line_state(head.line).grant_ack_cycle >= 0) begin
+      longint gap = cycle - line_state(head.line).grant_ack_cycle;
+      if (ack_to_victim_min < 0 || gap < ack_to_victim_min) ack_to_victim_min = gap;
     end
     message.head = head;
     message.data = data;

@@ -38,6 +38,7 @@ class tnl_op;
   bit              hold_std;
   int              force_pipe = -1;
   bit              no_refetch;
+  longint          pc = -1;          // fixed PC of a static instruction, else from the program index
 
   // ===========================================================================
   // Translation at dispatch
@@ -118,6 +119,7 @@ class tnl_op;
     copy.std_delay     = std_delay;
     copy.label         = label;
     copy.force_pipe    = force_pipe;
+    copy.pc            = pc;
     return copy;
   endfunction
 

@@ -208,5 +208,6 @@ package tnl_tb_pkg;
   `include "tnl_l2_home.svh"
   `include "tnl_walker_model.svh"
   `include "tnl_tb_env.svh"
+  `include "tnl_tb_tests.svh"
 
 endpackage
