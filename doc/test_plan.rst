@@ -40,7 +40,9 @@ dv/unit/mshr    tb_mshr    tnl_mshr           L2 home, cache and reference memor
 The top-level testbench in dv/tb/ drives one ``tnl_top`` through a
 bus-functional core model, answers it with an L2 home and a walker model, and
 checks every committed load and the final memory with a reference model. A
-test is chosen with ``+test=<name>``. Its files are listed below.
+test is chosen with ``+test=<name>``. The L2 home and the reference model
+serve up to four caches, so a four-hart testbench shares them. Its files are
+listed below.
 
 ====================  ================================================================================
 File                  Contents
@@ -55,16 +57,28 @@ tnl_tb_pkg.sv         classes, failure reporting, a private random generator see
                       initial memory contents
 tnl_tb_cfg.svh        build sizes and stimulus rates (dispatch, issue, commit, flush, kill, L2 latency
                       and stalls, grant errors, other-hart traffic, spurious snoops, walker latency)
-tnl_tb_op.svh         one memory op as the core sees it, with its expected translation and exception
-tnl_core_model.svh    core model that dispatches groups within the free counts, issues in random order
-                      at least two cycles after dispatch, commits up to four ops per cycle, flushes on
-                      ordering requests, at random or on demand, kills and traps, fetches flushed ops
-                      again, and checks cause and tval of each exception
-tnl_l2_home.svh       L2 home with a MESI directory per line, per-line serialization, latency and
-                      channel stalls, grant errors, requests from other harts and spurious snoops. It
-                      fails a run on a request the block must not send, a missing GrantAck, a snoop
-                      not answered within 128 cycles, a missing or unexpected bus error, or an
-                      uncached request.
+tnl_tb_op.svh         one op as the core sees it (load, store, AMO, LR, SC or FENCE, with aq, rl, the
+                      fence sets and a fixed PC where a test needs one), with its expected translation,
+                      exception and uncached attribute
+tnl_core_model.svh    core model that dispatches groups within the free counts, issues loads, AMOs, LRs
+                      and SCs on the load ports with their uop_type at least two cycles after dispatch,
+                      sends AMO and SC data on the store-data port, commits up to four ops per cycle,
+                      flushes on ordering requests, at random or on demand, kills and traps, and fetches
+                      flushed ops again. It holds interrupt kills while nonint_o is high, checks cause and
+                      tval of each exception, checks AMO and SC results and the LR reservation, and
+                      matches every device access to the next uncached op in program order.
+tnl_l2_home.svh       L2 home for one to four caches, each with its own channels, with a MESI
+                      directory per line and cache, per-line serialization, snoops of the other caches,
+                      latency and channel stalls, grant errors, requests from harts played by the home
+                      and spurious snoops. GrantAck arrives on ACK out and is taken ahead of RSP in the
+                      same cycle. Grant, WbAck and WriteAck leave on ACK in, one per cycle. It fails a
+                      run on a request or message the block must not send in its state, a missing
+                      GrantAck, an RSP message for a line whose GrantAck has not been sent, a victim ID
+                      reused before its WbAck, a snoop not answered within 128 cycles, or a missing or
+                      unexpected bus error.
+tnl_io_device.svh     uncached device behind the home. It logs every ReadNoSnoop and WriteNoSnoop
+                      (address, size, mask, data, cycle), advances each byte it reads so that a second
+                      read returns other data, and refuses a chosen read or write.
 tnl_walker_model.svh  L2 TLB and walker that answers after a latency, sets A and D, and logs
                       store-type walks
 tnl_xlate_model.svh   Sv39 page tables, PMP and PMA, and the expected translation and fault of every
@@ -74,7 +88,9 @@ tnl_ref_model.svh     memory reference model with a per-byte history of own stor
                       every line leaving the block, and logs events for an RVWMO axiom checker that is
                       not written yet.
 tnl_tb_env.svh        environment, address maps, cycle loop, end-of-test drain and memory compare, and
-                      the tests
+                      the tests of plain loads and stores, the first review cases and the kernels
+tnl_tb_tests.svh      tests of atomics, fences, uncached ops, the fill-path review cases, store sets
+                      and reset
 ====================  ================================================================================
 
 1.3 Protocol models
@@ -94,8 +110,9 @@ with ``TEST PASSED`` and no ``TEST FAILED``. dv/known_failures.txt lists the
 runs that are expected to fail, each with a reason. A build failure, a crash,
 a timeout or a missing line fails the run.
 
-dv/tests.mk does not register any run yet, so ``make test`` runs none of the
-tests below and this plan records no result.
+The runs are listed in dv/tests.mk. Tests of features that are not yet in
+the integrated design fail until the design lands, and each such run is
+listed in dv/known_failures.txt with its reason.
 
 3 Tests
 ================================================================================
@@ -176,8 +193,13 @@ tb_top store_error     +test=store_error           A refused ownership grant mus
                                                    line, and later accesses to the line must still work.
 tb_top tput_hit        +test=tput_hit              Measures loads and stores per cycle on an L1-resident triad
                                                    against the targets 1.9 and 0.95, and prints a missed target.
-tb_top tput_miss       +test=tput_miss             Measures line fills per cycle on a streaming miss triad at an L2
-                                                   latency of 40 against the target 0.3, and prints a missed target.
+tb_top tput_miss       +test=tput_miss             Streaming miss kernel: two load streams and one store stream, each
+                                                   access on a new line, over 192 KiB at default sizes, first beat 40
+                                                   cycles after the REQ. Measures GrantData completions per cycle
+                                                   over 20,000 cycles after 3,000 ops of warm-up against the target
+                                                   0.3, prints a missed target and the MSHR reuse breakdown.
+tb_top tput_dense      +test=tput_dense            The dense triad (8-byte accesses to every word), measured and
+                                                   printed beside tput_miss with no target of its own.
 tb_top dr2             +test=dr2                   A load miss then a committed store to the same line, two pipes
                                                    missing one line in one cycle, and two misses to one set at once;
                                                    one request per line in flight, and no line held twice after the
@@ -196,6 +218,57 @@ tb_top dr10            +test=dr10                  Back-to-back fills into one s
 tb_top dreissue        +test=dreissue              A store to a page with D clear behind older uncommitted ops, not
                                                    flushed: it completes only after it is the oldest op, with one
                                                    store-type walk, and its data reaches memory.
+tb_top amo_ops         +test=amo_ops               Each AMO op at both widths with four operand pairs across the sign
+                                                   boundaries, some with aq or rl. The result must be the old value
+                                                   and a load after it the new one, computed by the testbench.
+tb_top lrsc            +test=lrsc                  LR and SC of one address succeed, a second SC, an SC with no LR
+                                                   and an SC to another line than the LR fail, at both widths.
+tb_top lrsc_snoop      +test=lrsc_snoop            Another hart writes the reserved line after the LR. The write is
+                                                   performed and the later SC fails.
+tb_top lrsc_window     +test=lrsc_window           The SC comes four windows after its LR and fails.
+tb_top lrsc_flush      +test=lrsc_flush            A snoop to the reserved line and a flush of a younger op inside one
+                                                   window. The snoop waits, the SC succeeds inside the window, and
+                                                   the snoop is answered after it.
+tb_top aq_rl           +test=aq_rl                 A younger load to a hit line returns data no earlier than an AMO
+                                                   or LR with aq. An AMO or SC with rl takes effect only after an
+                                                   older store's line has arrived.
+tb_top fence_sets      +test=fence_sets            All 256 predecessor and successor sets and FENCE.TSO, each after a
+                                                   store whose grant is held. With W or O in the predecessor set the
+                                                   fence completes after the store's grant, and with R or I in the
+                                                   successor set a younger hit load returns data after the fence.
+tb_top spinlock        +test=spinlock              Hart 0 spins on lr.w while the home, as hart 1, stores 0 to the
+                                                   lock. The store is performed, an LR returns 0 and the SC takes the
+                                                   lock, within 400 LRs.
+tb_top amo_load        +test=amo_load              A = 5, amoadd.d A,+1 held behind an older miss, and ld A executing
+                                                   first. The load must commit with 6.
+tb_top atomic_kill     +test=atomic_kill           An interrupt kill 0 to 39 cycles after an AMO or an LR/SC pair is
+                                                   dispatched. Memory must change exactly once (or not at all for an
+                                                   SC that then fails), and some kill must meet nonint_o.
+tb_top fr1             +test=fr1                   FR-1: RSP held off with the WBB full of dirty victims, a home
+                                                   granting in 2 to 4 cycles, then every line read back.
+tb_top fr2             +test=fr2                   FR-2: WbAck delayed 300 cycles past the next fill, then misses on
+                                                   the victims' lines. No request for a victim line before its WbAck.
+tb_top ack_victim      +test=ack_victim            Twice as many misses to one set as it has ways, with GrantAck
+                                                   taken 3 cycles late by the home. A WriteBack or Evict must follow
+                                                   the GrantAck of its line within 8 cycles at least once.
+tb_top io_basic        +test=io_basic              Uncached loads and stores of 1 to 8 bytes, each load twice, mixed
+                                                   with cached loads, and misaligned, 8-byte-crossing and atomic
+                                                   uncached accesses, which fault and are never sent. Device
+                                                   accesses must equal the committed uncached ops.
+tb_top io_error        +test=io_error              A refused WriteNoSnoop pulses bus_error_o with its address, and a
+                                                   refused ReadNoSnoop ends in a load access fault.
+tb_top io_random       +test=io_random             Sv39 random traffic with atomics, fences and uncached ops, a kill
+                                                   rate of 5 and a flush rate of 15 per mille.
+tb_top io_reset        +test=io_reset              As io_random, with resets in mid-traffic.
+tb_top storeset        +test=storeset              One load-store pair with fixed PCs that violates, over 40 rounds.
+                                                   At most one ordering flush request in the last 10.
+tb_top storeset_mix    +test=storeset_mix          Eight static ops with aliasing addresses, 1,200 ops twice. Fewer
+                                                   ordering flush requests in the second half.
+tb_top reset_first     +test=reset_first           Resets in mid-traffic with atomics and uncached ops. The first
+                                                   dispatch comes in the second cycle after reset and its issue two
+                                                   cycles later.
+tb_top random_atomic   +test=random_atomic         Sv39 random traffic with atomics, fences and uncached ops, at the
+                                                   default, smallest, largest and non-power-of-two builds.
 tnl_msg                make model                  L1-L2 message model (interface specification, section 9).
 tnl_pipe               make model                  Load pipe and store-buffer model (interface specification, section
                                                    9).
@@ -204,7 +277,26 @@ tnl_pipe               make model                  Load pipe and store-buffer mo
 Every top-level test also runs the port assertions, checks each committed load
 with the reference model, and at the end drains the block, takes every line
 back through the home, compares memory with the reference model and checks
-that the free counts are full again.
+that the free counts are full again and that every committed uncached store
+reached the device.
+
+The reference model enters the store of an AMO, and of an SC that passed, in
+the cycle nonint_o rises with the op at the ROB head, because the block may
+write the line before the op commits. The AMO result must equal the value the
+store replaced. An SC may succeed only with an LR of the same address before
+it, no SC, kill or reset between them, and no other hart's write to the line
+since the LR read it.
+
+The builds of the top-level testbench are listed below.
+
+=======  ======================================================================
+Build    Parameters
+=======  ======================================================================
+top      default build
+top_min  LQ 16, SQ 12, one load pipe, 2 MSHRs, 4 ways (16 KiB), DTLB 16
+top_max  LQ 128, SQ 96, three load pipes, 32 MSHRs, 16 ways (64 KiB), DTLB 64
+top_odd  LQ 48, SQ 20, 12 ways (48 KiB)
+=======  ======================================================================
 
 4 Planned tests
 ================================================================================
@@ -300,7 +392,9 @@ drain_from_s          tnl_pipe         The SB head has its line X in S. No drain
 
 Each finding of the Tonbridge-LSU design review whose cover is not yet written
 gives the test or run listed below. DR-4, DR-5 and DR-13 are covered by the
-tests of section 4.1, and the first part of DR-21 by first_drain_write.
+tests of section 4.1, and the first part of DR-21 by first_drain_write. DR-6
+is covered by atomic_kill, io_random and io_reset, DR-16 by spinlock, FR-1 by
+fr1, FR-2 by fr2 and FR-3 by tput_miss.
 
 ====================  ======  =================================================================  ==================================
 Name                  Source  Stimulus and expected outcome                                      Cover point
@@ -311,18 +405,12 @@ forwarding_proof      DR-1    SymbiYosys proof at the proof configuration that p
 mp_fence              DR-3    MP litmus test with fence r,r on the reader under random           reader's older load still missing
                               latencies. The outcome y=1, x=0 fails. Needs FENCE.                when the fence reaches the ROB
                                                                                                  head
-nonint_kill           DR-6    An interrupt kill inside the non-interruptible window of an SC,    kill_i while nonint_o is high
-                              an AMO and an I/O access. Each is performed once. Needs atomics
-                              and I/O.
 alloc_proof           DR-9    SymbiYosys allocation proof at LQ 4 and SQ 4, with its depth       dispatch into a partly full queue
                               stated.
 synth_pmp             DR-11   make synth at PMP_ENTRIES 16 and 64. No negative slack on the S2   timing report of both PMP paths
                               PMP compare or the S3 apply.
 mdp_training          DR-14   make synth macro count, and a unit test of predictor training      lookup that meets a training write
                               against lookups. Needs the predictor.
-lr_spinlock           DR-16   One hart loops on LR without SC while another hart stores to       snoop waiting on an LR hold when
-                              release the lock, under a watchdog. The snoop for the releasing    the hold ends
-                              store is served and the loop ends. Needs atomics.
 amo_sc_search         DR-17   An AMO and an SC whose addresses resolve after a younger           AMO or SC search that flags a load
                               overlapping load executed. A flush request names the load. Needs
                               atomics.
@@ -340,9 +428,10 @@ dcache_same_row       DR-21   A tb_dcache phase in which a load reads a row in t
 
 The items below are not covered by any test or model yet.
 
-* The features that are not built (AMO, LR, SC, FENCE, the I/O path, the
-  store-set predictor, the load-load search and the non-interruptible
-  window), beyond the planned tests above.
+* A kill in the cycle an uncached load is sent, which the core model cannot
+  aim at because nonint_o rises only after it.
+* SC success under contention from other caches, which needs the four-hart
+  testbench.
 * Two or more lines with two or more caches in the message model.
 * Starvation under every schedule, which the models bound only through the
   two limits of the pipeline model.

@@ -334,7 +334,8 @@ class tnl_core_model;
       UOP_SC: begin
         if (op.wb_data == 0) begin
           sc_passed++;
-          if (!reservation_valid || reservation_paddr != op.byte_paddr[0]) begin
+          // The ISA lets an SC pass anywhere in the reservation set, here the LR's line
+          if (!reservation_valid || line_of(reservation_paddr) != line_of(op.byte_paddr[0])) begin
             tb_fail($sformatf("%s succeeded without a reservation for its address (reservation %0d at %h)",
                               op.describe(), reservation_valid, reservation_paddr));
           end else if (!ref_model.reservation_intact(op.byte_paddr[0], reservation_seq)) begin
@@ -695,7 +696,7 @@ class tnl_core_model;
     tnl_op head = (rob.size() != 0) ? rob[0] : null;
     if (vif.nonint && !nonint_before) begin
       nonint_op = head;
-      if (head != null && head.kind inside {UOP_AMO, UOP_SC} && head.load_issued && !head.effect_known && !head.completed) begin
+      if (head != null && head.kind inside {UOP_AMO, UOP_SC} && head.load_issued && !head.effect_known && !head.completed && !head.exp_exc) begin
         ref_model.perform_atomic(head);
         tb_trace($sformatf("nonint: %s performed, result %h", head.describe(), head.expected_result));
       end

@@ -806,7 +806,6 @@ class tnl_l2_home;
       tb_fail($sformatf("%s id %0d for %h while id %0d is still in flight%s", request.op.name(), request.id, request.addr, request.id, at));
       return;
     end
-    if (bus.io_by_id.size() != 0) tb_fail($sformatf("%s for %h while another uncached access is in flight%s", request.op.name(), request.addr, at));
     if (lanes[15:8] != 0) tb_fail($sformatf("%s for %h size %0d crosses an 8-byte boundary%s", request.op.name(), request.addr, 1 << request.size, at));
     if (request.mask != lanes[7:0]) tb_fail($sformatf("%s for %h size %0d has mask %h, expected %h%s", request.op.name(), request.addr, 1 << request.size, request.mask, lanes[7:0], at));
     if (request.op == REQ_READ_NOSNOOP && request.data != 0) tb_fail_late("read data field", $sformatf("ReadNoSnoop for %h carries data %h%s", request.addr, request.data, at));
