@@ -482,6 +482,9 @@ class tnl_l2_home;
         if (txn.op != REQ_READ_SHARED && mine == DIR_OWNED) begin
           tb_fail($sformatf("%s id %0d for line %h, which the cache already owns%s", txn.op.name(), txn.id, {txn.line, 6'b0}, where(txn.port)));
         end
+        if (txn.op == REQ_READ_UNIQUE && mine == DIR_S) begin
+          tb_fail($sformatf("ReadUnique id %0d for line %h, which the cache holds in S and must upgrade%s", txn.id, {txn.line, 6'b0}, where(txn.port)));
+        end
         for (int p = 0; p < int'(ports); p++) begin
           if (p == int'(txn.port)) continue;
           if (txn.op == REQ_READ_SHARED && state.dir[p] == DIR_OWNED) send_snoop(p, SNP_SHARED, txn.line, txn);
