@@ -173,6 +173,7 @@ module tb_top
     cfg.rob_entries  = ROB_ENTRIES;
     cfg.pmp_entries  = PMP_ENTRIES;
     cfg.pma_regions  = PMA_REGIONS;
+    cfg.lrsc_window  = LRSC_WINDOW;
     if (!$value$plusargs("test=%s", name)) name = "smoke";
     if ($value$plusargs("seed=%d", value)) cfg.seed = value;
     if ($value$plusargs("ops=%d", value)) cfg.ops = value;

@@ -15,6 +15,7 @@ class tnl_tb_cfg;
   int unsigned rob_entries;
   int unsigned pmp_entries;
   int unsigned pma_regions;
+  int unsigned lrsc_window;
 
   // ===========================================================================
   // Run control

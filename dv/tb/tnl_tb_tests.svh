@@ -182,7 +182,7 @@ class tnl_tb_tests extends tnl_tb_env;
   // Reservation lost to a snoop (variant 0) or to the end of the window (1)
   task test_lrsc_lost(int variant);
     logic [XLEN-1:0] a = 64'h8000_b000;
-    int unsigned     window = DEF_LRSC_WINDOW;
+    int unsigned     window = cfg.lrsc_window;
     for (int round = 0; round < 3 && !failed; round++) begin
       tnl_op     lr;
       tnl_op     sc;
@@ -246,7 +246,7 @@ class tnl_tb_tests extends tnl_tb_env;
       sc = done_op(sc, "lrsc flush");
       if (sc == null) return;
       tb_info($sformatf("lrsc flush round %0d: SC returned %0d in cycle %0d, the snoop was queued in cycle %0d", round, sc.wb_data, sc.wb_cycle, queued));
-      if (sc.wb_cycle > queued + DEF_LRSC_WINDOW) begin
+      if (sc.wb_cycle > queued + cfg.lrsc_window) begin
         tb_fail($sformatf("lrsc flush round %0d: the SC only completed %0d cycles after the LR, outside the window, so the case was not reached", round, sc.wb_cycle - queued));
       end else if (sc.wb_data != 0) begin
         tb_fail($sformatf("lrsc flush round %0d: %s failed inside the window after a flush of younger ops and a held snoop", round, sc.describe()));
