@@ -91,6 +91,8 @@ tnl_tb_env.svh        environment, address maps, cycle loop, end-of-test drain a
                       the tests of plain loads and stores, the first review cases and the kernels
 tnl_tb_tests.svh      tests of atomics, fences, uncached ops, the fill-path review cases, store sets
                       and reset
+tb_home_check.sv      rule checks of the L2 home: two scripted caches send legal sequences, which must
+                      raise no error, and one breach of each block rule, which must raise one
 ====================  ================================================================================
 
 1.3 Protocol models
@@ -164,6 +166,14 @@ tb_mshr                MSHR_ENTRIES, WBB_ENTRIES,  Misses, ownership requests, s
                        LATENCY, STREAM, CYCLES,    MSHR and WBB entry freed, and cache and home memory agree with the
                        +seed, +trace               reference. Counts of snoop races are printed. STREAM 1 measures
                                                    the fill rate.
+home_check             (no design)                 The L2 home against two scripted caches: a read, a snoop of the
+                                                   other cache, a WriteBack and uncached accesses, an Upgrade from S,
+                                                   two sharers and an Upgrade, with no error, then 13 breaches (a
+                                                   GrantAck with no grant or twice, an RSP message before GrantAck, a
+                                                   request before WbAck, a victim ID reused, ReadShared, ReadUnique or
+                                                   WriteBack of a line in S, a stray or repeated snoop response, an
+                                                   undefined RSP op, a request ID reused, a bus error with no
+                                                   refusal), each of which must raise an error.
 tb_top smoke           +test=smoke                 Stores of 1 to 8 bytes in Bare mode, loads of them with sign and
                                                    zero extension, and hits on every word of the line.
 tb_top latency         +test=latency               Wakeup at issue+3 and writeback at issue+4 for an aligned DTLB and

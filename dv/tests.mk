@@ -169,6 +169,15 @@ top_SRC    := $(TB_SRC)
 top_PARAMS :=
 top_OPT    := -O0
 
+# Rule checks of the L2 home model against scripted caches, no design
+BUILDS += home_check
+home_check_TOP    := tb_home_check
+home_check_SRC    := $(PKG) dv/tb/tnl_tb_if.sv dv/tb/tnl_tb_pkg.sv dv/tb/tb_home_check.sv
+home_check_PARAMS :=
+RUNS += home_check
+home_check_BUILD  := home_check
+home_check_ARGS   := +seed=1
+
 # Smallest shipped sizes and the largest ones
 BUILDS += top_min
 top_min_TOP    := tb_top
