@@ -168,12 +168,13 @@ tb_mshr                MSHR_ENTRIES, WBB_ENTRIES,  Misses, ownership requests, s
                                                    the fill rate.
 home_check             (no design)                 The L2 home against two scripted caches: a read, a snoop of the
                                                    other cache, a WriteBack and uncached accesses, an Upgrade from S,
-                                                   two sharers and an Upgrade, with no error, then 13 breaches (a
+                                                   two sharers and an Upgrade, with no error, then 15 breaches (a
                                                    GrantAck with no grant or twice, an RSP message before GrantAck, a
                                                    request before WbAck, a victim ID reused, ReadShared, ReadUnique or
                                                    WriteBack of a line in S, a stray or repeated snoop response, an
-                                                   undefined RSP op, a request ID reused, a bus error with no
-                                                   refusal), each of which must raise an error.
+                                                   undefined RSP op, a request ID reused, an uncached access that
+                                                   crosses 8 bytes or whose mask does not match its size, a bus error
+                                                   with no refusal), each of which must raise an error.
 tb_top smoke           +test=smoke                 Stores of 1 to 8 bytes in Bare mode, loads of them with sign and
                                                    zero extension, and hits on every word of the line.
 tb_top latency         +test=latency               Wakeup at issue+3 and writeback at issue+4 for an aligned DTLB and

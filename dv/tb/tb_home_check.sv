@@ -319,6 +319,32 @@ module tb_home_check
     expect_errors("snoop answered twice", 1'b1);
 
     fresh();
+    bus[0].l2_req_valid     = 1'b1;
+    bus[0].l2_req           = '0;
+    bus[0].l2_req.op        = REQ_WRITE_NOSNOOP;
+    bus[0].l2_req.id        = TXN_ID_BITS'(16);
+    bus[0].l2_req.addr      = 44'h0_1000_0006;
+    bus[0].l2_req.size      = SIZE_4;
+    bus[0].l2_req.mask      = 8'hc0;
+    while (!bus[0].l2_req_ready) next_cycle();
+    next_cycle();
+    bus[0].l2_req_valid = 1'b0;
+    expect_errors("uncached access crossing", 1'b1);
+
+    fresh();
+    bus[0].l2_req_valid     = 1'b1;
+    bus[0].l2_req           = '0;
+    bus[0].l2_req.op        = REQ_READ_NOSNOOP;
+    bus[0].l2_req.id        = TXN_ID_BITS'(16);
+    bus[0].l2_req.addr      = 44'h0_1000_0004;
+    bus[0].l2_req.size      = SIZE_2;
+    bus[0].l2_req.mask      = 8'h0f;
+    while (!bus[0].l2_req_ready) next_cycle();
+    next_cycle();
+    bus[0].l2_req_valid = 1'b0;
+    expect_errors("uncached mask and size", 1'b1);
+
+    fresh();
     bus[0].bus_error.valid = 1'b1;
     bus[0].bus_error.addr  = line_a;
     next_cycle();
