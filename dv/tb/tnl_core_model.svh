@@ -692,9 +692,14 @@ class tnl_core_model;
   // ===========================================================================
   // An AMO or SC at the head that raises nonint_o has taken its line or passed
   // its reservation check, so its store is entered in the reference model now
+  // The flag may stay high from one op to the next, so a head that is still
+  // flagged two cycles after the previous op committed counts as raising it.
   function void sample_nonint();
     tnl_op head = (rob.size() != 0) ? rob[0] : null;
-    if (vif.nonint && !nonint_before) begin
+    bit    raised;
+    raised = vif.nonint && (!nonint_before ||
+             (nonint_op != null && nonint_op != head && nonint_op.committed && cycle >= nonint_op.commit_cycle + 2));
+    if (raised) begin
       nonint_op = head;
       if (head != null && head.kind inside {UOP_AMO, UOP_SC} && head.load_issued && !head.effect_known && !head.completed && !head.exp_exc) begin
         ref_model.perform_atomic(head);
