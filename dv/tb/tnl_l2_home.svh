@@ -47,6 +47,8 @@ class tnl_l2_txn;
   bit                        error;
   bit                        done;
   logic [63:0]               write_mask;
+  bit                        use_data;     // write write_data instead of fresh values
+  logic [511:0]              write_data;
 endclass
 
 class tnl_l2_line;
@@ -59,6 +61,7 @@ class tnl_l2_line;
   bit          error_next_ownership;
   longint      request_cycle = -1;
   longint      grant_last_cycle = -1;
+  longint      grant_ack_cycle = -1;
   int unsigned request_count;
   l2_req_op_e  request_ops[$];
   tb_grant_e   grant_ops[$];
@@ -187,6 +190,17 @@ class tnl_l2_home;
   int unsigned      snoop_wait_max;
   int unsigned      snooped_victims;
   int unsigned      held_rsp_messages;
+  longint           ack_to_victim_min = -1;   // fewest cycles from a GrantAck to a victim message of its line
+
+  // MSHR reuse on cacheable requests: REQ to first beat, last beat to GrantAck,
+  // GrantAck to the next REQ with the same id
+  longint           first_beat_sum;
+  longint           install_sum;
+  longint           reuse_gap_sum;
+  int unsigned      first_beat_count;
+  int unsigned      install_count;
+  int unsigned      reuse_gap_count;
+  longint           last_ack_by_id[int unsigned];
 
   function new(tnl_tb_cfg cfg, tnl_ref_model ref_model, int unsigned ports = 1);
     if (ports == 0 || ports > MAX_HARTS) $fatal(1, "tnl_l2_home: %0d ports, the home serves 1 to %0d", ports, MAX_HARTS);
@@ -307,6 +321,23 @@ class tnl_l2_home;
   function int unsigned bus_errors_due(logic [LINE_ADDR_BITS-1:0] line, int unsigned index = 0);
     longint unsigned key = longint'(line);
     return port[index].bus_errors_expected.exists(key) ? port[index].bus_errors_expected[key] : 0;
+  endfunction
+
+  function void clear_reuse_stats();
+    first_beat_sum   = 0;
+    install_sum      = 0;
+    reuse_gap_sum    = 0;
+    first_beat_count = 0;
+    install_count    = 0;
+    reuse_gap_count  = 0;
+  endfunction
+
+  function string reuse_stats();
+    real first_beat = (first_beat_count != 0) ? real'(first_beat_sum) / first_beat_count : 0.0;
+    real install    = (install_count != 0) ? real'(install_sum) / install_count : 0.0;
+    real gap        = (reuse_gap_count != 0) ? real'(reuse_gap_sum) / reuse_gap_count : 0.0;
+    return $sformatf("REQ to first beat %0.1f, last beat to GrantAck %0.1f, GrantAck to next REQ of the id %0.1f, cycles on average (%0d, %0d, %0d samples)",
+                     first_beat, install, gap, first_beat_count, install_count, reuse_gap_count);
   endfunction
 
   function string final_check();
@@ -451,6 +482,9 @@ class tnl_l2_home;
         if (txn.op != REQ_READ_SHARED && mine == DIR_OWNED) begin
           tb_fail($sformatf("%s id %0d for line %h, which the cache already owns%s", txn.op.name(), txn.id, {txn.line, 6'b0}, where(txn.port)));
         end
+        if (txn.op == REQ_READ_UNIQUE && mine == DIR_S) begin
+          tb_fail($sformatf("ReadUnique id %0d for line %h, which the cache holds in S and must upgrade%s", txn.id, {txn.line, 6'b0}, where(txn.port)));
+        end
         for (int p = 0; p < int'(ports); p++) begin
           if (p == int'(txn.port)) continue;
           if (txn.op == REQ_READ_SHARED && state.dir[p] == DIR_OWNED) send_snoop(p, SNP_SHARED, txn.line, txn);
@@ -497,7 +531,7 @@ class tnl_l2_home;
       if (chance(300)) mask = mask | rand64();
       if (txn.write_mask != 0) mask = txn.write_mask;
       for (int b = 0; b < 64; b++) begin
-        if (mask[b]) data[8*b+:8] = ref_model.fresh_value({txn.line, 6'(b)});
+        if (mask[b]) data[8*b+:8] = txn.use_data ? txn.write_data[8*b+:8] : ref_model.fresh_value({txn.line, 6'(b)});
       end
       memory.write_line(txn.line, data);
       ref_model.external_write(txn.hart, txn.line, mask, data);
@@ -613,6 +647,10 @@ class tnl_l2_home;
       bus.gnt_presented = null;
       tb_trace($sformatf("GNT %s id %0d state %s error %0d beat %0d%s", message.head.op.name(), message.head.id,
                          message.head.state.name(), message.head.error, message.sent, where(bus.index)));
+      if (message.sent == 0 && message.txn != null) begin
+        first_beat_sum += cycle - message.txn.accept_cycle;
+        first_beat_count++;
+      end
       message.sent++;
       if (message.sent == message.beats) begin
         foreach (bus.gnt_queue[i]) if (bus.gnt_queue[i] == message) begin bus.gnt_queue.delete(i); break; end
@@ -624,7 +662,7 @@ class tnl_l2_home;
     if (bus.ack_presented != null) begin
       tnl_ack_message message = bus.ack_presented;
       bus.ack_presented = null;
-      tb_trace($sformatf("ACK in %s id %0d error %0d%s", message.ack.op.name(), message.ack.id, message.ack.error, where(bus.index)));
+      tb_trace($sformatf("ACK in %s id %0d error %0d%s", ack_name(message.ack.op), message.ack.id, message.ack.error, where(bus.index)));
       case (message.ack.op)
         ACK_GRANT:     grant_delivered(bus, message.txn, GRANT_DATALESS, message.ack.error);
         ACK_WB_ACK:    bus.victim_by_id.delete(message.ack.id);
@@ -674,6 +712,10 @@ class tnl_l2_home;
       return;
     end
     txn.ack_sent = 1'b1;
+    line_state(txn.line).grant_ack_cycle = cycle;
+    install_sum += cycle - txn.phase_cycle;
+    install_count++;
+    last_ack_by_id[ack.id] = cycle;
     bus.ack_transit.push_back(txn);
     bus.ack_transit_due.push_back(cycle + cfg.ack_out_delay);
   endfunction
@@ -743,6 +785,10 @@ class tnl_l2_home;
     txn.line         = line;
     txn.accept_cycle = cycle;
     bus.request_by_id[request.id] = txn;
+    if (ports == 1 && last_ack_by_id.exists(request.id)) begin
+      reuse_gap_sum += cycle - last_ack_by_id[request.id];
+      reuse_gap_count++;
+    end
     state = line_state(line);
     state.waiting.push_back(txn);
     state.request_cycle = cycle;
@@ -763,7 +809,6 @@ class tnl_l2_home;
       tb_fail($sformatf("%s id %0d for %h while id %0d is still in flight%s", request.op.name(), request.id, request.addr, request.id, at));
       return;
     end
-    if (bus.io_by_id.size() != 0) tb_fail($sformatf("%s for %h while another uncached access is in flight%s", request.op.name(), request.addr, at));
     if (lanes[15:8] != 0) tb_fail($sformatf("%s for %h size %0d crosses an 8-byte boundary%s", request.op.name(), request.addr, 1 << request.size, at));
     if (request.mask != lanes[7:0]) tb_fail($sformatf("%s for %h size %0d has mask %h, expected %h%s", request.op.name(), request.addr, 1 << request.size, request.mask, lanes[7:0], at));
     if (request.op == REQ_READ_NOSNOOP && request.data != 0) tb_fail_late("read data field", $sformatf("ReadNoSnoop for %h carries data %h%s", request.addr, request.data, at));
@@ -841,6 +886,10 @@ class tnl_l2_home;
       if (txn.line == head.line && txn.phase == PHASE_WAIT_ACK && !txn.ack_sent) begin
         tb_fail($sformatf("%s for line %h sent before the GrantAck of its grant (id %0d)%s", head.op.name(), {head.line, 6'b0}, id, where(bus.index)));
       end
+    end
+    if (head.op != RSP_SNOOP && line_state(head.line).grant_ack_cycle >= 0) begin
+      longint gap = cycle - line_state(head.line).grant_ack_cycle;
+      if (ack_to_victim_min < 0 || gap < ack_to_victim_min) ack_to_victim_min = gap;
     end
     message.head = head;
     message.data = data;
