@@ -47,6 +47,9 @@ $(eval $(call lq_build,16,12,1))
 $(eval $(call lq_build,64,48,2))
 $(eval $(call lq_build,128,96,3))
 $(eval $(call lq_build,48,20,2))
+RUNS += lq_48_20_2_seed2
+lq_48_20_2_seed2_BUILD := lq_48_20_2
+lq_48_20_2_seed2_ARGS  := +seed=2
 
 # -----------------------------------------------------------------------------
 # Unit: pipe and DTLB

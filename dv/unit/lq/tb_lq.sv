@@ -1712,6 +1712,14 @@ module tb_lq;
       bit     flushing;
       if (cycle >= stop) draining = 1'b1;
       if (draining && lq_head_pos == lq_tail_pos && cycle > stop + 50) break;
+
+      // Reset in mid-traffic, with traffic again in the first cycle after it
+      if (cycle == stop - cycles / 2) begin
+        $display("tb_lq: reset at cycle %0d with %0d entries in flight", cycle,
+                 lq_tail_pos - lq_head_pos);
+        reset_dut();
+      end
+
       drive_idle();
       check_barrier();
       check_replays();
