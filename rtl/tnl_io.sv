@@ -91,6 +91,7 @@ module tnl_io
   logic                         busy_q;
   io_op_e                       busy_op_q;
   logic                         load_live_q;
+  logic                         arm_q;
   lq_tag_t                      load_lq_q;
   rob_tag_t                     load_rob_q;
   logic         [PREG_BITS-1:0] load_dest_q;
@@ -111,6 +112,7 @@ module tnl_io
   // never be sent twice.
   logic                         head_io;
   logic                         head_alive;
+  logic                         start_arm;
   logic                         start_load;
   logic                         start_store;
 
@@ -120,7 +122,8 @@ module tnl_io
 
   // The cycle of a done pulse still shows the store that was just answered
   assign start_store = io_store_i.valid && !busy_q && !store_done_q;
-  assign start_load = head_alive && drained_i && !busy_q && !start_store;
+  assign start_arm = head_alive && drained_i && !busy_q && !start_store && !arm_q;
+  assign start_load = arm_q && head_alive && drained_i && !busy_q && !start_store;
 
   // ===========================================================================
   // Response
@@ -142,6 +145,7 @@ module tnl_io
       busy_q       <= 1'b0;
       busy_op_q    <= IO_READ;
       load_live_q  <= 1'b0;
+      arm_q        <= 1'b0;
       load_lq_q    <= '0;
       load_rob_q   <= '0;
       load_dest_q  <= '0;
@@ -169,7 +173,16 @@ module tnl_io
         busy_op_q   <= IO_WRITE;
       end
 
+      // The window opens one cycle ahead of the send, so a kill that the core
+      // issues before it has seen nonint_o still finds nothing sent.
+      if (start_arm) begin
+        arm_q <= 1'b1;
+      end else if (arm_q && !(head_alive && drained_i)) begin
+        arm_q <= 1'b0;
+      end
+
       if (start_load) begin
+        arm_q        <= 1'b0;
         req_q.valid  <= 1'b1;
         req_q.op     <= IO_READ;
         req_q.addr   <= {head_op_i.word, head_op_i.vaddr[WORD_OFF_BITS-1:0]};
@@ -229,7 +242,7 @@ module tnl_io
   assign io_req_o        = req_q;
   assign io_result_o     = result_q;
   assign io_store_done_o = store_done_q;
-  assign nonint_o        = load_live_q;
+  assign nonint_o        = load_live_q || arm_q;
   assign drain_wait_o    = drain_wait_q;
 
   logic unused_head;

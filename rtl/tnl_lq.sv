@@ -151,11 +151,11 @@ module tnl_lq
   logic    [LOAD_PIPES-1:0] result_woken;
   logic    [LOAD_PIPES-1:0] result_error;
 
-  // FENCE, LR, SC and AMO entries are never replayed from here
+  // FENCE entries never replay; AMO, LR and SC replay until they wait at the head
   always_comb begin
     for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
       waiting[i]    = state_q[i] == ENTRY_WAIT;
-      replayable[i] = uop_type_q[i] == UOP_LOAD;
+      replayable[i] = uop_type_q[i] != UOP_FENCE;
     end
   end
 
@@ -265,6 +265,7 @@ module tnl_lq
       replay_d[pipe].size = size_q[index];
       replay_d[pipe].sign = sign_q[index];
       replay_d[pipe].fp = fp_q[index];
+      replay_d[pipe].uop_type = uop_type_q[index];
       replay_d[pipe].exc = exc_q[index];
       replay_d[pipe].cause = cause_q[index];
       replay_d[pipe].tval = exc_q[index] ? fault_addr : '0;
@@ -715,7 +716,7 @@ module tnl_lq
                 replay_o[pipe].valid |-> valid_q[replay_o[pipe].lq.idx[LQ_PTR_BITS-1:0]])
     `TNL_ASSERT(a_select_waiting_entry,
                 select[pipe] |-> (state_q[select_index[pipe]] == ENTRY_WAIT
-                                  && uop_type_q[select_index[pipe]] == UOP_LOAD))
+                                  && uop_type_q[select_index[pipe]] != UOP_FENCE))
     logic         [LQ_PTR_BITS-1:0] result_index;
     entry_state_e                   result_state;
 

@@ -24,7 +24,6 @@ module tnl_pipe
     // LQ
     input  logic          replay_claim_i,
     input  lq_replay_t    replay_i,
-    input  uop_type_e     replay_uop_i,
     input  lq_barrier_t   barrier_i,
     output lq_tag_t       pred_lq_o,
     input  store_pred_t   pred_i,
@@ -83,7 +82,6 @@ module tnl_pipe
       .issue_ready_o (issue_ready_o),
       .replay_claim_i(replay_claim_i),
       .replay_i      (replay_i),
-      .replay_uop_i  (replay_uop_i),
       .stall_i       (stall),
       .pass_o        (pass),
       .pred_lq_o     (pred_lq_o)

@@ -22,7 +22,6 @@ module tnl_pipe_agu
     // Replay from the LQ, re-issue from the SQ
     input logic       replay_claim_i,
     input lq_replay_t replay_i,
-    input uop_type_e  replay_uop_i,
 
     // S1 keeps its pass
     input logic stall_i,
@@ -67,7 +66,7 @@ module tnl_pipe_agu
   logic       [XLEN-1:0] store_vaddr;
 
   assign replay         = (IS_STORE && replay_buf_q.valid) ? replay_buf_q : replay_i;
-  assign replay_uop     = IS_STORE ? UOP_STORE : replay_uop_i;
+  assign replay_uop     = IS_STORE ? UOP_STORE : replay.uop_type;
 
   // A head result or a carried exception makes no access
   assign replay_done    = !IS_STORE && replay.done;

@@ -457,12 +457,13 @@ package tnl_pkg;
     mem_size_e            size;
     logic                 sign;
     logic                 fp;
-    logic                 exc;    // complete with this exception, skip the access
+    logic                 exc;       // complete with this exception, skip the access
     exc_cause_e           cause;
     logic [XLEN-1:0]      tval;
-    logic                 done;   // result from the ROB head: complete with data
-    logic                 wb;     // done: write the destination register
-    logic [XLEN-1:0]      data;   // done: extended result
+    uop_type_e            uop_type;  // load, AMO, LR or SC
+    logic                 done;      // result from the ROB head: complete with data
+    logic                 wb;        // done: write the destination register
+    logic [XLEN-1:0]      data;      // done: extended result
   } lq_replay_t;
 
   // Written by the pipe in S1: what a replay needs

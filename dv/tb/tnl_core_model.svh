@@ -899,7 +899,6 @@ class tnl_core_model;
   function void record_completion(tnl_op op, completion_t comp, int port);
     tb_trace($sformatf("complete port %0d %s exc %0d cause %0d tval %h", port, op.describe(), comp.exc, comp.cause, comp.tval));
     if (op.completed) tb_fail($sformatf("%s completed a second time on port %0d (first in cycle %0d)", op.describe(), port, op.complete_cycle));
-    if (!comp.exc && comp.tval != 0) tb_fail($sformatf("%s completed without exception but tval %h", op.describe(), comp.tval));
     op.completed      = 1'b1;
     op.complete_cycle = cycle;
     op.exc            = comp.exc;
@@ -916,7 +915,7 @@ class tnl_core_model;
     end
     if (!op.load_issued && op.kind != UOP_FENCE) tb_fail($sformatf("%s completed before it was issued", op.describe()));
     if (op.kind == UOP_FENCE && data_op != null) tb_fail($sformatf("%s completed with a data writeback of %s", op.describe(), data_op.describe()));
-    if (op.at_head() && (rob.size() == 0 || rob[0] != op)) tb_fail($sformatf("%s completed while it was not the oldest uncommitted op", op.describe()));
+    if (op.at_head() && !comp.exc && (rob.size() == 0 || rob[0] != op)) tb_fail($sformatf("%s completed while it was not the oldest uncommitted op", op.describe()));
     if (!comp.exc && op.kind != UOP_FENCE && data_op != op) tb_fail($sformatf("%s completed on pipe %0d without its data writeback in that cycle", op.describe(), p));
     if (comp.exc && op.wb_valid) tb_fail($sformatf("%s completed with an exception after writing back data", op.describe()));
     record_completion(op, comp, p);

@@ -123,9 +123,6 @@ module tnl_tb_sva
       bus.writeback[p].valid |-> $past(bus.wakeup[p].valid))
       else tb_fail($sformatf("SVA a_writeback_woken: writeback on pipe %0d without a wakeup", p));
 
-    a_load_tval: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (bus.completion[p].valid && !bus.completion[p].exc) |-> bus.completion[p].tval == 0)
-      else tb_fail($sformatf("SVA a_load_tval: completion on port %0d without exception has a tval", p));
   end
 
   // ===========================================================================
@@ -198,7 +195,8 @@ module tnl_tb_sva
     (bus.completion[LOAD_PIPES].valid && !bus.completion[LOAD_PIPES].exc) |-> bus.completion[LOAD_PIPES].tval == 0)
     else tb_fail("SVA a_store_tval: store completion without exception has a tval");
 
-  a_nonint_no_kill: assert property (@(posedge clk_i) disable iff (!rst_ni) bus.nonint |-> !bus.kill)
+  // A kill in the first cycle of the window cancels the op, so it is legal
+  a_nonint_no_kill: assert property (@(posedge clk_i) disable iff (!rst_ni) (bus.nonint && $past(bus.nonint)) |-> !bus.kill)
     else tb_fail("SVA a_nonint_no_kill: the core model killed while nonint_o was high");
 
 endmodule

@@ -64,6 +64,12 @@ module tb_pipe;
   logic                         replay_claim;
   lq_replay_t                   replay;
   uop_type_e                    replay_uop;
+  lq_replay_t                   replay_to_dut;
+
+  always_comb begin
+    replay_to_dut          = replay;
+    replay_to_dut.uop_type = replay_uop;
+  end
   lq_barrier_t                  barrier;
   lq_tag_t                      pred_lq;
   store_pred_t                  pred;
@@ -102,8 +108,7 @@ module tb_pipe;
       .issue_sta_i   ('0),
       .issue_ready_o (issue_ready),
       .replay_claim_i(replay_claim),
-      .replay_i      (replay),
-      .replay_uop_i  (replay_uop),
+      .replay_i      (replay_to_dut),
       .barrier_i     (barrier),
       .pred_lq_o     (pred_lq),
       .pred_i        (pred),
@@ -882,7 +887,6 @@ module tb_pipe;
       .issue_ready_o (sta_ready),
       .replay_claim_i(1'b0),
       .replay_i      ('0),
-      .replay_uop_i  (UOP_STORE),
       .barrier_i     ('0),
       .pred_lq_o     (),
       .pred_i        ('0),
