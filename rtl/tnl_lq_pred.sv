@@ -63,20 +63,19 @@ module tnl_lq_pred
 
   always_comb begin
     logic [LQ_PTR_BITS-1:0] index;
-    pred_valid_d = pred_valid_q & valid_i & ~kill_i & ~store_gone & ~store_resolved;
+    pred_valid_d = pred_valid_q & valid_i & ~kill_i & ~store_gone & ~store_resolved & ~alloc_i;
     pred_sq_d    = pred_sq_q;
 
+    // A prediction can arrive in the cycle its entry is written, whose wrap
+    // bit is not updated yet
     for (int unsigned slot = 0; slot < DISPATCH_WIDTH; slot++) begin
       index = mdp_pred_i[slot].lq.idx[LQ_PTR_BITS-1:0];
-      if (mdp_pred_i[slot].valid && valid_i[index] && !kill_i[index]
-          && wrap_i[index] == mdp_pred_i[slot].lq.wrap) begin
+      if (mdp_pred_i[slot].valid && !kill_i[index]
+          && (alloc_i[index] || (valid_i[index] && wrap_i[index] == mdp_pred_i[slot].lq.wrap))) begin
         pred_valid_d[index] = 1'b1;
         pred_sq_d[index]    = mdp_pred_i[slot].sq;
       end
     end
-
-    // A late prediction for a killed load never lands on the next occupant
-    pred_valid_d = pred_valid_d & ~alloc_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
