@@ -192,7 +192,9 @@ entry keeps the lock for one cycle after its word returns, which is the cycle
 in which the hold of ``tnl_amo`` takes over. An SC, and an LR to a line already
 held, arrive with the held way and skip the ownership request. Atomic entries
 rank above loads and are not visible to forwarding. A refused ownership
-request ends an atomic entry at once with an error response.
+request ends an atomic entry at once with an error response. The data array
+must return the word of a read no earlier than the cycle after its grant,
+because the entry starts waiting for it only then.
 
 When a snoop reports that it found the head entry's line locked, the drain
 becomes urgent, and when that entry leaves, the SB remembers the line. No later

@@ -758,11 +758,11 @@ sees are listed below.
 ========  ====================================  ====================================  ==========================
 Op        Waits at the head for                 Memory                                Result
 ========  ====================================  ====================================  ==========================
-AMO       drained, then its address pass        line taken in M and locked, word      old value, sign-extended
-                                                read, new word written, lock          from 32 bits for .w
+AMO       drained, then its address pass        line taken in M or E and locked,      old value, sign-extended
+                                                word read, new word written, lock     from 32 bits for .w
                                                 released
-LR        drained                               line taken in M, word read, line      loaded value,
-                                                held for LRSC_WINDOW cycles           sign-extended for .w
+LR        drained                               line taken in M or E, word read,      loaded value,
+                                                line held for LRSC_WINDOW cycles      sign-extended for .w
 SC        drained, then its address pass        word written under the held line      0 on success, 1 on
                                                 when the reservation check passes     failure
 FENCE     drained, when pred has W or O         none                                  completion, no writeback
@@ -841,8 +841,8 @@ between.
 in the cycle after an SC has passed its reservation check. It stays high until
 the cycle in which ``commit_ptr_i`` has moved past the op, and falls in the
 next cycle. A kill in the first cycle of the window cancels the op with no
-memory effect. The core must not kill in any later cycle of the window, and
-must not interrupt the op then. LR and FENCE do not raise the flag, and
+memory effect. The core must not kill, interrupt or flush the op in any later
+cycle of the window. No flush request of the block names such an op. LR and FENCE do not raise the flag, and
 neither does an SC that fails or an op that takes an exception. The same output
 is raised by the uncached path for its own accesses.
 
@@ -887,8 +887,10 @@ A snoop waits on a line lock for the bounded times listed below.
 =====================================  ==============================================================
 Lock                                   Longest wait of a snoop, in cycles
 =====================================  ==============================================================
-Store-buffer entry (store)             9, the drain of one entry. The next entry of the same line does
-                                       not drain until the snoop has been performed.
+Store-buffer entry (store)             9, one entry's drain (8 cycles without progress and the cycle it
+                                       leaves, as the pipeline model of section 9 checks). The next
+                                       entry of the same line does not drain until the snoop has been
+                                       performed.
 AMO                                    read latency of the data array + 5, plus one cycle per write
                                        refusal by a fill beat or a coherence operation on the set
 LR hold                                LRSC_WINDOW, plus 4 and the write refusals when an SC passes in

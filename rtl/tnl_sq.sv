@@ -531,6 +531,9 @@ module tnl_sq
   `TNL_ASSERT(a_sta_target, (sta_i.valid && !flush_i.valid) |-> (|entry_sta))
   `TNL_ASSERT(a_sta_once, (entry_sta & addr_valid_q & ~dirty_q) == '0)
   `TNL_ASSERT(a_complete_once, (entry_complete & completed_q) == '0)
+  `TNL_ASSERT(
+      a_amo_pass_target,
+      amo_fire |-> (valid_q[amo_sta_req_i.sq.idx[IDX_BITS-1:0]] && atomic_q[amo_sta_req_i.sq.idx[IDX_BITS-1:0]]))
   `TNL_ASSERT_ONEHOT0(a_complete_onehot, entry_complete)
 
   for (genvar e = 0; e < SQ_ENTRIES; e++) begin : g_assert
