@@ -326,7 +326,7 @@ module tnl_sq
   logic         unused_amo_valid;
   assign unused_amo_valid = amo_req_q.valid;
 
-  assign amo_sta_ready_o = !reissue_claim_q;
+  assign amo_sta_ready_o = std_ready_q && !reissue_claim_q;
   assign amo_fire = amo_sta_req_i.valid && amo_sta_ready_o;
   assign reissue_pick = (reissue_claim_q || amo_fire) ? '0 : reissue_ready;
   assign amo_live        = valid_q[reissue_idx_q] && !entry_kill[reissue_idx_q]

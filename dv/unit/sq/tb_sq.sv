@@ -379,7 +379,7 @@ module tb_sq;
     bit     want_valid;
     h = m[slot(head_seq)];
     want_valid = h.valid && h.seq == head_seq && head_seq < tail_seq && h.atomic;
-    if (amo_sta_ready !== !reissue_claim) fail("amo_sta_ready is not the inverse of the claim");
+    if (amo_sta_ready !== (!reissue_claim && !first_after_reset)) fail("amo_sta_ready");
     if (head_info.valid !== want_valid) fail($sformatf("head valid %0b expected %0b", head_info.valid, want_valid));
     if (want_valid) begin
       n_head_atomic++;
@@ -889,7 +889,8 @@ module tb_sq;
     idle_inputs();
     rst_n = 1'b0;
     #1;
-    if (std_ready !== 1'b0 || commit.valid !== 1'b0 || release_pulse !== 1'b0 || completion.valid !== 1'b0) begin
+    if (std_ready !== 1'b0 || commit.valid !== 1'b0 || release_pulse !== 1'b0 || completion.valid !== 1'b0
+        || amo_sta_ready !== 1'b0 || head_info.valid !== 1'b0) begin
       fail("outputs active in reset");
     end
     repeat (2) @(posedge clk);
