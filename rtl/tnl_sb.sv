@@ -173,7 +173,7 @@ module tnl_sb
 
   // After a snoop waited on the lock of an entry, the next entry of the same
   // line does not drain until the snoop has taken the line (its line event).
-  // A held line is exempt, because its snoops wait for the hold, not for us.
+  // A held line is exempt, because snoops to it wait for the atomics hold.
   assign head_yields  = yield_q && (line_q[head_q] == yield_line_q) && !(head_atomic && atomic_held_q);
 
   assign drain_ok = head_live && owned_q[head_q] && !head_io && !head_yields
