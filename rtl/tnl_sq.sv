@@ -326,7 +326,7 @@ module tnl_sq
   logic         unused_amo_valid;
   assign unused_amo_valid = amo_req_q.valid;
 
-  assign amo_sta_ready_o = !reissue_claim_q;
+  assign amo_sta_ready_o = std_ready_q && !reissue_claim_q;
   assign amo_fire = amo_sta_req_i.valid && amo_sta_ready_o;
   assign reissue_pick = (reissue_claim_q || amo_fire) ? '0 : reissue_ready;
   assign amo_live        = valid_q[reissue_idx_q] && !entry_kill[reissue_idx_q]
@@ -531,6 +531,9 @@ module tnl_sq
   `TNL_ASSERT(a_sta_target, (sta_i.valid && !flush_i.valid) |-> (|entry_sta))
   `TNL_ASSERT(a_sta_once, (entry_sta & addr_valid_q & ~dirty_q) == '0)
   `TNL_ASSERT(a_complete_once, (entry_complete & completed_q) == '0)
+  `TNL_ASSERT(
+      a_amo_pass_target,
+      amo_fire |-> (valid_q[amo_sta_req_i.sq.idx[IDX_BITS-1:0]] && atomic_q[amo_sta_req_i.sq.idx[IDX_BITS-1:0]]))
   `TNL_ASSERT_ONEHOT0(a_complete_onehot, entry_complete)
 
   for (genvar e = 0; e < SQ_ENTRIES; e++) begin : g_assert
