@@ -270,6 +270,10 @@ module tb_dcache;
   read_expect_t  read_expect     [$];
   event_expect_t lock_wait_expect[$];
   int unsigned   n_drain_reads;
+  int unsigned   n_row_forward_b;
+  int unsigned   n_row_forward_c;
+  bit            c_read;
+  int unsigned   c_read_set;
   int unsigned   n_lock_waits;
   int unsigned   n_amo_locks;
 
@@ -526,6 +530,11 @@ module tb_dcache;
     if (full && (coh_rsp.hit != wanted.hit || coh_rsp.state != wanted.state)) return 0;
     if (wanted.retry) return 1;
     if (int'(coh_rsp.way) != wanted.way || coh_rsp.data != wanted.data) return 0;
+    if (wanted.op inside {COH_PROBE, COH_VICTIM}) begin
+      for (int way = 0; way < DCACHE_WAYS; way++) begin
+        if (row_known[way] && coh_rsp.row[way] != row_expect[way]) return 0;
+      end
+    end
     return !tag_known || coh_rsp.tag == wanted.tag;
   endfunction
 
@@ -639,7 +648,16 @@ module tb_dcache;
     end
     if (any && ready) begin
       for (int agent = 0; agent < AGENTS; agent++) begin
-        if (a_group[agent] && a_state[agent] == AGENT_HOLD) agent_install(agent);
+        if (a_group[agent] && a_state[agent] == AGENT_HOLD) begin
+          // probes of the same set just ahead of the install, so that its
+          // tag write meets their reads in stages B and C
+          int unsigned set = set_of(a_line[agent]);
+          for (int probe = $urandom_range(2); probe > 0; probe--) begin
+            int way = $urandom_range(DCACHE_WAYS - 1);
+            coh_queue.push_back(new_item(COH_PROBE, m_line[set][way], 0, MESI_I, KIND_SNOOP, -1));
+          end
+          agent_install(agent);
+        end
       end
     end
   endfunction
@@ -858,11 +876,24 @@ module tb_dcache;
     end
     c_set = b_set;
 
+    // An install taken now writes a row that a probe or victim read in stage
+    // B or C of the same set must pick up
+    if (active && coh_present && coh_item.op == COH_INSTALL) begin
+      if (b_valid && b_item.op inside {COH_PROBE, COH_VICTIM} && b_set == set_of(
+              coh_item.line
+          )) begin
+        n_row_forward_b++;
+      end
+      if (c_read && c_read_set == set_of(coh_item.line)) n_row_forward_c++;
+    end
+    c_read         = b_valid && b_item.op inside {COH_PROBE, COH_VICTIM};
+    c_read_set     = b_set;
+
     // Coherence handshake
-    b_install_now = b_valid && b_item.op == COH_INSTALL;
+    b_install_now  = b_valid && b_item.op == COH_INSTALL;
     b_install_line = b_item.line;
-    b_install_way = b_item.way;
-    ready_expect = active;
+    b_install_way  = b_item.way;
+    ready_expect   = active;
     if (coh_ready !== ready_expect)
       fail($sformatf("coh_ready %b, expected %b", coh_ready, ready_expect));
     b_valid = coh_present && coh_ready;
@@ -1119,6 +1150,7 @@ module tb_dcache;
     coh_present   = 0;
     b_valid       = 0;
     c_change      = 0;
+    c_read        = 0;
     d_active      = 0;
     d_locked      = 0;
     d_unlock_next = 0;
@@ -1274,9 +1306,12 @@ module tb_dcache;
              n_snoop_miss, n_snoop_retry, n_snoop_data, n_events);
     $display("drain reads %0d, lock waits %0d, AMO locks %0d", n_drain_reads, n_lock_waits,
              n_amo_locks);
+    $display("installs meeting a same-set read in stage B %0d, in stage C %0d", n_row_forward_b,
+             n_row_forward_c);
     if (errors == 0 && n_load_hit != 0 && n_victim_dirty != 0 && n_snoop_data != 0
         && n_snoop_retry != 0 && n_drain_words != 0 && n_install_pairs != 0
-        && n_drain_reads != 0 && n_lock_waits != 0 && n_amo_locks != 0) begin
+        && n_drain_reads != 0 && n_lock_waits != 0 && n_amo_locks != 0
+        && n_row_forward_b != 0 && n_row_forward_c != 0) begin
       $display("TEST PASSED tb_dcache");
     end else if (errors == 0) begin
       $display("TEST FAILED tb_dcache: a traffic class was never seen");
