@@ -214,12 +214,21 @@ live, so the table can be cleared in one cycle. The last fetched store table
 SQ and ROB tags of the store. The PC hash of every load and store in flight is
 kept by LQ and SQ index for training.
 
-The plan keeps a valid bit for each of the 1,024 entries in flops. A first
-build of that layout took about 45,000 cells in ASAP7 synthesis, because each
-of the four lookups and the two training reads selects one of 1,024 flops. The
-valid bits were therefore moved into the RAM rows beside the IDs, and only the
+The plan keeps a valid bit for each of the 1,024 entries in flops. Each of the
+four lookups and the two training reads then selects one of 1,024 flops, and
+the valid bits were therefore moved into the RAM rows beside the IDs. Only the
 256 live bits stay in flops, which keeps the one-cycle clear and leaves the
-lookup and training results unchanged.
+lookup and training results unchanged. ``tnl_mdp`` was synthesized alone at
+the default sizes with the flow settings and port budgets of the project's
+synthesis configuration, and the results are listed below. The worst path of
+the second build runs from ``flush_i`` to ``mdp_pred_o``.
+
+=================================  ============  ==================  ======================
+Build                              Cells         Area (µm², macros)  Worst setup slack
+=================================  ============  ==================  ======================
+valid bits in 1,024 flops          45,259        6,830 (1,376)       +275 ps at floorplan
+valid bits in RAM, 256 live bits   33,082        5,503 (1,376)       +338 ps at floorplan
+=================================  ============  ==================  ======================
 
 The state of the predictor is listed below for the default build.
 
