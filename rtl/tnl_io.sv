@@ -234,8 +234,7 @@ module tnl_io
 
   logic unused_head;
   assign unused_head = ^{head_op_i.amo_op, head_op_i.aq, head_op_i.rl, head_op_i.fence_pred,
-                         head_op_i.fence_succ, head_op_i.sq, head_op_i.vaddr[XLEN-1:WORD_OFF_BITS],
-                         io_rsp_i.op};
+                         head_op_i.fence_succ, head_op_i.sq, io_rsp_i.op};
 
   // ===========================================================================
   // Assertions
