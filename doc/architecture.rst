@@ -214,17 +214,18 @@ live, so the table can be cleared in one cycle. The last fetched store table
 SQ and ROB tags of the store. The PC hash of every load and store in flight is
 kept by LQ and SQ index for training.
 
-The plan keeps a valid bit for each of the 1,024 entries in flops. Each of the
-four lookups and the two training reads then selects one of 1,024 flops, and
-the valid bits were therefore moved into the RAM rows beside the IDs. Only the
-256 live bits stay in flops, which keeps the one-cycle clear and leaves the
-lookup and training results unchanged. ``tnl_mdp`` was synthesized alone at
-the default sizes with the flow settings and port budgets of the project's
-synthesis configuration, and the results are listed below. The worst path of
-the second build runs from ``flush_i`` to ``mdp_pred_o``.
+The first layout kept a valid bit for each of the 1,024 entries in flops, so
+each of the four lookups and the two training reads selected one of 1,024
+flops. The valid bits were moved into the RAM rows beside the IDs to save that
+logic. Only the 256 live bits stay in flops, which keeps the one-cycle clear
+and leaves the lookup and training results unchanged. Both layouts were
+synthesized as ``tnl_mdp`` alone at the default sizes, with the flow settings
+and port budgets of the project's synthesis configuration, and the results are
+listed below. The worst path of the second layout runs from ``flush_i`` to
+``mdp_pred_o``.
 
 =================================  ============  ==================  ======================
-Build                              Cells         Area (µm², macros)  Worst setup slack
+Layout                             Cells         Area (µm², macros)  Worst setup slack
 =================================  ============  ==================  ======================
 valid bits in 1,024 flops          45,259        6,830 (1,376)       +275 ps at floorplan
 valid bits in RAM, 256 live bits   33,082        5,503 (1,376)       +338 ps at floorplan
@@ -291,8 +292,8 @@ read    Replica 0 reads the row of the load and replica 1 the row of the store.
 merge   The new ID is chosen and merged into the row of the load, and into the
         same row for the store when both share it. The row is written into all
         four replicas and made live. No slot gets a lookup.
-write   Only when the rows differ: the row of the store is written into all four
-        replicas and made live. No slot gets a lookup.
+write   Taken only when the rows differ. The row of the store is written into all
+        four replicas and made live. No slot gets a lookup.
 ======  ==========================================================================
 
 The ID is chosen by the rules below. A load and a store that already share a

@@ -220,7 +220,7 @@ module tnl_mdp
   assign store_known = row_live_q[store_row] && valid_in_row(ram_rdata[1], slot_t'(train_store_q));
   assign take_new_id = !load_known && !store_known;
 
-  // Merge rule: an existing set is kept, and two sets join under the lower ID
+  // An existing set is kept, and two sets join under the lower ID
   always_comb begin
     if (load_known && store_known) begin
       merged_id = (load_id < store_id) ? load_id : store_id;

@@ -53,7 +53,7 @@ module tb_io;
   always #5 clk = ~clk;
 
   // ===========================================================================
-  // Core model: ops between dispatch and commit, in program order
+  // Core model of the ops between dispatch and commit
   // ===========================================================================
   typedef enum int {
     OP_MEM,        // cacheable op, completes on its own
@@ -109,8 +109,8 @@ module tb_io;
   int        last_bus_id;
   int        stale_id;            // head op still shown for a cycle after its result
   int        trap_at;             // cycle of a kill for a faulting I/O load
-  int        flush_at;            // scripted flush: cycle
-  int        flush_pos;           // scripted flush: ROB position
+  int        flush_at;            // cycle of a scripted flush
+  int        flush_pos;           // ROB position it removes from
   bit        release_reset;
   int        last_req_cycle;
 
@@ -168,7 +168,7 @@ module tb_io;
     return m;
   endfunction
 
-  // Load result built byte by byte: the accessed bytes, then fill bytes
+  // Load result built byte by byte, accessed bytes first and fill bytes above
   function automatic logic [63:0] expected_value(logic [63:0] word, logic [2:0] offset, mem_size_e size,
                                                  bit sign, bit fp);
     logic [7:0] b [8];
@@ -302,7 +302,7 @@ module tb_io;
   endtask
 
   // ===========================================================================
-  // Bus side: the request that is taken and its answer
+  // Requests taken and their answers
   // ===========================================================================
   task automatic bus_edge();
     if (!(req.valid && req_ready)) return;
@@ -615,7 +615,7 @@ module tb_io;
     return o;
   endfunction
 
-  // Hand-worked extension vectors: size, offset, sign, fp, ReadData, result
+  // Extension vectors worked by hand
   typedef struct {
     mem_size_e   size;
     logic [2:0]  offset;
@@ -677,7 +677,7 @@ module tb_io;
       end
     join
 
-    // An I/O store ahead of an I/O load: the load waits for the WriteAck
+    // I/O store ahead of an I/O load
     script.push_back(plain(OP_IO_STORE));
     script.push_back(io_load(SIZE_4, 3'd4, 0, 0));
     script_error.push_back(0);
@@ -718,8 +718,8 @@ module tb_io;
     run_script(500);
   endtask
 
-  // Kill while the ReadData is still out: the access is not cancelled, its data
-  // is dropped, and the refetched load is sent again after the answer.
+  // A kill after the send does not cancel the read. Its data is dropped, and
+  // the load fetched again is sent once the first answer is in.
   task automatic late_kill();
     int first_id;
     script.push_back(io_load(SIZE_8, 3'd0, 0, 0));
@@ -738,7 +738,7 @@ module tb_io;
     script_data.push_back(64'h1111_2222_3333_4444);
     run_script(500);
 
-    // Kill in the cycle of the ReadData: no result
+    // Kill in the cycle of the ReadData
     script.push_back(io_load(SIZE_2, 3'd2, 0, 1));
     script_error.push_back(0);
     script_data.push_back(64'h0000_0000_abcd_0000);
@@ -753,7 +753,7 @@ module tb_io;
     script_data.push_back(64'h2222_3333_4444_5555);
     run_script(500);
 
-    // Kill while the result waits for the LQ: the result is withdrawn
+    // Kill while the result waits for the LQ
     script.push_back(io_load(SIZE_4, 3'd4, 1, 0));
     script_error.push_back(0);
     script_data.push_back(64'h8765_4321_0000_0000);
@@ -798,7 +798,7 @@ module tb_io;
     reset_state();
     repeat (4) @(posedge clk);
 
-    // First cycle after reset: an I/O load is already at the head
+    // I/O load at the head in the first cycle after reset
     release_reset = 1;
     script.push_back(io_load(SIZE_8, 3'd0, 0, 0));
     script_error.push_back(0);

@@ -130,7 +130,7 @@ module tb_mdp;
   int        m_clear_count;
   stage_t    m_stage  [SLOTS];
 
-  // Directed expectations: cycle, slot, valid, store sequence number
+  // Directed expectations
   typedef struct {
     int cycle;
     int slot;
@@ -550,7 +550,7 @@ module tb_mdp;
     end
   endtask
 
-  // One clock cycle: drive after the falling edge, check and update at the rising edge
+  // Drive after the falling edge, check and update at the rising edge
   task automatic step();
     @(negedge clk);
     if (release_reset) begin
@@ -626,7 +626,7 @@ module tb_mdp;
     int s_keep;
     int at;
 
-    // Untrained pair: no prediction
+    // Untrained pair
     one(0, UOP_STORE, PC_STORE);
     step();
     s_first = g_seq[0];
@@ -737,7 +737,7 @@ module tb_mdp;
     step();
     drain_all();
 
-    // Periodic clear: predicted just before, forgotten just after
+    // Periodic clear
     while ((cycle % CLEAR_INTERVAL) != CLEAR_INTERVAL - 40) step();
     one(0, UOP_STORE, PC_STORE);
     step();
