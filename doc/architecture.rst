@@ -443,6 +443,9 @@ io_store_i          in   io_store_t     I/O store at the SB head, held until don
 io_store_done_o     out  logic          one-cycle pulse, the WriteAck of that store arrived
 ==================  ===  =============  ===================================================
 
+``tnl_io`` synthesized alone, with the same settings as the predictor, takes
+2,128 cells (306 µm²) and has 1,215 ps of setup slack at floorplan.
+
 ``io_store_i`` must show the next SB entry, or nothing, from the cycle after
 ``io_store_done_o``. The request carries the byte address of the first byte,
 the size, the byte mask and, for a write, the 64-bit data with its bytes in
