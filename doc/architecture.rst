@@ -443,15 +443,15 @@ io_store_i          in   io_store_t     I/O store at the SB head, held until don
 io_store_done_o     out  logic          one-cycle pulse, the WriteAck of that store arrived
 ==================  ===  =============  ===================================================
 
-``tnl_io`` synthesized alone, with the same settings as the predictor, takes
-2,128 cells (306 µm²) and has 1,215 ps of setup slack at floorplan.
-
 ``io_store_i`` must show the next SB entry, or nothing, from the cycle after
 ``io_store_done_o``. The request carries the byte address of the first byte,
 the size, the byte mask and, for a write, the 64-bit data with its bytes in
 place. The size of a write is taken from its mask, which holds one naturally
 aligned run of 1, 2, 4 or 8 bytes because a misaligned I/O store faults in the
 store-address pipe.
+
+``tnl_io`` synthesized alone, with the same settings as the predictor, takes
+2,128 cells (306 µm²) and has 1,215 ps of setup slack at floorplan.
 
 6 Cache and coherence
 ================================================================================
