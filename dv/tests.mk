@@ -158,6 +158,41 @@ mshr_stream_BUILD  := mshr_stream
 mshr_stream_ARGS   := +seed=1
 
 # -----------------------------------------------------------------------------
+# Unit: store-set predictor
+# -----------------------------------------------------------------------------
+MDP_SRC := $(PKG) rtl/tnl_ram_1rw.sv dv/macros/fakeram7_256x32.sv dv/macros/fakeram7_64x256.sv \
+           rtl/tnl_mdp.sv dv/unit/mdp/tb_mdp.sv
+define mdp_build
+BUILDS += mdp_$(1)_$(2)
+mdp_$(1)_$(2)_TOP    := tb_mdp
+mdp_$(1)_$(2)_SRC    := $(MDP_SRC)
+mdp_$(1)_$(2)_PARAMS := -GLQ_ENTRIES=$(1) -GSQ_ENTRIES=$(2)
+RUNS += mdp_$(1)_$(2)
+mdp_$(1)_$(2)_BUILD  := mdp_$(1)_$(2)
+mdp_$(1)_$(2)_ARGS   := +seed=1
+endef
+$(eval $(call mdp_build,16,12))
+$(eval $(call mdp_build,64,48))
+$(eval $(call mdp_build,128,96))
+
+RUNS += mdp_64_48_seed2
+mdp_64_48_seed2_BUILD := mdp_64_48
+mdp_64_48_seed2_ARGS  := +seed=2
+
+# -----------------------------------------------------------------------------
+# Unit: uncached path
+# -----------------------------------------------------------------------------
+BUILDS += io
+io_TOP    := tb_io
+io_SRC    := $(PKG) rtl/tnl_io.sv dv/unit/io/tb_io.sv
+io_PARAMS :=
+RUNS += io_seed1 io_seed2
+io_seed1_BUILD := io
+io_seed1_ARGS  := +seed=1
+io_seed2_BUILD := io
+io_seed2_ARGS  := +seed=2
+
+# -----------------------------------------------------------------------------
 # Top level
 # -----------------------------------------------------------------------------
 TB_SRC := $(RTL_FILES) $(MACRO_FILES) dv/tb/tnl_tb_if.sv dv/tb/tnl_tb_pkg.sv dv/tb/tnl_tb_sva.sv \
@@ -202,38 +237,3 @@ top_min_random_BUILD   := top_min
 top_min_random_ARGS    := +test=random +seed=1 +ops=2500
 top_max_random_BUILD   := top_max
 top_max_random_ARGS    := +test=random +seed=1 +ops=2500
-
-# -----------------------------------------------------------------------------
-# Unit: store-set predictor
-# -----------------------------------------------------------------------------
-MDP_SRC := $(PKG) rtl/tnl_ram_1rw.sv dv/macros/fakeram7_256x32.sv dv/macros/fakeram7_64x256.sv \
-           rtl/tnl_mdp.sv dv/unit/mdp/tb_mdp.sv
-define mdp_build
-BUILDS += mdp_$(1)_$(2)
-mdp_$(1)_$(2)_TOP    := tb_mdp
-mdp_$(1)_$(2)_SRC    := $(MDP_SRC)
-mdp_$(1)_$(2)_PARAMS := -GLQ_ENTRIES=$(1) -GSQ_ENTRIES=$(2)
-RUNS += mdp_$(1)_$(2)
-mdp_$(1)_$(2)_BUILD  := mdp_$(1)_$(2)
-mdp_$(1)_$(2)_ARGS   := +seed=1
-endef
-$(eval $(call mdp_build,16,12))
-$(eval $(call mdp_build,64,48))
-$(eval $(call mdp_build,128,96))
-
-RUNS += mdp_64_48_seed2
-mdp_64_48_seed2_BUILD := mdp_64_48
-mdp_64_48_seed2_ARGS  := +seed=2
-
-# -----------------------------------------------------------------------------
-# Unit: uncached path
-# -----------------------------------------------------------------------------
-BUILDS += io
-io_TOP    := tb_io
-io_SRC    := $(PKG) rtl/tnl_io.sv dv/unit/io/tb_io.sv
-io_PARAMS :=
-RUNS += io_seed1 io_seed2
-io_seed1_BUILD := io
-io_seed1_ARGS  := +seed=1
-io_seed2_BUILD := io
-io_seed2_ARGS  := +seed=2
