@@ -137,6 +137,8 @@ module tb_io;
   int n_store_then_load;
   int n_vectors;
   int n_withdrawn;
+  int n_store_done;
+  int n_store_lost;
 
   function automatic void fail(string what);
     errors++;
@@ -376,7 +378,10 @@ module tb_io;
     // WriteAck frees the SB head
     if (store_done) begin
       if (sb.size() == 0 || sb[0].kind != 1 || !sb[0].sent) fail("io_store_done without a sent I/O store");
-      else void'(sb.pop_front());
+      else begin
+        void'(sb.pop_front());
+        n_store_done++;
+      end
     end
 
     // Flush or kill
@@ -573,6 +578,8 @@ module tb_io;
   // an access in flight is never answered.
   task automatic reset_in_traffic();
     @(negedge clk);
+    // A sent store that has not freed its SB entry is lost, answered or not
+    if (sb.size() > 0 && sb[0].kind == 1 && sb[0].sent) n_store_lost++;
     rst_n = 1'b0;
     repeat (3) begin
       @(posedge clk);
@@ -828,6 +835,13 @@ module tb_io;
         if (last_req_cycle != cycle - 1) fail("no request in the second cycle after reset");
         scripted = 0;
       end
+    end
+
+    // Let every committed store leave, then each one sent must have been answered
+    run_script(3000);
+    if (n_store_done + n_store_lost != n_stores) begin
+      fail($sformatf("%0d I/O stores sent, %0d answered, %0d lost in a reset", n_stores, n_store_done,
+                     n_store_lost));
     end
 
     $display("tb_io: %0d loads and %0d stores sent, %0d read and %0d write errors, %0d stale head ops,",
