@@ -770,9 +770,9 @@ as for a cacheable load. A ReadData with its error bit set completes the load
 with a load access fault (cause 5, tval the virtual address of the load) and
 no writeback.
 
-``nonint_o`` is high from no later than the cycle in which the ReadNoSnoop is
-first offered on REQ until the cycle after ``commit_ptr_i`` has passed the
-load. While it is high the core must neither flush the load nor assert
+``nonint_o`` rises no later than the cycle in which the ReadNoSnoop is first
+offered on REQ, and falls in the cycle after the first cycle in which
+``commit_ptr_i`` has passed the load. While it is high the core must neither flush the load nor assert
 ``kill_i``, except to take the access fault of this load itself. The read is
 not cancelled if the core does so anyway. Its ReadData is dropped, and a load
 fetched again at that address is sent as a second ReadNoSnoop after that
