@@ -259,9 +259,10 @@ tb_top fr1             +test=fr1                   FR-1: RSP held off with the W
                                                    granting in 2 to 4 cycles, then every line read back.
 tb_top fr2             +test=fr2                   FR-2: WbAck delayed 300 cycles past the next fill, then misses on
                                                    the victims' lines. No request for a victim line before its WbAck.
-tb_top ack_victim      +test=ack_victim            Twice as many misses to one set as it has ways, with GrantAck
-                                                   taken 3 cycles late by the home. A WriteBack or Evict must follow
-                                                   the GrantAck of its line within 8 cycles at least once.
+tb_top ack_victim      +test=ack_victim            Twice as many misses to one set as it has ways, with each GrantAck
+                                                   taken 32 cycles late by the home. A WriteBack or Evict of a line
+                                                   must arrive while its GrantAck is in transit, and the home holds
+                                                   it (and RSP behind it) until the GrantAck is taken.
 tb_top io_basic        +test=io_basic              Uncached loads and stores of 1 to 8 bytes, each load twice, mixed
                                                    with cached loads, and misaligned, 8-byte-crossing and atomic
                                                    uncached accesses, which fault and are never sent. Device

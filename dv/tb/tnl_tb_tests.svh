@@ -564,11 +564,12 @@ class tnl_tb_tests extends tnl_tb_env;
   // GrantAck and a WriteBack or Evict of the same line back to back
   // ===========================================================================
   // More misses to one set than it has ways: a line installed while every
-  // other way is reserved is the next victim
+  // other way is reserved is soon a victim. The home takes each GrantAck 32
+  // cycles late, so a victim message of the same line meets it in transit.
   task test_ack_victim();
     logic [XLEN-1:0] base = 64'h8078_0000;
     setup_atomics(20);
-    cfg.ack_out_delay = 3;
+    cfg.ack_out_delay = 32;
     for (int round = 0; round < 4 && !failed; round++) begin
       int unsigned set = 12 + round;
       for (int slot = 0; slot < 2 * int'(DEF_DCACHE_WAYS); slot++) begin
@@ -578,8 +579,9 @@ class tnl_tb_tests extends tnl_tb_env;
     end
     tb_info($sformatf("ack-victim: fewest cycles from a GrantAck to a WriteBack or Evict of its line %0d, %0d RSP messages held behind a GrantAck",
                       home.ack_to_victim_min, home.held_rsp_messages));
-    if (home.ack_to_victim_min < 0 || home.ack_to_victim_min > 8) begin
-      tb_fail($sformatf("ack-victim: no victim message followed the GrantAck of its line within 8 cycles (fewest %0d)", home.ack_to_victim_min));
+    if (home.ack_to_victim_min < 0 || home.ack_to_victim_min >= 32 || home.held_rsp_messages == 0) begin
+      tb_fail($sformatf("ack-victim: no WriteBack or Evict met the GrantAck of its line in transit (fewest cycles between them %0d, %0d RSP messages held)",
+                        home.ack_to_victim_min, home.held_rsp_messages));
     end
   endtask
 
