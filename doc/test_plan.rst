@@ -258,7 +258,8 @@ tb_top atomic_kill     +test=atomic_kill           An interrupt kill 0 to 39 cyc
 tb_top fr1             +test=fr1                   FR-1: RSP held off with the WBB full of dirty victims, a home
                                                    granting in 2 to 4 cycles, then every line read back.
 tb_top fr2             +test=fr2                   FR-2: WbAck delayed 300 cycles past the next fill, then misses on
-                                                   the victims' lines. No request for a victim line before its WbAck.
+                                                   the victims' lines. No request for a victim line before its WbAck,
+                                                   and at least one within 8 cycles after it.
 tb_top ack_victim      +test=ack_victim            Twice as many misses to one set as it has ways, with each GrantAck
                                                    taken 32 cycles late by the home. A WriteBack or Evict of a line
                                                    must arrive while its GrantAck is in transit, and the home holds

@@ -62,6 +62,7 @@ class tnl_l2_line;
   longint      request_cycle = -1;
   longint      grant_last_cycle = -1;
   longint      grant_ack_cycle = -1;
+  longint      wback_ack_cycle = -1;
   int unsigned request_count;
   l2_req_op_e  request_ops[$];
   tb_grant_e   grant_ops[$];
@@ -191,6 +192,7 @@ class tnl_l2_home;
   int unsigned      snooped_victims;
   int unsigned      held_rsp_messages;
   longint           ack_to_victim_min = -1;   // fewest cycles from a GrantAck to a victim message of its line
+  int unsigned      requests_after_wback;     // requests within 8 cycles of the WbAck of their line
 
   // MSHR reuse on cacheable requests: REQ to first beat, last beat to GrantAck,
   // GrantAck to the next REQ with the same id
@@ -665,7 +667,10 @@ class tnl_l2_home;
       tb_trace($sformatf("ACK in %s id %0d error %0d%s", ack_name(message.ack.op), message.ack.id, message.ack.error, where(bus.index)));
       case (message.ack.op)
         ACK_GRANT:     grant_delivered(bus, message.txn, GRANT_DATALESS, message.ack.error);
-        ACK_WB_ACK:    bus.victim_by_id.delete(message.ack.id);
+        ACK_WB_ACK: begin
+          if (bus.victim_by_id.exists(message.ack.id)) line_state(bus.victim_by_id[message.ack.id][LINE_ADDR_BITS-1:0]).wback_ack_cycle = cycle;
+          bus.victim_by_id.delete(message.ack.id);
+        end
         default:       io_answered(bus, message.io_index);
       endcase
     end
@@ -790,6 +795,7 @@ class tnl_l2_home;
       reuse_gap_count++;
     end
     state = line_state(line);
+    if (state.wback_ack_cycle >= 0 && cycle - state.wback_ack_cycle <= 8) requests_after_wback++;
     state.waiting.push_back(txn);
     state.request_cycle = cycle;
     state.request_count++;

@@ -557,7 +557,9 @@ class tnl_tb_tests extends tnl_tb_env;
       wait_settled(6000, "fr2 re-dirty");
     end
     home.wback_delay = 0;
+    tb_info($sformatf("fr2: %0d requests came within 8 cycles of the WbAck of their line", home.requests_after_wback));
     if (home.writebacks == 0) tb_fail("fr2: no dirty victim was written back");
+    if (home.requests_after_wback == 0) tb_fail("fr2: no miss on a victim's line waited for its WbAck, so the case was not reached");
   endtask
 
   // ===========================================================================
