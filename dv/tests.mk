@@ -202,3 +202,47 @@ top_min_random_BUILD   := top_min
 top_min_random_ARGS    := +test=random +seed=1 +ops=2500
 top_max_random_BUILD   := top_max
 top_max_random_ARGS    := +test=random +seed=1 +ops=2500
+
+# -----------------------------------------------------------------------------
+# Four harts
+# -----------------------------------------------------------------------------
+MP_SRC := dv/mp/tb_mp.vlt $(RTL_FILES) $(MACRO_FILES) dv/tb/tnl_tb_if.sv dv/tb/tnl_tb_pkg.sv dv/tb/tnl_tb_sva.sv \
+          dv/mp/tnl_mp_pkg.sv dv/mp/tb_mp.sv
+
+BUILDS += mp
+mp_TOP    := tb_mp
+mp_SRC    := $(MP_SRC)
+mp_PARAMS :=
+mp_OPT    := -O0
+
+BUILDS += mp_min
+mp_min_TOP    := tb_mp
+mp_min_SRC    := $(MP_SRC)
+mp_min_PARAMS := $(top_min_PARAMS)
+mp_min_OPT    := -O0
+
+BUILDS += mp_max
+mp_max_TOP    := tb_mp
+mp_max_SRC    := $(MP_SRC)
+mp_max_PARAMS := $(top_max_PARAMS)
+mp_max_OPT    := -O0
+
+RUNS += mp_random mp_random_plain mp_min_random mp_max_random
+mp_random_BUILD       := mp
+mp_random_ARGS        := +test=random +seed=1 +ops=1500
+mp_random_plain_BUILD := mp
+mp_random_plain_ARGS  := +test=random_plain +seed=1 +ops=1500
+mp_min_random_BUILD   := mp_min
+mp_min_random_ARGS    := +test=random +seed=1 +ops=1000
+mp_max_random_BUILD   := mp_max
+mp_max_random_ARGS    := +test=random +seed=1 +ops=1000
+
+define mp_litmus_run
+RUNS += mp_litmus_$(subst +,p,$(1))
+mp_litmus_$(subst +,p,$(1))_BUILD := mp
+mp_litmus_$(subst +,p,$(1))_ARGS  := +test=litmus_$(1) +seed=1 +iterations=$(MP_LITMUS_ITERATIONS)
+endef
+MP_LITMUS_ITERATIONS := 200
+$(foreach test,mp mp_fence mp_rlaq sb sb_fence sb_amo lb lb_fence lb_rl iriw iriw_fence iriw_aq \
+  2+2w 2+2w_fence 2+2w_rl corr corr_amo, \
+  $(eval $(call mp_litmus_run,$(test))))

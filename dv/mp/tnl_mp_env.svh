@@ -1,0 +1,511 @@
+// =============================================================================
+// tnl_mp_env.svh : four-hart environment, random runs and litmus runs
+// =============================================================================
+
+class tnl_mp_env;
+
+  virtual tnl_tb_if vif[MP_HARTS];
+  tnl_tb_cfg        cfg;
+  tnl_xlate_model   xlate;
+  tnl_ref_model     ref_model;
+  tnl_l2_home       home;
+  tnl_rvwmo_checker rvwmo;
+  tnl_mp_hart       hart[MP_HARTS];
+
+  int unsigned      reset_cycles_left = 6;
+  bit               in_reset = 1'b1;
+  longint           start_cycle[MP_HARTS];
+
+  // Line images leaving each hart
+  bit               rsp_middle[MP_HARTS];
+  l2_rsp_t          rsp_first[MP_HARTS];
+  int unsigned      images_seen;
+  int unsigned      atomic_writes_inferred;
+
+  // Address pools
+  logic [PA_BITS-1:0] hot_lines[$];
+  logic [PA_BITS-1:0] conflict_lines[$];
+  logic [PA_BITS-1:0] private_lines[MP_HARTS][$];
+  bit                 used_lines[longint unsigned];
+
+  localparam logic [PA_BITS-1:0] PA_RANDOM  = 44'h0_8000_0000;
+  localparam logic [PA_BITS-1:0] PA_LITMUS  = 44'h0_8400_0000;
+  localparam logic [PA_BITS-1:0] PA_PRIVATE = 44'h0_8800_0000;
+
+  function new(virtual tnl_tb_if vif[MP_HARTS], tnl_tb_cfg cfg);
+    this.vif  = vif;
+    this.cfg  = cfg;
+    xlate     = new(cfg.pmp_entries, cfg.pma_regions);
+    ref_model = new();
+    rvwmo   = new(MP_HARTS);
+    home      = new(cfg, ref_model, MP_HARTS);
+    for (int h = 0; h < MP_HARTS; h++) begin
+      home.connect(h, vif[h]);
+      hart[h] = new(vif[h], h, cfg, rvwmo);
+    end
+    xlate.default_map();
+    xlate.set_bare_machine();
+  endfunction
+
+  // ===========================================================================
+  // Cycle loop
+  // ===========================================================================
+  task main_loop();
+    forever begin
+      @(posedge vif[0].clk_i);
+      cycle++;
+      #1;
+      reset_control();
+      for (int h = 0; h < MP_HARTS; h++) begin
+        if (hart[h].hold_dispatch && start_cycle[h] >= 0 && cycle >= start_cycle[h]) begin
+          hart[h].hold_dispatch = 1'b0;
+          start_cycle[h]        = -1;
+        end
+        hart[h].drive();
+      end
+      home.drive();
+      #7;
+      observe_lines();
+      home.sample();
+      for (int h = 0; h < MP_HARTS; h++) begin
+        hart[h].sample();
+        register_writes(hart[h]);
+        if (!in_reset && vif[h].walk_req_valid) tb_fail($sformatf("hart %0d asked for a walk in Bare mode", h));
+      end
+      watchdog();
+      if (failed) finish();
+    end
+  endtask
+
+  function void reset_control();
+    if (reset_cycles_left != 0) begin
+      for (int h = 0; h < MP_HARTS; h++) begin
+        vif[h].rst_ni       = 1'b0;
+        hart[h].in_reset    = 1'b1;
+        home.set_reset(h, 1'b1);
+      end
+      reset_cycles_left--;
+    end else if (in_reset) begin
+      in_reset = 1'b0;
+      for (int h = 0; h < MP_HARTS; h++) begin
+        vif[h].rst_ni    = 1'b1;
+        hart[h].in_reset = 1'b0;
+        home.set_reset(h, 1'b0);
+        hart[h].reset();
+        vif[h].satp = xlate.satp;
+        vif[h].priv = xlate.priv;
+        vif[h].mxr  = 1'b0;
+        vif[h].sum  = 1'b0;
+        for (int i = 0; i < 64; i++) begin
+          vif[h].pmp_cfg[i]  = xlate.pmp_cfg[i];
+          vif[h].pmp_addr[i] = xlate.pmp_addr[i];
+        end
+        for (int i = 0; i < 16; i++) vif[h].pma[i] = xlate.pma[i];
+      end
+    end
+  endfunction
+
+  function void watchdog();
+    if (cycle > cfg.max_cycles) tb_fail($sformatf("watchdog: %0d cycles", cycle));
+    for (int h = 0; h < MP_HARTS; h++) begin
+      if (!in_reset && hart[h].rob.size() != 0 && cycle - hart[h].last_progress > cfg.hang_cycles) begin
+        tb_fail($sformatf("hang: hart %0d committed nothing for %0d cycles, head %s (issued %0d, completed %0d)",
+                          h, cfg.hang_cycles, hart[h].rob[0].describe(), hart[h].rob[0].load_issued, hart[h].rob[0].completed));
+        break;
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Line images and the shared reference model of the home
+  // ===========================================================================
+  // Data leaving a hart goes to the rvwmo. The home's own check wants every
+  // write in its pending list first, but an AMO or SC writes memory some
+  // cycles before it completes, so its bytes are taken from the image.
+  function void observe_lines();
+    for (int h = 0; h < MP_HARTS; h++) begin
+      l2_rsp_t flit = vif[h].l2_rsp;
+      if (in_reset || !vif[h].l2_rsp_valid || !vif[h].l2_rsp_ready) continue;
+      if (!rsp_middle[h]) begin
+        if (flit.op == RSP_WRITEBACK || (flit.op == RSP_SNOOP && flit.has_data)) begin
+          rsp_middle[h] = 1'b1;
+          rsp_first[h]  = flit;
+        end
+        continue;
+      end
+      rsp_middle[h] = 1'b0;
+      line_image(h, rsp_first[h].line, {flit.data, rsp_first[h].data}, rsp_first[h].op == RSP_WRITEBACK ? "WriteBack" : "snoop data");
+    end
+  endfunction
+
+  function void line_image(int unsigned h, logic [LINE_ADDR_BITS-1:0] line, logic [511:0] data, string source);
+    string error;
+    images_seen++;
+    rvwmo.line_out(h, line, data, source);
+    error = ref_model.resolve_line(line, data, source, h);
+    if (error == "") return;
+    foreach (hart[h].rob[i]) begin
+      tnl_mp_op op = hart[h].rob[i];
+      tnl_op    write;
+      if (!(op.kind inside {UOP_AMO, UOP_SC}) || op.write_registered || line_of(op.addr[PA_BITS-1:0]) != line) continue;
+      write = new();
+      write.hart   = h;
+      write.serial = op.serial;
+      write.bytes  = op.bytes();
+      for (int b = 0; b < int'(op.bytes()); b++) begin
+        write.byte_paddr[b]       = op.addr[PA_BITS-1:0] + PA_BITS'(b);
+        write.store_data[8*b+:8]  = data[8*(op.addr[5:0]+b)+:8];
+        op.inferred_data[8*b+:8]  = data[8*(op.addr[5:0]+b)+:8];
+      end
+      ref_model.commit_store(write);
+      op.write_registered = 1'b1;
+      op.write_inferred   = 1'b1;
+      atomic_writes_inferred++;
+      void'(ref_model.resolve_line(line, data, source, h));
+      return;
+    end
+  endfunction
+
+  function void register_writes(tnl_mp_hart source);
+    while (source.new_writes.size() != 0) begin
+      tnl_mp_op    op = source.new_writes.pop_front();
+      logic [63:0] value = op.data;
+      tnl_op       write;
+      if (op.kind == UOP_AMO) value = amo_apply(op.amo_op, op.bytes(), op.wb_data, op.data);
+      if (op.write_inferred) begin
+        for (int b = 0; b < int'(op.bytes()); b++) begin
+          if (op.inferred_data[8*b+:8] != value[8*b+:8]) begin
+            tb_fail($sformatf("hart %0d: %s left byte %0d as %h in memory, expected %h from old value %h and operand %h",
+                              source.hart, op.describe(), b, op.inferred_data[8*b+:8], value[8*b+:8], op.wb_data, op.data));
+            break;
+          end
+        end
+        continue;
+      end
+      write = new();
+      write.hart   = source.hart;
+      write.serial = op.serial;
+      write.bytes  = op.bytes();
+      for (int b = 0; b < int'(op.bytes()); b++) write.byte_paddr[b] = op.addr[PA_BITS-1:0] + PA_BITS'(b);
+      write.store_data = value;
+      ref_model.commit_store(write);
+      op.write_registered = 1'b1;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Waiting and the end of a run
+  // ===========================================================================
+  task tick(int unsigned cycles = 1);
+    repeat (cycles) @(posedge vif[0].clk_i);
+  endtask
+
+  function bit all_idle();
+    for (int h = 0; h < MP_HARTS; h++) if (!hart[h].idle()) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task wait_idle(string what);
+    longint started = cycle;
+    while (!all_idle() && !failed) begin
+      tick();
+      if (cycle - started > 4 * cfg.hang_cycles) begin
+        tb_fail($sformatf("%s: harts not idle after %0d cycles", what, cycle - started));
+        return;
+      end
+    end
+  endtask
+
+  task drain_all();
+    int rounds = 0;
+    wait_idle("end of run");
+    tick(200);
+    forever begin
+      void'(home.sweep());
+      for (int waited = 0; !home.quiet() && waited < 4000; waited++) tick();
+      tick(20);
+      if (!home.core_holds_any() && home.quiet() && !ref_model.any_pending()) break;
+      if (++rounds == 20) break;
+    end
+    if (!home.quiet()) tb_fail("L2 traffic still outstanding after the final sweep");
+  endtask
+
+  function void final_checks();
+    logic [7:0] final_byte[longint unsigned];
+    string      error;
+    void'(rvwmo.check());
+    foreach (rvwmo.co_list[key]) final_byte[key] = home.memory.read_byte(key[PA_BITS-1:0]);
+    rvwmo.check_final(final_byte);
+    if (rvwmo.violations != 0) tb_fail($sformatf("RVWMO rvwmo: %s", rvwmo.first_violation));
+    error = ref_model.compare_memory(home.memory);
+    if (error != "") tb_fail(error);
+    error = home.final_check();
+    if (error != "") tb_fail(error);
+  endfunction
+
+  function void finish();
+    for (int h = 0; h < MP_HARTS; h++) begin
+      $display("summary: hart %0d dispatched %0d, committed %0d, %0d flushes, %0d kills, %0d ordering and %0d load-load flush requests, SC %0d passed %0d failed",
+               h, hart[h].dispatched, hart[h].committed_ops, hart[h].flushes, hart[h].kills, hart[h].order_requests,
+               hart[h].load_load_requests, hart[h].sc_passed, hart[h].sc_failed);
+    end
+    $display("summary: cycles %0d, L2 %0d requests, %0d fills, %0d snoops, %0d writebacks, %0d evicts, %0d line images, %0d atomic writes seen before completion",
+             cycle, home.requests, home.fills, home.snoops, home.writebacks, home.evicts, images_seen, atomic_writes_inferred);
+    foreach (late_count[kind]) $display("summary: %0d cases of '%s'", late_count[kind], kind);
+    if (failed) $display("TEST FAILED %s: %s", test_name, fail_reason);
+    else if (late_failed) $display("TEST FAILED %s: %s", test_name, late_reason);
+    else $display("TEST PASSED %s", test_name);
+    $finish;
+  endfunction
+
+  // ===========================================================================
+  // Stimulus settings
+  // ===========================================================================
+  function void set_traffic();
+    cfg.dispatch_rate    = 700;
+    cfg.issue_rate       = 600;
+    cfg.commit_rate      = 700;
+    cfg.flush_rate       = 6;
+    cfg.kill_rate        = 1;
+    cfg.l2_latency_min   = 3;
+    cfg.l2_latency_max   = 60;
+    cfg.req_stall        = 200;
+    cfg.rsp_stall        = 200;
+    cfg.gnt_gap          = 50;
+    cfg.gnt_interleave   = 200;
+    cfg.grant_error      = 0;
+    cfg.virtual_rate     = 0;
+    cfg.spurious_snoop   = 0;
+  endfunction
+
+  function logic [PA_BITS-1:0] new_line(logic [PA_BITS-1:0] base);
+    logic [PA_BITS-1:0] line;
+    do line = base + 44'(rand_below(4096)) * 44'h1000 + 44'(rand_below(64)) * 64;
+    while (used_lines.exists(longint'(line)));
+    used_lines[longint'(line)] = 1'b1;
+    return line;
+  endfunction
+
+  // ===========================================================================
+  // Random traffic on a few shared lines
+  // ===========================================================================
+  // Hot lines in random sets, more lines in one set than the largest build has
+  // ways so that they are evicted, and a few private lines per hart.
+  function void build_pools();
+    logic [PA_BITS-1:0] conflict_set = new_line(PA_RANDOM);
+    for (int i = 0; i < 6; i++) hot_lines.push_back(new_line(PA_RANDOM));
+    conflict_lines.push_back(conflict_set);
+    for (int i = 1; i < 20; i++) begin
+      logic [PA_BITS-1:0] line = conflict_set + 44'(i) * 44'h4_1000;
+      line[11:6] = conflict_set[11:6];
+      conflict_lines.push_back(line);
+    end
+    for (int h = 0; h < MP_HARTS; h++) for (int i = 0; i < 4; i++) private_lines[h].push_back(new_line(PA_PRIVATE));
+  endfunction
+
+  function logic [PA_BITS-1:0] random_address(int unsigned h, mem_size_e size);
+    logic [PA_BITS-1:0] line;
+    int unsigned        pick = rand_below(100);
+    if (pick < 60) line = hot_lines[rand_below(hot_lines.size())];
+    else if (pick < 90) line = conflict_lines[rand_below(conflict_lines.size())];
+    else line = private_lines[h][rand_below(private_lines[h].size())];
+    return line + 44'(rand_below(64) & ~((1 << size) - 1));
+  endfunction
+
+  // A byte takes at most 250 stores, so that its values stay unique
+  function bit room_for(logic [PA_BITS-1:0] addr, mem_size_e size);
+    for (int b = 0; b < (1 << size); b++) if (rvwmo.fresh_writes(addr + PA_BITS'(b)) >= 250) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function void random_ops(tnl_mp_hart target, bit atomics);
+    int unsigned        pick = rand_below(100);
+    mem_size_e          size = mem_size_e'(rand_below(4));
+    logic [PA_BITS-1:0] addr;
+    tnl_mp_op           op;
+    if (!atomics) pick = pick % 84;
+    if (pick >= 84) size = chance(500) ? SIZE_4 : SIZE_8;
+    addr = random_address(target.hart, size);
+    if (pick < 46 || (pick < 84 && !room_for(addr, size))) begin
+      target.push(target.new_op(UOP_LOAD, 64'(addr), size));
+    end else if (pick < 84) begin
+      op = target.new_op(UOP_STORE, 64'(addr), size);
+      target.fresh_data(op);
+      target.push(op);
+    end else if (pick < 91) begin
+      if (!room_for(addr, size)) return;
+      op = target.new_op(UOP_AMO, 64'(addr), size);
+      op.amo_op = amo_op_e'(rand_below(9));
+      op.aq     = chance(300);
+      op.rl     = chance(300);
+      if (op.amo_op == AMO_SWAP) target.fresh_data(op);
+      else op.data = rand64();
+      target.push(op);
+    end else if (pick < 95) begin
+      if (!room_for(addr, size)) return;
+      op = target.new_op(UOP_LR, 64'(addr), size);
+      op.aq = chance(300);
+      target.push(op);
+      if (chance(500)) target.push(target.new_op(UOP_LOAD, 64'(random_address(target.hart, SIZE_8)), SIZE_8));
+      op = target.new_op(UOP_SC, 64'(addr), size);
+      op.rl = chance(300);
+      target.fresh_data(op);
+      target.push(op);
+    end else begin
+      logic [3:0] pred = 4'(rand_range(1, 3));
+      logic [3:0] succ = 4'(rand_range(1, 3));
+      target.push(target.new_fence(pred, succ, chance(100)));
+    end
+  endfunction
+
+  task test_random(bit atomics);
+    int unsigned generated[MP_HARTS];
+    set_traffic();
+    build_pools();
+    $display("mp: random run, %0d ops per hart, atomics %0d", cfg.ops, atomics);
+    tick(10);
+    forever begin
+      bit more = 1'b0;
+      for (int h = 0; h < MP_HARTS; h++) begin
+        while (hart[h].fetch_queue.size() < 32 && generated[h] < cfg.ops) begin
+          random_ops(hart[h], atomics);
+          generated[h]++;
+        end
+        if (generated[h] < cfg.ops) more = 1'b1;
+      end
+      if (!more || failed) break;
+      tick();
+    end
+  endtask
+
+  // ===========================================================================
+  // Litmus runs
+  // ===========================================================================
+  function string classify(logic [31:0] value, logic [PA_BITS-1:0] addr, logic [31:0] stored[int unsigned]);
+    logic [31:0] initial_value;
+    foreach (stored[v]) if (stored[v] == value) return $sformatf("%0d", v);
+    for (int b = 0; b < 4; b++) initial_value[8*b+:8] = init_byte(addr + PA_BITS'(b));
+    return (value == initial_value) ? "0" : $sformatf("?%h", value);
+  endfunction
+
+  function logic [31:0] final_word(logic [PA_BITS-1:0] addr);
+    logic [31:0] value;
+    for (int b = 0; b < 4; b++) begin
+      longint unsigned key = longint'(addr + PA_BITS'(b));
+      value[8*b+:8] = rvwmo.value_at(key, rvwmo.co_size(key));
+    end
+    return value;
+  endfunction
+
+  task test_litmus(string name, int unsigned iterations);
+    tnl_litmus_test test = litmus_by_name(name);
+    tnl_litmus_run  runs[$];
+    if (test == null) begin
+      tb_fail($sformatf("unknown litmus test '%s'", name));
+      return;
+    end
+    set_traffic();
+    cfg.flush_rate = 3;
+    $display("mp: litmus %s, %0d iterations", name, iterations);
+    tick(10);
+    for (int iteration = 0; iteration < int'(iterations) && !failed; iteration++) begin
+      tnl_litmus_run run = new();
+      int unsigned   latency = rand_range(3, 60);
+      cfg.l2_latency_min = latency;
+      cfg.l2_latency_max = latency + rand_below(20);
+      cfg.req_stall      = chance(500) ? 0 : 200;
+
+      // Locations: own lines in random sets, or two words of one line
+      run.location.push_back(new_line(PA_LITMUS) + 44'(8 * rand_below(8)));
+      if (test.locations > 1) begin
+        if (chance(200)) run.location.push_back({run.location[0][PA_BITS-1:6], 6'(8 * ((run.location[0][5:3] + rand_range(1, 7)) % 8))});
+        else run.location.push_back(new_line(PA_LITMUS) + 44'(8 * rand_below(8)));
+      end
+
+      // Random placement: some harts read a location or write the upper half of its word first
+      for (int h = 0; h < MP_HARTS; h++) begin
+        foreach (run.location[l]) begin
+          if (chance(400)) hart[h].push(hart[h].new_op(UOP_LOAD, 64'(run.location[l]), SIZE_4));
+          if (chance(150)) begin
+            tnl_mp_op op = hart[h].new_op(UOP_STORE, 64'(run.location[l] + 4), SIZE_4);
+            hart[h].fresh_data(op);
+            hart[h].push(op);
+          end
+        end
+      end
+      wait_idle("litmus warm-up");
+
+      // The test itself, each hart starting after its own delay
+      for (int h = 0; h < MP_HARTS; h++) begin
+        hart[h].hold_dispatch = 1'b1;
+        start_cycle[h]        = cycle + 1 + rand_below(40);
+        hart[h].results.delete();
+      end
+      foreach (test.steps[i]) begin
+        tnl_litmus_op step = test.steps[i];
+        tnl_mp_op     op;
+        if (step.kind == UOP_FENCE) op = hart[step.hart].new_fence(step.pred, step.succ);
+        else op = hart[step.hart].new_op(step.kind, 64'(run.location[step.location]), SIZE_4, $sformatf("it%0d", iteration));
+        op.amo_op      = step.amo_op;
+        op.aq          = step.aq;
+        op.rl          = step.rl;
+        op.result_slot = step.register_index;
+        if (step.kind inside {UOP_STORE, UOP_AMO}) begin
+          hart[step.hart].fresh_data(op);
+          run.stored[step.location][step.value] = op.data[31:0];
+        end
+        hart[step.hart].push(op);
+      end
+      wait_idle("litmus iteration");
+      if (failed) break;
+
+      for (int r = 0; r < int'(test.registers); r++) begin
+        foreach (test.steps[i]) begin
+          tnl_litmus_op step = test.steps[i];
+          if (step.register_index != r) continue;
+          run.outcome = {run.outcome, (r == 0) ? "" : " ",
+                         $sformatf("r%0d=%s", r, classify(hart[step.hart].results[r][31:0], run.location[step.location], run.stored[step.location]))};
+        end
+      end
+      runs.push_back(run);
+    end
+    if (failed) return;
+
+    // Final values come from the coherence order once everything has drained
+    drain_all();
+    if (failed) return;
+    final_checks();
+    foreach (runs[i]) begin
+      string outcome = runs[i].outcome;
+      if (test.final_values) begin
+        foreach (runs[i].location[l]) begin
+          outcome = {outcome, (outcome == "") ? "" : " ", (l == 0) ? "x=" : "y=",
+                     classify(final_word(runs[i].location[l]), runs[i].location[l], runs[i].stored[l])};
+        end
+      end
+      test.record(outcome);
+    end
+    if (test.report() != 0) tb_fail($sformatf("litmus %s: a forbidden outcome was observed", name));
+  endtask
+
+  // ===========================================================================
+  // Test selection
+  // ===========================================================================
+  task run(string name, int unsigned iterations);
+    test_name = name;
+    fork
+      main_loop();
+    join_none
+    tick(reset_cycles_left + 2);
+    if (name == "random") test_random(1'b1);
+    else if (name == "random_plain") test_random(1'b0);
+    else if (name.len() > 7 && name.substr(0, 6) == "litmus_") begin
+      test_litmus(name.substr(7, name.len() - 1), iterations);
+      finish();
+    end else tb_fail($sformatf("unknown test '%s'", name));
+    if (!failed) drain_all();
+    if (!failed) final_checks();
+    finish();
+  endtask
+
+endclass
