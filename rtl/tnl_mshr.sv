@@ -39,18 +39,27 @@ module tnl_mshr
     output dc_fill_t fill_o,
 
     // L2 channels
-    output logic    l2_req_valid_o,
-    input  logic    l2_req_ready_i,
-    output l2_req_t l2_req_o,
-    output logic    l2_rsp_valid_o,
-    input  logic    l2_rsp_ready_i,
-    output l2_rsp_t l2_rsp_o,
-    input  logic    l2_snp_valid_i,
-    output logic    l2_snp_ready_o,
-    input  l2_snp_t l2_snp_i,
-    input  logic    l2_gnt_valid_i,
-    output logic    l2_gnt_ready_o,
-    input  l2_gnt_t l2_gnt_i,
+    output logic        l2_req_valid_o,
+    input  logic        l2_req_ready_i,
+    output l2_req_t     l2_req_o,
+    output logic        l2_rsp_valid_o,
+    input  logic        l2_rsp_ready_i,
+    output l2_rsp_t     l2_rsp_o,
+    output logic        l2_ack_out_valid_o,
+    output l2_ack_out_t l2_ack_out_o,
+    input  logic        l2_snp_valid_i,
+    output logic        l2_snp_ready_o,
+    input  l2_snp_t     l2_snp_i,
+    input  logic        l2_gnt_valid_i,
+    output logic        l2_gnt_ready_o,
+    input  l2_gnt_t     l2_gnt_i,
+    input  logic        l2_ack_in_valid_i,
+    input  l2_ack_in_t  l2_ack_in_i,
+
+    // Uncached accesses
+    input  io_req_t io_req_i,
+    output logic    io_req_ready_o,
+    output io_rsp_t io_rsp_o,
 
     // Imprecise errors
     output bus_error_t bus_error_o
@@ -70,6 +79,7 @@ module tnl_mshr
   localparam int unsigned LINE_BITS = LINE_BYTES * 8;
   localparam int unsigned HIGH_BITS = SET_BITS - SET_W;
   localparam int unsigned EARLY_SLOTS = (MSHR_ENTRIES < MAX_SLOTS) ? MSHR_ENTRIES : MAX_SLOTS;
+  localparam logic [TXN_ID_BITS-1:0] IO_ID = '1;
 
   // Only the set index of the line is read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -157,19 +167,75 @@ module tnl_mshr
   end
 
   // ===========================================================================
-  // L2 grant decode
+  // L2 grant and acknowledgment decode
   // ===========================================================================
   logic            gnt_ready_q;
   logic            gnt_fire;
   logic            gnt_data;
+  logic            gnt_read_data;
   logic [ID_W-1:0] gnt_id;
+  logic            grant_now;
   logic            wback_now;
+  logic            write_ack_now;
+  logic [ID_W-1:0] ack_in_id;
 
   assign l2_gnt_ready_o = gnt_ready_q;
   assign gnt_fire       = l2_gnt_valid_i && gnt_ready_q;
   assign gnt_data       = gnt_fire && (l2_gnt_i.op == GNT_DATA);
+  assign gnt_read_data  = gnt_fire && (l2_gnt_i.op == GNT_READ_DATA);
   assign gnt_id         = l2_gnt_i.id[ID_W-1:0];
-  assign wback_now      = gnt_fire && (l2_gnt_i.op == GNT_WB_ACK);
+  assign ack_in_id      = l2_ack_in_i.id[ID_W-1:0];
+  assign grant_now      = l2_ack_in_valid_i && (l2_ack_in_i.op == ACK_GRANT);
+  assign wback_now      = l2_ack_in_valid_i && (l2_ack_in_i.op == ACK_WB_ACK);
+  assign write_ack_now  = l2_ack_in_valid_i && (l2_ack_in_i.op == ACK_WRITE_ACK);
+
+  // ===========================================================================
+  // Uncached accesses
+  // ===========================================================================
+  // One access at a time, under an ID above every MSHR ID. It waits in io_q
+  // for the REQ channel, where it goes ahead of the MSHRs.
+  io_req_t io_q;
+  logic    io_busy_q;
+  logic    io_take;
+  io_rsp_t io_rsp_q;
+  logic    io_error_now;
+  logic    io_error_held_q;
+
+  assign io_req_ready_o = gnt_ready_q && !io_q.valid && !io_busy_q && !io_error_held_q;
+  assign io_error_now   = write_ack_now && l2_ack_in_i.error;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      io_q      <= '0;
+      io_busy_q <= 1'b0;
+      io_rsp_q  <= '0;
+    end else begin
+      if (io_req_i.valid && io_req_ready_o) begin
+        io_q <= io_req_i;
+      end else if (io_take) begin
+        io_q.valid <= 1'b0;
+      end
+      if (io_take) begin
+        io_busy_q <= 1'b1;
+      end else if (gnt_read_data || write_ack_now) begin
+        io_busy_q <= 1'b0;
+      end
+
+      io_rsp_q <= '0;
+      if (gnt_read_data) begin
+        io_rsp_q.valid <= 1'b1;
+        io_rsp_q.op    <= IO_READ;
+        io_rsp_q.error <= l2_gnt_i.error;
+        io_rsp_q.data  <= l2_gnt_i.data[XLEN-1:0];
+      end else if (write_ack_now) begin
+        io_rsp_q.valid <= 1'b1;
+        io_rsp_q.op    <= IO_WRITE;
+        io_rsp_q.error <= l2_ack_in_i.error;
+      end
+    end
+  end
+
+  assign io_rsp_o = io_rsp_q;
 
   // ===========================================================================
   // Request intake
@@ -195,7 +261,7 @@ module tnl_mshr
       .victim_now_id_i  (rsp_id),
       .victim_now_line_i(victim_now_line),
       .wback_now_i      (wback_now),
-      .wback_id_i       (gnt_id),
+      .wback_id_i       (ack_in_id),
       .kind_o           (intake_kind),
       .id_o             (intake_id),
       .line_o           (intake_line),
@@ -460,9 +526,14 @@ module tnl_mshr
       .req_take_o               (req_take),
       .req_direct_o             (req_direct),
       .req_direct_id_o          (req_direct_id),
+      .io_i                     (io_q),
+      .io_id_i                  (IO_ID),
+      .io_take_o                (io_take),
       .l2_rsp_valid_o           (l2_rsp_valid_o),
       .l2_rsp_ready_i           (l2_rsp_ready_i),
       .l2_rsp_o                 (l2_rsp_o),
+      .l2_ack_out_valid_o       (l2_ack_out_valid_o),
+      .l2_ack_out_o             (l2_ack_out_o),
       .snoop_rsp_valid_i        (snoop_rsp_valid),
       .snoop_rsp_i              (snoop_rsp),
       .snoop_rsp_release_i      (snoop_rsp_release),
@@ -517,6 +588,10 @@ module tnl_mshr
 
   logic                          release_q;
   bus_error_t                    bus_error_q;
+  logic                          store_error;
+
+  assign store_error = gnt_data && l2_gnt_i.last && (l2_gnt_i.error || entry_q[gnt_id].error) &&
+                       (entry_q[gnt_id].op != REQ_READ_SHARED);
 
   always_comb begin
     for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
@@ -572,14 +647,15 @@ module tnl_mshr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wake_q       <= '0;
-      own_rsp_q    <= '0;
-      release_q    <= 1'b0;
-      bus_error_q  <= '0;
-      gnt_ready_q  <= 1'b0;
-      hold_valid_q <= '0;
-      hold_line_q  <= '0;
-      hold_way_q   <= '0;
+      wake_q          <= '0;
+      own_rsp_q       <= '0;
+      release_q       <= 1'b0;
+      bus_error_q     <= '0;
+      io_error_held_q <= 1'b0;
+      gnt_ready_q     <= 1'b0;
+      hold_valid_q    <= '0;
+      hold_line_q     <= '0;
+      hold_way_q      <= '0;
     end else begin
       gnt_ready_q <= 1'b1;
       release_q <= |free_now;
@@ -604,11 +680,16 @@ module tnl_mshr
         own_rsp_q.error <= entry_q[own_arb_index].own_error;
       end
 
-      bus_error_q <= '0;
-      if (gnt_fire && l2_gnt_i.op == GNT_DATA && l2_gnt_i.last &&
-          (l2_gnt_i.error || entry_q[gnt_id].error) && entry_q[gnt_id].op != REQ_READ_SHARED) begin
+      // A refused uncached write that meets a refused store grant waits a cycle
+      bus_error_q     <= '0;
+      io_error_held_q <= 1'b0;
+      if (store_error) begin
         bus_error_q.valid <= 1'b1;
         bus_error_q.addr  <= {entry_q[gnt_id].line, {LINE_OFF_BITS{1'b0}}};
+        io_error_held_q   <= io_error_now || io_error_held_q;
+      end else if (io_error_now || io_error_held_q) begin
+        bus_error_q.valid <= 1'b1;
+        bus_error_q.addr  <= io_q.addr;
       end
 
       hold_valid_q <= {hold_valid_q[HOLD_CYCLES-2:0], hold_push};
@@ -666,13 +747,15 @@ module tnl_mshr
       .req_take_i        (req_take),
       .req_direct_i      (req_direct),
       .req_direct_id_i   (req_direct_id),
-      .gnt_fire_i        (gnt_fire),
+      .gnt_data_i        (gnt_data),
       .gnt_id_i          (gnt_id),
-      .gnt_op_i          (l2_gnt_i.op),
       .gnt_error_i       (l2_gnt_i.error),
       .gnt_state_i       (l2_gnt_i.state),
       .gnt_beat_i        (l2_gnt_i.beat),
       .gnt_last_i        (l2_gnt_i.last),
+      .grant_i           (grant_now),
+      .wback_i           (wback_now),
+      .ack_in_id_i       (ack_in_id),
       .gnt_park_i        (gnt_park),
       .copy_take_i       (copy_take),
       .copy_beat_i       (copy_beat),
@@ -691,10 +774,18 @@ module tnl_mshr
   // Assertions
   // ===========================================================================
   `TNL_ASSERT(a_gnt_ready_out_of_reset, $past(rst_ni) |-> l2_gnt_ready_o)
+  `TNL_ASSERT(a_ack_in_error_write_only,
+              (l2_ack_in_valid_i && l2_ack_in_i.error) |-> (l2_ack_in_i.op == ACK_WRITE_ACK))
   `TNL_ASSERT(
-      a_gnt_known_op,
-      gnt_fire |-> (l2_gnt_i.op == GNT_DATA || l2_gnt_i.op == GNT_GRANT || l2_gnt_i.op == GNT_WB_ACK))
-  `TNL_ASSERT(a_gnt_id_range, gnt_fire |-> ({{(TXN_ID_BITS - ID_W) {1'b0}}, gnt_id} == l2_gnt_i.id))
+      a_ack_in_id_range,
+      (grant_now || wback_now) |-> ({{(TXN_ID_BITS - ID_W) {1'b0}}, ack_in_id} == l2_ack_in_i.id))
+  `TNL_ASSERT(a_read_data_expected,
+              gnt_read_data |-> (io_busy_q && io_q.op == IO_READ && l2_gnt_i.id == IO_ID))
+  `TNL_ASSERT(a_write_ack_expected,
+              write_ack_now |-> (io_busy_q && io_q.op == IO_WRITE && l2_ack_in_i.id == IO_ID))
+  `TNL_ASSERT(a_io_id_unused, MSHR_ENTRIES <= int'(IO_ID))
+  `TNL_ASSERT_HANDSHAKE(a_io_req_stable, io_req_i.valid, io_req_ready_o, io_req_i)
+  `TNL_ASSERT(a_gnt_id_range, gnt_data |-> ({{(TXN_ID_BITS - ID_W) {1'b0}}, gnt_id} == l2_gnt_i.id))
   `TNL_ASSERT_HANDSHAKE(a_coh_stable, coh_req_o.valid, coh_ready_i, coh_req_o)
   `TNL_ASSERT(a_own_rsp_owner, own_arb_valid |-> (own_bit != '0))
 
