@@ -246,3 +246,7 @@ MP_LITMUS_ITERATIONS := 200
 $(foreach test,mp mp_fence mp_rlaq sb sb_fence sb_amo lb lb_fence lb_rl iriw iriw_fence iriw_aq \
   2+2w 2+2w_fence 2+2w_rl corr corr_amo, \
   $(eval $(call mp_litmus_run,$(test))))
+
+RUNS += mp_rvwmo_selftest
+mp_rvwmo_selftest_BUILD := mp
+mp_rvwmo_selftest_ARGS  := +test=rvwmo_selftest +seed=1

@@ -497,6 +497,11 @@ class tnl_mp_env;
       main_loop();
     join_none
     tick(reset_cycles_left + 2);
+    if (name == "rvwmo_selftest") begin
+      tnl_rvwmo_selftest selftest = new();
+      selftest.run();
+      finish();
+    end
     if (name == "random") test_random(1'b1);
     else if (name == "random_plain") test_random(1'b0);
     else if (name.len() > 7 && name.substr(0, 6) == "litmus_") begin

@@ -12,6 +12,7 @@ package tnl_mp_pkg;
   `include "mp/tnl_rvwmo_checker.svh"
   `include "mp/tnl_mp_hart.svh"
   `include "mp/tnl_litmus.svh"
+  `include "mp/tnl_rvwmo_selftest.svh"
   `include "mp/tnl_mp_env.svh"
 
 endpackage
