@@ -250,3 +250,8 @@ $(foreach test,mp mp_fence mp_rlaq sb sb_fence sb_amo lb lb_fence lb_rl iriw iri
 RUNS += mp_rvwmo_selftest
 mp_rvwmo_selftest_BUILD := mp
 mp_rvwmo_selftest_ARGS  := +test=rvwmo_selftest +seed=1
+
+# Deliberate test bugs for the RVWMO checker, outside CI
+.PHONY: mp-checker-bugs
+mp-checker-bugs:
+	@BUILD=$(BUILD) dv/mp/run_checker_bug.sh all
