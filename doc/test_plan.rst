@@ -348,3 +348,170 @@ The items below are not covered by any test or model yet.
   two limits of the pipeline model.
 * The RVWMO axiom checker, the litmus tests, trace replay from an
   instruction-set simulator, the SymbiYosys proofs, coverage and mutants.
+
+6 Four harts
+================================================================================
+
+The four-hart testbench in dv/mp/ places four ``tnl_top`` instances of one
+build behind the L2 home of the top-level testbench, which serves them on four
+sets of channels. Each hart is driven by its own core model with random issue
+order, random dispatch group sizes, random flushes of ops younger than the head,
+and kills while ``nonint_o`` is low. Translation is Bare in M mode, so a
+physical address is the virtual one. Every committed op is logged as an event,
+and at the end of a run an RVWMO axiom checker decides whether the events of all
+four harts form a legal execution. The checker, the core model and the litmus
+programs were written from the Tonbridge-LSU interface specification and the
+RISC-V memory model, without the RTL.
+
+6.1 Files
+--------------------------------------------------------------------------------
+
+The files of the four-hart testbench are listed below.
+
+========================  ==========================================================================
+File                      Contents
+========================  ==========================================================================
+tb_mp.sv                  top module with four harts, each with its signal bundle and the port
+                          assertions of tnl_tb_sva.sv
+tb_mp.vlt                 Verilator option that keeps ``tnl_top`` out of line
+tnl_mp_pkg.sv             package of the classes below
+tnl_mp_event.svh          committed event of one hart, and the reference AMO arithmetic
+tnl_mp_hart.svh           core model of one hart for loads, stores, AMO, LR, SC and FENCE
+tnl_rvwmo_checker.svh     RVWMO axiom checker
+tnl_rvwmo_selftest.svh    known legal and illegal executions fed to the checker
+tnl_litmus.svh            litmus programs with their forbidden and relaxed outcomes
+tnl_mp_env.svh            environment, line-image monitor, random and litmus runs
+checker_bugs.tsv          deliberate test bugs for the checker
+run_checker_bug.sh        applies a deliberate test bug to a copy of rtl/ and runs its test
+========================  ==========================================================================
+
+6.2 Events and coherence order
+--------------------------------------------------------------------------------
+
+A hart logs each op when it commits. A load, LR or AMO records the bytes it
+read, from the writeback. A store, an AMO and an SC that returned 0 record the
+bytes they wrote. The AMO value is computed by the reference arithmetic from
+the value read and the operand (the low 32 bits for .w). A FENCE records its
+predecessor and successor sets, and every op its aq and rl bits. Store data is
+drawn per byte so that the first 255 writes to a byte all differ from each
+other and from its initial value, which lets a read name the store it returned.
+The random runs keep every byte under 250 writes.
+
+The coherence order of each byte is taken from the line images that leave the
+harts on RSP (WriteBack and snoop responses with data), in the order the home
+accepts them. Between two images of a line only its owner writes it, so an
+image places every store of its hart to that byte up to the youngest one whose
+value it holds, in program order. A byte that holds neither that value nor the
+last value placed is a coherence violation, and a committed store that no image
+ever holds is a lost store. At the end every line is swept back to the home,
+and its final memory must equal the last store of each byte.
+
+6.3 Axioms
+--------------------------------------------------------------------------------
+
+Each byte a hart reads is given the latest store in coherence order that
+carries its value and that the read may return: not older than what the hart
+last read or wrote at that byte, older than its own next store there, and, for
+a store of another hart, out of its writer before the read. The rules and the
+name a violation is reported under are listed below.
+
+==============================================  ================================================================
+Reported as                                     Rule
+==============================================  ================================================================
+load value                                      the value read was written by no store and is not the initial
+                                                value, or it left its writer after the read
+coherence (read after access)                   a read returns an older store than the hart already read or
+                                                wrote at that byte (CoRR, CoWR)
+coherence (read before own store)               a read returns a store placed after the hart's own later store
+                                                (CoRW)
+coherence (store after access)                  a store is placed before an access of its own hart that precedes
+                                                it (CoWW)
+coherence order                                 a line image holds a value out of the order above
+lost store                                      a committed store never reached memory
+AMO atomicity                                   a store lies between the read and the write of an AMO
+LR/SC atomicity                                 a store of another hart lies between the store an LR read and
+                                                the write of its successful SC
+SC reservation                                  an SC passed without an LR before it, to another word, or after a
+                                                kill
+global memory order (co, rfe, fr, ppo cycle)    co, rfe, fr and preserved program order form a cycle, printed
+                                                with each edge
+final memory                                    the home holds another value than the last store of a byte
+==============================================  ================================================================
+
+Preserved program order contains the same-address rules (a later store, and a
+later load that returns another store), a load that returns the hart's own AMO
+or SC, FENCE sets (R, W, I, O, and FENCE.TSO as R to RW and W to W), aq, rl,
+RCsc between annotated AMO, LR and SC, an LR to its SC, and two I/O accesses of
+one hart. The syntactic dependency rules are not needed, because the core model
+issues every op with a base that depends on no load. Misaligned accesses are
+not generated, because the memory model lets them split into parts that the
+checker would order as one event.
+
+6.4 Runs
+--------------------------------------------------------------------------------
+
+The runs of dv/tests.mk are listed below. The litmus runs use the default
+build. Each prints its iteration or op count in the log.
+
+=====================  ===========  ==============================  ==========================================================
+Run                    Build        Plusargs                        Stimulus
+=====================  ===========  ==============================  ==========================================================
+mp_rvwmo_selftest      default      +test=rvwmo_selftest            13 hand-built executions, 2 legal and 11 illegal, each of
+                                                                    which must be judged as given
+mp_random              default      +test=random +ops=1500          per hart: loads and stores of 1 to 8 bytes, AMO of every
+                                                                    op, LR and SC pairs, FENCE, aq and rl, on six hot lines in
+                                                                    random sets, twenty lines of one set and four private
+                                                                    lines, with L2 latency 3 to 60 cycles and channel stalls
+mp_random_plain        default      +test=random_plain +ops=1500    the same with loads and stores only
+mp_min_random          smallest     +test=random +ops=1000          as mp_random at LQ 16, SQ 12, one pipe, 4 ways, 2 MSHRs,
+                                                                    DTLB 16
+mp_max_random          largest      +test=random +ops=1000          as mp_random at LQ 128, SQ 96, three pipes, 16 ways, 32
+                                                                    MSHRs, DTLB 64
+mp_litmus_<name>       default      +test=litmus_<name>             the litmus test of section 6.5, once per iteration
+                                    +iterations=N
+=====================  ===========  ==============================  ==========================================================
+
+Every run also keeps the checks of the L2 home on all four ports and the port
+assertions of each hart.
+
+6.5 Litmus tests
+--------------------------------------------------------------------------------
+
+Each iteration takes new lines in random sets, with one location in five
+sharing its line with the other. Before an iteration, harts at random read
+each location or write the other half of its word, so the lines start in random
+states and caches. The harts then start the test after random delays of up to
+40 cycles, with a new L2 latency of 3 to 60 cycles. A register reads 0 for the
+initial value and n for the store of value n. The 2+2W outcome is the final
+value of each location in coherence order. The tests are listed below.
+
+==========  ========================================  ====================================  ================
+Test        Harts                                     Outcome not sequentially consistent   Variants
+==========  ========================================  ====================================  ================
+mp          h0: x=1, y=1. h1: r0=y, r1=x              r0=1 r1=0                             fence, rlaq
+sb          h0: x=1, r0=y. h1: y=1, r1=x              r0=0 r1=0                             fence, amo
+lb          h0: r0=x, y=1. h1: r1=y, x=1              r0=1 r1=1                             fence, rl
+iriw        h0: x=1. h1: y=1. h2: r0=x, r1=y.         r0=1 r1=0 r2=1 r3=0                   fence, aq
+            h3: r2=y, r3=x
+2+2w        h0: x=1, y=2. h1: y=1, x=2                x=1 y=1                               fence, rl
+corr        h0: x=1. h1: r0=x, r1=x                   r0=1 r1=0                             amo
+==========  ========================================  ====================================  ================
+
+In the plain variant the outcome of the table is allowed under RVWMO, except
+for corr, where it is forbidden. The fence variant adds fence w,w between the
+stores of mp and 2+2w, fence r,r between the loads of mp and iriw, fence rw,rw
+in sb and fence r,w in lb. The rlaq variant of mp writes y with amoswap.w.rl and
+reads it with lr.w.aq. The amo variants write x (and y in sb) with
+amoswap.w.aqrl, or with a plain amoswap.w in corr. The rl variants write the
+second location with amoswap.w.rl, and the aq variant reads the first location
+with lr.w.aq. In every variant the outcome is forbidden. A forbidden outcome
+fails the run, and the log prints one ``MEASURE litmus`` line for each outcome
+seen and for each relaxed or forbidden outcome that was not seen.
+
+6.6 Deliberate test bugs
+--------------------------------------------------------------------------------
+
+dv/mp/checker_bugs.tsv holds faults that are applied only to copies of rtl/,
+each with the run that must catch it and the text its failing log must hold.
+``make mp-checker-bugs`` (outside CI) applies each one with
+dv/mp/run_checker_bug.sh and prints caught, missed or a reason for no verdict.
