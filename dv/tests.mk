@@ -255,3 +255,7 @@ mp_rvwmo_selftest_ARGS  := +test=rvwmo_selftest +seed=1
 .PHONY: mp-checker-bugs
 mp-checker-bugs:
 	@BUILD=$(BUILD) dv/mp/run_checker_bug.sh all
+
+RUNS += mp_random_io
+mp_random_io_BUILD := mp
+mp_random_io_ARGS  := +test=random_io +seed=2 +ops=1000

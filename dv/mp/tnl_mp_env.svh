@@ -31,6 +31,9 @@ class tnl_mp_env;
   localparam logic [PA_BITS-1:0] PA_RANDOM  = 44'h0_8000_0000;
   localparam logic [PA_BITS-1:0] PA_LITMUS  = 44'h0_8400_0000;
   localparam logic [PA_BITS-1:0] PA_PRIVATE = 44'h0_8800_0000;
+  localparam logic [PA_BITS-1:0] PA_IO      = 44'h0_1000_0000;
+
+  bit               io_ops;
 
   function new(virtual tnl_tb_if vif[MP_HARTS], tnl_tb_cfg cfg);
     this.vif  = vif;
@@ -171,6 +174,7 @@ class tnl_mp_env;
       tnl_mp_op    op = source.new_writes.pop_front();
       logic [63:0] value = op.data;
       tnl_op       write;
+      if (op.io) continue;
       if (op.kind == UOP_AMO) value = amo_apply(op.amo_op, op.bytes(), op.wb_data, op.data);
       if (op.write_inferred) begin
         for (int b = 0; b < int'(op.bytes()); b++) begin
@@ -230,9 +234,42 @@ class tnl_mp_env;
     if (!home.quiet()) tb_fail("L2 traffic still outstanding after the final sweep");
   endtask
 
+  // Every committed I/O access reaches the device once, in program order, and
+  // no other access of that hart does
+  function void check_io();
+    foreach (hart[h]) begin
+      tnl_io_access seen[$];
+      int unsigned  k = 0;
+      foreach (home.device.log[i]) if (home.device.log[i].port == h) seen.push_back(home.device.log[i]);
+      foreach (rvwmo.hart_events[h][e]) begin
+        tnl_mp_event ev = rvwmo.hart_events[h][e];
+        logic [63:0] value = '0;
+        if (!ev.io) continue;
+        if (k >= seen.size()) begin
+          tb_fail($sformatf("I/O: %s committed, the device saw no access for it", ev.describe()));
+          return;
+        end
+        for (int b = 0; b < int'(ev.bytes); b++) value[8*(ev.addr[2:0]+b)+:8] = ev.writes ? ev.wdata[b] : ev.rdata[b];
+        if (seen[k].write != ev.writes || seen[k].addr != ev.addr || (1 << seen[k].size) != ev.bytes) begin
+          tb_fail($sformatf("I/O: %s committed, the device saw %s in its place", ev.describe(), seen[k].describe()));
+          return;
+        end
+        for (int b = 0; b < int'(ev.bytes); b++) begin
+          if (seen[k].data[8*(ev.addr[2:0]+b)+:8] != value[8*(ev.addr[2:0]+b)+:8]) begin
+            tb_fail($sformatf("I/O: %s differs in byte %0d from the device access %s", ev.describe(), b, seen[k].describe()));
+            return;
+          end
+        end
+        k++;
+      end
+      if (k != seen.size()) tb_fail($sformatf("I/O: hart %0d committed %0d I/O accesses, the device saw %0d, first extra %s", h, k, seen.size(), seen[k].describe()));
+    end
+  endfunction
+
   function void final_checks();
     logic [7:0] final_byte[longint unsigned];
     string      error;
+    check_io();
     void'(rvwmo.check());
     foreach (rvwmo.co_list[key]) final_byte[key] = home.memory.read_byte(key[PA_BITS-1:0]);
     rvwmo.check_final(final_byte);
@@ -324,6 +361,13 @@ class tnl_mp_env;
     logic [PA_BITS-1:0] addr;
     tnl_mp_op           op;
     if (!atomics) pick = pick % 84;
+    if (io_ops && chance(50)) begin
+      addr = PA_IO + 44'(rand_below(256) & ~((1 << size) - 1));
+      op   = target.new_op(chance(500) ? UOP_LOAD : UOP_STORE, 64'(addr), size);
+      op.data = rand64();
+      target.push(op);
+      return;
+    end
     if (pick >= 84) size = chance(500) ? SIZE_4 : SIZE_8;
     addr = random_address(target.hart, size);
     if (pick < 46 || (pick < 84 && !room_for(addr, size))) begin
@@ -338,8 +382,8 @@ class tnl_mp_env;
       op.amo_op = amo_op_e'(rand_below(9));
       op.aq     = chance(300);
       op.rl     = chance(300);
-      if (op.amo_op == AMO_SWAP) target.fresh_data(op);
-      else op.data = rand64();
+      target.fresh_data(op);
+      if (op.amo_op != AMO_SWAP) op.data = rand64();
       target.push(op);
     end else if (pick < 95) begin
       if (!room_for(addr, size)) return;
@@ -501,13 +545,17 @@ class tnl_mp_env;
       tnl_rvwmo_selftest selftest = new();
       selftest.run();
       finish();
+      return;
     end
-    if (name == "random") test_random(1'b1);
-    else if (name == "random_plain") test_random(1'b0);
-    else if (name.len() > 7 && name.substr(0, 6) == "litmus_") begin
+    if (name.len() > 7 && name.substr(0, 6) == "litmus_") begin
       test_litmus(name.substr(7, name.len() - 1), iterations);
       finish();
-    end else tb_fail($sformatf("unknown test '%s'", name));
+      return;
+    end
+    io_ops = (name == "random_io");
+    if (name inside {"random", "random_io"}) test_random(1'b1);
+    else if (name == "random_plain") test_random(1'b0);
+    else tb_fail($sformatf("unknown test '%s'", name));
     if (!failed) drain_all();
     if (!failed) final_checks();
     finish();

@@ -212,7 +212,7 @@ class tnl_mp_hart;
     op.size          = size;
     op.label         = label;
     op.offset        = 12'(rand_below(4096));
-    op.io            = (addr[43:28] == 16'h0100);
+    op.io            = (addr[PA_BITS-1:28] == 16'h0001);
     return op;
   endfunction
 

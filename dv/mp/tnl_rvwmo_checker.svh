@@ -160,7 +160,7 @@ class tnl_rvwmo_checker;
     foreach (hart_events[h]) begin
       foreach (hart_events[h][k]) begin
         tnl_mp_event ev = hart_events[h][k];
-        if (!ev.writes) continue;
+        if (!ev.writes || ev.io) continue;
         for (int i = 0; i < int'(ev.bytes); i++) pending[h][longint'(ev.byte_addr(i))].push_back(ev.id);
       end
     end
@@ -224,6 +224,7 @@ class tnl_rvwmo_checker;
       // Own next store to each byte bounds a read from above
       for (int k = hart_events[h].size() - 1; k >= 0; k--) begin
         tnl_mp_event ev = hart_events[h][k];
+        if (ev.io) continue;
         for (int i = 0; i < int'(ev.bytes); i++) begin
           longint unsigned key = longint'(ev.byte_addr(i));
           if (ev.reads && next_position.exists(key)) ev.read_high[i] = next_position[key] - 1;
@@ -233,7 +234,7 @@ class tnl_rvwmo_checker;
 
       foreach (hart_events[h][k]) begin
         tnl_mp_event ev = hart_events[h][k];
-        if (!ev.reads && !ev.writes) continue;
+        if ((!ev.reads && !ev.writes) || ev.io) continue;
         for (int i = 0; i < int'(ev.bytes); i++) begin
           longint unsigned key = longint'(ev.byte_addr(i));
           int              low = floor.exists(key) ? floor[key] : 0;
@@ -428,7 +429,7 @@ class tnl_rvwmo_checker;
         end
 
         // Same address, and reads from an AMO or SC of this hart
-        for (int i = 0; i < int'(ev.bytes); i++) begin
+        for (int i = 0; i < int'(ev.bytes) && !ev.io; i++) begin
           longint unsigned key = longint'(ev.byte_addr(i));
           if (ev.reads && ev.rf[i] >= 0 && events[ev.rf[i]].hart == h && events[ev.rf[i]].kind inside {UOP_AMO, UOP_SC}) begin
             add_edge(ev.rf[i], ev.id, EDGE_ATOMIC_FORWARD);
@@ -464,7 +465,7 @@ class tnl_rvwmo_checker;
     end
     foreach (events[e]) begin
       tnl_mp_event ev = events[e];
-      if (!ev.reads) continue;
+      if (!ev.reads || ev.io) continue;
       for (int i = 0; i < int'(ev.bytes); i++) begin
         longint unsigned key = longint'(ev.byte_addr(i));
         if (ev.rf_pos[i] < 0) continue;
