@@ -373,7 +373,6 @@ File                      Contents
 ========================  ==========================================================================
 tb_mp.sv                  top module with four harts, each with its signal bundle and the port
                           assertions of tnl_tb_sva.sv
-tb_mp.vlt                 Verilator option that keeps ``tnl_top`` out of line
 tnl_mp_pkg.sv             package of the classes below
 tnl_mp_event.svh          committed event of one hart, and the reference AMO arithmetic
 tnl_mp_hart.svh           core model of one hart for loads, stores, AMO, LR, SC and FENCE

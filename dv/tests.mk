@@ -206,7 +206,7 @@ top_max_random_ARGS    := +test=random +seed=1 +ops=2500
 # -----------------------------------------------------------------------------
 # Four harts
 # -----------------------------------------------------------------------------
-MP_SRC := dv/mp/tb_mp.vlt $(RTL_FILES) $(MACRO_FILES) dv/tb/tnl_tb_if.sv dv/tb/tnl_tb_pkg.sv dv/tb/tnl_tb_sva.sv \
+MP_SRC := $(RTL_FILES) $(MACRO_FILES) dv/tb/tnl_tb_if.sv dv/tb/tnl_tb_pkg.sv dv/tb/tnl_tb_sva.sv \
           dv/mp/tnl_mp_pkg.sv dv/mp/tb_mp.sv
 
 BUILDS += mp

@@ -323,8 +323,9 @@ class tnl_rvwmo_checker;
       end
       lr = events[sc.pair];
       if (sc.killed_since_lr) violation("SC reservation", $sformatf("%s succeeded after a kill, which clears the reservation of %s", sc.describe(), lr.describe()));
-      if (lr.addr[PA_BITS-1:3] != sc.addr[PA_BITS-1:3]) begin
-        violation("SC reservation", $sformatf("%s succeeded on a word other than that of %s", sc.describe(), lr.describe()));
+      // The reservation granule of the design is the LR's aligned word and size
+      if (lr.addr[PA_BITS-1:3] != sc.addr[PA_BITS-1:3] || lr.bytes != sc.bytes) begin
+        violation("SC reservation", $sformatf("%s succeeded on another word or size than %s", sc.describe(), lr.describe()));
         continue;
       end
       for (int i = 0; i < int'(sc.bytes); i++) begin
