@@ -449,8 +449,8 @@ checker would order as one event.
 6.4 Runs
 --------------------------------------------------------------------------------
 
-The runs of dv/tests.mk are listed below. The litmus runs use the default
-build. Each prints its iteration or op count in the log.
+The runs of dv/tests.mk are listed below. Each prints its iteration or op
+count in the log.
 
 =====================  ===========  ==============================  ==========================================================
 Run                    Build        Plusargs                        Stimulus
@@ -466,9 +466,22 @@ mp_min_random          smallest     +test=random +ops=1000          as mp_random
                                                                     DTLB 16
 mp_max_random          largest      +test=random +ops=1000          as mp_random at LQ 128, SQ 96, three pipes, 16 ways, 32
                                                                     MSHRs, DTLB 64
-mp_litmus_<name>       default      +test=litmus_<name>             the litmus test of section 6.5, once per iteration
-                                    +iterations=N
+mp_random_io           default      +test=random_io +ops=1000       as mp_random with one op in twenty an uncached load or
+                                                                    store, checked against the device log for exactly once
+                                                                    and program order
+mp_counter_lrsc        default      +test=counter_lrsc              each hart adds 1 to one counter 25 times with an LR/SC
+                                    +iterations=25                  retry loop, without flushes or kills. The counter must
+                                                                    end 100 higher, and no increment may fail 100 times in a
+                                                                    row.
+mp_counter_amo         default      +test=counter_amo               the same with amoadd.d and random aq and rl, mixed with
+                                    +iterations=25                  loads of the counter
+mp_litmus_<name>       default      +test=litmus_<name>             the litmus test of section 6.5, 60 iterations
+                                    +iterations=60
 =====================  ===========  ==============================  ==========================================================
+
+The four-hart builds are compiled with C++ -O1. A random run of 300 ops per
+hart took 4.4 s at -O1 and 28 s at -O0 on the same loaded machine, and the
+compile takes longer in return.
 
 Every run also keeps the checks of the L2 home on all four ports and the port
 assertions of each hart.

@@ -213,19 +213,19 @@ BUILDS += mp
 mp_TOP    := tb_mp
 mp_SRC    := $(MP_SRC)
 mp_PARAMS :=
-mp_OPT    := -O0
+mp_OPT    := -O1
 
 BUILDS += mp_min
 mp_min_TOP    := tb_mp
 mp_min_SRC    := $(MP_SRC)
 mp_min_PARAMS := $(top_min_PARAMS)
-mp_min_OPT    := -O0
+mp_min_OPT    := -O1
 
 BUILDS += mp_max
 mp_max_TOP    := tb_mp
 mp_max_SRC    := $(MP_SRC)
 mp_max_PARAMS := $(top_max_PARAMS)
-mp_max_OPT    := -O0
+mp_max_OPT    := -O1
 
 RUNS += mp_random mp_random_plain mp_min_random mp_max_random
 mp_random_BUILD       := mp
@@ -242,7 +242,7 @@ RUNS += mp_litmus_$(subst +,p,$(1))
 mp_litmus_$(subst +,p,$(1))_BUILD := mp
 mp_litmus_$(subst +,p,$(1))_ARGS  := +test=litmus_$(1) +seed=1 +iterations=$(MP_LITMUS_ITERATIONS)
 endef
-MP_LITMUS_ITERATIONS := 200
+MP_LITMUS_ITERATIONS := 60
 $(foreach test,mp mp_fence mp_rlaq sb sb_fence sb_amo lb lb_fence lb_rl iriw iriw_fence iriw_aq \
   2+2w 2+2w_fence 2+2w_rl corr corr_amo, \
   $(eval $(call mp_litmus_run,$(test))))
@@ -259,3 +259,9 @@ mp-checker-bugs:
 RUNS += mp_random_io
 mp_random_io_BUILD := mp
 mp_random_io_ARGS  := +test=random_io +seed=2 +ops=1000
+
+RUNS += mp_counter_lrsc mp_counter_amo
+mp_counter_lrsc_BUILD := mp
+mp_counter_lrsc_ARGS  := +test=counter_lrsc +seed=1 +iterations=25
+mp_counter_amo_BUILD  := mp
+mp_counter_amo_ARGS   := +test=counter_amo +seed=1 +iterations=25

@@ -533,6 +533,81 @@ class tnl_mp_env;
   endtask
 
   // ===========================================================================
+  // Shared counter: LR/SC retry loops or AMO adds from every hart
+  // ===========================================================================
+  // Each LR/SC increment waits for its LR to commit and then sends the SC with
+  // the value read plus one, so flushes and kills are off in this run.
+  task test_counter(bit use_lrsc, int unsigned increments);
+    logic [PA_BITS-1:0] addr = new_line(PA_LITMUS);
+    tnl_mp_op           lr[MP_HARTS];
+    tnl_mp_op           sc[MP_HARTS];
+    int unsigned        done[MP_HARTS];
+    int unsigned        attempts[MP_HARTS];
+    int unsigned        most_attempts = 0;
+    int unsigned        sc_failures = 0;
+    logic [63:0]        start_value;
+    logic [63:0]        final_value;
+    bit                 busy = 1'b1;
+    set_traffic();
+    cfg.flush_rate = 0;
+    cfg.kill_rate  = 0;
+    for (int b = 0; b < 8; b++) start_value[8*b+:8] = init_byte(addr + PA_BITS'(b));
+    $display("mp: counter at %h, %0d increments per hart by %s", addr, increments, use_lrsc ? "LR/SC" : "amoadd.d");
+    tick(10);
+    if (!use_lrsc) begin
+      for (int h = 0; h < MP_HARTS; h++) begin
+        for (int k = 0; k < int'(increments); k++) begin
+          tnl_mp_op op = hart[h].new_op(UOP_AMO, 64'(addr), SIZE_8);
+          op.amo_op = AMO_ADD;
+          op.data   = 64'd1;
+          op.aq     = chance(300);
+          op.rl     = chance(300);
+          hart[h].push(op);
+          if (chance(300)) hart[h].push(hart[h].new_op(UOP_LOAD, 64'(addr), SIZE_8));
+        end
+      end
+      wait_idle("AMO counter");
+    end else begin
+      while (busy && !failed) begin
+        busy = 1'b0;
+        for (int h = 0; h < MP_HARTS; h++) begin
+          if (done[h] == increments) continue;
+          busy = 1'b1;
+          if (lr[h] == null) begin
+            lr[h] = hart[h].new_op(UOP_LR, 64'(addr), SIZE_8);
+            hart[h].push(lr[h]);
+          end else if (lr[h].committed && sc[h] == null) begin
+            sc[h] = hart[h].new_op(UOP_SC, 64'(addr), SIZE_8);
+            sc[h].data = lr[h].wb_data + 64'd1;
+            hart[h].push(sc[h]);
+          end else if (sc[h] != null && sc[h].committed) begin
+            attempts[h]++;
+            if (attempts[h] > most_attempts) most_attempts = attempts[h];
+            if (sc[h].wb_data == 0) begin
+              done[h]++;
+              attempts[h] = 0;
+            end else sc_failures++;
+            if (attempts[h] > 100) tb_fail($sformatf("hart %0d: LR/SC increment failed 100 times in a row", h));
+            lr[h] = null;
+            sc[h] = null;
+          end
+        end
+        tick();
+      end
+    end
+    if (failed) return;
+    drain_all();
+    if (failed) return;
+    final_checks();
+    for (int b = 0; b < 8; b++) final_value[8*b+:8] = home.memory.read_byte(addr + PA_BITS'(b));
+    $display("MEASURE counter %s: %0d increments by %0d harts, final %0d, %0d SC failures, at most %0d attempts for one increment",
+             use_lrsc ? "lrsc" : "amo", increments * MP_HARTS, MP_HARTS, final_value - start_value, sc_failures, most_attempts);
+    if (final_value != start_value + 64'(increments * MP_HARTS)) begin
+      tb_fail($sformatf("counter ended at %h, expected %h plus %0d", final_value, start_value, increments * MP_HARTS));
+    end
+  endtask
+
+  // ===========================================================================
   // Test selection
   // ===========================================================================
   task run(string name, int unsigned iterations);
@@ -549,6 +624,11 @@ class tnl_mp_env;
     end
     if (name.len() > 7 && name.substr(0, 6) == "litmus_") begin
       test_litmus(name.substr(7, name.len() - 1), iterations);
+      finish();
+      return;
+    end
+    if (name inside {"counter_lrsc", "counter_amo"}) begin
+      test_counter(name == "counter_lrsc", iterations);
       finish();
       return;
     end
