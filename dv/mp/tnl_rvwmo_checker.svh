@@ -547,7 +547,7 @@ class tnl_rvwmo_checker;
     check_reservations();
     build_graph();
     find_cycle();
-    $display("rvwmo: %0d events, %0d reads (%0d from other harts), %0d byte writes placed, %0d line images, %0d SC passed, %0d SC failed, %0d graph edges, %0d violations",
+    $display("rvwmo: %0d events, %0d reads, %0d bytes read from other harts, %0d byte writes placed, %0d line images, %0d SC passed, %0d SC failed, %0d graph edges, %0d violations",
              events.size(), reads_checked, external_reads, placed_writes, snapshots.size(), successful_sc, failed_sc,
              edge_count, violations);
     foreach (rule_count[rule]) $display("rvwmo: %0d violations of %s", rule_count[rule], rule);
