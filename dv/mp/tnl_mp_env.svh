@@ -122,7 +122,7 @@ class tnl_mp_env;
   // ===========================================================================
   // Line images and the shared reference model of the home
   // ===========================================================================
-  // Data leaving a hart goes to the rvwmo. The home's own check wants every
+  // Data leaving a hart goes to the checker. The home's own check wants every
   // write in its pending list first, but an AMO or SC writes memory some
   // cycles before it completes, so its bytes are taken from the image.
   function void observe_lines();

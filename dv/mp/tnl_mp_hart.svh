@@ -149,7 +149,7 @@ class tnl_mp_hart;
   bit          in_reset = 1'b1;
 
   // ===========================================================================
-  // Reservation bookkeeping for the rvwmo
+  // Reservation bookkeeping for the checker
   // ===========================================================================
   int          last_lr = -1;
   bit          kill_since_lr;
@@ -224,7 +224,7 @@ class tnl_mp_hart;
     return op;
   endfunction
 
-  // Store data is drawn per byte from the rvwmo so that loads name their store
+  // Store data is drawn per byte from the checker so that loads name their store
   function void fresh_data(tnl_mp_op op);
     for (int i = 0; i < int'(op.bytes()); i++) op.data[8*i+:8] = rvwmo.fresh_value(op.addr[PA_BITS-1:0] + PA_BITS'(i));
   endfunction
@@ -272,7 +272,7 @@ class tnl_mp_hart;
   endfunction
 
   // ===========================================================================
-  // Commit, and the events for the rvwmo
+  // Commit, and the events for the checker
   // ===========================================================================
   function void commit_stage();
     int budget = chance(cfg.commit_rate) ? rand_range(1, RETIRE_WIDTH) : 0;
