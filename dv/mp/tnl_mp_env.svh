@@ -273,7 +273,7 @@ class tnl_mp_env;
     void'(rvwmo.check());
     foreach (rvwmo.co_list[key]) final_byte[key] = home.memory.read_byte(key[PA_BITS-1:0]);
     rvwmo.check_final(final_byte);
-    if (rvwmo.violations != 0) tb_fail($sformatf("RVWMO rvwmo: %s", rvwmo.first_violation));
+    if (rvwmo.violations != 0) tb_fail($sformatf("RVWMO checker: %s", rvwmo.first_violation));
     error = ref_model.compare_memory(home.memory);
     if (error != "") tb_fail(error);
     error = home.final_check();
