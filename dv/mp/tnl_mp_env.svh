@@ -527,6 +527,11 @@ class tnl_mp_env;
                      classify(final_word(runs[i].location[l]), runs[i].location[l], runs[i].stored[l])};
         end
       end
+      if (!test.counts.exists(outcome) && (test.is_relaxed(outcome) || test.is_forbidden(outcome))) begin
+        string where = "";
+        foreach (runs[i].location[l]) where = {where, $sformatf(" %s=%h", (l == 0) ? "x" : "y", runs[i].location[l])};
+        $display("mp: litmus %s outcome %s first in iteration %0d,%s", name, outcome, i, where);
+      end
       test.record(outcome);
     end
     if (test.report() != 0) tb_fail($sformatf("litmus %s: a forbidden outcome was observed", name));

@@ -14,7 +14,8 @@ typedef enum byte {
   EDGE_RELEASE,
   EDGE_RCSC,
   EDGE_PAIR,
-  EDGE_IO
+  EDGE_IO,
+  EDGE_DRAIN
 } mp_edge_e;
 
 // Line data that left a hart (WriteBack or snoop data), in home order
@@ -476,6 +477,21 @@ class tnl_rvwmo_checker;
     end
   endfunction
 
+  // The design drains the stores of a hart to memory in program order, with
+  // AMOs and passing SCs performed between them. This is stronger than RVWMO
+  // and is checked only once the RVWMO graph is acyclic.
+  function void add_drain_order();
+    foreach (hart_events[h]) begin
+      int last = -1;
+      foreach (hart_events[h][k]) begin
+        tnl_mp_event ev = hart_events[h][k];
+        if (!ev.writes || ev.io) continue;
+        if (last >= 0) add_edge(last, ev.id, EDGE_DRAIN);
+        last = ev.id;
+      end
+    end
+  endfunction
+
   function string edge_name(mp_edge_e kind);
     case (kind)
       EDGE_CO:              return "co";
@@ -489,11 +505,12 @@ class tnl_rvwmo_checker;
       EDGE_RELEASE:         return "ppo release";
       EDGE_RCSC:            return "ppo RCsc";
       EDGE_PAIR:            return "ppo LR/SC pair";
-      default:              return "ppo I/O order";
+      EDGE_IO:              return "ppo I/O order";
+      default:              return "store drain order";
     endcase
   endfunction
 
-  function void find_cycle();
+  function bit find_cycle(string rule);
     byte         color[];
     int unsigned next_child[];
     int unsigned path[$];
@@ -512,8 +529,8 @@ class tnl_rvwmo_checker;
             color[v] = 1;
             path.push_back(v);
           end else if (color[v] == 1) begin
-            report_cycle(path, v);
-            return;
+            report_cycle(path, v, rule);
+            return 1'b1;
           end
         end else begin
           color[u] = 2;
@@ -521,9 +538,10 @@ class tnl_rvwmo_checker;
         end
       end
     end
+    return 1'b0;
   endfunction
 
-  function void report_cycle(int unsigned path[$], int unsigned first);
+  function void report_cycle(int unsigned path[$], int unsigned first, string rule);
     int    from = -1;
     string text = "";
     foreach (path[i]) if (path[i] == first) from = i;
@@ -535,7 +553,7 @@ class tnl_rvwmo_checker;
       text = {text, node_event[u].describe(), " -(", kind, ")-> "};
     end
     text = {text, node_event[first].describe()};
-    violation("global memory order (co, rfe, fr, ppo cycle)", text);
+    violation(rule, text);
   endfunction
 
   // ===========================================================================
@@ -546,7 +564,10 @@ class tnl_rvwmo_checker;
     build_reads_from();
     check_reservations();
     build_graph();
-    find_cycle();
+    if (!find_cycle("global memory order (co, rfe, fr, ppo cycle)")) begin
+      add_drain_order();
+      void'(find_cycle("store drain order (design rule)"));
+    end
     $display("rvwmo: %0d events, %0d reads, %0d bytes read from other harts, %0d byte writes placed, %0d line images, %0d SC passed, %0d SC failed, %0d graph edges, %0d violations",
              events.size(), reads_checked, external_reads, placed_writes, snapshots.size(), successful_sc, failed_sc,
              edge_count, violations);

@@ -186,6 +186,20 @@ class tnl_rvwmo_selftest;
     end
     expect_rule("2+2w_fence", cycle_rule);
 
+    // 2+2W without fences is legal RVWMO but breaks the in-order drain of the design
+    start();
+    begin
+      tnl_mp_event x0 = store(0, X, value(X, 1));
+      tnl_mp_event y0 = store(0, Y, value(Y, 2));
+      tnl_mp_event y1 = store(1, Y, value(Y, 1));
+      tnl_mp_event x1 = store(1, X, value(X, 2));
+      publish(x1);
+      publish(x0);
+      publish(y0);
+      publish(y1);
+    end
+    expect_rule("2+2w_drain", "store drain order (design rule)");
+
     // CoRR: new value, then the old one
     start();
     w = store(0, X, value(X, 1));
