@@ -435,13 +435,13 @@ SC reservation                                  an SC passed without an LR befor
 global memory order (co, rfe, fr, ppo cycle)    co, rfe, fr and preserved program order form a cycle, printed
                                                 with each edge
 final memory                                    the home holds another value than the last store of a byte
-store drain order (design rule)                 with RVWMO met, co and rfe with the stores, AMOs and passing SCs
-                                                of each hart in program order still form a cycle
 ==============================================  ================================================================
 
-The last rule is not part of RVWMO. It checks the design's own promise that a
-hart's committed stores drain to memory in program order, and it is tried only
-when the RVWMO graph has no cycle. Preserved program order contains the same-address rules (a later store, and a
+When the graph has no cycle, the checker adds the order of each hart's stores,
+AMOs and passing SCs and looks again. A cycle then means that stores of one
+hart reached memory out of program order, which RVWMO allows, and it is printed
+as a note. Store-buffer merging causes it: a store joins an older entry of its
+line past entries of other lines. Preserved program order contains the same-address rules (a later store, and a
 later load that returns another store), a load that returns the hart's own AMO
 or SC, FENCE sets (R, W, I, O, and FENCE.TSO as R to RW and W to W), aq, rl,
 RCsc between annotated AMO, LR and SC, an LR to its SC, and two I/O accesses of
@@ -459,7 +459,7 @@ count in the log.
 =====================  ===========  ==============================  ==========================================================
 Run                    Build        Plusargs                        Stimulus
 =====================  ===========  ==============================  ==========================================================
-mp_rvwmo_selftest      default      +test=rvwmo_selftest            14 hand-built executions, 2 legal and 12 illegal, each of
+mp_rvwmo_selftest      default      +test=rvwmo_selftest            14 hand-built executions, 3 legal and 11 illegal, each of
                                                                     which must be judged as given
 mp_random              default      +test=random +ops=1500          per hart: loads and stores of 1 to 8 bytes, AMO of every
                                                                     op, LR and SC pairs, FENCE, aq and rl, on six hot lines in

@@ -59,6 +59,7 @@ class tnl_rvwmo_checker;
   int unsigned    external_reads;
   int unsigned    successful_sc;
   int unsigned    failed_sc;
+  string          drain_note;
 
   function new(int unsigned harts);
     this.harts = harts;
@@ -477,9 +478,9 @@ class tnl_rvwmo_checker;
     end
   endfunction
 
-  // The design drains the stores of a hart to memory in program order, with
-  // AMOs and passing SCs performed between them. This is stronger than RVWMO
-  // and is checked only once the RVWMO graph is acyclic.
+  // Stores of a hart in program order, with AMOs and passing SCs between them.
+  // A cycle through these edges is legal RVWMO and is only reported, because
+  // store-buffer merging lets a store overtake older stores to other lines.
   function void add_drain_order();
     foreach (hart_events[h]) begin
       int last = -1;
@@ -553,7 +554,8 @@ class tnl_rvwmo_checker;
       text = {text, node_event[u].describe(), " -(", kind, ")-> "};
     end
     text = {text, node_event[first].describe()};
-    violation(rule, text);
+    if (rule == "") drain_note = text;
+    else violation(rule, text);
   endfunction
 
   // ===========================================================================
@@ -566,7 +568,8 @@ class tnl_rvwmo_checker;
     build_graph();
     if (!find_cycle("global memory order (co, rfe, fr, ppo cycle)")) begin
       add_drain_order();
-      void'(find_cycle("store drain order (design rule)"));
+      drain_note = "";
+      if (find_cycle("")) $display("rvwmo: stores of a hart reached memory out of program order, which RVWMO allows: %s", drain_note);
     end
     $display("rvwmo: %0d events, %0d reads, %0d bytes read from other harts, %0d byte writes placed, %0d line images, %0d SC passed, %0d SC failed, %0d graph edges, %0d violations",
              events.size(), reads_checked, external_reads, placed_writes, snapshots.size(), successful_sc, failed_sc,

@@ -186,7 +186,7 @@ class tnl_rvwmo_selftest;
     end
     expect_rule("2+2w_fence", cycle_rule);
 
-    // 2+2W without fences is legal RVWMO but breaks the in-order drain of the design
+    // 2+2W without fences is legal RVWMO
     start();
     begin
       tnl_mp_event x0 = store(0, X, value(X, 1));
@@ -198,7 +198,7 @@ class tnl_rvwmo_selftest;
       publish(y0);
       publish(y1);
     end
-    expect_rule("2+2w_drain", "store drain order (design rule)");
+    expect_rule("2+2w", "");
 
     // CoRR: new value, then the old one
     start();
