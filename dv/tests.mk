@@ -202,3 +202,40 @@ top_min_random_BUILD   := top_min
 top_min_random_ARGS    := +test=random +seed=1 +ops=2500
 top_max_random_BUILD   := top_max
 top_max_random_ARGS    := +test=random +seed=1 +ops=2500
+
+# -----------------------------------------------------------------------------
+# Trace replay
+# -----------------------------------------------------------------------------
+TRACE_PROGRAMS := memcpy memset sort list extend fp misaligned evict atomics
+PROGRAM_DIR    := dv/tests/cases/programs
+TRACE_DIR      := dv/tests/cases/traces
+RISCV_CC       ?= riscv64-unknown-elf-gcc
+PROGRAM_FLAGS  := -march=rv64imafd_zicsr -mabi=lp64d -mcmodel=medany -O2 -ffreestanding -fno-builtin \
+                  -fno-tree-loop-distribute-patterns -nostdlib -static -Wall -Wextra -Werror \
+                  -Wl,--no-warn-rwx-segments -T $(PROGRAM_DIR)/link.ld
+
+BUILDS += trace
+trace_TOP    := tb_trace
+trace_SRC    := $(RTL_FILES) $(MACRO_FILES) dv/tb/tnl_tb_if.sv dv/tb/tnl_tb_pkg.sv dv/tb/tnl_tb_sva.sv \
+                dv/trace/tnl_trace_pkg.sv dv/trace/tb_trace.sv
+trace_PARAMS :=
+trace_OPT    := -O0
+
+define trace_run
+RUNS += trace_$(1)
+trace_$(1)_BUILD := trace
+trace_$(1)_ARGS  := +replay=$(TRACE_DIR)/$(1).trace +seed=1
+$(BUILD)/test/trace_$(1).result: $(TRACE_DIR)/$(1).trace
+endef
+$(foreach program,$(TRACE_PROGRAMS),$(eval $(call trace_run,$(program))))
+
+# Traces are committed, so only this target needs the cross compiler and unicorn
+.PHONY: traces
+traces:
+	@mkdir -p $(BUILD)/programs $(TRACE_DIR)
+	@set -e; for program in $(TRACE_PROGRAMS); do \
+	  $(RISCV_CC) $(PROGRAM_FLAGS) -o $(BUILD)/programs/$$program.elf \
+	    $(PROGRAM_DIR)/crt.S $(PROGRAM_DIR)/$$program.c; \
+	  python3 dv/trace/gen_trace.py $(BUILD)/programs/$$program.elf $(TRACE_DIR)/$$program.trace \
+	    --built-with "make traces, $(RISCV_CC) $$($(RISCV_CC) -dumpfullversion) $(PROGRAM_FLAGS) crt.S $$program.c"; \
+	done
