@@ -348,3 +348,120 @@ The items below are not covered by any test or model yet.
   two limits of the pipeline model.
 * The RVWMO axiom checker, the litmus tests, trace replay from an
   instruction-set simulator, the SymbiYosys proofs, coverage and mutants.
+
+6 Trace replay
+================================================================================
+
+Trace replay runs small RISC-V programs on an instruction-set simulator and
+replays every load and store they make through ``tnl_top``. Spike is not
+available as a package, so the simulator is QEMU's RISC-V CPU through the
+Python package unicorn (2.1). The programs are freestanding C, built with
+Debian's riscv64-unknown-elf-gcc for RV64IMAFD without the C extension and
+linked at 0x8000_0000, which the testbench maps as cacheable memory in Bare
+mode and M mode.
+
+6.1 Trace files
+--------------------------------------------------------------------------------
+
+``dv/trace/gen_trace.py`` loads the program, runs it to its ``ebreak``, and
+writes one trace file with a header naming itself and the commands used. It
+decodes each memory instruction for its size, extension and kind, and takes a
+load's value from the destination register after the instruction, so the
+simulator's own sign extension and NaN-boxing are compared. A memory access
+made by an instruction that it did not decode stops the run with an error.
+The records are listed below. Addresses and values are hexadecimal.
+
+======  ================================================  ==============================================
+Record  Fields                                            Meaning
+======  ================================================  ==============================================
+I       line address, 64 bytes                            line contents before the program starts
+L       index, pc, mnemonic, address, size, ext, value    load result in the register (ext ``z``, ``s``
+                                                          or ``f`` for zero, sign or NaN-box)
+S       index, pc, mnemonic, address, size, ``-``, value  bytes written, in the low ``size`` bytes
+F       line address, 64 bytes                            line contents when the program ends
+E       instructions, loads, stores                       end of file, with the counts for a check
+======  ================================================  ==============================================
+
+An AMO becomes an L record with the old value and an S record with the new
+one. LR becomes an L record, and an SC that succeeds becomes an S record. An SC
+that fails leaves no record. I and F records are written for every line that
+the program accesses.
+
+6.2 Replay testbench
+--------------------------------------------------------------------------------
+
+``dv/trace/tb_trace.sv`` connects ``tnl_top`` and the port assertions exactly
+as the top-level testbench does and reuses its environment: the core model,
+the L2 home, the walker and the reference model. The memory behind the home
+and the initial values of the reference model are loaded from the I records.
+The replay driver in ``dv/trace/tnl_trace_pkg.sv`` feeds the accesses to the
+core model in program order. The core model dispatches them, issues them in
+random order, flushes and kills at random and fetches flushed ops again, and
+commits them in order. The L2 home answers after 3 to 60 cycles, stalls its
+channels and sends spurious snoops. It makes no other-hart writes and no grant
+errors, and the block is not reset during the run, because each of these would
+change what the program reads.
+
+A run fails on any of the following:
+
+* a committed load whose 64-bit writeback differs from the simulator's value,
+  reported with its mnemonic, trace index, pc, address and size,
+* any failure of the reference model or the top-level checks,
+* a trace access that never commits, or commits twice,
+* a line that differs from its F record after the end-of-test sweep has taken
+  every line back to the home,
+* a trace file without its E record or with counts that disagree with it.
+
+Every run prints one line ``MEASURE trace replay <program>`` with the number of
+accesses, the loads compared, the mismatches and the final lines that differ.
+
+6.3 Programs
+--------------------------------------------------------------------------------
+
+The programs are in dv/tests/cases/programs and their traces in
+dv/tests/cases/traces. They are listed below with the size of each trace.
+
+==========  ===========================================================  =====  ======  =====
+Program     Contents                                                     Loads  Stores  Lines
+==========  ===========================================================  =====  ======  =====
+memcpy      28 copies of 1 to 191 bytes between buffers at random byte    2095     805     23
+            offsets, with shifted 8-byte loads for unaligned sources
+memset      40 fills of 0 to 300 bytes at start offsets of 1 to 256,       862     814     11
+            checked at both edges
+sort        quicksort of 160 doublewords and shell sort of 128 signed     3840    2335     29
+            halfwords
+list        six walks of a shuffled 96-node list that update each node,   3119    2721     27
+            unlink some and insert them at the head
+extend      every load width with sign and zero extension on values        609     357     17
+            with the top bit set and clear, narrow stores into loaded
+            doublewords
+fp          single and double loads and stores, raw NaN patterns, and      652     653     42
+            misaligned flw, fsw, fld and fsd
+misaligned  misaligned loads and stores across 8-byte, line and page       228     177     10
+            boundaries, and loads covered by several partial stores
+evict       three passes over 96 KiB, with lines 32 KiB apart in one      2560    3073   1537
+            set, so dirty lines are evicted
+atomics     nine AMO kinds in both widths with aq and rl, LR/SC loops,    1257    1098      6
+            and an SC without a reservation
+==========  ===========================================================  =====  ======  =====
+
+6.4 Runs
+--------------------------------------------------------------------------------
+
+``make test`` runs every program on the default build with seed 1, misaligned
+and list again with seed 2, and misaligned, sort and memcpy on a build at the
+smallest sizes (LQ 16, SQ 12, one load pipe, 4 ways, 2 MSHRs, DTLB 16). It uses
+the committed traces, so it needs neither the cross compiler nor unicorn.
+``make traces`` rebuilds the programs and writes the traces again, and needs
+both.
+
+6.5 Limits
+--------------------------------------------------------------------------------
+
+The core model has no AMO, LR or SC issue yet, so the replay issues each AMO as
+a plain load and a plain store, LR as a plain load and a successful SC as a
+plain store. The values are checked, but the atomic path of the block is not
+exercised by replay. The simulator has no Zfh, so half-precision loads and
+stores are not traced. Misaligned AMOs trap in the simulator and are not in
+the programs. A trace holds a single hart, so replay does not check ordering
+as other harts observe it.

@@ -221,13 +221,25 @@ trace_SRC    := $(RTL_FILES) $(MACRO_FILES) dv/tb/tnl_tb_if.sv dv/tb/tnl_tb_pkg.
 trace_PARAMS :=
 trace_OPT    := -O0
 
+# Smallest shipped sizes
+BUILDS += trace_min
+trace_min_TOP    := tb_trace
+trace_min_SRC    := $(trace_SRC)
+trace_min_PARAMS := -GLQ_ENTRIES=16 -GSQ_ENTRIES=12 -GLOAD_PIPES=1 -GDCACHE_WAYS=4 -GMSHR_ENTRIES=2 \
+                    -GDTLB_ENTRIES=16
+trace_min_OPT    := -O0
+
+# Run name, build, program, seed
 define trace_run
-RUNS += trace_$(1)
-trace_$(1)_BUILD := trace
-trace_$(1)_ARGS  := +replay=$(TRACE_DIR)/$(1).trace +seed=1
-$(BUILD)/test/trace_$(1).result: $(TRACE_DIR)/$(1).trace
+RUNS += $(1)
+$(1)_BUILD := $(2)
+$(1)_ARGS  := +replay=$(TRACE_DIR)/$(3).trace +seed=$(4)
+$(BUILD)/test/$(1).result: $(TRACE_DIR)/$(3).trace
 endef
-$(foreach program,$(TRACE_PROGRAMS),$(eval $(call trace_run,$(program))))
+$(foreach program,$(TRACE_PROGRAMS),$(eval $(call trace_run,trace_$(program),trace,$(program),1)))
+$(foreach program,misaligned list,$(eval $(call trace_run,trace_$(program)_seed2,trace,$(program),2)))
+$(foreach program,misaligned sort memcpy,$(eval $(call trace_run,trace_min_$(program),trace_min,$(program),1)))
+trace_evict_TIMEOUT := 600
 
 # Traces are committed, so only this target needs the cross compiler and unicorn
 .PHONY: traces

@@ -137,11 +137,10 @@ class Tracer:
             rs1 = (word >> 15) & 31
             rs2 = (word >> 20) & 31
             rd = (word >> 7) & 31
-            if kind in ("load", "store"):
-                if kind == "load":
-                    imm = sext(word >> 20, 12)
-                else:
-                    imm = sext(((word >> 25) << 5) | ((word >> 7) & 31), 12)
+            if kind == "load":
+                imm = sext(word >> 20, 12)
+            elif kind == "store":
+                imm = sext(((word >> 25) << 5) | ((word >> 7) & 31), 12)
             else:
                 imm = 0
             addr = (x_reg(uc, rs1) + imm) & ((1 << 64) - 1)
@@ -196,12 +195,16 @@ class Tracer:
         elif kind == "amo":
             self.emit("S", op, "-", after)
         elif kind == "sc":
-            if self.result(op) == 0:
-                if not wrote:
-                    raise TraceError(f"{op['name']} at {op['pc']:#x} passed without a write")
+            passed = wrote if op["rd"] == 0 else self.result(op) == 0
+            if passed != wrote:
+                raise TraceError(f"{op['name']} at {op['pc']:#x} returned {self.result(op)} "
+                                 f"but {'wrote' if wrote else 'made no write'}")
+            if passed:
                 self.emit("S", op, "-", op["store"])
         if kind in ("store", "amo") and not wrote:
             raise TraceError(f"{op['name']} at {op['pc']:#x} made no write")
+        if kind in ("load", "lr") and (wrote or not op["accessed"]):
+            raise TraceError(f"{op['name']} at {op['pc']:#x} made {'a write' if wrote else 'no read'}")
 
     def emit(self, kind, op, ext, value):
         self.records.append(f"{kind} {len(self.records)} {op['pc']:x} {op['name']} "

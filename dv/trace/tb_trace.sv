@@ -202,7 +202,8 @@ module tb_trace
     cfg.grant_error  = 0;
 
     env    = new(bus, cfg);
-    driver = new(env, name);
+    driver = new(env, name, $sformatf("seed %0d, LQ %0d SQ %0d pipes %0d MSHR %0d ways %0d", cfg.seed, LQ_ENTRIES,
+                                      SQ_ENTRIES, LOAD_PIPES, MSHR_ENTRIES, DCACHE_WAYS));
     if (path == "") begin
       test_name = "trace";
       tb_fail("no +replay=<trace file> given");

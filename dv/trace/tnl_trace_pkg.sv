@@ -33,6 +33,7 @@ package tnl_trace_pkg;
 
     tnl_tb_env       env;
     string           program_name;
+    string           run_label;
     tnl_trace_record records[$];
     tnl_trace_record by_program_index[int unsigned];
     logic [511:0]    initial_lines[longint unsigned];
@@ -49,9 +50,10 @@ package tnl_trace_pkg;
     localparam int unsigned MISMATCHES_SHOWN = 20;
     localparam int unsigned FETCH_AHEAD = 48;
 
-    function new(tnl_tb_env env, string program_name);
+    function new(tnl_tb_env env, string program_name, string run_label);
       this.env          = env;
       this.program_name = program_name;
+      this.run_label    = run_label;
     endfunction
 
     // =========================================================================
@@ -231,8 +233,8 @@ package tnl_trace_pkg;
     endfunction
 
     function void report();
-      $display("MEASURE trace replay %s: %0d accesses, %0d loads compared, %0d mismatches, %0d of %0d final lines differ%s",
-               program_name, records.size(), loads_compared, mismatches, line_mismatches, lines_compared,
+      $display("MEASURE trace replay %s (%s): %0d accesses, %0d loads compared, %0d mismatches, %0d of %0d final lines differ%s",
+               program_name, run_label, records.size(), loads_compared, mismatches, line_mismatches, lines_compared,
                choose(replay_done, "", " (replay not finished)"));
     endfunction
 
