@@ -15,6 +15,9 @@ package tnl_tb_pkg;
   string           test_name = "none";
   bit              trace;
 
+  // Caches the L2 home and the reference model can serve
+  localparam int unsigned MAX_HARTS = 4;
+
   function automatic void tb_fail(string reason);
     error_count++;
     $display("[%0d] ERROR %s", cycle, reason);
@@ -148,6 +151,7 @@ package tnl_tb_pkg;
   `include "tnl_tb_op.svh"
   `include "tnl_xlate_model.svh"
   `include "tnl_ref_model.svh"
+  `include "tnl_io_device.svh"
   `include "tnl_core_model.svh"
   `include "tnl_l2_home.svh"
   `include "tnl_walker_model.svh"

@@ -34,33 +34,40 @@ module tb_mshr;
   // ===========================================================================
   // Clock, reset, DUT
   // ===========================================================================
-  logic                        clk;
-  logic                        rst_n;
+  logic                         clk;
+  logic                         rst_n;
 
-  miss_req_t  [LOAD_PIPES-1:0] miss_req;
-  miss_rsp_t  [LOAD_PIPES-1:0] miss_rsp;
-  own_req_t                    own_req;
-  logic                        own_req_ready;
-  own_rsp_t                    own_rsp;
-  mshr_wake_t                  wake;
-  logic                        release_pulse;
-  coh_req_t                    coh_req;
-  logic                        coh_ready;
-  coh_rsp_t                    coh_rsp;
-  dc_fill_t                    fill;
-  logic                        req_valid;
-  logic                        req_ready;
-  l2_req_t                     req;
-  logic                        rsp_valid;
-  logic                        rsp_ready;
-  l2_rsp_t                     rsp;
-  logic                        snp_valid;
-  logic                        snp_ready;
-  l2_snp_t                     snp;
-  logic                        gnt_valid;
-  logic                        gnt_ready;
-  l2_gnt_t                     gnt;
-  bus_error_t                  bus_error;
+  miss_req_t   [LOAD_PIPES-1:0] miss_req;
+  miss_rsp_t   [LOAD_PIPES-1:0] miss_rsp;
+  own_req_t                     own_req;
+  logic                         own_req_ready;
+  own_rsp_t                     own_rsp;
+  mshr_wake_t                   wake;
+  logic                         release_pulse;
+  coh_req_t                     coh_req;
+  logic                         coh_ready;
+  coh_rsp_t                     coh_rsp;
+  dc_fill_t                     fill;
+  logic                         req_valid;
+  logic                         req_ready;
+  l2_req_t                      req;
+  logic                         rsp_valid;
+  logic                         rsp_ready;
+  l2_rsp_t                      rsp;
+  logic                         snp_valid;
+  logic                         snp_ready;
+  l2_snp_t                      snp;
+  logic                         gnt_valid;
+  logic                         gnt_ready;
+  l2_gnt_t                      gnt;
+  logic                         ack_out_valid;
+  l2_ack_out_t                  ack_out;
+  logic                         ack_in_valid;
+  l2_ack_in_t                   ack_in;
+  bus_error_t                   bus_error;
+  io_req_t                      io_req;
+  logic                         io_req_ready;
+  io_rsp_t                      io_rsp;
 
   tnl_mshr #(
       .MSHR_ENTRIES(MSHR_ENTRIES),
@@ -70,32 +77,39 @@ module tb_mshr;
       .DCACHE_SETS (DCACHE_SETS),
       .SB_ENTRIES  (SB_ENTRIES)
   ) dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .miss_req_i     (miss_req),
-      .miss_rsp_o     (miss_rsp),
-      .own_req_i      (own_req),
-      .own_req_ready_o(own_req_ready),
-      .own_rsp_o      (own_rsp),
-      .wake_o         (wake),
-      .release_o      (release_pulse),
-      .coh_req_o      (coh_req),
-      .coh_ready_i    (coh_ready),
-      .coh_rsp_i      (coh_rsp),
-      .fill_o         (fill),
-      .l2_req_valid_o (req_valid),
-      .l2_req_ready_i (req_ready),
-      .l2_req_o       (req),
-      .l2_rsp_valid_o (rsp_valid),
-      .l2_rsp_ready_i (rsp_ready),
-      .l2_rsp_o       (rsp),
-      .l2_snp_valid_i (snp_valid),
-      .l2_snp_ready_o (snp_ready),
-      .l2_snp_i       (snp),
-      .l2_gnt_valid_i (gnt_valid),
-      .l2_gnt_ready_o (gnt_ready),
-      .l2_gnt_i       (gnt),
-      .bus_error_o    (bus_error)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .miss_req_i        (miss_req),
+      .miss_rsp_o        (miss_rsp),
+      .own_req_i         (own_req),
+      .own_req_ready_o   (own_req_ready),
+      .own_rsp_o         (own_rsp),
+      .wake_o            (wake),
+      .release_o         (release_pulse),
+      .coh_req_o         (coh_req),
+      .coh_ready_i       (coh_ready),
+      .coh_rsp_i         (coh_rsp),
+      .fill_o            (fill),
+      .l2_req_valid_o    (req_valid),
+      .l2_req_ready_i    (req_ready),
+      .l2_req_o          (req),
+      .l2_rsp_valid_o    (rsp_valid),
+      .l2_rsp_ready_i    (rsp_ready),
+      .l2_rsp_o          (rsp),
+      .l2_ack_out_valid_o(ack_out_valid),
+      .l2_ack_out_o      (ack_out),
+      .l2_snp_valid_i    (snp_valid),
+      .l2_snp_ready_o    (snp_ready),
+      .l2_snp_i          (snp),
+      .l2_gnt_valid_i    (gnt_valid),
+      .l2_gnt_ready_o    (gnt_ready),
+      .l2_gnt_i          (gnt),
+      .l2_ack_in_valid_i (ack_in_valid),
+      .l2_ack_in_i       (ack_in),
+      .io_req_i          (io_req),
+      .io_req_ready_o    (io_req_ready),
+      .io_rsp_o          (io_rsp),
+      .bus_error_o       (bus_error)
   );
 
   initial clk = 1'b0;
@@ -180,11 +194,13 @@ module tb_mshr;
 
   home_req_t home_reqs[$];
   l2_gnt_t gnt_queue[$];
+  l2_ack_in_t ack_queue[$];
   wback_t wbacks[$];
   l2_snp_t snp_queue[$];
   other_txn_t other_txn[256];
   logic [7:0] next_snoop_id;
   int unsigned grant_pending_id[line_t];
+  line_t granted_line[int unsigned];
   logic grant_error[int unsigned];
   int unsigned bus_errors_expected[line_t];
 
@@ -192,6 +208,23 @@ module tb_mshr;
   int unsigned evicting_id[line_t];  // victim line -> id until WbAck
   line_t victim_of_id[int unsigned];
   logic ack_owed[int unsigned];  // grant given, GrantAck not seen
+
+  // Uncached accesses: the one in flight and what the home answered
+  typedef struct {
+    io_req_t     req;
+    int unsigned due;
+    logic        sent;
+    logic        answered;
+    logic        error;
+    logic [63:0] data;
+  } io_txn_t;
+
+  io_txn_t io_txn;
+  logic io_open;
+  logic [PA_BITS-1:0] io_errors_expected[$];
+  int unsigned io_reads;
+  int unsigned io_writes;
+  int unsigned io_errors;
 
   // RSP message assembly
   l2_rsp_t rsp_first;
@@ -538,8 +571,50 @@ module tb_mshr;
         end
       end
 
+      // ---- uncached accesses ----
+      if (io_rsp.valid) begin
+        if (!io_open || !io_txn.answered) begin
+          fail("uncached response without an access");
+        end else begin
+          if (io_rsp.op != io_txn.req.op || io_rsp.error != io_txn.error ||
+              (io_rsp.op == IO_READ && io_rsp.data != io_txn.data)) begin
+            fail($sformatf(
+                 "uncached %s response at %h differs from the home's",
+                 io_rsp.op.name(),
+                 io_txn.req.addr
+                 ));
+          end
+          if (io_rsp.op == IO_READ) io_reads++;
+          else io_writes++;
+          if (io_rsp.error) io_errors++;
+          io_open = 1'b0;
+        end
+      end
+      if (io_req.valid && io_req_ready) begin
+        io_req <= '0;
+      end else if (!io_open && stimulus_on && STREAM == 0 && chance(2) != 0) begin
+        io_req_t request;
+        request = '0;
+        request.valid = 1'b1;
+        request.op = io_op_e'($urandom % 2);
+        request.size = mem_size_e'($urandom % 4);
+        request.addr  = {4'h8, 37'($urandom), 3'h0} | PA_BITS'($urandom % 8 & ~((1 << request.size) - 1));
+        request.mask = 8'(size_mask(request.size, request.addr[2:0]));
+        request.data = {$urandom, $urandom};
+        io_req <= request;
+        io_txn  = '{req: request, due: 0, sent: 1'b0, answered: 1'b0, error: 1'b0, data: '0};
+        io_open = 1'b1;
+      end
+      if (io_open && !io_txn.answered && cycle > io_txn.due + WATCHDOG && io_txn.sent) begin
+        fail("uncached access never answered");
+        io_open = 1'b0;
+      end
+
       // ---- bus error ----
-      if (bus_error.valid) begin
+      if (bus_error.valid && io_errors_expected.size() != 0 &&
+          bus_error.addr == io_errors_expected[0]) begin
+        void'(io_errors_expected.pop_front());
+      end else if (bus_error.valid) begin
         line_t line;
         line = bus_error.addr[PA_BITS-1:LINE_OFF_BITS];
         if (bus_error.addr[LINE_OFF_BITS-1:0] != 0 || !bus_errors_expected.exists(
@@ -552,7 +627,23 @@ module tb_mshr;
       end
 
       // ---- L2 home: REQ ----
-      if (req_valid && req_ready) begin
+      if (req_valid && req_ready && req.op inside {REQ_READ_NOSNOOP, REQ_WRITE_NOSNOOP}) begin
+        if (int'(req.id) < MSHR_ENTRIES) fail($sformatf("uncached REQ uses MSHR id %0d", req.id));
+        if (!io_open || io_txn.sent) begin
+          fail("uncached REQ that was not requested");
+        end else if (req.addr != io_txn.req.addr || req.size != io_txn.req.size ||
+                     req.mask != io_txn.req.mask ||
+                     (req.op == REQ_WRITE_NOSNOOP) != (io_txn.req.op == IO_WRITE) ||
+                     (req.op == REQ_WRITE_NOSNOOP && req.data != io_txn.req.data)) begin
+          fail($sformatf("uncached REQ %s at %h differs from the request", req.op.name(), req.addr
+               ));
+        end
+        io_txn.sent = 1'b1;
+        io_txn.due = cycle + 1 + ($urandom % LATENCY);
+        io_txn.error = logic'(chance(10));
+        io_txn.data = {$urandom, $urandom};
+        io_txn.req.valid = 1'b0;
+      end else if (req_valid && req_ready) begin
         line_t line;
         line = req.addr[PA_BITS-1:LINE_OFF_BITS];
         void'(ref_of(line));
@@ -581,6 +672,7 @@ module tb_mshr;
           home_reqs.delete(k);
           line_busy[hr.line]        = 1;
           grant_pending_id[hr.line] = hr.id;
+          granted_line[hr.id]       = hr.line;
           grant_error[hr.id]        = error;
           msg                       = '0;
           msg.id                    = TXN_ID_BITS'(hr.id);
@@ -595,11 +687,10 @@ module tb_mshr;
             end
           end else if (hr.op == REQ_UPGRADE && home_us[hr.line] == HOME_S) begin
             grants_nodata++;
-            msg.op           = GNT_GRANT;
-            msg.state        = MESI_M;
-            msg.last         = 1'b1;
             home_us[hr.line] = HOME_OWNER;
             others[hr.line]  = 0;
+            ack_queue.push_back('{op: ACK_GRANT, id: TXN_ID_BITS'(hr.id), error: 1'b0});
+            break;
           end else begin
             msg.op = GNT_DATA;
             if (hr.op == REQ_UPGRADE) upgrades++;
@@ -639,30 +730,33 @@ module tb_mshr;
 
       for (int k = 0; k < wbacks.size(); k++) begin
         if (wbacks[k].due <= cycle) begin
-          l2_gnt_t msg;
-          msg    = '0;
-          msg.op = GNT_WB_ACK;
-          msg.id = TXN_ID_BITS'(wbacks[k].id);
-          msg.last = 1'b1;
-          gnt_queue.push_back(msg);
+          ack_queue.push_back('{op: ACK_WB_ACK, id: TXN_ID_BITS'(wbacks[k].id), error: 1'b0});
           wbacks.delete(k);
           break;
         end
       end
 
-      // ---- L2 home: GNT (never waits) ----
+      if (io_open && io_txn.sent && !io_txn.answered && io_txn.due <= cycle) begin
+        io_txn.answered = 1'b1;
+        if (io_txn.req.op == IO_READ) begin
+          l2_gnt_t msg;
+          msg       = '0;
+          msg.op    = GNT_READ_DATA;
+          msg.id    = '1;
+          msg.error = io_txn.error;
+          msg.last  = 1'b1;
+          msg.data  = BEAT_BITS'(io_txn.data);
+          gnt_queue.push_back(msg);
+        end else begin
+          ack_queue.push_back('{op: ACK_WRITE_ACK, id: '1, error: io_txn.error});
+          if (io_txn.error) io_errors_expected.push_back(io_txn.req.addr);
+        end
+      end
+
+      // ---- L2 home: GNT (never waits) and ACK in ----
       if (gnt_valid && !gnt_ready) fail("GNT not ready out of reset");
       if (gnt_valid && gnt_ready) begin
-        if (gnt.op == GNT_WB_ACK) begin
-          if (!victim_of_id.exists(int'(gnt.id))) begin
-            fail($sformatf("WbAck for id %0d without a victim", gnt.id));
-          end else begin
-            evicting_id.delete(victim_of_id[int'(gnt.id)]);
-            victim_of_id.delete(int'(gnt.id));
-          end
-        end else if (gnt.last) begin
-          ack_owed[int'(gnt.id)] = 1'b1;
-        end
+        if (gnt.op == GNT_DATA && gnt.last) ack_owed[int'(gnt.id)] = 1'b1;
       end
       if (gnt_queue.size() != 0) begin
         gnt_valid <= 1'b1;
@@ -670,6 +764,43 @@ module tb_mshr;
       end else begin
         gnt_valid <= 1'b0;
         gnt       <= '0;
+      end
+
+      if (ack_in_valid) begin
+        if (ack_in.op == ACK_WB_ACK) begin
+          if (!victim_of_id.exists(int'(ack_in.id))) begin
+            fail($sformatf("WbAck for id %0d without a victim", ack_in.id));
+          end else begin
+            evicting_id.delete(victim_of_id[int'(ack_in.id)]);
+            victim_of_id.delete(int'(ack_in.id));
+          end
+        end else if (ack_in.op == ACK_GRANT) begin
+          ack_owed[int'(ack_in.id)] = 1'b1;
+        end
+      end
+      if (ack_queue.size() != 0) begin
+        ack_in_valid <= 1'b1;
+        ack_in       <= ack_queue.pop_front();
+      end else begin
+        ack_in_valid <= 1'b0;
+        ack_in       <= '0;
+      end
+
+      // ---- L2 home: ACK out, taken ahead of RSP ----
+      if (ack_out_valid) begin
+        int unsigned id;
+        line_t       line;
+        id = int'(ack_out.id);
+        if (!ack_owed.exists(id) || !ack_owed[id]) begin
+          fail($sformatf("GrantAck for id %0d without a grant", id));
+        end else begin
+          ack_owed[id] = 1'b0;
+          line = granted_line[id];
+          if (line_busy[line] != 1 || grant_pending_id[line] != id) begin
+            fail($sformatf("GrantAck for id %0d matches no granted line", id));
+          end
+          line_busy[line] = 0;
+        end
       end
 
       // ---- L2 home: other harts ----
@@ -716,6 +847,10 @@ module tb_mshr;
       // ---- L2 home: RSP ----
       if (rsp_valid && rsp_ready) begin
         if (rsp.beat && !rsp_have_first) fail("RSP second flit without a first");
+        if (!rsp.beat && line_busy.exists(rsp.line) && line_busy[rsp.line] == 1) begin
+          fail($sformatf("RSP %s for %h before the GrantAck of its grant", rsp.op.name(), rsp.line
+               ));
+        end
         if (!rsp.last) begin
           if (rsp_have_first || rsp.beat) fail("RSP flit order");
           rsp_first      = rsp;
@@ -769,16 +904,6 @@ module tb_mshr;
                 line_busy[rsp.line]          = 0;
                 other_txn[rsp.snoop_id].open = 1'b0;
               end
-            end
-            RSP_GRANT_ACK: begin
-              if (!ack_owed.exists(int'(rsp.id)) || !ack_owed[int'(rsp.id)]) begin
-                fail($sformatf("GrantAck for id %0d without a grant", rsp.id));
-              end
-              ack_owed[int'(rsp.id)] = 1'b0;
-              if (line_busy[rsp.line] != 1 || grant_pending_id[rsp.line] != int'(rsp.id)) begin
-                fail($sformatf("GrantAck for %h id %0d not expected", rsp.line, rsp.id));
-              end
-              line_busy[rsp.line] = 0;
             end
             RSP_WRITEBACK: begin
               writebacks++;
@@ -865,6 +990,12 @@ module tb_mshr;
         $display("[%0d] GNT %s id %0d st %s err %0d beat %0d", cycle, gnt.op.name(), gnt.id,
                  gnt.state.name(), gnt.error, gnt.beat);
       end
+      if (ack_in_valid) begin
+        $display("[%0d] ACKIN %s id %0d", cycle, ack_in.op.name(), ack_in.id);
+      end
+      if (ack_out_valid) begin
+        $display("[%0d] ACKOUT id %0d", cycle, ack_out.id);
+      end
       if (rsp_valid && rsp_ready) begin
         $display("[%0d] RSP %s id %0d snp %0d line %h sh %0d data %0d beat %0d", cycle,
                  rsp.op.name(), rsp.id, rsp.snoop_id, rsp.line, rsp.shared, rsp.has_data, rsp.beat);
@@ -919,6 +1050,13 @@ module tb_mshr;
     snp            = '0;
     gnt_valid      = 1'b0;
     gnt            = '0;
+    ack_in_valid   = 1'b0;
+    io_req         = '0;
+    io_open        = 1'b0;
+    io_reads       = 0;
+    io_writes      = 0;
+    io_errors      = 0;
+    ack_in         = '0;
     next_snoop_id  = '0;
     rsp_have_first = 1'b0;
     rsp_first      = '0;
@@ -976,7 +1114,10 @@ module tb_mshr;
       if (pipe_pending[p]) fail($sformatf("pipe %0d request never accepted", p));
     end
     if (sb_any_busy()) fail("ownership request never answered");
+    if (io_open) fail("uncached access never completed");
+    if (io_errors_expected.size() != 0) fail("refused uncached write without a bus error");
     if (home_reqs.size() != 0 || gnt_queue.size() != 0 || wbacks.size() != 0 ||
+        ack_queue.size() != 0 ||
         snp_queue.size() != 0) begin
       fail("L2 home still has work after the drain");
     end
@@ -1012,6 +1153,8 @@ module tb_mshr;
     $display(
         "cover: snoop took WBB data %0d, snoop to MSHR line %0d, snoop retry %0d, blocked %0d, FULL %0d",
         cover_wbb_claim, cover_snoop_on_mshr, cover_snoop_retry, cover_blocked, cover_full);
+    $display("uncached reads %0d writes %0d errors %0d", io_reads, io_writes, io_errors);
+    if (STREAM == 0 && io_reads + io_writes == 0) fail("no uncached access completed");
     if (STREAM != 0) begin
       $display("fill rate %0.3f line fills per cycle (cycles 2000 to 12000, L2 latency %0d)",
                real'(fills_window) / 10000.0, LATENCY);
