@@ -105,6 +105,10 @@ module tb_trace
     .l2_gnt_valid_i      (bus.l2_gnt_valid),
     .l2_gnt_ready_o      (bus.l2_gnt_ready),
     .l2_gnt_i            (bus.l2_gnt),
+    .l2_ack_out_valid_o  (bus.l2_ack_out_valid),
+    .l2_ack_out_o        (bus.l2_ack_out),
+    .l2_ack_in_valid_i   (bus.l2_ack_in_valid),
+    .l2_ack_in_i         (bus.l2_ack_in),
     .bus_error_o         (bus.bus_error)
   );
 
@@ -163,6 +167,8 @@ module tb_trace
     bus.l2_snp           = '0;
     bus.l2_gnt_valid     = 1'b0;
     bus.l2_gnt           = '0;
+    bus.l2_ack_in_valid  = 1'b0;
+    bus.l2_ack_in        = '0;
     #1;
     bus.rst_ni = 1'b0;
 
