@@ -50,6 +50,10 @@ package tnl_trace_pkg;
     localparam int unsigned MISMATCHES_SHOWN = 20;
     localparam int unsigned FETCH_AHEAD = 48;
 
+    // PMA region 0 of the Bare map
+    localparam logic [XLEN-1:0] MEMORY_BASE  = 64'h0000_0000_8000_0000;
+    localparam logic [XLEN-1:0] MEMORY_BYTES = 64'h0000_0000_1000_0000;
+
     function new(tnl_tb_env env, string program_name, string run_label);
       this.env          = env;
       this.program_name = program_name;
@@ -67,7 +71,7 @@ package tnl_trace_pkg;
       int unsigned     loads = 0;
       int unsigned     stores = 0;
       logic [XLEN-1:0] line_addr;
-      logic [   511:0] data;
+      logic [511:0]    data;
       int unsigned     instructions;
 
       fd = $fopen(path, "r");
@@ -96,7 +100,8 @@ package tnl_trace_pkg;
             tnl_trace_record record = new();
             if ($sscanf(text, "%s %d %h %s %h %d %s %h", kind, record.index, record.pc, record.mnemonic,
                         record.addr, record.size, record.ext, record.value) != 8 ||
-                record.index != records.size() || !(record.size inside {1, 2, 4, 8})) begin
+                record.index != records.size() || !(record.size inside {1, 2, 4, 8}) ||
+                (kind == "S") != (record.ext == "-") || !(record.ext inside {"z", "s", "f", "-"})) begin
               tb_fail($sformatf("%s:%0d: bad access record", path, line_number));
               break;
             end
@@ -129,6 +134,11 @@ package tnl_trace_pkg;
       if (!failed && records.size() == 0) tb_fail($sformatf("%s holds no access", path));
       foreach (records[i]) begin
         if (failed) break;
+        if (records[i].addr < MEMORY_BASE || records[i].addr + records[i].size > MEMORY_BASE + MEMORY_BYTES) begin
+          tb_fail($sformatf("%s: %s lies outside the cacheable region at %h", path, records[i].describe(),
+                            MEMORY_BASE));
+          break;
+        end
         for (longint unsigned line = records[i].addr >> 6;
              line <= (records[i].addr + records[i].size - 1) >> 6; line++) begin
           if (!initial_lines.exists(line << 6) || !final_lines.exists(line << 6)) begin
