@@ -448,12 +448,18 @@ atomics     nine AMO kinds in both widths with aq and rl, LR/SC loops,    1257  
 6.4 Runs
 --------------------------------------------------------------------------------
 
-``make test`` runs every program on the default build with seed 1, misaligned
-and list again with seed 2, and misaligned, sort and memcpy on a build at the
-smallest sizes (LQ 16, SQ 12, one load pipe, 4 ways, 2 MSHRs, DTLB 16). It uses
-the committed traces, so it needs neither the cross compiler nor unicorn.
-``make traces`` rebuilds the programs and writes the traces again, and needs
-both.
+The replay runs in ``make test`` are listed below. They use the committed
+traces, so they need neither the cross compiler nor unicorn. ``make traces``
+rebuilds the programs and writes the traces again, and needs both.
+
+=========  ============================================================  ==========================  =====
+Build      Sizes                                                         Programs                    Seeds
+=========  ============================================================  ==========================  =====
+trace      default                                                       all                         1
+trace      default                                                       misaligned, list            2
+trace_min  LQ 16, SQ 12, one load pipe, 4 ways, 2 MSHRs, DTLB 16         misaligned, sort, memcpy    1
+trace_max  LQ 128, SQ 96, three load pipes, 16 ways, 32 MSHRs, DTLB 64   misaligned, list, evict     1
+=========  ============================================================  ==========================  =====
 
 6.5 Limits
 --------------------------------------------------------------------------------

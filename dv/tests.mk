@@ -229,6 +229,14 @@ trace_min_PARAMS := -GLQ_ENTRIES=16 -GSQ_ENTRIES=12 -GLOAD_PIPES=1 -GDCACHE_WAYS
                     -GDTLB_ENTRIES=16
 trace_min_OPT    := -O0
 
+# Largest sizes
+BUILDS += trace_max
+trace_max_TOP    := tb_trace
+trace_max_SRC    := $(trace_SRC)
+trace_max_PARAMS := -GLQ_ENTRIES=128 -GSQ_ENTRIES=96 -GLOAD_PIPES=3 -GDCACHE_WAYS=16 -GMSHR_ENTRIES=32 \
+                    -GDTLB_ENTRIES=64
+trace_max_OPT    := -O0
+
 # Run name, build, program, seed
 define trace_run
 RUNS += $(1)
@@ -239,7 +247,9 @@ endef
 $(foreach program,$(TRACE_PROGRAMS),$(eval $(call trace_run,trace_$(program),trace,$(program),1)))
 $(foreach program,misaligned list,$(eval $(call trace_run,trace_$(program)_seed2,trace,$(program),2)))
 $(foreach program,misaligned sort memcpy,$(eval $(call trace_run,trace_min_$(program),trace_min,$(program),1)))
-trace_evict_TIMEOUT := 600
+$(foreach program,misaligned list evict,$(eval $(call trace_run,trace_max_$(program),trace_max,$(program),1)))
+trace_evict_TIMEOUT     := 600
+trace_max_evict_TIMEOUT := 600
 
 # Traces are committed, so only this target needs the cross compiler and unicorn
 .PHONY: traces
