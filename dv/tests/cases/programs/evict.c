@@ -1,5 +1,5 @@
 // =============================================================================
-// evict.c : passes over 96 KiB so that dirty lines are evicted
+// evict.c : passes over 96 KiB that evict dirty lines
 // =============================================================================
 
 #include "common.h"

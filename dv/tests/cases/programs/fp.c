@@ -1,5 +1,5 @@
 // =============================================================================
-// fp.c : single and double loads and stores, including raw NaN patterns
+// fp.c : single and double FP accesses, including raw NaN patterns
 // =============================================================================
 
 #include "common.h"
