@@ -412,8 +412,9 @@ A run fails on any of the following:
   every line back to the home,
 * a trace file without its E record or with counts that disagree with it.
 
-Every run prints one line ``MEASURE trace replay <program>`` with the number of
-accesses, the loads compared, the mismatches and the final lines that differ.
+Every run prints one line ``MEASURE trace replay <program> (<seed and sizes>)``
+with the number of accesses, the loads compared, the mismatches and the final
+lines that differ, and ``make test`` repeats these lines in its summary.
 
 6.3 Programs
 --------------------------------------------------------------------------------
