@@ -397,3 +397,63 @@ mp_counter_lrsc_BUILD := mp
 mp_counter_lrsc_ARGS  := +test=counter_lrsc +seed=1 +iterations=25
 mp_counter_amo_BUILD  := mp
 mp_counter_amo_ARGS   := +test=counter_amo +seed=1 +iterations=25
+
+
+# -----------------------------------------------------------------------------
+# Trace replay
+# -----------------------------------------------------------------------------
+TRACE_PROGRAMS := memcpy memset sort list extend fp misaligned evict atomics
+PROGRAM_DIR    := dv/tests/cases/programs
+TRACE_DIR      := dv/tests/cases/traces
+RISCV_CC       ?= riscv64-unknown-elf-gcc
+PROGRAM_FLAGS  := -march=rv64imafd_zicsr -mabi=lp64d -mcmodel=medany -O2 -ffreestanding -fno-builtin \
+                  -fno-tree-loop-distribute-patterns -nostdlib -static -Wall -Wextra -Werror \
+                  -Wl,--no-warn-rwx-segments -T $(PROGRAM_DIR)/link.ld
+
+BUILDS += trace
+trace_TOP    := tb_trace
+trace_SRC    := $(RTL_FILES) $(MACRO_FILES) dv/tb/tnl_tb_if.sv dv/tb/tnl_tb_pkg.sv dv/tb/tnl_tb_sva.sv \
+                dv/trace/tnl_trace_pkg.sv dv/trace/tb_trace.sv
+trace_PARAMS :=
+trace_OPT    := -O0
+
+# Smallest shipped sizes
+BUILDS += trace_min
+trace_min_TOP    := tb_trace
+trace_min_SRC    := $(trace_SRC)
+trace_min_PARAMS := -GLQ_ENTRIES=16 -GSQ_ENTRIES=12 -GLOAD_PIPES=1 -GDCACHE_WAYS=4 -GMSHR_ENTRIES=2 \
+                    -GDTLB_ENTRIES=16
+trace_min_OPT    := -O0
+
+# Largest sizes
+BUILDS += trace_max
+trace_max_TOP    := tb_trace
+trace_max_SRC    := $(trace_SRC)
+trace_max_PARAMS := -GLQ_ENTRIES=128 -GSQ_ENTRIES=96 -GLOAD_PIPES=3 -GDCACHE_WAYS=16 -GMSHR_ENTRIES=32 \
+                    -GDTLB_ENTRIES=64
+trace_max_OPT    := -O0
+
+# Run name, build, program, seed
+define trace_run
+RUNS += $(1)
+$(1)_BUILD := $(2)
+$(1)_ARGS  := +replay=$(TRACE_DIR)/$(3).trace +seed=$(4)
+$(BUILD)/test/$(1).result: $(TRACE_DIR)/$(3).trace
+endef
+$(foreach program,$(TRACE_PROGRAMS),$(eval $(call trace_run,trace_$(program),trace,$(program),1)))
+$(foreach program,misaligned list,$(eval $(call trace_run,trace_$(program)_seed2,trace,$(program),2)))
+$(foreach program,misaligned sort memcpy,$(eval $(call trace_run,trace_min_$(program),trace_min,$(program),1)))
+$(foreach program,misaligned list evict,$(eval $(call trace_run,trace_max_$(program),trace_max,$(program),1)))
+trace_evict_TIMEOUT     := 600
+trace_max_evict_TIMEOUT := 600
+
+# Traces are committed, so only this target needs the cross compiler and unicorn
+.PHONY: traces
+traces:
+	@mkdir -p $(BUILD)/programs $(TRACE_DIR)
+	@set -e; for program in $(TRACE_PROGRAMS); do \
+	  $(RISCV_CC) $(PROGRAM_FLAGS) -o $(BUILD)/programs/$$program.elf \
+	    $(PROGRAM_DIR)/crt.S $(PROGRAM_DIR)/$$program.c; \
+	  python3 dv/trace/gen_trace.py $(BUILD)/programs/$$program.elf $(TRACE_DIR)/$$program.trace \
+	    --built-with "make traces, $(RISCV_CC) $$($(RISCV_CC) -dumpfullversion) $(PROGRAM_FLAGS) crt.S $$program.c"; \
+	done
