@@ -269,6 +269,8 @@ class tnl_core_model;
       if (!op.completed) break;
       if (request_pending && !rob_older(op.rob, request_rob)) break;
       if (directed_flush != null && directed_flush == op) break;
+      // A trap is a kill, so it waits while an older op keeps nonint_o up
+      if (op.exc && vif.nonint && nonint_op != op) break;
       if (op.exc) begin
         check_exception(op);
         return 1'b1;
@@ -487,14 +489,16 @@ class tnl_core_model;
   // ===========================================================================
   function bit flush_stage(bit trap);
     int target = -1;
+    bit want_kill;
     if (trap) begin
       remove_from(0, 1'b1, 1'b1);
       return 1'b1;
     end
     // Interrupts wait while the block reports a non-interruptible op
-    if (vif.nonint && (directed_kill || (rob.size() != 0 && cfg.kill_rate != 0 && chance(cfg.kill_rate)))) begin
+    want_kill = directed_kill || (rob.size() != 0 && cfg.kill_rate != 0 && chance(cfg.kill_rate));
+    if (vif.nonint && want_kill) begin
       kills_deferred++;
-    end else if (directed_kill || (rob.size() != 0 && cfg.kill_rate != 0 && chance(cfg.kill_rate))) begin
+    end else if (want_kill) begin
       directed_kill   = 1'b0;
       request_pending = 1'b0;
       directed_flush  = null;
