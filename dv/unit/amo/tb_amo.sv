@@ -275,6 +275,7 @@ module tb_amo;
   int n_fence_drain;
   int n_resets;
   int n_waits;
+  int n_kill_at[6];
 
   function automatic void fail(string what);
     errors++;
@@ -803,6 +804,14 @@ module tb_amo;
       end
     end
     if (cur_dies) begin
+      // Where the op was: drain wait, address pass, request in flight,
+      // result offered, result taken, or none of these yet
+      if (!passed) n_kill_at[0]++;
+      else if (sta_seen && !checked) n_kill_at[1]++;
+      else if (had_request || sb_state != SB_IDLE || s_req.valid) n_kill_at[2]++;
+      else if (s_result.valid && !accepted) n_kill_at[3]++;
+      else if (accepted) n_kill_at[4]++;
+      else n_kill_at[5]++;
       if (nonint_expected && cycle > nonint_from) fail("kill inside the non-interruptible window");
       if (!kill) n_head_flush++;
       if (cur.kind == K_LR && (had_request || sb_state != SB_IDLE)) n_kill_lr++;
@@ -1033,6 +1042,11 @@ module tb_amo;
     $display("kills %0d (arm %0d, LR in flight %0d) flushes %0d (head %0d) own errors %0d faults %0d",
              n_kills, n_kill_arm, n_kill_lr, n_flushes, n_head_flush, n_own_errors, n_sta_exc);
     $display("fence drains %0d snoop waits %0d resets %0d", n_fence_drain, n_waits, n_resets);
+    $display("kills and head flushes at drain %0d, address pass %0d, request %0d, result %0d, after result %0d, other %0d",
+             n_kill_at[0], n_kill_at[1], n_kill_at[2], n_kill_at[3], n_kill_at[4], n_kill_at[5]);
+    for (int k = 0; k < 5; k++) begin
+      if (n_kill_at[k] == 0) fail($sformatf("no kill at point %0d", k));
+    end
     for (int o = 0; o < 9; o++) begin
       if (n_amo_ops[o][0] == 0 || n_amo_ops[o][1] == 0) fail($sformatf("AMO op %0d not run at both widths", o));
     end
