@@ -131,6 +131,21 @@ RUNS += amo_64_seed2
 amo_64_seed2_BUILD := amo_64
 amo_64_seed2_ARGS  := +seed=2
 
+# Atomics unit and store buffer together, constrained LR/SC pairs must pass
+AMO_SB_SRC := $(PKG) rtl/tnl_amo_alu.sv rtl/tnl_amo.sv rtl/tnl_sb_fwd.sv rtl/tnl_sb.sv \
+              dv/unit/amo/tb_amo_sb.sv
+define amo_sb_build
+BUILDS += amo_sb_$(1)_$(2)
+amo_sb_$(1)_$(2)_TOP    := tb_amo_sb
+amo_sb_$(1)_$(2)_SRC    := $(AMO_SB_SRC)
+amo_sb_$(1)_$(2)_PARAMS := -GLRSC_WINDOW=$(1) -GSB_ENTRIES=$(2)
+RUNS += amo_sb_$(1)_$(2)
+amo_sb_$(1)_$(2)_BUILD  := amo_sb_$(1)_$(2)
+amo_sb_$(1)_$(2)_ARGS   := +seed=1
+endef
+$(eval $(call amo_sb_build,32,4))
+$(eval $(call amo_sb_build,64,16))
+
 # -----------------------------------------------------------------------------
 # Unit: data cache
 # -----------------------------------------------------------------------------
