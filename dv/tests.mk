@@ -146,6 +146,21 @@ endef
 $(eval $(call amo_sb_build,32,4))
 $(eval $(call amo_sb_build,64,16))
 
+# Two harts in constrained LR/SC loops on one line: atomicity and progress
+AMO_PAIR_SRC := $(PKG) rtl/tnl_amo_alu.sv rtl/tnl_amo.sv rtl/tnl_sb_fwd.sv rtl/tnl_sb.sv \
+                dv/unit/amo/tb_amo_pair.sv
+define amo_pair_build
+BUILDS += amo_pair_$(1)
+amo_pair_$(1)_TOP    := tb_amo_pair
+amo_pair_$(1)_SRC    := $(AMO_PAIR_SRC)
+amo_pair_$(1)_PARAMS := -GLRSC_WINDOW=$(1)
+RUNS += amo_pair_$(1)
+amo_pair_$(1)_BUILD  := amo_pair_$(1)
+amo_pair_$(1)_ARGS   := +seed=1
+endef
+$(eval $(call amo_pair_build,32))
+$(eval $(call amo_pair_build,255))
+
 # -----------------------------------------------------------------------------
 # Unit: data cache
 # -----------------------------------------------------------------------------
