@@ -916,7 +916,12 @@ line in arrival order, an LR therefore takes the line within
 (H - 1) x (LRSC_WINDOW + 4 + T) cycles
 of its ReadUnique reaching the home, where T is the time the home needs to
 move the line between two harts. Its loop then succeeds as above. These
-figures are derived from the design, and no test has measured them.
+figures are derived from the design. The unit testbench of two harts, with a
+model home that retries a waiting snoop 4 to 16 cycles later and grants a
+moved line 3 to 6 cycles after the move, ran 800 constrained loops at
+LRSC_WINDOW 32 and 255. Every loop passed on its first attempt, and the
+longest took 81 cycles from its LR reaching the head to its SC's result. No
+top-level run has measured the bound.
 
 5 Errors
 ================================================================================
