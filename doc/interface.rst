@@ -918,10 +918,10 @@ of its ReadUnique reaching the home, where T is the time the home needs to
 move the line between two harts. Its loop then succeeds as above. These
 figures are derived from the design. The unit testbench of two harts, with a
 model home that retries a waiting snoop 4 to 16 cycles later and grants a
-moved line 3 to 6 cycles after the move, ran 800 constrained loops at
-LRSC_WINDOW 32 and 255. Every loop passed on its first attempt, and the
-longest took 81 cycles from its LR reaching the head to its SC's result. No
-top-level run has measured the bound.
+moved line 3 to 6 cycles after the move, runs 400 constrained loops per hart.
+With seeds 1 to 4 at LRSC_WINDOW 32 and seed 1 at 255, every loop passed on
+its first attempt, and the longest took 81 cycles from its LR reaching the
+head to its SC's result. No top-level run has measured the bound.
 
 5 Errors
 ================================================================================
