@@ -201,7 +201,8 @@ becomes urgent, and when that entry leaves, the SB remembers the line. No later
 entry of that line drains or reads until the line event of the snoop has been
 seen, so the SB never carries its lock from one entry to the next while a
 snoop waits. A held atomic entry is exempt, because its line cannot be snooped
-until the hold ends.
+until the hold ends. Only the most recent such line is remembered, so a second
+one before the first snoop is served lifts the wait on the first.
 
 5 Forwarding and memory ordering
 ================================================================================
