@@ -604,6 +604,8 @@ module tb_mdp;
   localparam logic [63:0] PC_OTHER  = 64'h8000_0900;
   localparam logic [63:0] PC_LOADA  = 64'h8000_0304;  // also the row of PC_LOAD2
   localparam logic [63:0] PC_STOREB = 64'h8000_0306;
+  localparam logic [63:0] PC_LOADX2  = 64'h8000_5000;
+  localparam logic [63:0] PC_STOREY2 = 64'h8000_5100;  // other row than PC_LOADX2
 
   task automatic one(int slot, uop_type_e t, logic [63:0] pc);
     g_valid[slot] = 1;
@@ -775,6 +777,37 @@ module tb_mdp;
     step();
     one(0, UOP_LOAD, PC_LOADA);
     expect_pred(cycle + 1, 0, 1, next_seq - 1);
+    step();
+    drain_all();
+
+    // A second row write that meets the clear leaves the store entry invalid.
+    // A stale entry would only show once its ID is handed out again, so 64
+    // fresh sets are trained and the last one, which takes that ID, must not
+    // see the old store.
+    one(0, UOP_STORE, PC_STOREY2);
+    one(1, UOP_LOAD, PC_LOADX2);
+    step();
+    s_keep = g_seq[0];
+    x_load = g_seq[1];
+    while ((cycle % CLEAR_INTERVAL) != CLEAR_INTERVAL - 4) step();
+    train_pair(x_load, s_keep);
+    step();
+    drain_all();
+    for (int i = 0; i < 64; i++) begin
+      one(0, UOP_STORE, 64'h8000_7800 + 64'(8 * i));
+      one(1, UOP_LOAD, 64'h8000_6000 + 64'(8 * i));
+      step();
+      s_second = g_seq[0];
+      l_first = g_seq[1];
+      idle(2);
+      train_pair(l_first, s_second);
+      step();
+      drain_all();
+    end
+    one(0, UOP_STORE, PC_STOREY2);
+    step();
+    one(0, UOP_LOAD, 64'h8000_6000 + 64'(8 * 63));
+    expect_pred(cycle + 1, 0, 0, -1);
     step();
     drain_all();
   endtask
