@@ -29,9 +29,9 @@ DR-2   A load miss and a later store miss to     data           One MSHR per lin
        choosing the same way each left X in two                 One allocation per set per cycle, and     cases).
        ways.                                                    the victim excludes reserved ways and
                                                                 ways holding the line.
-DR-3   In message passing, the reader's fence    ordering       A FENCE completes at the ROB head, after  MP litmus test with fences, not yet
-       r,r completed while its older load of y   violation      every older load, and also after the      written (FENCE is not built).
-       still missed, so the load of x read the                  drain when its predecessor set holds W.
+DR-3   In message passing, the reader's fence    ordering       A FENCE completes at the ROB head, after  Four-hart litmus runs mp_litmus_mp_fence
+       r,r completed while its older load of y   violation      every older load, and also after the      and mp_litmus_mp_rlaq, tb_top fence_sets
+       still missed, so the load of x read the                  drain when its predecessor set holds W.   and the message-passing case of tb_lq.
        old value and y=1, x=0 was seen.
 DR-4   A load spinning on the bank of the SB     hang           The drain ranked above loads after 8      Pipeline model (make model): snoop wait
        head starved the drain, which ranked                     refusals, or while a snoop, FENCE, AMO,   bound and drain liveness. tb_top dr4
@@ -45,9 +45,9 @@ DR-5   An SB entry lost its line after its       hang,          SB entries track
        for M forever. Separately, an S line      violation      MSHR. An Upgrade reserves its S way,      re-request. tb_top dr5 (both cases).
        with an Upgrade pending was evicted, and                 which victim choice skips and which
        the core then held M without data.                       stays reserved after a SnpInvalidate.
-DR-6   An SC or AMO performed at the ROB head    data           The non-interruptible flag is held from   Interrupt kill inside that window, not
-       was killed by an interrupt before it      corruption     the SC reservation check, the AMO lock    yet written (atomics and I/O are not
-       committed and was performed a second                     or the I/O send until the op commits.     built).
+DR-6   An SC or AMO performed at the ROB head    data           The non-interruptible flag is held from   tb_top atomic_kill (a kill at each point
+       was killed by an interrupt before it      corruption     the SC reservation check, the AMO lock    of an AMO and an SC, nothing done twice
+       committed and was performed a second                     or the I/O send until the op commits.     or lost) and the kill cases of tb_amo.
        time.
 DR-7   With the WBB full, a miss invalidated     data           A dirty victim needs a free WBB entry     tb_top dr7 (WBB held full by RSP
        its dirty victim before the data was      corruption     first. Capture and invalidation are one   backpressure, snoops to dirty victims).
@@ -76,15 +76,15 @@ DR-12  On an L1-resident triad the drain wrote   missed target  The drain writes
        one word per cycle below loads, so a                     bank its line still needs in each cycle,
        line took 9 cycles against 8.4 needed,                   and prepares the next head during the
        giving 0.89 stores per cycle.                            last write.
-DR-13  With WbAck 40 cycles away a WBB entry     missed target  WriteBack and Evict travel on the         Message model (make model): victim
-       was held about 44 cycles, so dirty                       ordered RSP channel, the WBB entry is     address held until WbAck, snoop after
-       victims capped fills at about 0.27 per                   freed once the flits are taken, and the   the WriteBack. tb_top tput_miss and
-       cycle.                                                   MSHR keeps the victim address until       tb_mshr in streaming mode. Directed test
-                                                                WbAck. A snoop after the WriteBack        request_after_wback, not yet written.
+DR-13  With WbAck 40 cycles away a WBB entry     missed target  WriteBack and Evict travel on the         tb_top tput_miss and tput_dense,
+       was held about 44 cycles, so dirty                       ordered RSP channel, the WBB entry is     mshr_stream, tb_top fr2 (WbAck held past
+       victims capped fills at about 0.27 per                   freed once the flits are taken, and the   the next fill) and the message model
+       cycle.                                                   MSHR keeps the victim address until       (make model).
+                                                                WbAck. A snoop after the WriteBack
                                                                 answers I without data.
-DR-14  The SSIT needed 1,024-row macros, which   unbuildable    Four 6-bit IDs per row of                 make synth macro count and MDP unit
-       do not exist, and the nearest made the                   fakeram7_256x32. Training is a read-      test, not yet written (the predictor is
-       predictor larger than the data array.                    merge-write, and a lookup that meets it   not built).
+DR-14  The SSIT needed 1,024-row macros, which   unbuildable    Four 6-bit IDs per row of                 tb_mdp (lookups that meet a training
+       do not exist, and the nearest made the                   fakeram7_256x32. Training is a read-      read or write). make synth has not been
+       predictor larger than the data array.                    merge-write, and a lookup that meets it   run on the predictor in this revision.
                                                                 returns no prediction.
 =====  ========================================  =============  ========================================  ========================================
 
@@ -102,15 +102,15 @@ DR-15  A store completed to the ROB before its   data           Fixed. The compl
        and a younger load that had read stale                   flush request comes out no later than
        data retired before the flush request                    that completion.
        came out.
-DR-16  A hart spinning on LR renewed the hold    hang           Rule in the specification, as the         Spinlock acquire loop without SC under a
-       on its line with every LR, so the snoop                  atomics unit is not built. An LR never    watchdog, not yet written.
+DR-16  A hart spinning on LR renewed the hold    hang           Rule in the specification, as the         tb_top spinlock under the cycle
+       on its line with every LR, so the snoop                  atomics unit is not built. An LR never    watchdog, and the hold rules of tb_amo.
        for the store that would release the                     extends a hold already running, and when
        lock waited forever.                                     a hold ends a snoop waiting for that
                                                                 line is served before any LR may lock it
                                                                 again.
-DR-17  AMO and SC addresses were never compared  data           Rule in the specification, as atomics     AMO and SC against younger executed
-       with younger loads that had already       corruption     are not built. An AMO or SC address       loads, not yet written.
-       executed, so such a load could keep data                 resolved in a load pipe is written to
+DR-17  AMO and SC addresses were never compared  data           Rule in the specification, as atomics     tb_top amo_load (amoadd.d of A = 5
+       with younger loads that had already       corruption     are not built. An AMO or SC address       followed by a load of A that executes
+       executed, so such a load could keep data                 resolved in a load pipe is written to     first returns 6).
        older than the atomic write.                             its SQ entry and makes the same LQ
                                                                 search as a store before the op
                                                                 completes.
@@ -174,4 +174,89 @@ DR-24  The fill-rate budget counted MSHR         missed target  None yet. Shorte
        stays about 88 cycles in the LQ, so
        pipes and LQ cap fills near 0.14 per
        cycle.
+=====  ========================================  =============  ========================================  ========================================
+
+5 Review of the fill-path revision
+================================================================================
+
+The fill-path revision of the architecture specification (acknowledgment
+channels, victim handling, the coherence tag port and MSHR reuse) was reviewed
+by working cases through it. Its four findings and their fixes as built are
+listed below.
+
+=====  ========================================  =============  ========================================  ========================================
+ID     Failing case                              Severity       Fix                                       Covered by
+=====  ========================================  =============  ========================================  ========================================
+FR-1   With the WBB full of dirty victims and    data           A grant beat never writes a way whose     tb_top fr1 (RSP held off, WBB full, a
+       REQ sent before the victim was read, GNT  corruption     line is valid. A load miss still sends    home that grants within a few cycles),
+       (never held) wrote beat 0 of X into the                  its REQ at allocation, so beats that      tb_mshr rsp_held runs, and the beat-
+       way that still held V in M. A load of V                  arrive before the victim way is invalid   write assertion in every run.
+       then returned bytes of X, and V was                      wait in one of four early-beat slots and
+       later written back half overwritten.                     are copied in afterwards. Without a free
+                                                                slot the REQ waits until the victim is
+                                                                captured. An assertion in tnl_dcache
+                                                                checks every beat write.
+FR-2   With the MSHR freed 4 cycles after its    coherence      Each victim has its own victim ID,        tb_top fr2 (WbAck held past the next
+       fill, its ID was reused by Y while the    violation      carried by WriteBack and Evict and        fill, then a miss on the victim's line),
+       WbAck of the earlier victim V was still                  returned by WbAck, and keeps its address  tb_mshr wback_late runs and the message
+       due. That WbAck lifted the guard on Y's                  guard until that WbAck, apart from the    model with victim IDs.
+       victim W, and ReadShared W left while                    MSHR, which is freed at install.
+       W's WriteBack was unsent.
+FR-3   The budget counted MSHR busy time (48     missed target  The MSHR is freed when its install is     mshr_stream and mshr_stream_mix (fill
+       cycles), but reuse also lost cycles to                   accepted, at most 3 cycles after the      rate and reuse time), tb_top tput_miss.
+       GNT queueing and to the replayed miss                    last beat. release_o also pulses in the
+       reaching S3 about 4 cycles after the                     cycle after the last beat, and the LQ
+       release, and the reserved MSHR sat idle,                 replays a load waiting for an MSHR in
+       so reuse came to about 52 cycles and                     the cycle of the release. Every SB
+       0.29 fills per cycle.                                    ownership request may take the reserved
+                                                                MSHR.
+FR-4   The revision measures the target with     target         Kept, with the reason written in the      tb_top tput_miss (streaming miss kernel)
+       one access per line after the dense       definition     architecture specification. At 8-byte     and tb_top tput_dense, both printed by
+       kernel missed, which looks like                          accesses 0.3 fills per cycle needs 2.4    make test.
+       narrowing the kernel after the results.                  accesses per cycle, and with each access
+                                                                holding an LQ or SQ entry for about 46
+                                                                cycles that needs 110 of the 112 entries
+                                                                for any microarchitecture. The dense
+                                                                kernel is still measured and reported
+                                                                with its bound.
+=====  ========================================  =============  ========================================  ========================================
+
+6 Integration of atomics, the uncached path and the predictor
+================================================================================
+
+The cases below were found while tnl_amo, tnl_io, tnl_mdp and the revised fill
+path were integrated and run at the top level. Each row gives the failing case,
+its severity, the fix and what covers it.
+
+=====  ========================================  =============  ========================================  ========================================
+ID     Failing case                              Severity       Fix                                       Covered by
+=====  ========================================  =============  ========================================  ========================================
+DR-25  An AMO, LR or SC that missed the DTLB     hang           lq_replay_t carries the op type, and the  tb_top random_atomic and the atomics
+       ended its pass with WAIT_WALK, but the                   LQ replays AMO, LR and SC until they      tests on the smallest, largest and odd
+       LQ replayed only plain loads, because a                  wait at the ROB head.                     builds.
+       replay carried no op type, so the op
+       waited forever.
+DR-26  A store-set prediction can arrive in the  missed         The allocation clear is applied before    tb_top storeset (a violating pair stops
+       cycle its LQ entry is written. The LQ     function       the prediction is taken, and a            violating after training).
+       cleared the entry's prediction on                        prediction is accepted for an entry
+       allocation after taking it, so no load                   written in the same cycle.
+       ever waited and a trained pair kept
+       violating.
+DR-27  nonint_o rose in the cycle an I/O load's  I/O access     The window opens one cycle before the     tb_top io_random, io_reset and reset
+       ReadNoSnoop was first offered. A core     lost           send, as for an AMO, and a kill or flush  (kills in mid-traffic).
+       that decides a kill from the previous                    in that cycle cancels the load before
+       cycle's flag could kill the load after                   anything is sent.
+       it had left.
+DR-28  The load-load search started when the     ordering       The search starts when the older load     tb_top snoop_loadload and the load-load
+       older load finished. The flush request    violation      reaches S2, so the request comes out no   cases of tb_lq.
+       then came two cycles after that load                     later than that load's completion.
+       completed, by which time the younger
+       load it named could have committed.
+DR-29  The snoop wait bound of the interface     specification  The bound is stated with the LR hold      tb_top lrsc_snoop and lrsc_window.
+       specification (128 cycles) is below the   fault          included.
+       longest LR hold (LRSC_WINDOW up to 255
+       cycles).
+DR-30  An I/O load whose ReadData carries an     hang           The core may kill the load for its own    tb_top io_error.
+       error never commits, so the non-                         fault while the window is open. The rule
+       interruptible window would never close.                  is in the interface specification.
 =====  ========================================  =============  ========================================  ========================================

@@ -36,7 +36,7 @@ PTW_WALKS     4        1 to 4     walks outstanding at the walker
 ROB_ENTRIES   256      32 to 512  ROB size, which sets the ROB tag range
 PMP_ENTRIES   16       0 to 64    PMP entries
 PMA_REGIONS   8        1 to 16    PMA regions
-LRSC_WINDOW   64       32 to 255  cycles an LR reservation is held (unused in this build)
+LRSC_WINDOW   64       32 to 255  cycles an LR reservation is held         
 ============  =======  =========  =======================================================
 
 The proofs use LQ_ENTRIES 4, SQ_ENTRIES 4, LOAD_PIPES 1, MSHR_ENTRIES 2,
@@ -148,8 +148,8 @@ amo_op      amo_op_e    4     0 SWAP, 1 ADD, 2 XOR, 3 AND, 4 OR, 5 MIN, 6 MAX, 7
                               MAXU
 aq          logic       1     acquire (AMO, LR, SC)
 rl          logic       1     release (AMO, LR, SC)
-fence_pred  logic       2     FENCE predecessor set {R, W}
-fence_succ  logic       2     FENCE successor set {R, W}
+fence_pred  logic       4     FENCE predecessor set {I, O, R, W}
+fence_succ  logic       4     FENCE successor set {I, O, R, W}
 fence_tso   logic       1     FENCE.TSO
 rob         rob_tag_t   10    ROB tag
 pc          logic       64    program counter
@@ -192,19 +192,20 @@ issue_std_ready_o   out  logic                 store data taken (registered)
 
 The fields of ``issue_load_t`` are listed below.
 
-======  ==========  ====  =========================================================
-Field   Type        Bits  Meaning
-======  ==========  ====  =========================================================
-lq      lq_tag_t    8     LQ tag from dispatch
-sq      sq_tag_t    8     SQ tag from dispatch (the SQ tail for a load)
-rob     rob_tag_t   10    ROB tag
-dest    logic       8     destination register tag
-base    logic       64    base register value
-offset  logic       12    signed immediate, address = base + sext(offset)
-size    mem_size_e  2     log2 of the size: 0 one byte, 1 two, 2 four, 3 eight
-sign    logic       1     sign-extend the result (ignored when fp is set)
-fp      logic       1     floating-point load, NaN-boxed when narrower than 8 bytes
-======  ==========  ====  =========================================================
+========  ==========  ====  =========================================================
+Field     Type        Bits  Meaning
+========  ==========  ====  =========================================================
+uop_type  uop_type_e  3     0 LOAD, 2 AMO, 3 LR or 4 SC
+lq        lq_tag_t    8     LQ tag from dispatch
+sq        sq_tag_t    8     SQ tag from dispatch (the SQ tail for a load)
+rob       rob_tag_t   10    ROB tag
+dest      logic       8     destination register tag
+base      logic       64    base register value
+offset    logic       12    signed immediate, address = base + sext(offset)
+size      mem_size_e  2     log2 of the size: 0 one byte, 1 two, 2 four, 3 eight
+sign      logic       1     sign-extend the result (ignored when fp is set)
+fp        logic       1     floating-point load, NaN-boxed when narrower than 8 bytes
+========  ==========  ====  =========================================================
 
 The fields of ``issue_sta_t`` and ``issue_std_t`` are listed below.
 
@@ -261,8 +262,8 @@ completion_t     valid   1     the op has completed
 completion_t     rob     10    ROB tag of the op
 completion_t     exc     1     the op raised an exception
 completion_t     cause   4     exc_cause_e: 5 load access fault, 7 store access fault, 13 load
-                               page fault, 15 store page fault (4 and 6 are not produced in
-                               this build)
+                               page fault, 15 store page fault, 4 load and 6 store or AMO
+                               address misaligned (LR, SC and AMO only)
 completion_t     tval    64    faulting virtual address, meaningful only when exc is high
 flush_request_t  valid   1     request present for one cycle
 flush_request_t  cause   1     flush_cause_e: 0 ordering violation, 1 load-load order (section 4)
@@ -331,7 +332,7 @@ commit_ptr_i   in   rob_tag_t  ROB tag of the oldest uncommitted op
 flush_valid_i  in   logic      flush flush_rob_i and all younger ops
 flush_rob_i    in   rob_tag_t  oldest op to flush
 kill_i         in   logic      kill all uncommitted ops (trap or interrupt)
-nonint_o       out  logic      non-interruptible window, always 0 in this build
+nonint_o       out  logic      non-interruptible window (sections 5.3 and 6.1)
 =============  ===  =========  ================================================
 
 An op is committed once its ROB tag is older than ``commit_ptr_i``. The pointer
@@ -395,9 +396,10 @@ follow the RISC-V privileged architecture using ``priv_i``, ``mxr_i`` and
 ``sum_i``. PMP follows the RISC-V privileged architecture, checked on all bytes
 of each part. The PMA attribute comes from the valid region of lowest index for
 which ((PA[43:12] ^ base) & mask) == 0, and an address that matches no region
-is NONE. MEM is cacheable memory. NONE and, in this build, IO raise an access
-fault. The core changes these inputs only while no memory op is in flight
-between dispatch and completion, as for any serializing CSR write.
+is NONE. MEM is cacheable memory and IO is reached through the uncached path
+of section 6. NONE raises an access fault. The core changes these inputs only
+while no memory op is in flight between dispatch and completion, as for any
+serializing CSR write.
 
 3.6 Walker
 --------------------------------------------------------------------------------
@@ -423,7 +425,7 @@ Struct      Field                Bits  Meaning
 ==========  ===================  ====  ===========================================================
 walk_req_t  vpn                  27    VA[38:12]
 walk_req_t  asid                 16    ASID from satp_i
-walk_req_t  access               2     access_e: 0 load, 1 store (2 AMO is not sent in this build)
+walk_req_t  access               2     access_e: 0 load, 1 store, 2 AMO
 walk_req_t  id                   2     walk ID, one of PTW_WALKS
 walk_rsp_t  id                   2     ID of the request answered
 walk_rsp_t  ppn                  32    PPN of the leaf PTE
@@ -482,7 +484,7 @@ asid         logic  16    address space ID
 ===========  =====  ====  ======================================================
 
 The core presents sfence.vma when it is the oldest uncommitted op and holds it
-until ``sfence_ready_o``. The block first waits until it is drained (section 8),
+until ``sfence_ready_o``. The block first waits until it is drained (section 9),
 then invalidates the matching DTLB entries, marks the walks in flight so that
 its response is not written into the DTLB, and completes. In the cycle of the
 transfer ``walk_sfence_valid_o`` is high for one cycle with
@@ -816,7 +818,7 @@ SC        drained, then its address pass        word written under the held line
 FENCE     drained, when pred has W or O         none                                  completion, no writeback
 ========  ====================================  ====================================  ==========================
 
-"Drained" is the condition of section 8. The address pass sends the AMO's or
+"Drained" is the condition of section 9. The address pass sends the AMO's or
 SC's address through the store-address pipe, which writes it into the SQ entry
 and searches the LQ exactly as for a store. A younger load that read the
 addressed bytes before the pass is named in a flush request, and a younger
@@ -936,7 +938,7 @@ A snoop waits on a line lock for the bounded times listed below.
 Lock                                   Longest wait of a snoop, in cycles
 =====================================  ==============================================================
 Store-buffer entry (store)             9, one entry's drain (8 cycles without progress and the cycle it
-                                       leaves, as the pipeline model of section 9 checks). The next
+                                       leaves, as the pipeline model of section 10 checks). The next
                                        entry of the same line does not drain until the snoop has been
                                        performed.
 AMO                                    read latency of the data array + 5, plus one cycle per write
@@ -971,7 +973,7 @@ With seeds 1 to 4 at LRSC_WINDOW 32 and seed 1 at 255, every loop passed on
 its first attempt, and the longest took 81 cycles from its LR reaching the
 head to its SC's result. No top-level run has measured the bound.
 
-5 Uncached and I/O accesses
+6 Uncached and I/O accesses
 ================================================================================
 
 An access whose PMA attribute is IO is uncached. It never allocates a line,
@@ -982,7 +984,7 @@ misaligned I/O access, and any AMO, LR or SC to an I/O region, completes with
 an access fault and sends nothing. A physical address is either cacheable or
 I/O, so a cacheable and an uncached access never meet on one address.
 
-5.1 Loads
+6.1 Loads
 --------------------------------------------------------------------------------
 
 An I/O load is issued like any other load. Its first pass sends a wakeup that
@@ -1006,7 +1008,7 @@ read is not cancelled if the core does so anyway. Its ReadData is dropped, and a
 fetched again at that address is sent as a second ReadNoSnoop after that
 ReadData has arrived.
 
-5.2 Stores
+6.2 Stores
 --------------------------------------------------------------------------------
 
 An I/O store executes and completes like any store. After it commits it moves
@@ -1018,7 +1020,7 @@ error bit set pulses ``bus_error_o`` with the address of the write, and the
 store is lost, because it has already committed. A flush or kill never removes
 an I/O store that has committed.
 
-5.3 L2 messages
+6.3 L2 messages
 --------------------------------------------------------------------------------
 
 The uncached messages are listed below. At most one of them is outstanding at
@@ -1042,7 +1044,7 @@ The home answers each uncached request exactly once, after any delay, and may
 set the error bit in the answer. The answer of an uncached request is not
 ordered with the cacheable messages on GNT, ACK in or SNP.
 
-5.4 Order
+6.4 Order
 --------------------------------------------------------------------------------
 
 Uncached accesses reach the L2 in program order, one at a time. Their order
@@ -1071,7 +1073,7 @@ I/O load or I/O store       cacheable load              free, the load may read 
                                                         is sent
 ==========================  ==========================  ==============================================
 
-5.5 Flush, kill and reset
+6.5 Flush, kill and reset
 --------------------------------------------------------------------------------
 
 An I/O load removed by a flush or kill before its ReadNoSnoop was sent sends
@@ -1081,7 +1083,7 @@ in flight and any I/O store still in the store buffer. The L2 is reset
 together with the block, so no ReadData or WriteAck may arrive for an access
 sent before the reset.
 
-5 Errors
+7 Errors
 ================================================================================
 
 The outcome of each error is listed below. A precise error completes the op
@@ -1096,7 +1098,7 @@ Walker page_fault                                         load or store page fau
 Walker access_fault                                       load or store access fault
 PMP denial                                                load or store access fault
 PMA NONE, or Bare address above bit 43                    load or store access fault
-PMA IO                                                    load or store access fault (the uncached path is not built)
+PMA IO                                                    access fault for a misaligned access, and for any AMO, LR or SC
 GrantData with error for a load miss                      the line is not installed, GrantAck is sent, and the loads waiting on
                                                           it complete with a load access fault
 GrantData or Grant with error for store-buffer ownership  GrantAck is sent, the entry is dropped and bus_error_o pulses (section
@@ -1111,38 +1113,22 @@ Unexpected GNT message                                    GrantData or Grant for
                                                           defined, and assertions in the block flag the id and type cases.
 ========================================================  ======================================================================
 
-6 Features not in this build
-================================================================================
-
-The features below are part of the Tonbridge-LSU requirements and are not
-built yet. Their ports exist, and what is seen at the ports now is listed.
-
-=================================================  ================================================================
-Feature                                            Seen at the ports
-=================================================  ================================================================
-I/O path (ReadNoSnoop, WriteNoSnoop)               an access whose PMA is IO completes with an access fault, and no
-                                                   uncached request is sent
-Store-set predictor                                no prediction, so no load waits for a store predicted to alias
-Non-interruptible window                           nonint_o is always 0
-
-Load-load ordering search on snoops and evictions  no load-load flush request (cause 1) is raised
-=================================================  ================================================================
-
-7 Registers
+8 Registers
 ================================================================================
 
 The block has no register that software can read or write. Its configuration
 arrives on the translation inputs of section 3.5, which mirror CSRs held in the
 core.
 
-8 Drained
+9 Drained
 ================================================================================
 
 The block is drained when the store buffer is empty and no committed store is
-left in the store queue. sfence.vma waits for this before it completes. FENCE,
-AMO, LR, SC and I/O accesses will use the same rule when they are built.
+left in the store queue. sfence.vma waits for this before it completes, and
+FENCE (predecessor W or O), AMO, LR, SC and I/O loads wait for it before they
+execute at the ROB head.
 
-9 Protocol model results
+10 Protocol model results
 ================================================================================
 
 The L1-L2 messages and the load and store-buffer pipeline are each checked by
