@@ -474,9 +474,9 @@ before it. At 64 entries and four ports that path takes 1.07 ns. It exceeds the
 the pipe between its S1 register and the DTLB (0.39 ns) and from the DTLB back
 to a register (up to 0.44 ns, in the store-address pipe), it still leaves about
 0.5 ns of the cycle. In the load pipe alone the longest path runs from a flush
-to the miss request and meets the port budgets with 0.62 ns to spare. The clock-
-to-output time of fakeregfile_64x64 has not been read from its Liberty model
-yet, so the S2 data path is the least certain of these.
+to the miss request and meets the port budgets with 0.62 ns to spare. The
+clock-to-output time of fakeregfile_64x64 has not been read from its Liberty
+model yet, so the S2 data path is the least certain of these.
 
 11 Performance budget
 ================================================================================
