@@ -390,6 +390,8 @@ module tb_pipe;
   int unsigned done_killed[4];
   int unsigned head_misaligned_by[3][2];  // AMO, LR, SC by word and doubleword
   int unsigned head_waits_by[3][2];
+  int unsigned resets;
+  int unsigned reset_dropped;  // wakeups whose writeback the reset removed
   int          flush_percent = 3;
 
   function automatic rob_tag_t bump(rob_tag_t t);
@@ -1019,6 +1021,44 @@ module tb_pipe;
   endtask
 
   // ===========================================================================
+  // Reset in mid-traffic
+  // ===========================================================================
+  // The pipe drops every op in flight, and the first issue is taken in the
+  // first cycle that ready allows after reset ends.
+  task automatic mid_reset();
+    @(posedge clk);
+    #1;
+    rst_n        = 0;
+    issue_valid  = 0;
+    replay_claim = 0;
+    replay       = '0;
+    flush        = '0;
+    for (int c = 0; c < 3; c++) begin
+      #3;
+      checks++;
+      if (issue_ready || sta_ready || wakeup.valid || writeback.valid || completion.valid || result.valid
+          || miss_req.valid || dtlb_req.valid || dc_req.valid || fwd_req.valid || probe.valid
+          || pmp_req.valid || issue_upd.valid || sta.valid)
+        fail("output active during reset");
+      @(posedge clk);
+      #1;
+    end
+    reset_dropped += exp_wb.valid;
+    s1         = '0;
+    s2         = '0;
+    s3         = '0;
+    hold       = '0;
+    exp_wb     = '0;
+    exp_cmp    = '0;
+    exp_res    = '0;
+    claim_prev = 0;
+    rst_n      = 1;
+    @(posedge clk);
+    exp_ready = 1;
+    resets++;
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
   int unsigned seed;
@@ -1066,7 +1106,11 @@ module tb_pipe;
       store_tests();
     join_none
 
-    // Loads: random mix, then a quiet tail so every load drains
+    // Loads: random mix with a reset in the middle, then a quiet tail so
+    // every load drains
+    while (issued < LOAD_OPS / 2) drive_and_check();
+    wait fork;
+    mid_reset();
     while (issued < LOAD_OPS) drive_and_check();
     flush_percent = 0;
     repeat (20) drive_and_check();
@@ -1083,7 +1127,8 @@ module tb_pipe;
              barrier_waits, store_addr_waits, done_writebacks, done_exceptions);
     $display("head results flushed in S0 %0d, S1 %0d, S2 %0d, S3 %0d", done_killed[0], done_killed[1],
              done_killed[2], done_killed[3]);
-    if (aligned_hits == 0 || merges == 0 || bounces == 0) fail("coverage: a case was never hit");
+    if (aligned_hits == 0 || merges == 0 || bounces == 0 || resets == 0)
+      fail("coverage: a case was never hit");
     if (head_waits == 0 || head_misaligned_faults == 0 || head_io_faults == 0 || io_waits == 0
         || io_misaligned_faults == 0 || barrier_waits == 0 || store_addr_waits == 0
         || done_writebacks == 0 || done_exceptions == 0)
@@ -1093,7 +1138,7 @@ module tb_pipe;
         fail($sformatf("coverage: head op %0d of %0d bytes never misaligned or never waited", u, 4 << w));
     end
     foreach (done_killed[k]) if (done_killed[k] == 0) fail($sformatf("coverage: no head result flushed in S%0d", k));
-    if (wakeups != writebacks) fail("wakeups and writebacks differ");
+    if (wakeups != writebacks + reset_dropped) fail("wakeups and writebacks differ");
     if (errors == 0) $display("TEST PASSED tb_pipe");
     else $display("TEST FAILED tb_pipe: %0d errors", errors);
     $finish;
