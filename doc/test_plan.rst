@@ -93,6 +93,9 @@ tnl_tb_tests.svh      tests of atomics, fences, uncached ops, the fill-path revi
                       and reset
 tb_home_check.sv      rule checks of the L2 home: two scripted caches send legal sequences, which must
                       raise no error, and one breach of each block rule, which must raise one
+tb_core_check.sv      result checks of the core and reference models: a scripted block answers a load,
+                      a store, an AMO, an LR/SC pair, a FENCE and an uncached load correctly, which
+                      must raise no error, then breaks one rule per case, which must raise one
 ====================  ================================================================================
 
 1.3 Protocol models
@@ -127,7 +130,7 @@ is listed below.
 ==================================================  =======  =======================================================
 Runs                                                Result   Reason for a failure
 ==================================================  =======  =======================================================
-home_check                                          pass
+home_check, core_check                              pass
 smoke, latency, reset, dr1, split_fault,            pass
 fill_flush, sta_violation, dbit, store_error,
 dr2, dr4, dr5, dr7, dr10, dreissue, fr1, fr2,
@@ -216,6 +219,13 @@ home_check             (no design)                 The L2 home against two scrip
                                                    undefined RSP op, a request ID reused, an uncached access that
                                                    crosses 8 bytes or whose mask does not match its size, a bus error
                                                    with no refusal), each of which must raise an error.
+core_check             (no design)                 The core and reference models against a scripted block: one legal
+                                                   program of a store, loads, an AMO, LR and SC, a FENCE and an
+                                                   uncached load, then 8 breaches (a wrong load value, a wrong AMO
+                                                   result, an AMO without nonint_o, an SC passing with no LR, an SC
+                                                   result of 2, an AMO completing before it is the oldest op, an
+                                                   uncached load with no device read, a device read with no uncached
+                                                   op), each of which must raise an error.
 tb_top smoke           +test=smoke                 Stores of 1 to 8 bytes in Bare mode, loads of them with sign and
                                                    zero extension, and hits on every word of the line.
 tb_top latency         +test=latency               Wakeup at issue+3 and writeback at issue+4 for an aligned DTLB and

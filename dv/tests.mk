@@ -178,6 +178,15 @@ RUNS += home_check
 home_check_BUILD  := home_check
 home_check_ARGS   := +seed=1
 
+# Result checks of the core and reference models against a scripted block
+BUILDS += core_check
+core_check_TOP    := tb_core_check
+core_check_SRC    := $(PKG) dv/tb/tnl_tb_if.sv dv/tb/tnl_tb_pkg.sv dv/tb/tb_core_check.sv
+core_check_PARAMS :=
+RUNS += core_check
+core_check_BUILD  := core_check
+core_check_ARGS   := +seed=1
+
 # Smallest shipped sizes and the largest ones
 BUILDS += top_min
 top_min_TOP    := tb_top
