@@ -292,8 +292,8 @@ module tb_core_check
     core.push(core.new_op(0, io_a, SIZE_4, 1));
     core.push(core.new_op(0, data_a, SIZE_8));
     finish_case("load, store, atomics, io", 1'b0);
-    if (core.committed_atomics != 4 || core.sc_passed != 1 || core.committed_io != 1 || core.committed_loads != 2) begin
-      missed.push_back($sformatf("legal case committed %0d atomics and fences, %0d passing SCs, %0d uncached ops, %0d loads, expected 4, 1, 1, 2",
+    if (core.committed_atomics != 4 || core.sc_passed != 1 || core.committed_io != 1 || core.committed_loads != 3) begin
+      missed.push_back($sformatf("legal case committed %0d atomics and fences, %0d passing SCs, %0d uncached ops, %0d loads, expected 4, 1, 1, 3",
                                  core.committed_atomics, core.sc_passed, core.committed_io, core.committed_loads));
     end
 
