@@ -221,11 +221,12 @@ home_check             (no design)                 The L2 home against two scrip
                                                    with no refusal), each of which must raise an error.
 core_check             (no design)                 The core and reference models against a scripted block: one legal
                                                    program of a store, loads, an AMO, LR and SC, a FENCE and an
-                                                   uncached load, then 8 breaches (a wrong load value, a wrong AMO
+                                                   uncached load, and kills held while nonint_o is high, then 9
+                                                   breaches (a wrong load value, a wrong AMO
                                                    result, an AMO without nonint_o, an SC passing with no LR, an SC
                                                    result of 2, an AMO completing before it is the oldest op, an
-                                                   uncached load with no device read, a device read with no uncached
-                                                   op), each of which must raise an error.
+                                                   uncached load with no device read or with two, a device read with
+                                                   no uncached op), each of which must raise an error.
 tb_top smoke           +test=smoke                 Stores of 1 to 8 bytes in Bare mode, loads of them with sign and
                                                    zero extension, and hits on every word of the line.
 tb_top latency         +test=latency               Wakeup at issue+3 and writeback at issue+4 for an aligned DTLB and

@@ -45,6 +45,7 @@ module tb_core_check
   bit              skip_nonint;
   bit              skip_device;
   bit              early_atomic;
+  bit              read_twice;
   logic [XLEN-1:0] forced_result;
   bit              force_result;
   uop_type_e       force_kind;
@@ -94,6 +95,14 @@ module tb_core_check
       bus.nonint = 1'b1;
     end
     if (head_busy != null && cycle == head_start + 2 && head_busy.io && !skip_device) begin
+      l2_req_t request = '0;
+      request.op   = REQ_READ_NOSNOOP;
+      request.addr = head_busy.byte_paddr[0];
+      request.size = head_busy.size;
+      request.mask = size_mask(head_busy.size, head_busy.byte_paddr[0][2:0]);
+      void'(device.access(0, request));
+    end
+    if (head_busy != null && cycle == head_start + 3 && head_busy.io && read_twice) begin
       l2_req_t request = '0;
       request.op   = REQ_READ_NOSNOOP;
       request.addr = head_busy.byte_paddr[0];
@@ -254,6 +263,7 @@ module tb_core_check
     skip_nonint   = 1'b0;
     skip_device   = 1'b0;
     early_atomic  = 1'b0;
+    read_twice    = 1'b0;
     force_result  = 1'b0;
     failed        = 1'b0;
     late_failed   = 1'b0;
@@ -339,6 +349,20 @@ module tb_core_check
     core.push(core.new_op(0, io_a, SIZE_8));
     skip_device = 1'b1;
     finish_case("I/O load with no device read", 1'b1);
+
+    fresh();
+    core.push(core.new_op(0, io_a, SIZE_2));
+    read_twice = 1'b1;
+    finish_case("uncached load read twice", 1'b1);
+
+    // Interrupts aimed at an AMO wait while nonint_o is high
+    fresh();
+    cfg.kill_rate = 300;
+    for (int i = 0; i < 4; i++) core.push(core.new_atomic(UOP_AMO, data_a + 8 * i, SIZE_8, AMO_XOR));
+    for (int waited = 0; waited < 200 && core.kills_deferred == 0; waited++) @(posedge clk);
+    cfg.kill_rate = 0;
+    finish_case("kills held by nonint_o", 1'b0);
+    if (core.kills_deferred == 0) missed.push_back("no kill was held while nonint_o was high");
 
     fresh();
     begin
