@@ -155,8 +155,9 @@ latency     4 cycles load-to-use on both pipes, plain and         4
             forwarded
 tput_hit    2.00 loads and 1.00 stores per cycle                  1.9 and 0.95
 tput_miss   0.263 line fills per cycle (missed). REQ to first     0.3
-            beat 40.4 cycles, last beat to GrantAck 7.4, GrantAck
-            to the next REQ of the same MSHR ID 12.7, on average
+            beat 40.4 cycles, last beat to GrantAck 7.4,
+            GrantAck to the next REQ of the same MSHR ID 12.7,
+            on average
 tput_dense  0.136 line fills per cycle                            none
 ==========  ====================================================  ===============
 
