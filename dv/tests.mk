@@ -162,18 +162,22 @@ mshr_stream_ARGS   := +seed=1
 # -----------------------------------------------------------------------------
 TB_SRC := $(RTL_FILES) $(MACRO_FILES) dv/tb/tnl_tb_if.sv dv/tb/tnl_tb_pkg.sv dv/tb/tnl_tb_sva.sv \
           dv/tb/tb_top.sv
+# Class files included by tnl_tb_pkg.sv, for a build rule that takes <build>_DEPS
+TB_DEPS := $(wildcard dv/tb/*.svh)
 
 BUILDS += top
 top_TOP    := tb_top
 top_SRC    := $(TB_SRC)
 top_PARAMS :=
 top_OPT    := -O0
+top_DEPS   := $(TB_DEPS)
 
 # Rule checks of the L2 home model against scripted caches, no design
 BUILDS += home_check
 home_check_TOP    := tb_home_check
 home_check_SRC    := $(PKG) dv/tb/tnl_tb_if.sv dv/tb/tnl_tb_pkg.sv dv/tb/tb_home_check.sv
 home_check_PARAMS :=
+home_check_DEPS   := $(TB_DEPS)
 RUNS += home_check
 home_check_BUILD  := home_check
 home_check_ARGS   := +seed=1
@@ -183,6 +187,7 @@ BUILDS += core_check
 core_check_TOP    := tb_core_check
 core_check_SRC    := $(PKG) dv/tb/tnl_tb_if.sv dv/tb/tnl_tb_pkg.sv dv/tb/tb_core_check.sv
 core_check_PARAMS :=
+core_check_DEPS   := $(TB_DEPS)
 RUNS += core_check
 core_check_BUILD  := core_check
 core_check_ARGS   := +seed=1
@@ -194,6 +199,7 @@ top_min_SRC    := $(TB_SRC)
 top_min_PARAMS := -GLQ_ENTRIES=16 -GSQ_ENTRIES=12 -GLOAD_PIPES=1 -GDCACHE_WAYS=4 -GMSHR_ENTRIES=2 \
                   -GDTLB_ENTRIES=16
 top_min_OPT    := -O0
+top_min_DEPS   := $(TB_DEPS)
 
 BUILDS += top_max
 top_max_TOP    := tb_top
@@ -201,6 +207,7 @@ top_max_SRC    := $(TB_SRC)
 top_max_PARAMS := -GLQ_ENTRIES=128 -GSQ_ENTRIES=96 -GLOAD_PIPES=3 -GDCACHE_WAYS=16 -GMSHR_ENTRIES=32 \
                   -GDTLB_ENTRIES=64
 top_max_OPT    := -O0
+top_max_DEPS   := $(TB_DEPS)
 
 # Sizes that are not powers of two
 BUILDS += top_odd
@@ -208,6 +215,7 @@ top_odd_TOP    := tb_top
 top_odd_SRC    := $(TB_SRC)
 top_odd_PARAMS := -GLQ_ENTRIES=48 -GSQ_ENTRIES=20 -GDCACHE_WAYS=12
 top_odd_OPT    := -O0
+top_odd_DEPS   := $(TB_DEPS)
 
 define top_run
 RUNS += top_$(1)
