@@ -111,9 +111,14 @@ class tnl_mp_env;
   function void watchdog();
     if (cycle > cfg.max_cycles) tb_fail($sformatf("watchdog: %0d cycles", cycle));
     for (int h = 0; h < MP_HARTS; h++) begin
-      if (!in_reset && hart[h].rob.size() != 0 && cycle - hart[h].last_progress > cfg.hang_cycles) begin
-        tb_fail($sformatf("hang: hart %0d committed nothing for %0d cycles, head %s (issued %0d, completed %0d)",
-                          h, cfg.hang_cycles, hart[h].rob[0].describe(), hart[h].rob[0].load_issued, hart[h].rob[0].completed));
+      if (!in_reset && !hart[h].idle() && cycle - hart[h].last_progress > cfg.hang_cycles) begin
+        if (hart[h].rob.size() != 0) begin
+          tb_fail($sformatf("hang: hart %0d committed nothing for %0d cycles, head %s (issued %0d, completed %0d)",
+                            h, cfg.hang_cycles, hart[h].rob[0].describe(), hart[h].rob[0].load_issued, hart[h].rob[0].completed));
+        end else begin
+          tb_fail($sformatf("hang: hart %0d dispatched nothing for %0d cycles, next %s, LQ free %0d, SQ free %0d",
+                            h, cfg.hang_cycles, hart[h].fetch_queue[0].describe(), vif[h].lq_free, vif[h].sq_free));
+        end
         break;
       end
     end

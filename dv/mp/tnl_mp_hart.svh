@@ -268,7 +268,7 @@ class tnl_mp_hart;
     flushed = flush_stage();
     if (!flushed) dispatch_stage();
     vif.commit_ptr = commit_pointer();
-    if (rob.size() == 0) last_progress = cycle;
+    if (idle()) last_progress = cycle;
   endfunction
 
   // ===========================================================================
