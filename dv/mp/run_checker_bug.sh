@@ -4,8 +4,9 @@
 # =============================================================================
 # Usage: dv/mp/run_checker_bug.sh ID... | all
 # Verdicts: caught (the run failed and its log holds the expected text), missed
-# (the run passed), other-failure (it failed without that text), and the ones that
-# give no verdict: build-error, timeout, line-gone.
+# (the run passed), other-failure (it failed without that text), assertion (an
+# assertion of the design stopped the run first), and the ones that give no
+# verdict: build-error, timeout, line-gone.
 set -u
 cd "$(dirname "$0")/../.."
 
@@ -84,6 +85,8 @@ PY
       verdict=caught
     elif grep -q "^TEST FAILED" "$dir/run.log"; then
       verdict=other-failure
+    elif grep -q "Assertion failed" "$dir/run.log"; then
+      verdict=assertion
     elif grep -q "^TEST PASSED" "$dir/run.log"; then
       verdict=missed
     else
