@@ -531,3 +531,29 @@ dv/mp/checker_bugs.tsv holds faults that are applied only to copies of rtl/,
 each with the run that must catch it and the text its failing log must hold.
 ``make mp-checker-bugs`` (outside CI) applies each one with
 dv/mp/run_checker_bug.sh and prints caught, missed or a reason for no verdict.
+
+6.7 Results
+--------------------------------------------------------------------------------
+
+The four-hart runs were made on a design in which AMO, LR, SC, FENCE, the I/O
+path and the load-load search are not yet built, so every run that needs them
+fails. The results are listed below.
+
+=====================  =======  ===============================================================
+Run                    Result   Seen
+=====================  =======  ===============================================================
+mp_rvwmo_selftest      pass     14 of 14 known executions judged as expected
+mp_litmus_sb           pass     relaxed r0=0 r1=0 in 37 of 60 iterations
+mp_litmus_2p2w         pass     relaxed x=1 y=1 in 1 of 60, with stores of one hart reaching
+                                memory out of program order
+mp_random_plain        fail     6 same-address read violations (coherence, read after access)
+                                among 6,000 events, as expected without the load-load search
+=====================  =======  ===============================================================
+
+In runs of 60 iterations made by hand with the same plusargs, mp passed with
+its relaxed outcome seen once, lb and iriw passed without their relaxed
+outcome, and corr passed without its forbidden outcome. mp_fence did not finish
+an iteration, because FENCE never completes. Checker bug 1 was stopped by the
+design's own assertion that a drain writes only an owned line
+(drain_into_owned_line in the coherence pipe of the data cache) within 3,000
+cycles, before the bench could judge it.
