@@ -34,6 +34,9 @@ RUN_OF_PREFIX = [
     ("tnl_mshr", "mshr_16_4_2_64"),
     ("tnl_wbb", "mshr_16_4_2_64"),
     ("tnl_rr_arb", "mshr_16_4_2_64"),
+    ("tnl_amo", "amo_32_seed1"),
+    ("tnl_io", "io_seed1"),
+    ("tnl_mdp", "mdp_16_12"),
 ]
 
 SKIPPED_FILES = ("_pkg.sv", "tnl_top.sv", "tnl_ram_1rw.sv", "tnl_ram_1r1w.sv")
