@@ -69,7 +69,7 @@ test:
 	@dv/summarize.sh $(BUILD)/test dv/known_failures.txt $(RUNS)
 
 define build_rule
-$(BUILD)/test/$(1)/V$(1): $$($(1)_SRC) $(RTL_FILES) $(MACRO_FILES)
+$(BUILD)/test/$(1)/V$(1): $$($(1)_SRC) $$($(1)_DEPS) $(RTL_FILES) $(MACRO_FILES)
 	@mkdir -p $(BUILD)/test/$(1)
 	@echo "build $(1)"
 	@$(VERILATOR) $(VFLAGS) -j 2 --top-module $$($(1)_TOP) $$($(1)_PARAMS) \
