@@ -537,23 +537,32 @@ dv/mp/run_checker_bug.sh and prints caught, missed or a reason for no verdict.
 
 The four-hart runs were made on a design in which AMO, LR, SC, FENCE, the I/O
 path and the load-load search are not yet built, so every run that needs them
-fails. The results are listed below.
+fails. The results of the runs made with ``make`` are listed below.
 
 =====================  =======  ===============================================================
 Run                    Result   Seen
 =====================  =======  ===============================================================
 mp_rvwmo_selftest      pass     14 of 14 known executions judged as expected
-mp_litmus_sb           pass     relaxed r0=0 r1=0 in 37 of 60 iterations
+mp_litmus_mp           pass     relaxed r0=1 r1=0 in 1 of 60 iterations
+mp_litmus_sb           pass     relaxed r0=0 r1=0 in 37 of 60
+mp_litmus_lb           pass     relaxed r0=1 r1=1 not seen
+mp_litmus_iriw         pass     relaxed r0=1 r1=0 r2=1 r3=0 not seen
 mp_litmus_2p2w         pass     relaxed x=1 y=1 in 1 of 60, with stores of one hart reaching
                                 memory out of program order
+mp_litmus_corr         pass     forbidden r0=1 r1=0 not seen
+mp_litmus_sb_fence     fail     hang, FENCE never completes
+mp_counter_amo         fail     hang, AMO never completes
 mp_random_plain        fail     6 same-address read violations (coherence, read after access)
                                 among 6,000 events, as expected without the load-load search
+mp_random_io           fail     an uncached store completes with a store access fault
+mp_min_random          fail     an SC returns the loaded word instead of 0 or 1
+mp_max_random          fail     a flush request names an AMO
 =====================  =======  ===============================================================
 
-In runs of 60 iterations made by hand with the same plusargs, mp passed with
-its relaxed outcome seen once, lb and iriw passed without their relaxed
-outcome, and corr passed without its forbidden outcome. mp_fence did not finish
-an iteration, because FENCE never completes. Checker bug 1 was stopped by the
-design's own assertion that a drain writes only an owned line
-(drain_into_owned_line in the coherence pipe of the data cache) within 3,000
-cycles, before the bench could judge it.
+Runs of random_plain with 1,000 ops per hart were also made by hand. The
+smallest build passed (22,798 cycles), and the largest build showed 4
+same-address read violations. Checker bug 1 was stopped within 3,000 cycles by
+the design's own assertion that a drain writes only an owned line
+(drain_into_owned_line in the coherence pipe of the data cache), before the
+bench could judge it. The other litmus variants and the remaining runs were
+not run on this design.
