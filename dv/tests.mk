@@ -227,41 +227,40 @@ mp_max_SRC    := $(MP_SRC)
 mp_max_PARAMS := $(top_max_PARAMS)
 mp_max_OPT    := -O1
 
-RUNS += mp_random mp_random_plain mp_min_random mp_max_random
-mp_random_BUILD       := mp
-mp_random_ARGS        := +test=random +seed=1 +ops=1500
-mp_random_plain_BUILD := mp
-mp_random_plain_ARGS  := +test=random_plain +seed=1 +ops=1500
-mp_min_random_BUILD   := mp_min
-mp_min_random_ARGS    := +test=random +seed=1 +ops=1000
-mp_max_random_BUILD   := mp_max
-mp_max_random_ARGS    := +test=random +seed=1 +ops=1000
-
-define mp_litmus_run
-RUNS += mp_litmus_$(subst +,p,$(1))
-mp_litmus_$(subst +,p,$(1))_BUILD := mp
-mp_litmus_$(subst +,p,$(1))_ARGS  := +test=litmus_$(1) +seed=1 +iterations=$(MP_LITMUS_ITERATIONS)
-endef
-MP_LITMUS_ITERATIONS := 60
-$(foreach test,mp mp_fence mp_rlaq sb sb_fence sb_amo lb lb_fence lb_rl iriw iriw_fence iriw_aq \
-  2+2w 2+2w_fence 2+2w_rl corr corr_amo, \
-  $(eval $(call mp_litmus_run,$(test))))
-
 RUNS += mp_rvwmo_selftest
 mp_rvwmo_selftest_BUILD := mp
 mp_rvwmo_selftest_ARGS  := +test=rvwmo_selftest +seed=1
 
-# Deliberate test bugs for the RVWMO checker, outside CI
-.PHONY: mp-checker-bugs
-mp-checker-bugs:
-	@BUILD=$(BUILD) dv/mp/run_checker_bug.sh all
-
-RUNS += mp_random_io
-mp_random_io_BUILD := mp
-mp_random_io_ARGS  := +test=random_io +seed=2 +ops=1000
+RUNS += mp_random mp_random_plain mp_random_io mp_min_random mp_max_random
+mp_random_BUILD       := mp
+mp_random_ARGS        := +test=random +seed=1 +ops=1500
+mp_random_plain_BUILD := mp
+mp_random_plain_ARGS  := +test=random_plain +seed=1 +ops=1500
+mp_random_io_BUILD    := mp
+mp_random_io_ARGS     := +test=random_io +seed=2 +ops=1000
+mp_min_random_BUILD   := mp_min
+mp_min_random_ARGS    := +test=random +seed=1 +ops=1000
+mp_max_random_BUILD   := mp_max
+mp_max_random_ARGS    := +test=random +seed=1 +ops=1000
 
 RUNS += mp_counter_lrsc mp_counter_amo
 mp_counter_lrsc_BUILD := mp
 mp_counter_lrsc_ARGS  := +test=counter_lrsc +seed=1 +iterations=25
 mp_counter_amo_BUILD  := mp
 mp_counter_amo_ARGS   := +test=counter_amo +seed=1 +iterations=25
+
+# A '+' in a litmus name becomes 'p' in the run name
+MP_LITMUS_ITERATIONS := 60
+define mp_litmus_run
+RUNS += mp_litmus_$(subst +,p,$(1))
+mp_litmus_$(subst +,p,$(1))_BUILD := mp
+mp_litmus_$(subst +,p,$(1))_ARGS  := +test=litmus_$(1) +seed=1 +iterations=$(MP_LITMUS_ITERATIONS)
+endef
+$(foreach test,mp mp_fence mp_rlaq sb sb_fence sb_amo lb lb_fence lb_rl iriw iriw_fence iriw_aq \
+  2+2w 2+2w_fence 2+2w_rl corr corr_amo, \
+  $(eval $(call mp_litmus_run,$(test))))
+
+# Deliberate test bugs for the RVWMO checker, outside CI
+.PHONY: mp-checker-bugs
+mp-checker-bugs:
+	@BUILD=$(BUILD) dv/mp/run_checker_bug.sh all
