@@ -683,14 +683,15 @@ The bus error output is listed below.
 ===========  ===  ===========  ====================================================
 Signal       Dir  Type         Meaning
 ===========  ===  ===========  ====================================================
-bus_error_o  out  bus_error_t  valid for one cycle, addr = byte address of the line
-                               (bits 5 to 0 zero)
+bus_error_o  out  bus_error_t  valid for one cycle, addr = the line address (bits 5
+                               to 0 zero) or the byte address of a WriteNoSnoop
 ===========  ===  ===========  ====================================================
 
 ``bus_error_o`` pulses once for each refused grant (``error`` set) of a request
-that was getting ownership for the store buffer. The stores merged into that
-store-buffer entry are dropped, so those bytes keep their previous value in
-memory. This error is imprecise because the stores have already committed.
+that was getting ownership for the store buffer, and once for each WriteAck
+with ``error`` set, with the address of its WriteNoSnoop. The stores merged
+into that store-buffer entry, or the refused I/O store, are dropped. This error
+is imprecise because the stores have already committed.
 
 4 Requests that meet
 ================================================================================
