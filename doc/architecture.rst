@@ -70,9 +70,9 @@ tnl_dcache  data and tag arrays, MESI state, PLRU, per-bank arbitration,    RAM 
             coherence operations, line locks
 tnl_mshr    MSHRs with load merging, victim choice, write-back buffer       flops              yes
             (WBB), L2 channels, snoop queue and races
-tnl_mdp     store-set predictor (1,024-entry SSIT, 64-entry LFST)           RAM, flops         no
-tnl_amo     AMO, LR and SC at the ROB head under a line lock                flops              no
-tnl_io      uncached and MMIO accesses at the ROB head                      flops              no
+tnl_mdp     store-set predictor (1,024-entry SSIT, 64-entry LFST)           RAM, flops         yes
+tnl_amo     AMO, LR and SC at the ROB head under a line lock                flops              yes
+tnl_io      uncached and MMIO accesses at the ROB head                      flops              yes
 tnl_top     instances and wiring                                                               yes
 ==========  ==============================================================  =================  =====
 
@@ -321,7 +321,7 @@ store-load order        Every executed load records the oldest SQ store it forwa
                         oldest flagged load is sent as a flush request.
 drained                 The SB is empty and no committed store is left in the SQ.         yes
                         sfence.vma waits for it, and FENCE, AMO, LR, SC and I/O will.
-predicted dependence    The SSIT gives a store set at dispatch and the LFST names its     no
+predicted dependence    The SSIT gives a store set at dispatch and the LFST names its     yes
                         last store. The LQ keeps that store for the load and the load
                         pipe asks the SQ to block on it. The load waits until the store
                         has an address or has left the SQ.
@@ -329,26 +329,26 @@ same-address load-load  Snoop invalidations and evictions mark loads of the line
                         load pass in S2, and each AMO or LR taken at the ROB head,
                         flushes the oldest younger completed load to its line that is
                         marked.
-FENCE                   An LQ entry that is shown to tnl_amo at the ROB head and          no
+FENCE                   An LQ entry that is shown to tnl_amo at the ROB head and          yes
                         completes through pipe 0. Predecessor W also waits until
                         drained. Successor R or I makes it a barrier for younger loads.
-aq                      An AMO or LR with aq is a barrier for younger loads until its     no
+aq                      An AMO or LR with aq is a barrier for younger loads until its     yes
                         result has completed.
-AMO, LR, SC             Executed at the ROB head once drained. An AMO or SC address       no
+AMO, LR, SC             Executed at the ROB head once drained. An AMO or SC address       yes
                         resolved in a load pipe is written to its SQ entry and makes the
                         same LQ search as a store before the op completes.
-LR hold                 An LR never extends a hold already running. When a hold ends, a   no
+LR hold                 An LR never extends a hold already running. When a hold ends, a   yes
                         snoop waiting for that line is served before any LR may lock it
                         again.
-I/O                     At the ROB head once drained, exactly once, and not replayed      no
+I/O                     At the ROB head once drained, exactly once, and not replayed      yes
                         after it is sent.
 ======================  ================================================================  =====
 
 5.1 Ordering in the load queue
 --------------------------------------------------------------------------------
 
-The load queue holds its own part of every rule above. Rows marked no still
-need tnl_amo, tnl_io, tnl_mdp or the load pipe.
+The load queue holds its own part of every rule above. The other parts sit in
+tnl_amo, tnl_io, tnl_mdp and the load pipe.
 
 **Ops at the ROB head.** A FENCE is never issued. AMO, LR and SC resolve their
 address in a load pipe and end the pass with ``WAIT_HEAD``, as does an aligned
