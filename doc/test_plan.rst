@@ -564,5 +564,5 @@ smallest build passed (22,798 cycles), and the largest build showed 4
 same-address read violations. Checker bug 1 was stopped within 3,000 cycles by
 the design's own assertion that a drain writes only an owned line
 (drain_into_owned_line in the coherence pipe of the data cache), before the
-bench could judge it. The other litmus variants and the remaining runs were
+bench could judge it, also in a build without ``--assert``. The other litmus variants and the remaining runs were
 not run on this design.
