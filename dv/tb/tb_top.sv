@@ -130,7 +130,8 @@ module tb_top
     string       name;
     int unsigned value;
 
-    bus.rst_ni           = 1'b0;
+    // Reset falls after time 0, so the asynchronous reset sees an edge
+    bus.rst_ni           = 1'b1;
     bus.dispatch_valid   = '0;
     bus.dispatch_uop     = '0;
     bus.issue_load_valid = '0;
@@ -163,6 +164,7 @@ module tb_top
     bus.l2_gnt           = '0;
     bus.l2_ack_in_valid  = 1'b0;
     bus.l2_ack_in        = '0;
+    #1 bus.rst_ni = 1'b0;
 
     cfg = new();
     cfg.lq_entries   = LQ_ENTRIES;
