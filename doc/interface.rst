@@ -337,8 +337,11 @@ nonint_o       out  logic      non-interruptible window (sections 5.3 and 6.1)
 
 An op is committed once its ROB tag is older than ``commit_ptr_i``. The pointer
 moves forward by 0 to 4 ops per cycle, never backwards, and never past an op
-that has not completed. Committed stores drain to memory in program order and
-are never removed by a flush or kill.
+that has not completed. Committed stores are never removed by a flush or kill.
+A store can merge into an older store-buffer entry of its line, past entries
+of other lines, so two stores of one hart to different lines can reach memory
+in either order, as RVWMO allows. A FENCE, a release or an I/O store keeps
+stores on either side of it in order.
 
 ``flush_valid_i`` removes, in that same cycle, each op whose ROB tag is
 ``flush_rob_i`` or younger. ``kill_i`` removes all uncommitted ops, which is
