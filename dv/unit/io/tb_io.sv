@@ -128,6 +128,7 @@ module tb_io;
   int n_read_errors;
   int n_write_errors;
   int n_kill_before_send;
+  int n_arm_kills;
   int n_trap_kills;
   int n_late_kills;
   int n_stale;
@@ -193,6 +194,7 @@ module tb_io;
   int           e_busy_id;
   bit           e_req_valid;
   io_req_t      e_req;
+  bit           e_armed;
   bit           e_live;
   rob_tag_t     e_live_rob;
   int           e_live_id;
@@ -207,6 +209,7 @@ module tb_io;
     e_busy_id    = -1;
     e_req_valid  = 0;
     e_req        = '0;
+    e_armed      = 0;
     e_live       = 0;
     e_live_id    = -1;
     e_result     = '0;
@@ -239,7 +242,7 @@ module tb_io;
       end
     end
     if (store_done !== e_done) fail($sformatf("io_store_done %0b expected %0b", store_done, e_done));
-    if (nonint !== e_live) fail($sformatf("nonint %0b expected %0b", nonint, e_live));
+    if (nonint !== (e_armed || e_live)) fail($sformatf("nonint %0b expected %0b", nonint, e_armed || e_live));
     if (drain_wait !== e_drain_wait) fail($sformatf("drain_wait %0b expected %0b", drain_wait, e_drain_wait));
   endtask
 
@@ -255,6 +258,7 @@ module tb_io;
     bit head_io;
     bit head_alive;
     bit start_store;
+    bit sendable;
     bit start_load;
     bit response;
 
@@ -263,8 +267,13 @@ module tb_io;
     head_io = head_op.valid && head_op.io && head_op.uop_type == UOP_LOAD && head_op.rob == commit_ptr;
     head_alive = head_io && !killed_by(flush, head_op.rob) && !e_live;
     start_store = io_store.valid && !e_busy && !e_done;
-    start_load = head_alive && drained && !e_busy && !start_store;
+    sendable = head_alive && drained && !e_busy && !start_store;
     response = rsp.valid;
+
+    // Window opens a cycle ahead of the send
+    if (e_armed && head_io && killed_by(flush, head_op.rob)) n_arm_kills++;
+    start_load = e_armed && sendable;
+    e_armed = sendable && !e_armed;
 
     if (start_store) begin
       e_req_valid = 1;
@@ -482,6 +491,9 @@ module tb_io;
       flush.valid = 1'b1;
       flush.rob = rob[flush_pos].rob;
       flush_at = -1;
+    end else if (!scripted && e_armed && $urandom_range(7) == 0) begin
+      flush.valid = 1'b1;
+      flush.rob = commit_ptr;
     end else if (!scripted && rob.size() > 1 && $urandom_range(59) == 0) begin
       int pos;
       pos = $urandom_range(rob.size() - 1);
@@ -725,6 +737,29 @@ module tb_io;
     run_script(500);
   endtask
 
+  // A kill in the first cycle of the window sends nothing, and the load
+  // fetched again opens a window of its own
+  task automatic arm_kill();
+    int loads_before;
+    int kills_before;
+    script.push_back(io_load(SIZE_8, 3'd0, 0, 0));
+    scripted = 1;
+    while (!e_armed) step();
+    loads_before = n_loads;
+    kills_before = n_arm_kills;
+    flush_at = cycle;
+    flush_pos = 0;
+    step();
+    if (n_arm_kills != kills_before + 1) fail("no kill in the first cycle of the window");
+    repeat (4) step();
+    if (n_loads != loads_before || l2.valid) fail("I/O load killed in the first cycle of its window was sent");
+    if (nonint !== 1'b0) fail("nonint still high after the load was killed in the first cycle of its window");
+    script.push_back(io_load(SIZE_8, 3'd0, 0, 0));
+    script_error.push_back(0);
+    script_data.push_back(64'h6666_7777_8888_9999);
+    run_script(500);
+  endtask
+
   // A kill after the send does not cancel the read. Its data is dropped, and
   // the load fetched again is sent once the first answer is in.
   task automatic late_kill();
@@ -812,12 +847,12 @@ module tb_io;
     script_data.push_back(64'h0123_4567_89ab_cdef);
     scripted = 1;
     core_edge();
-    step();
-    step();
-    if (last_req_cycle != 1) fail("no request for an I/O load shown in the first cycle after reset");
+    repeat (3) step();
+    if (last_req_cycle != 2) fail("I/O load shown in the first cycle after reset not sent in the third cycle");
     run_script(200);
 
     directed();
+    arm_kill();
     late_kill();
 
     quarter = CYCLES / 4;
@@ -830,9 +865,8 @@ module tb_io;
         script.push_back(io_load(SIZE_4, 3'd0, 1, 0));
         scripted = 1;
         core_edge();
-        step();
-        step();
-        if (last_req_cycle != cycle - 1) fail("no request in the second cycle after reset");
+        repeat (3) step();
+        if (last_req_cycle != cycle - 1) fail("I/O load not sent in the third cycle after reset");
         scripted = 0;
       end
     end
@@ -848,9 +882,10 @@ module tb_io;
              n_loads, n_stores, n_read_errors, n_write_errors, n_stale);
     $display("  %0d kills before send, %0d trap kills, %0d late kills, %0d other head ops, %0d flushes,",
              n_kill_before_send, n_trap_kills, n_late_kills, n_head_ops, n_flushes);
-    $display("  %0d resets, %0d extension vectors, %0d withdrawn results", n_resets, n_vectors, n_withdrawn);
+    $display("  %0d kills in the first cycle of the window, %0d resets, %0d extension vectors, %0d withdrawn results",
+             n_arm_kills, n_resets, n_vectors, n_withdrawn);
     if (n_loads < 200 || n_stores < 100 || n_read_errors < 5 || n_write_errors < 5 || n_stale < 10
-        || n_kill_before_send < 5 || n_trap_kills < 5 || n_late_kills != 3 || n_withdrawn != 1 || n_head_ops < 50 || n_resets != 3
+        || n_kill_before_send < 5 || n_arm_kills < 20 || n_trap_kills < 5 || n_late_kills != 3 || n_withdrawn != 1 || n_head_ops < 50 || n_resets != 3
         || n_vectors != 12 || n_store_then_load != 1) begin
       fail("a stimulus class never occurred");
     end
