@@ -92,6 +92,7 @@ class tnl_core_model;
   longint      reset_release_cycle = -1;
   longint      first_dispatch_cycle = -1;
   longint      first_issue_cycle = -1;
+  longint      first_issuable_cycle = -1;
 
   function new(virtual tnl_tb_if vif, tnl_tb_cfg cfg, tnl_ref_model ref_model, tnl_xlate_model xlate,
                int unsigned hart = 0);
@@ -142,6 +143,7 @@ class tnl_core_model;
     reset_release_cycle  = cycle;
     first_dispatch_cycle = -1;
     first_issue_cycle    = -1;
+    first_issuable_cycle = -1;
   endfunction
 
   // The copy of a program op that committed, after any flushes
@@ -211,13 +213,14 @@ class tnl_core_model;
   // Drive, at the start of each cycle
   // ===========================================================================
   function void drive();
-    vif.dispatch_valid   = '0;
-    vif.issue_load_valid = '0;
-    vif.issue_sta_valid  = 1'b0;
-    vif.issue_std_valid  = 1'b0;
-    vif.flush_valid      = 1'b0;
-    vif.kill             = 1'b0;
-    vif.sfence_valid     = 1'b0;
+    vif.dispatch_valid    = '0;
+    vif.issue_load_valid  = '0;
+    vif.issue_sta_valid   = 1'b0;
+    vif.issue_std_valid   = 1'b0;
+    vif.flush_valid       = 1'b0;
+    vif.kill              = 1'b0;
+    vif.window_fault_kill = 1'b0;
+    vif.sfence_valid      = 1'b0;
     for (int p = 0; p < MAX_PIPES; p++) load_pick[p] = null;
     sta_pick = null;
     std_pick = null;
@@ -444,6 +447,13 @@ class tnl_core_model;
   endfunction
 
   function void issue_stage();
+    // First cycle after reset with an op the core would offer if ready were high
+    if (first_issuable_cycle < 0) begin
+      foreach (waiting_load[i]) if (ready_to_issue(waiting_load[i], 0)) first_issuable_cycle = cycle;
+      foreach (waiting_sta[i]) if (ready_to_issue(waiting_sta[i], 1)) first_issuable_cycle = cycle;
+      foreach (waiting_std[i]) if (ready_to_issue(waiting_std[i], 2)) first_issuable_cycle = cycle;
+    end
+
     for (int p = 0; p < int'(cfg.load_pipes); p++) begin
       if (vif.issue_load_ready[p] && chance(cfg.issue_rate)) begin
         tnl_op op = pick(waiting_load, 0, p);
@@ -491,6 +501,9 @@ class tnl_core_model;
     int target = -1;
     bit want_kill;
     if (trap) begin
+      tnl_op head = rob[0];
+      vif.window_fault_kill = vif.nonint && head == nonint_op && head.io && head.kind == UOP_LOAD &&
+                              head.cause == EXC_LOAD_ACCESS;
       remove_from(0, 1'b1, 1'b1);
       return 1'b1;
     end
@@ -832,12 +845,14 @@ class tnl_core_model;
     if (sta_pick != null && vif.issue_sta_ready) begin
       sta_pick.sta_issued = 1'b1;
       sta_pick.sta_cycle  = cycle;
+      if (first_issue_cycle < 0) first_issue_cycle = cycle;
       tb_trace($sformatf("issue sta %s sq %0d", sta_pick.describe(), sta_pick.sq.idx));
       foreach (waiting_sta[i]) if (waiting_sta[i] == sta_pick) begin waiting_sta.delete(i); break; end
     end
     if (std_pick != null && vif.issue_std_ready) begin
       std_pick.std_issued = 1'b1;
       std_pick.std_cycle  = cycle;
+      if (first_issue_cycle < 0) first_issue_cycle = cycle;
       tb_trace($sformatf("issue std %s sq %0d data %h", std_pick.describe(), std_pick.sq.idx, std_pick.store_data));
       foreach (waiting_std[i]) if (waiting_std[i] == std_pick) begin waiting_std.delete(i); break; end
     end

@@ -35,6 +35,9 @@ module tnl_tb_sva
   logic                  rsp_data_message;
   logic                  rsp_middle_q;
   l2_rsp_t               rsp_head_q;
+  logic                  head_fault;
+  logic                  head_fault_q;
+  rob_tag_t              head_fault_rob_q;
 
   always_comb begin
     for (int p = 0; p < LOAD_PIPES; p++) begin
@@ -76,6 +79,32 @@ module tnl_tb_sva
     end else if (rsp_fire) begin
       rsp_middle_q <= !rsp_middle_q && rsp_data_message;
       rsp_head_q   <= bus.l2_rsp;
+    end
+  end
+
+  // Load access fault of the op at the ROB head, kept until a kill or a flush
+  // removes it
+  always_comb begin
+    head_fault = 1'b0;
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      if (bus.completion[p].valid && bus.completion[p].exc && bus.completion[p].cause == EXC_LOAD_ACCESS &&
+          bus.completion[p].rob == bus.commit_ptr) begin
+        head_fault = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_fault_q     <= 1'b0;
+      head_fault_rob_q <= '0;
+    end else if (bus.kill || (bus.flush_valid && !rob_older(head_fault_rob_q, bus.flush_rob))) begin
+      head_fault_q <= 1'b0;
+    end else if (head_fault) begin
+      head_fault_q     <= 1'b1;
+      head_fault_rob_q <= bus.commit_ptr;
+    end else if (bus.commit_ptr != head_fault_rob_q) begin
+      head_fault_q <= 1'b0;
     end
   end
 
@@ -195,8 +224,23 @@ module tnl_tb_sva
     (bus.completion[LOAD_PIPES].valid && !bus.completion[LOAD_PIPES].exc) |-> bus.completion[LOAD_PIPES].tval == 0)
     else tb_fail("SVA a_store_tval: store completion without exception has a tval");
 
-  // A kill in the first cycle of the window cancels the op, so it is legal
-  a_nonint_no_kill: assert property (@(posedge clk_i) disable iff (!rst_ni) (bus.nonint && $past(bus.nonint)) |-> !bus.kill)
+  // A kill in the first cycle of the window cancels the op, so it is legal.
+  // A later kill is legal only as the trap of the I/O load that holds the
+  // window, which the core model flags and the ports must show as a load
+  // access fault of the head op.
+  a_nonint_no_kill: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (bus.nonint && $past(bus.nonint)) |-> (!bus.kill || (bus.window_fault_kill && head_fault_q)))
     else tb_fail("SVA a_nonint_no_kill: the core model killed while nonint_o was high");
+
+  // The window opens three cycles ahead of the ReadNoSnoop, so a kill in its
+  // first cycle finds nothing sent
+  a_io_read_in_window: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (bus.l2_req_valid && bus.l2_req.op == REQ_READ_NOSNOOP) |->
+      (bus.nonint && $past(bus.nonint, 1) && $past(bus.nonint, 2) && $past(bus.nonint, 3)))
+    else tb_fail("SVA a_io_read_in_window: ReadNoSnoop offered on REQ less than three cycles after nonint_o rose");
+
+  a_window_fault_kill: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bus.window_fault_kill |-> (bus.kill && head_fault_q))
+    else tb_fail("SVA a_window_fault_kill: trap of the window op flagged without a kill or a load access fault of the head");
 
 endmodule

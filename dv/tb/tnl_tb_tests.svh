@@ -732,20 +732,35 @@ class tnl_tb_tests extends tnl_tb_env;
       cfg.issue_rate    = 1000;
       reset_cycles_left = rand_range(2, 12);
       tick();
+
+      // A load heads the fetch queue, so the first group holds an op that can
+      // issue two cycles after its dispatch, whatever the queue held before
+      begin
+        tnl_op first;
+        do first = random_op(); while (first.is_store);
+        first.label = "first";
+        core.fetch_queue.push_front(first);
+      end
+
       while (reset_cycles_left != 0 || in_reset) tick();
       tick(6);
       cfg.greedy       = 1'b0;
       cfg.oldest_first = 1'b0;
       cfg.issue_rate   = 600;
-      tb_info($sformatf("reset %0d: out of reset in cycle %0d, first dispatch in cycle %0d, first issue in cycle %0d",
-                        round, core.reset_release_cycle, core.first_dispatch_cycle, core.first_issue_cycle));
+      tb_info($sformatf("reset %0d: out of reset in cycle %0d, first dispatch in cycle %0d, first op ready to issue in cycle %0d, first issue in cycle %0d",
+                        round, core.reset_release_cycle, core.first_dispatch_cycle, core.first_issuable_cycle,
+                        core.first_issue_cycle));
       if (core.first_dispatch_cycle != core.reset_release_cycle + 1) begin
         tb_fail($sformatf("reset %0d: first dispatch in cycle %0d, expected %0d, the second cycle after reset", round,
                           core.first_dispatch_cycle, core.reset_release_cycle + 1));
       end
-      if (core.first_issue_cycle != core.first_dispatch_cycle + 2) begin
-        tb_fail($sformatf("reset %0d: first issue in cycle %0d, expected two cycles after the first dispatch in cycle %0d", round,
-                          core.first_issue_cycle, core.first_dispatch_cycle));
+      if (core.first_issuable_cycle != core.first_dispatch_cycle + 2) begin
+        tb_fail($sformatf("reset %0d: first op ready to issue in cycle %0d, expected two cycles after the first dispatch in cycle %0d", round,
+                          core.first_issuable_cycle, core.first_dispatch_cycle));
+      end
+      if (core.first_issue_cycle != core.first_issuable_cycle) begin
+        tb_fail($sformatf("reset %0d: first issue in cycle %0d, the block refused an op offered in cycle %0d", round,
+                          core.first_issue_cycle, core.first_issuable_cycle));
       end
       wait_idle(cfg.hang_cycles, "reset first");
     end
