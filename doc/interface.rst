@@ -990,7 +990,7 @@ I/O, so a cacheable and an uncached access never meet on one address.
 An I/O load is issued like any other load. Its first pass sends a wakeup that
 is followed by a cancel, and the load then waits. Once it is the oldest
 uncommitted op (``commit_ptr_i`` equals its ROB tag), the block is drained
-(section Drained) and no other uncached access is outstanding, the block sends
+(section 9) and no other uncached access is outstanding, the block sends
 one ReadNoSnoop for it. The load is never replayed after that. When the ReadData
 arrives the load writes back on a load port and completes, following the
 wakeup and writeback timing of section 3.3. The data is aligned, sign- or
@@ -999,12 +999,15 @@ as for a cacheable load. A ReadData with its error bit set completes the load
 with a load access fault (cause 5, tval the virtual address of the load) and
 no writeback.
 
-``nonint_o`` rises one cycle before the ReadNoSnoop is first offered on REQ
-and stays high until the cycle after ``commit_ptr_i`` has passed the load. A
-kill or flush of the load in the first cycle of the window cancels it before
-anything is sent. While it is high the core must neither flush the load nor
-assert ``kill_i``, except to take the access fault of this load itself. The
-read is not cancelled if the core does so anyway. Its ReadData is dropped, and a load
+The load is non-interruptible from the cycle before it is handed to the L2
+request path. ``nonint_o`` rises in that cycle, and the ReadNoSnoop is offered
+on REQ three cycles later at the earliest. The flag stays high until the cycle
+after ``commit_ptr_i`` has passed the load, and falls in the cycle after a
+kill or flush that removes the load. A kill or flush of the load in the first cycle of the window cancels it, so
+nothing is sent and ``nonint_o`` falls in the next cycle. In any later cycle
+of the window the core must neither flush the load nor assert ``kill_i``,
+except to take the access fault of this load itself. The read is not
+cancelled if the core does so anyway. Its ReadData is dropped, and a load
 fetched again at that address is sent as a second ReadNoSnoop after that
 ReadData has arrived.
 
@@ -1078,10 +1081,9 @@ I/O load or I/O store       cacheable load              free, the load may read 
 
 An I/O load removed by a flush or kill before its ReadNoSnoop was sent sends
 nothing. Once the ReadNoSnoop has been sent, the rules for a sent load apply
-(section Uncached and I/O accesses, Loads). Reset forgets an uncached access
-in flight and any I/O store still in the store buffer. The L2 is reset
-together with the block, so no ReadData or WriteAck may arrive for an access
-sent before the reset.
+(section 6.1). Reset forgets an uncached access in flight and any I/O store
+still in the store buffer. The L2 is reset together with the block, so no
+ReadData or WriteAck may arrive for an access sent before the reset.
 
 7 Errors
 ================================================================================
