@@ -447,15 +447,26 @@ address           AMO and SC: request the address pass and wait until the SQ hea
                   completes the op with that fault.
 check             SC: pass when the hold runs and the reservation names the same word and
                   size. Either way the reservation ends. A failing SC completes with 1.
-arm               AMO and passing SC: ``nonint_o`` rises. A kill in this cycle still
-                  cancels the op.
-send              One atomic request to the SB (RMW, READ or WRITE), held until taken.
-read              The old word returns from the SB. An LR starts its hold here.
-compute, write    AMO: the new word is computed in one registered step and sent back, and
-                  the SB writes it under its lock.
+send              One atomic request to the SB (RMW, READ or WRITE), held until taken. An
+                  AMO sends its RMW request straight after the address step, and a passing
+                  SC after the arm step.
+read              The old word returns from the SB, which has taken the line and locked
+                  it. An LR starts its hold here.
+arm               AMO (after its read) and passing SC (after its check): ``nonint_o``
+                  rises. A kill in this cycle still cancels the op. An AMO computes its
+                  new word in this cycle, into a register.
+write             AMO: the new word is sent back and the SB writes it under its lock.
 result            Head result to the LQ, held until the pipe-0 slot takes it.
 commit            ``nonint_o`` stays high until the commit pointer passes the op.
 ================  ==========================================================================
+
+The core takes the rise of ``nonint_o`` as the point at which an AMO is
+performed. The AMO therefore raises it only when its old word is back and its
+line is locked in the SB, and no snoop can take the line between that point
+and the write. An AMO killed before its arm cycle, or in it, still finishes
+its read and then writes the old word back unchanged, because an RMW entry in
+the SB cannot be dropped once its read has been granted. The line is left in
+M with its bytes as they were, and no result is sent.
 
 The AMO arithmetic works on 64-bit operands. For a .w op both operands are the
 sign-extended 32-bit values, which gives the right sum, logic results and both

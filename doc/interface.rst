@@ -887,14 +887,24 @@ between.
 5.3 Non-interruptible window
 --------------------------------------------------------------------------------
 
-``nonint_o`` rises one cycle before an AMO's request leaves for memory, and
-in the cycle after an SC has passed its reservation check. It stays high until
-the cycle in which ``commit_ptr_i`` has moved past the op, and falls in the
-next cycle. A kill in the first cycle of the window cancels the op with no
-memory effect. The core must not kill, interrupt or flush the op in any later
-cycle of the window. No flush request of the block names such an op. LR and FENCE do not raise the flag, and
-neither does an SC that fails or an op that takes an exception. The same output
-is raised by the uncached path for its own accesses.
+``nonint_o`` rises in the cycle after an AMO's old word has been read with
+its line owned and locked, and in the cycle after an SC has passed its
+reservation check. In both cases the line stays locked until the op's write,
+so the op is performed, for every other hart, in the cycle in which
+``nonint_o`` rises. The AMO result is the word as it was in that cycle, and
+the word it writes is computed from that value. The flag stays high until the
+cycle in which ``commit_ptr_i`` has moved past the op, and falls in the next
+cycle. A kill in the first cycle of the window cancels the op with no memory
+effect. The core must not kill, interrupt or flush the op in any later cycle
+of the window. No flush request of the block names such an op. LR and FENCE
+do not raise the flag, and neither does an SC that fails or an op that takes
+an exception. The same output is raised by the uncached path for its own
+accesses.
+
+An AMO can be killed, or flushed, at any time before its window opens and in
+its first cycle. If its read has already been requested, the read still
+completes and the old word is written back unchanged under the same lock.
+The line is then left in M, no byte changes and no result is sent.
 
 5.4 Requests that meet
 --------------------------------------------------------------------------------

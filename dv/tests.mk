@@ -182,6 +182,20 @@ endef
 $(eval $(call amo_pair_build,32))
 $(eval $(call amo_pair_build,255))
 
+# Atomics unit and store buffer against another hart's writes: each AMO must
+# read and write the word it held when nonint_o rose
+AMO_SNOOP_SRC := $(PKG) rtl/tnl_amo_alu.sv rtl/tnl_amo.sv rtl/tnl_sb_fwd.sv rtl/tnl_sb.sv \
+                 dv/unit/amo/tb_amo_snoop.sv
+BUILDS += amo_snoop
+amo_snoop_TOP    := tb_amo_snoop
+amo_snoop_SRC    := $(AMO_SNOOP_SRC)
+amo_snoop_PARAMS :=
+RUNS += amo_snoop_seed1 amo_snoop_seed2
+amo_snoop_seed1_BUILD := amo_snoop
+amo_snoop_seed1_ARGS  := +seed=1
+amo_snoop_seed2_BUILD := amo_snoop
+amo_snoop_seed2_ARGS  := +seed=2
+
 # -----------------------------------------------------------------------------
 # Unit: data cache
 # -----------------------------------------------------------------------------

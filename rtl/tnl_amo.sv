@@ -202,7 +202,7 @@ module tnl_amo
           if (sq_head_i.exc) begin
             state_d = HEAD_RESULT;
           end else if (op_q.uop_type == UOP_AMO) begin
-            state_d = HEAD_ARM;
+            state_d = HEAD_SEND;
           end else begin
             // Every SC ends the reservation, passed or not
             hold_release = hold_q;
@@ -216,10 +216,15 @@ module tnl_amo
         end
       end
 
-      // The flag is visible for a cycle before the request leaves, so a kill
+      // The flag is visible for a cycle before any write leaves, so a kill
       // that the core decided before it saw the flag still cancels the op.
+      // An AMO arms only once its old word is back under the store-buffer
+      // lock, because the core takes the rise of the flag as the point at
+      // which the AMO is performed.
       HEAD_ARM: begin
-        if (op_killed) begin
+        if (op_q.uop_type == UOP_AMO) begin
+          state_d = HEAD_WRITE;
+        end else if (op_killed) begin
           state_d = HEAD_IDLE;
         end else begin
           state_d = HEAD_SEND;
@@ -240,13 +245,13 @@ module tnl_amo
             held_done  = atomic_req_q.held;
             hold_start = !killed_q && !op_killed;
             state_d    = HEAD_RESULT;
+          end else if (killed_q || op_killed) begin
+            state_d = HEAD_WRITE;
           end else begin
-            state_d = HEAD_COMPUTE;
+            state_d = HEAD_ARM;
           end
         end
       end
-
-      HEAD_COMPUTE: state_d = HEAD_WRITE;
 
       HEAD_WRITE: state_d = HEAD_WRITE_WAIT;
 
@@ -301,18 +306,17 @@ module tnl_amo
         result_q <= '0;
       end
 
-      // A kill after the request has left is outside the protocol while the
-      // flag is up. The memory side still finishes and only the result is
-      // dropped.
-      if ((state_q inside {HEAD_SEND, HEAD_READ_WAIT, HEAD_COMPUTE, HEAD_WRITE, HEAD_WRITE_WAIT})
+      // A kill after the request has left lets the memory side finish and
+      // drops only the result
+      if ((state_q inside {HEAD_SEND, HEAD_READ_WAIT, HEAD_ARM, HEAD_WRITE, HEAD_WRITE_WAIT})
           && op_killed) begin
         killed_q <= 1'b1;
       end
 
-      // Non-interruptible from the AMO's lock or the SC's passed check
-      if ((state_q == HEAD_ADDR_WAIT) && (state_d == HEAD_ARM)) begin
+      // Non-interruptible from the AMO's read under lock or the SC's passed check
+      if ((state_d == HEAD_ARM) && (state_q != HEAD_ARM)) begin
         nonint_q <= 1'b1;
-      end else if (state_d == HEAD_IDLE) begin
+      end else if ((state_d == HEAD_IDLE) || ((state_q == HEAD_ARM) && op_killed)) begin
         nonint_q <= 1'b0;
       end
 
@@ -349,10 +353,13 @@ module tnl_amo
       end
 
       if ((state_q == HEAD_READ_WAIT) && atomic_rsp_i.valid) begin
-        memory_q <= atomic_rsp_i.data;
+        memory_q   <= atomic_rsp_i.data;
+        new_word_q <= atomic_rsp_i.data;
       end
 
-      if (state_q == HEAD_COMPUTE) begin
+      // The store buffer cannot drop an RMW entry it has taken, so a killed
+      // AMO writes its old word back. The line turns M but no byte changes.
+      if ((state_q == HEAD_ARM) && (op_q.uop_type == UOP_AMO) && !killed_q && !op_killed) begin
         new_word_q <= alu_new;
       end
 
@@ -424,7 +431,7 @@ module tnl_amo
   logic waited_now;
 
   assign hold_end = hold_q && (hold_release || kill_i || (timer_q == '0));
-  assign held_abort = (state_q == HEAD_ARM) && op_killed;
+  assign held_abort = (state_q == HEAD_ARM) && (op_q.uop_type == UOP_SC) && op_killed;
 
   assign watch      = lock_q.valid
                    || ((op_q.uop_type == UOP_LR) && (state_q inside {HEAD_SEND, HEAD_READ_WAIT}));

@@ -196,6 +196,7 @@ module tb_amo;
   bit          shown;
   bit          passed;
   bit          had_request;
+  bit          req_seen;
   bit          killed;
   int          gone_at;
   bit          accepted;
@@ -411,6 +412,7 @@ module tb_amo;
     if (op.kind == K_SC && $urandom_range(19) == 0) present_at += LRSC_WINDOW - 8 + $urandom_range(16);
     passed      = 0;
     had_request = 0;
+    req_seen    = 0;
     killed      = 0;
     accepted    = 0;
     commit_at   = -1;
@@ -613,7 +615,9 @@ module tb_amo;
       fail("store-buffer request without a head op");
       return;
     end
-    if (killed && cur.kind != K_LR) fail("AMO or SC request after a kill");
+    // An LR, or an AMO whose request was already shown, keeps it after a kill
+    if (killed && cur.kind != K_LR && !(cur.kind == K_AMO && req_seen)) fail("AMO or SC request after a kill");
+    req_seen = 1;
     if (q.word !== cur.addr || q.mask !== cur.mask) fail("request word or mask");
     unique case (cur.kind)
       K_AMO: if (q.kind !== ATOMIC_RMW || q.held) fail("AMO request kind");
@@ -704,7 +708,7 @@ module tb_amo;
         expired = 0;
         hold = 0;
       end
-      if (!sta_exc && (cur.kind == K_AMO || sc_pass)) begin
+      if (!sta_exc && sc_pass) begin
         nonint_expected = 1;
         nonint_from     = cycle + 1;
       end
@@ -763,8 +767,15 @@ module tb_amo;
               resv_addr = cur.addr;
               resv_word = cur.word;
             end
-          end else begin
+          end else if (!sb_for_killed && !killed && !cur_dies) begin
+            // The AMO arms in the cycle after its word is back under lock
             sb_new = amo_word(cur, sb_old);
+            sb_state = SB_DATA;
+            nonint_expected = 1;
+            nonint_from     = cycle + 1;
+          end else begin
+            // A killed AMO writes its old word back
+            sb_new = sb_old;
             sb_state = SB_DATA;
           end
         end
@@ -801,6 +812,7 @@ module tb_amo;
       if (cur_valid && !killed && nonint_expected && cycle == nonint_from) begin
         n_kill_arm++;
         if (cur.kind == K_SC) busy = 0;
+        if (cur.kind == K_AMO) sb_new = sb_old;
       end
     end
     if (cur_dies) begin
