@@ -904,7 +904,7 @@ accesses.
 An AMO can be killed, or flushed, at any time before its window opens and in
 its first cycle. If its read has already been requested, the read still
 completes and the old word is written back unchanged under the same lock.
-The line is then left in M, no byte changes and no result is sent.
+The line is then left in M with its bytes unchanged, and no result is sent.
 
 5.4 Requests that meet
 --------------------------------------------------------------------------------
