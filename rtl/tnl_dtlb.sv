@@ -98,6 +98,7 @@ module tnl_dtlb
     logic [VPN_BITS-1:0]  vpn;
     logic [ASID_BITS-1:0] asid;
     access_e access;
+    rob_tag_t             rob;
     logic                 stale;
   } slot_t;
 
@@ -301,6 +302,7 @@ module tnl_dtlb
   logic                         rsp_valid_q;
   walk_rsp_t                    rsp_q;
   logic                         sfence_exec;
+  logic      [   PTW_WALKS-1:0] slot_killed;
 
   always_comb begin
     req_load = 1'b0;
@@ -323,7 +325,7 @@ module tnl_dtlb
       req_valid_q  <= 1'b1;
       req_q.vpn    <= slot_q[req_slot].vpn;
       req_q.asid   <= slot_q[req_slot].asid;
-      req_q.access <= slot_q[req_slot].access;
+      req_q.access <= slot_killed[req_slot] ? ACCESS_LOAD : slot_q[req_slot].access;
       req_q.id     <= req_slot;
     end else if (walk_req_ready_i) begin
       req_valid_q <= 1'b0;
@@ -338,11 +340,23 @@ module tnl_dtlb
   // ===========================================================================
   slot_t [PTW_WALKS-1:0] slot_d;
 
+  // A flush or kill of the op that asked for a store-type walk turns its walk
+  // that has not left yet into a load-type walk, so the walker never sets D
+  // for a store that will not commit.
+  always_comb begin
+    for (int s = 0; s < PTW_WALKS; s++) begin
+      slot_killed[s] = flush_i.valid && !rob_older(slot_q[s].rob, flush_i.rob);
+    end
+  end
+
   always_comb begin
     slot_d = slot_q;
     for (int s = 0; s < PTW_WALKS; s++) begin
       if (sfence_exec && slot_q[s].state != SLOT_FREE) begin
         slot_d[s].stale = 1'b1;
+      end
+      if (slot_killed[s]) begin
+        slot_d[s].access = ACCESS_LOAD;
       end
       if (req_load && req_slot == WALK_ID_BITS'(s)) begin
         slot_d[s].state = SLOT_BUSY;
@@ -358,9 +372,10 @@ module tnl_dtlb
           if (alloc_port[s][p]) begin
             slot_d[s].vpn  = req_vpn[p];
             slot_d[s].asid = satp_i.asid;
+            slot_d[s].rob  = req_i[p].rob;
             // Only the oldest uncommitted op may walk with a store type. An AMO
             // walks as a store, because the walker sets D for both alike.
-            if (req_store[p] && req_i[p].rob == commit_ptr_i) begin
+            if (req_store[p] && req_i[p].rob == commit_ptr_i && !flush_i.valid) begin
               slot_d[s].access = ACCESS_STORE;
             end
           end
@@ -574,13 +589,9 @@ module tnl_dtlb
   `TNL_ASSERT(sfence_ready_pulse, sfence_ready_o |=> !sfence_ready_o)
   `TNL_ASSERT_KNOWN(walk_req_valid_known, walk_req_valid_o)
 
-  // Walks and sfence.vma are never cancelled, so a flush does not concern the DTLB
-  logic unused_flush;
-  assign unused_flush = ^{flush_i};
-
   // The walker reads the root PPN itself
   logic unused_state;
-  assign unused_state = ^{satp_i.ppn, rsp_slot.state, rsp_slot.access};
+  assign unused_state = ^{satp_i.ppn, rsp_slot.state, rsp_slot.access, rsp_slot.rob};
 
 endmodule
 // verilator lint_on SYNCASYNCNET
