@@ -32,6 +32,7 @@ class tnl_mp_event;
   longint             dispatch_cycle;
   longint             read_cycle;
   longint             commit_cycle;
+  longint             perform_cycle;
   string              note;
 
   // Filled in by the checker

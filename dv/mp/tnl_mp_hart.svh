@@ -44,6 +44,7 @@ class tnl_mp_op;
   bit                   wb_valid;
   logic [XLEN-1:0]      wb_data;
   longint               wb_cycle = -1;
+  longint               perform_cycle = -1;
   bit                   killed;
   longint               kill_cycle = -1;
   bit                   committed;
@@ -147,6 +148,7 @@ class tnl_mp_hart;
   bit          request_pending;
   rob_tag_t    request_rob;
   bit          in_reset = 1'b1;
+  bit          nonint_seen;
 
   // ===========================================================================
   // Reservation bookkeeping for the checker
@@ -318,6 +320,7 @@ class tnl_mp_hart;
     ev.dispatch_cycle = op.dispatch_cycle;
     ev.read_cycle     = op.wb_cycle;
     ev.commit_cycle   = cycle;
+    ev.perform_cycle  = (op.perform_cycle >= 0) ? op.perform_cycle : cycle;
     ev.reads          = op.kind inside {UOP_LOAD, UOP_AMO, UOP_LR};
     ev.writes         = op.kind inside {UOP_STORE, UOP_AMO};
     written           = op.data;
@@ -520,6 +523,9 @@ class tnl_mp_hart;
   // ===========================================================================
   function void sample();
     if (in_reset) return;
+    // An AMO or passing SC at the head is performed when nonint_o rises
+    if (vif.nonint && !nonint_seen && rob.size() != 0 && rob[0].perform_cycle < 0) rob[0].perform_cycle = cycle;
+    nonint_seen = vif.nonint;
     for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
       if (dispatch_group[slot] == null) continue;
       dispatch_group[slot].lq         = vif.dispatch_lq[slot];

@@ -178,6 +178,7 @@ class tnl_rvwmo_checker;
             tnl_mp_event ev = events[pending[snapshot.hart][key][k]];
             if (ev.dispatch_cycle > snapshot.cycle) break;
             if (ev.kind == UOP_STORE && ev.commit_cycle > snapshot.cycle) break;
+            if (ev.kind inside {UOP_AMO, UOP_SC} && ev.perform_cycle > snapshot.cycle) break;
             if (ev.wdata[key-longint'(ev.addr)] == value) last = k;
           end
         end
