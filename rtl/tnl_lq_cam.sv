@@ -115,8 +115,19 @@ module tnl_lq_cam
   logic             [LQ_PTR_BITS-1:0] flush_index_q;
   sta_search_done_t                   sta_done_q;
 
+  // A load that was in WB during the search and has since gone back to wait
+  // gave no data, because its pass was blocked or replayed. Its next pass
+  // starts over and sees the new address, so it is dropped here.
+  logic             [ LQ_ENTRIES-1:0] passed_back;
+
+  always_comb begin
+    for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
+      passed_back[i] = !in_pipe_i[i] && !done_i[i];
+    end
+  end
+
   assign store_alive = store_valid_q && !killed(flush_i, store_rob_q);
-  assign candidates  = hit_q & valid_i & ~kill_i;
+  assign candidates  = hit_q & valid_i & ~kill_i & ~passed_back;
 
   tnl_lq_oldest #(
       .ENTRIES(LQ_ENTRIES)

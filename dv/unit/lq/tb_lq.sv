@@ -307,6 +307,7 @@ module tb_lq;
   int           preds_bypassed;
   int           preds_resolved;
   int           preds_left;
+  int           hits_dropped;
   int           trains;
   int           full_replays;
 
@@ -706,6 +707,7 @@ module tb_lq;
   endtask
 
   flush_ref_t flush_loser;
+  int         pending_hits[$];
 
   task automatic check_search();
     search_t expect_now;
@@ -754,6 +756,7 @@ module tb_lq;
     s.part0    = sta.part0;
     s.part1    = sta.part1;
     s.oldest   = -1;
+    pending_hits.delete();
     if (s.searches) begin
       foreach (ent[i]) begin
         if (!ent[i].valid || (flushing && ent[i].seq >= flush_seq)) continue;
@@ -764,16 +767,45 @@ module tb_lq;
               ) || overlap(
                   s.part1, ent[i].part_valid[k], ent[i].part_word[k], ent[i].part_mask[k]
               )) begin
-            if (s.oldest < 0 || ent[i].seq < s.oldest) begin
-              s.oldest     = ent[i].seq;
-              s.oldest_pos = ent[i].pos;
-            end
+            pending_hits.push_back(i);
+            break;
           end
         end
       end
-      probe_hits(s, flush_seq, flushing);
+      for (int p = 0; p < LOAD_PIPES; p++) begin
+        longint seq;
+        if (!probe[p].valid) continue;
+        seq = ent[probe[p].lq.idx].seq;
+        if (flushing && seq >= flush_seq) continue;
+        if (seq <= s.store_seq) continue;
+        if (overlap(
+                s.part0, 1'b1, probe[p].addr.word, probe[p].addr.mask
+            ) || overlap(
+                s.part1, 1'b1, probe[p].addr.word, probe[p].addr.mask
+            )) begin
+          pending_hits.push_back(int'(probe[p].lq.idx));
+        end
+      end
     end
     pending_search = s;
+  endtask
+
+  // Hits of the search cycle, kept unless the load has since gone back to
+  // wait, which means its pass ended without data
+  task automatic select_hits(inout search_t s, input longint flush_seq, input bit flushing);
+    foreach (pending_hits[n]) begin
+      int i;
+      i = pending_hits[n];
+      if (!ent[i].valid || (flushing && ent[i].seq >= flush_seq)) continue;
+      if (ent[i].state != S_PIPE && ent[i].state != S_DONE) begin
+        hits_dropped++;
+        continue;
+      end
+      if (s.oldest < 0 || ent[i].seq < s.oldest) begin
+        s.oldest     = ent[i].seq;
+        s.oldest_pos = ent[i].pos;
+      end
+    end
   endtask
 
   task automatic probe_hits(inout search_t s, input longint flush_seq, input bit flushing);
@@ -802,8 +834,7 @@ module tb_lq;
     if (!s.valid) return;
     if (flushing && s.store_seq >= flush_seq) return;
     if (s.searches) begin
-      // killing is by age, so a killed oldest load takes every younger one
-      if (flushing && s.oldest >= flush_seq) s.oldest = -1;
+      select_hits(s, flush_seq, flushing);
       probe_hits(s, flush_seq, flushing);
     end
     expect_ring[ring(cycle+1)] = s;
@@ -1800,6 +1831,7 @@ module tb_lq;
     preds_bypassed  = 0;
     preds_resolved  = 0;
     preds_left      = 0;
+    hits_dropped    = 0;
     trains          = 0;
     full_replays    = 0;
     next_uid        = 1;
@@ -1836,12 +1868,13 @@ module tb_lq;
     $display("  predictions: set %0d answered %0d bypassed %0d resolved %0d left %0d, trains %0d",
              preds_set, preds_answered, preds_bypassed, preds_resolved, preds_left, trains);
     $display("  replays after a full MSHR file %0d", full_replays);
+    $display("  search hits dropped because the pass went back to wait %0d", hits_dropped);
     if (replays < 200 || violations_seen < 20 || flushes < 20 || count_head[int'(UOP_FENCE)] < 5
         || count_head[int'(UOP_AMO)] < 5 || count_head[int'(UOP_LR)] < 5
         || count_head[int'(UOP_SC)] < 5 || count_io_head < 5 || count_barrier_kind.size() < 5
         || barrier_stops < 5 || marks_lq < 5 || marks_s2 < 5 || marks_s3 < 5 || ll_flushes < 5
         || preds_answered < 20 || preds_resolved < 5 || preds_left < 5
-        || preds_bypassed < 1 || trains < 20 || full_replays < 5) begin
+        || preds_bypassed < 1 || trains < 20 || full_replays < 5 || hits_dropped < 5) begin
       $display("TEST FAILED tb_lq: too little traffic");
     end else if (errors != 0) begin
       $display("TEST FAILED tb_lq: %0d errors", errors);
