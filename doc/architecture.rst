@@ -393,13 +393,22 @@ violation whether or not its request is sent in that cycle.
 **Predicted store.** The prediction from ``mdp_pred_i`` is written into the
 entry when its tag matches a live entry, and a prediction that arrives in the
 cycle of the lookup is bypassed to ``pred_o``. A prediction is dropped when the
-named store finishes its search (``sta_done``), when the store is no longer
-between the SQ head and the load's boundary (it left, or it was never older
-than the load), or when the entry is allocated again. A load that ended
-``WAIT_STORE_ADDR`` wakes when the named store's address is written, which is
-two cycles ahead of ``sta_done``. A load replayed in that gap is still in the
-pipe or recorded when the search runs, so a late overlap is caught as an
-ordering violation.
+named store is no longer between the SQ head and the load's boundary (it left,
+or it was never older than the load), or when the entry is allocated again. It
+is kept after the address of the named store is written, so that a replay
+still waits for older stores without an address. A load that ended
+``WAIT_STORE_ADDR`` wakes when the address of the store named in the SQ answer
+is written, which is two cycles ahead of ``sta_done``. A load replayed in that
+gap is still in the pipe or recorded when the search runs, so a late overlap
+is caught as an ordering violation.
+
+**Passes that end in a wait.** A load in the pipe counts as executed for the
+store-address search, because its outcome is not known yet. When a hit names
+a load that was in WB during the search and the entry is back in the wait
+state at the select stage, the hit is dropped. That pass returned no data, and
+the replay starts over and reads the new address. A load blocked on a
+predicted store is often in this position. Loads in S2 and S3 during the
+search are still taken as violations whatever the outcome of their pass.
 
 **Full MSHR file.** A load that ended ``WAIT_MSHR_FULL`` is selected in the
 cycle of ``mshr_release_i``, bypassing the ready register, oldest first on its
@@ -494,9 +503,12 @@ cycle of the arm step withdraws the held access before it is sent.
 ``tnl_mdp`` names, for each dispatched load, the last store of its store set
 that was dispatched before it and whose address is still unknown. The LQ keeps
 that SQ tag in the load entry, and the SQ answers a forwarding request of the
-load with ``FWD_BLOCK_ADDR`` while the store is in the SQ, older than the load
-and without an address. A prediction is only a hint, because the SQ checks all
-three conditions itself.
+load with ``FWD_BLOCK_ADDR`` while the store is in the SQ and older than the
+load, and it or any older store has no address. The answer names the youngest
+of those stores. Older stores are included because the stores of one set
+write their addresses in any order, and a load that waited for the last store
+of its set alone would still pass the others. A prediction is only a hint,
+because the SQ checks these conditions itself.
 
 The store-set ID table (SSIT) has 1,024 entries and is indexed by a hash of the
 PC (PC[10:1] ^ PC[20:11] ^ PC[30:21]). Its entries are held in four replicas

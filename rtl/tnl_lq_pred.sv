@@ -47,23 +47,22 @@ module tnl_lq_pred
   sq_tag_t [LQ_ENTRIES-1:0] pred_sq_q;
   sq_tag_t [LQ_ENTRIES-1:0] pred_sq_d;
   logic    [LQ_ENTRIES-1:0] store_gone;
-  logic    [LQ_ENTRIES-1:0] store_resolved;
 
   // ===========================================================================
   // Clear, write, allocate
   // ===========================================================================
   // A named store that is not older than the load also counts as gone, so a
-  // stale or wrong prediction never blocks.
+  // stale or wrong prediction never blocks. The prediction outlives the
+  // address of its store, because the load still waits for older stores.
   always_comb begin
     for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
       store_gone[i] = !sq_between(pred_sq_q[i].idx[SQ_PTR_BITS-1:0], sq_head_i, sq_i[i]);
-      store_resolved[i] = sta_done_i.valid && sta_done_i.sq == pred_sq_q[i];
     end
   end
 
   always_comb begin
     logic [LQ_PTR_BITS-1:0] index;
-    pred_valid_d = pred_valid_q & valid_i & ~kill_i & ~store_gone & ~store_resolved & ~alloc_i;
+    pred_valid_d = pred_valid_q & valid_i & ~kill_i & ~store_gone & ~alloc_i;
     pred_sq_d    = pred_sq_q;
 
     // A prediction can arrive in the cycle its entry is written, whose wrap
@@ -97,7 +96,7 @@ module tnl_lq_pred
     logic [LQ_PTR_BITS-1:0] index;
     for (int unsigned pipe = 0; pipe < LOAD_PIPES; pipe++) begin
       index              = pred_lq_i[pipe].idx[LQ_PTR_BITS-1:0];
-      pred_o[pipe].valid = pred_valid_q[index] && !store_gone[index] && !store_resolved[index];
+      pred_o[pipe].valid = pred_valid_q[index] && !store_gone[index];
       pred_o[pipe].sq    = pred_sq_q[index];
       for (int unsigned slot = 0; slot < DISPATCH_WIDTH; slot++) begin
         if (mdp_pred_i[slot].valid && mdp_pred_i[slot].lq == pred_lq_i[pipe]) begin
@@ -107,6 +106,11 @@ module tnl_lq_pred
       end
     end
   end
+
+  // The named store keeps blocking loads through the span of older stores
+  // after its own address is written, so the search result is not used.
+  logic unused_sta_done;
+  assign unused_sta_done = ^sta_done_i;
 
   // ===========================================================================
   // Assertions

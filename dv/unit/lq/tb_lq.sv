@@ -1667,8 +1667,7 @@ module tb_lq;
       longint pos;
       if (!lookup_valid[p]) continue;
       i      = int'(pred_lq[p].idx);
-      want = ent[i].pred_valid && store_live(ent[i].pred_pos, ent[i].sq_bound)
-            && !(sta_done.valid && sta_done.sq == sq_of(ent[i].pred_pos));
+      want = ent[i].pred_valid && store_live(ent[i].pred_pos, ent[i].sq_bound);
       pos    = ent[i].pred_pos;
       for (int k = 0; k < DISPATCH_WIDTH; k++) begin
         if (mdp_pred[k].valid && mdp_pred[k].lq == pred_lq[p]) begin
@@ -1696,12 +1695,13 @@ module tb_lq;
     return -1;
   endfunction
 
-  // Clear on a finished search or a store that left, then write
+  // Clear when the store left, then write
   task automatic pred_edge(longint flush_seq, bit flushing);
     foreach (ent[i]) begin
       if (!ent[i].valid || !ent[i].pred_valid) continue;
-      if (sta_done.valid && sta_done.sq == sq_of(ent[i].pred_pos)) begin
-        ent[i].pred_valid = 1'b0;
+      // A written address keeps the prediction, because older stores may still block
+      if (sta_done.valid && sta_done.sq == sq_of(ent[i].pred_pos)
+          && store_live(ent[i].pred_pos, ent[i].sq_bound)) begin
         preds_resolved++;
       end else if (!store_live(ent[i].pred_pos, ent[i].sq_bound)) begin
         ent[i].pred_valid = 1'b0;
