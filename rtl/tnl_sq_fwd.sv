@@ -117,9 +117,6 @@ module tnl_sq_fwd
   logic    pred_d;
   logic    pred_q;
   sq_tag_t pred_sq_q;
-  vec_t    pred_span_d;
-  vec_t    pred_span_q;
-  vec_t    span_wrap_q;
 
   assign pred_d = fwd_req_i.valid && fwd_req_i.pred_valid
                && (32'(fwd_req_i.pred_sq.idx) < SQ_ENTRIES)
@@ -127,37 +124,21 @@ module tnl_sq_fwd
       fwd_req_i.pred_sq, fwd_req_i.sq
   );
 
-  // Stores of one set write their addresses in any order, so the load waits
-  // for the named store and for every store older than it
-  for (genvar e = 0; e < SQ_ENTRIES; e++) begin : g_span
-    sq_tag_t entry_tag;
-
-    assign entry_tag.wrap = wrap_i[e];
-    assign entry_tag.idx = SQ_IDX_BITS'(e);
-    assign pred_span_d[e] = (entry_tag == fwd_req_i.pred_sq) || ahead_of(
-        entry_tag, fwd_req_i.pred_sq
-    );
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      overlap_q   <= '0;
-      second_q    <= '0;
-      below_q     <= '0;
-      req_mask_q  <= '0;
-      pred_q      <= 1'b0;
-      pred_sq_q   <= '0;
-      pred_span_q <= '0;
-      span_wrap_q <= '0;
+      overlap_q  <= '0;
+      second_q   <= '0;
+      below_q    <= '0;
+      req_mask_q <= '0;
+      pred_q     <= 1'b0;
+      pred_sq_q  <= '0;
     end else begin
-      overlap_q   <= overlap_d;
-      second_q    <= second_d;
-      below_q     <= below_d;
-      req_mask_q  <= fwd_req_i.valid ? fwd_req_i.mask : 8'h00;
-      pred_q      <= pred_d;
-      pred_sq_q   <= fwd_req_i.pred_sq;
-      pred_span_q <= pred_d ? pred_span_d : '0;
-      span_wrap_q <= wrap_i;
+      overlap_q  <= overlap_d;
+      second_q   <= second_d;
+      below_q    <= below_d;
+      req_mask_q <= fwd_req_i.valid ? fwd_req_i.mask : 8'h00;
+      pred_q     <= pred_d;
+      pred_sq_q  <= fwd_req_i.pred_sq;
     end
   end
 
@@ -226,14 +207,24 @@ module tnl_sq_fwd
   assign blocked_data = |(sources & ~data_valid_i);
 
   // Checked in S2 against the present address state, so a store whose
-  // address was written while the load was in S1 no longer blocks it. An
-  // entry whose wrap bit flipped since S1 now holds a younger store.
+  // address was written while the load was in S1 no longer blocks it. Stores
+  // of one set write their addresses in any order, so the load waits for the
+  // named store and for every store older than it.
+  vec_t pred_span;
   vec_t pred_waiting;
   vec_t youngest_waiting;
   logic pred_present;
 
+  for (genvar e = 0; e < SQ_ENTRIES; e++) begin : g_span
+    sq_tag_t entry_tag;
+
+    assign entry_tag.wrap = wrap_i[e];
+    assign entry_tag.idx  = SQ_IDX_BITS'(e);
+    assign pred_span[e]   = (entry_tag == pred_sq_q) || ahead_of(entry_tag, pred_sq_q);
+  end
+
   assign pred_present = pred_q && (wrap_i[pred_sq_q.idx[$clog2(SQ_ENTRIES)-1:0]] == pred_sq_q.wrap);
-  assign pred_waiting = pred_span_q & ~(span_wrap_q ^ wrap_i) & unresolved_i;
+  assign pred_waiting = pred_span & unresolved_i;
   assign youngest_waiting = youngest(pred_waiting, below_q);
   assign blocked_addr = pred_present && |pred_waiting;
 
