@@ -207,12 +207,26 @@ module tnl_sq_fwd
   assign blocked_data = |(sources & ~data_valid_i);
 
   // Checked in S2 against the present address state, so a store whose
-  // address was written while the load was in S1 no longer blocks it
-  assign blocked_addr = pred_q && unresolved_i[pred_sq_q.idx[$clog2(
-      SQ_ENTRIES
-  )-1:0]] && (wrap_i[pred_sq_q.idx[$clog2(
-      SQ_ENTRIES
-  )-1:0]] == pred_sq_q.wrap);
+  // address was written while the load was in S1 no longer blocks it. Stores
+  // of one set write their addresses in any order, so the load waits for the
+  // named store and for every store older than it.
+  vec_t pred_span;
+  vec_t pred_waiting;
+  vec_t youngest_waiting;
+  logic pred_present;
+
+  for (genvar e = 0; e < SQ_ENTRIES; e++) begin : g_span
+    sq_tag_t entry_tag;
+
+    assign entry_tag.wrap = wrap_i[e];
+    assign entry_tag.idx  = SQ_IDX_BITS'(e);
+    assign pred_span[e]   = (entry_tag == pred_sq_q) || ahead_of(entry_tag, pred_sq_q);
+  end
+
+  assign pred_present = pred_q && (wrap_i[pred_sq_q.idx[$clog2(SQ_ENTRIES)-1:0]] == pred_sq_q.wrap);
+  assign pred_waiting = pred_span & unresolved_i;
+  assign youngest_waiting = youngest(pred_waiting, below_q);
+  assign blocked_addr = pred_present && |pred_waiting;
 
   // Partial and atomic cases wait until the youngest overlapping store has
   // left, which also covers every older overlapping store.
@@ -232,7 +246,7 @@ module tnl_sq_fwd
       fwd_rsp_o.block_sq = tag_of(youngest_no_data, wrap_i);
     end else if (blocked_addr) begin
       fwd_rsp_o.block    = FWD_BLOCK_ADDR;
-      fwd_rsp_o.block_sq = pred_sq_q;
+      fwd_rsp_o.block_sq = tag_of(youngest_waiting, wrap_i);
     end
   end
 
