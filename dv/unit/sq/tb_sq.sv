@@ -331,11 +331,15 @@ module tb_sq;
     end else if (any_no_data) begin
       block = FWD_BLOCK_DATA;
       block_seq = youngest_no_data;
-    end else if (s2[p].pred_valid && s2[p].pred_seq < s2[p].boundary && s2[p].pred_seq >= head_seq
-                 && m[slot(s2[p].pred_seq)].valid && m[slot(s2[p].pred_seq)].seq == s2[p].pred_seq
-                 && !m[slot(s2[p].pred_seq)].addr_valid) begin
-      block = FWD_BLOCK_ADDR;
-      block_seq = s2[p].pred_seq;
+    end else if (s2[p].pred_valid && s2[p].pred_seq < s2[p].boundary) begin
+      // The named store or any older one without an address blocks, naming the youngest such
+      for (longint q = s2[p].pred_seq; q >= head_seq; q--) begin
+        if (m[slot(q)].valid && m[slot(q)].seq == q && !m[slot(q)].addr_valid) begin
+          block = FWD_BLOCK_ADDR;
+          block_seq = q;
+          break;
+        end
+      end
     end
 
     if (errors < 3 && (rsp.mask !== supplied || rsp.block !== block)) begin
