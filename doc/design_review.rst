@@ -259,4 +259,29 @@ DR-29  The snoop wait bound of the interface     specification  The bound is sta
 DR-30  An I/O load whose ReadData carries an     hang           The core may kill the load for its own    tb_top io_error.
        error never commits, so the non-                         fault while the window is open. The rule
        interruptible window would never close.                  is in the interface specification.
+DR-31  An AMO raised nonint_o and was entered    atomicity      The AMO sends its read-modify-write       tb_amo_snoop (another hart writing the
+       as performed before it owned its line. A                 request first and raises nonint_o in the  AMO's line), tb_top random_atomic and
+       snoop from another hart could then take                  cycle after its old word returns with     io_random, and the four-hart runs.
+       the line and write the word before the                   the line locked. A kill before that
+       AMO read it, so the AMO returned a newer                 cycle writes the old word back
+       value than the one it replaced in the                    unchanged.
+       order the other harts saw.
+DR-32  A store-type walk was tagged when the     architectural  A flush or kill of the op turns its       tb_top random_atomic and io_random (the
+       oldest op asked for it, and a kill did    error          store-type walk that has not left into a  walker checks the store type against the
+       not cancel it, so the walk left after                    load-type walk.                           oldest op).
+       the kill and the walker could set D for
+       a store that never committed.
+DR-33  A load predicted to depend on a store     missed         The SQ blocks a predicted load while the  tb_top storeset and storeset_mix, tb_lq
+       set waited only for the last store of     function       named store or any older store has no     and tb_sq.
+       the set. Stores of one set that resolved                 address, and the LQ keeps the prediction
+       out of order let the load run ahead of                   until the named store leaves. A search
+       an older set store without an address,                   hit is dropped when the load has gone
+       and loads that were blocked in the pipe                  back to wait without data.
+       were still named by the store-address
+       search.
+DR-34  Timing of the layout build: the SNP line  timing         An offered snoop holds back every         make synth-small timing report (not yet
+       address was compared with every MSHR in   failure        install without a line compare. It is     repeated after the fix), tb_mshr and the
+       the cycle it arrived, to hold back                       compared from the snoop queue once        top-level tests.
+       installs, and missed setup by 38 ps with                 taken.
+       the input delay of the SDC.
 =====  ========================================  =============  ========================================  ========================================
