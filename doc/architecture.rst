@@ -709,8 +709,10 @@ cycle c.
 ================  ==============================================================
 Event             Outputs
 ================  ==============================================================
-start             ``io_req_o.valid`` and ``nonint_o`` (load only) rise in c+1.
-                  The request is held until ``io_req_ready_i``.
+arm (load only)   ``nonint_o`` rises in c+1. A kill or flush of the load in
+                  c+1 sends nothing.
+start             ``io_req_o.valid`` rises in c+2 for a load, in c+1 for a
+                  store. The request is held until ``io_req_ready_i``.
 ReadData in r     ``io_result_o`` is valid from r+1 until ``io_result_ready_i``.
 WriteAck in w     ``io_store_done_o`` is high for the one cycle w+1.
 commit            ``nonint_o`` falls in the cycle after the one in which

@@ -92,9 +92,23 @@ requirements.
 | Trace replay against the instruction-set simulator | no mismatch | 0 mismatches over 9 programs | `make test` (`trace_*`) |
 | L1-L2 message model with split acknowledgment channels, 3 caches, 1 line | no error | 120,836 states, no error | `make model` |
 | Load, store-buffer and snoop pipeline model | no error | 166,032 states, no error | `make model` |
-| Planted faults caught | every row, at most 2 waived | MUTANTS | `make mutants` |
+| Planted faults caught (deliberate test bugs of `dv/mutants/mutants.tsv`) | every row, at most 2 waived | 37 of 39 caught, 2 waived with reasons | `make mutants` |
 
-SYNTH_TEXT
+`make synth` and `make synth-small` synthesize with the OpenROAD flow and time
+the netlist before placement at the slow and fast corners (`syn/timing.tcl`,
+ideal clocks, no wires). They were run on an earlier revision, from before
+tnl_amo, tnl_io, tnl_mdp and the fill-path revision were added, and not yet on
+this one. That revision synthesized to 618,930 cells for the default build and
+308,813 cells for the layout build (LQ 16, SQ 12, one load pipe, 16 KiB).
+
+| Build | Path group | Worst setup slack, slow corner | Worst path |
+|---|---|---|---|
+| default | in to register | -767 ps | `commit_ptr_i` through the LQ store-address search to its flush request register |
+| default | register to register | -53 ps | to the write mask of a data-bank register file |
+| layout build | in to register | -38 ps | `l2_snp_i` line compare with every MSHR (changed since, see the design review record, DR-34) |
+| layout build | register to register | +207 ps | |
+
+Hold is not judged before clock-tree synthesis. Every other group met.
 
 ## Known issues
 
