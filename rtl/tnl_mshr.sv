@@ -354,15 +354,12 @@ module tnl_mshr
   );
 
   // Installs wait until every snoop queued or offered for their line has been
-  // answered, because those snoops were ordered before the grant. An offered
-  // snoop holds back every install without a line compare, which keeps the
-  // SNP input off the compare path. It is in the queue one cycle after it is
-  // taken, and the queue never waits for an install.
+  // answered, because those snoops were ordered before the grant.
   logic [MSHR_ENTRIES-1:0] snoop_pending;
 
   always_comb begin
     for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
-      snoop_pending[i] = l2_snp_valid_i;
+      snoop_pending[i] = l2_snp_valid_i && (l2_snp_i.line == entry_q[i].line);
       for (int unsigned k = 0; k < SNOOP_DEPTH; k++) begin
         snoop_pending[i] |= snoop_queue_valid[k] && (snoop_queue_line[k] == entry_q[i].line);
       end
