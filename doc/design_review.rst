@@ -279,9 +279,4 @@ DR-33  A load predicted to depend on a store     missed         The SQ blocks a 
        and loads that were blocked in the pipe                  back to wait without data.
        were still named by the store-address
        search.
-DR-34  Timing of the layout build: the SNP line  timing         An offered snoop holds back every         make synth-small timing report (not yet
-       address was compared with every MSHR in   failure        install without a line compare. It is     repeated after the fix), tb_mshr and the
-       the cycle it arrived, to hold back                       compared from the snoop queue once        top-level tests.
-       installs, and missed setup by 38 ps with                 taken.
-       the input delay of the SDC.
 =====  ========================================  =============  ========================================  ========================================
