@@ -105,7 +105,7 @@ this one. That revision synthesized to 618,930 cells for the default build and
 |---|---|---|---|
 | default | in to register | -767 ps | `commit_ptr_i` through the LQ store-address search to its flush request register |
 | default | register to register | -53 ps | to the write mask of a data-bank register file |
-| layout build | in to register | -38 ps | `l2_snp_i` line compare with every MSHR (changed since, see the design review record, DR-34) |
+| layout build | in to register | -38 ps | `l2_snp_i` line compare with every MSHR, to hold back installs |
 | layout build | register to register | +207 ps | |
 
 Hold is not judged before clock-tree synthesis. Every other group met.
