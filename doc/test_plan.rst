@@ -494,15 +494,12 @@ dcache_same_row       DR-21   A tb_dcache phase in which a load reads a row in t
 
 The items below are not covered by any test or model yet.
 
-* A kill in the cycle an uncached load is sent, which the core model cannot
-  aim at because nonint_o rises only after it.
-* SC success under contention from other caches, which needs the four-hart
-  testbench.
 * Two or more lines with two or more caches in the message model.
 * Starvation under every schedule, which the models bound only through the
   two limits of the pipeline model.
-* The RVWMO axiom checker, the litmus tests, trace replay from an
-  instruction-set simulator, the SymbiYosys proofs, coverage and mutants.
+* The SymbiYosys proofs and coverage measurement.
+* The atomics path in trace replay, which replays an AMO as a load and a
+  store.
 
 6 Four harts
 ================================================================================
@@ -605,7 +602,7 @@ issues every op with a base that depends on no load. Misaligned accesses are
 not generated, because the memory model lets them split into parts that the
 checker would order as one event.
 
-6 Trace replay
+7 Trace replay
 ================================================================================
 
 Trace replay runs small RISC-V programs on an instruction-set simulator and
@@ -616,7 +613,7 @@ Debian's riscv64-unknown-elf-gcc for RV64IMAFD without the C extension and
 linked at 0x8000_0000, which the testbench maps as cacheable memory in Bare
 mode and M mode.
 
-6.1 Trace files
+7.1 Trace files
 --------------------------------------------------------------------------------
 
 ``dv/trace/gen_trace.py`` loads the program, runs it to its ``ebreak``, and
@@ -643,7 +640,7 @@ one. LR becomes an L record, and an SC that succeeds becomes an S record. An SC
 that fails leaves no record. I and F records are written for every line that
 the program accesses.
 
-6.2 Replay testbench
+7.2 Replay testbench
 --------------------------------------------------------------------------------
 
 ``dv/trace/tb_trace.sv`` connects ``tnl_top`` and the port assertions exactly
@@ -672,7 +669,7 @@ Every run prints one line ``MEASURE trace replay <program> (<seed and sizes>)``
 with the number of accesses, the loads compared, the mismatches and the final
 lines that differ, and ``make test`` repeats these lines in its summary.
 
-6.3 Programs
+7.3 Programs
 --------------------------------------------------------------------------------
 
 The programs are in dv/tests/cases/programs and their traces in
@@ -702,7 +699,7 @@ atomics     nine AMO kinds in both widths with aq and rl, LR/SC loops,    1257  
             and an SC without a reservation
 ==========  ===========================================================  =====  ======  =====
 
-6.4 Runs
+7.4 Runs
 --------------------------------------------------------------------------------
 
 The runs of dv/tests.mk are listed below. Each prints its iteration or op
@@ -742,7 +739,7 @@ compile takes longer in return.
 Every run also keeps the checks of the L2 home on all four ports and the port
 assertions of each hart.
 
-6.5 Litmus tests
+7.5 Litmus tests
 --------------------------------------------------------------------------------
 
 Each iteration takes new lines in random sets, with one location in five
@@ -776,7 +773,7 @@ with lr.w.aq. In every variant the outcome is forbidden. A forbidden outcome
 fails the run, and the log prints one ``MEASURE litmus`` line for each outcome
 seen and for each relaxed or forbidden outcome that was not seen.
 
-6.6 Deliberate test bugs
+7.6 Deliberate test bugs
 --------------------------------------------------------------------------------
 
 dv/mp/checker_bugs.tsv holds faults that are applied only to copies of rtl/,
@@ -797,7 +794,7 @@ trace_min  LQ 16, SQ 12, one load pipe, 4 ways, 2 MSHRs, DTLB 16         misalig
 trace_max  LQ 128, SQ 96, three load pipes, 16 ways, 32 MSHRs, DTLB 64   misaligned, list, evict     1
 =========  ============================================================  ==========================  =====
 
-6.5 Limits
+7.5 Limits
 --------------------------------------------------------------------------------
 
 The core model has no AMO, LR or SC issue yet, so the replay issues each AMO as
@@ -807,7 +804,7 @@ exercised by replay. The simulator has no Zfh, so half-precision loads and
 stores are not traced. Misaligned AMOs trap in the simulator and are not in
 the programs. A trace holds a single hart, so replay does not check ordering
 as other harts observe it.
-6.7 Results
+7.7 Results
 --------------------------------------------------------------------------------
 
 The four-hart runs were made on a design in which AMO, LR, SC, FENCE, the I/O

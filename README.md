@@ -85,9 +85,9 @@ requirements.
 |---|---|---|---|
 | Load-to-use, aligned DTLB and L1 hit, plain and SQ-forwarded, both pipes | 4 cycles | 4 cycles | `make test` (`top_latency`) |
 | L1-resident stream, default sizes | at least 1.9 loads + 0.95 stores per cycle | 2.00 loads + 1.00 stores per cycle | `make test` (`top_tput_hit`) |
-| Streaming miss kernel, L2 at 40 cycles | at least 0.3 line fills per cycle | TPUT_MISS line fills per cycle | `make test` (`top_tput_miss`) |
-| Dense streaming kernel (8-byte accesses to every word), L2 at 40 cycles | none (bound in the architecture specification) | TPUT_DENSE line fills per cycle | `make test` (`top_tput_dense`) |
-| The MSHRs alone on a streaming miss pattern, L2 at 40 cycles | | MSHR_STREAM line fills per cycle | `make test` (`mshr_stream`) |
+| Streaming miss kernel, L2 at 40 cycles | at least 0.3 line fills per cycle | 0.297 line fills per cycle (missed) | `make test` (`top_tput_miss`) |
+| Dense streaming kernel (8-byte accesses to every word), L2 at 40 cycles | none (bound in the architecture specification) | 0.139 line fills per cycle | `make test` (`top_tput_dense`) |
+| The MSHRs alone on a streaming miss pattern, L2 at 40 cycles | | 0.319 line fills per cycle | `make test` (`mshr_stream`) |
 | Litmus tests, four harts, random latencies | no forbidden outcome | none seen in 17 tests of 60 iterations each | `make test` (`mp_litmus_*`) |
 | Trace replay against the instruction-set simulator | no mismatch | 0 mismatches over 9 programs | `make test` (`trace_*`) |
 | L1-L2 message model with split acknowledgment channels, 3 caches, 1 line | no error | 120,836 states, no error | `make model` |
@@ -115,4 +115,48 @@ Hold is not judged before clock-tree synthesis. Every other group met.
 Each line is a missing feature, a missed target or a failing test, with its
 reason. Work may land with these; a release may not.
 
-KNOWN_ISSUES
+- Streaming miss kernel reaches 0.297 line fills per cycle against 0.3
+  (`top_tput_miss`), after the fill-path revision (0.135 before it). The MSHR
+  reuse printed by the run is REQ to first beat 40.5 cycles, last beat to
+  GrantAck 3.0 and GrantAck to the next REQ of the same MSHR 9.4, about 55
+  cycles against the 49 of the budget. Most of the gap is the victim choice
+  and the probe of a store line before its ReadUnique leaves. The MSHRs alone
+  reach 0.319 (`mshr_stream`). The dense kernel (`top_tput_dense`, 0.139) is
+  bound by LQ and SQ occupancy, as the architecture specification explains.
+- Timing has not been measured on this revision, and no timing path has been
+  fixed. The figures in the table above are from an earlier revision and show
+  failing paths in the LQ store-address search (-767 ps from `commit_ptr_i`),
+  the data-bank write mask (-53 ps) and the snoop compare of the MSHRs
+  (-38 ps). A change that took the SNP input off the MSHR compare made one
+  unit test fail and was taken out again. tnl_mshr synthesized alone at this
+  revision, with 30 % of the period on each of its ports, misses by 162 ps from
+  a miss request to its response in the same cycle and by 89 ps into the
+  write-back buffer.
+- `make pnr` has not been run. The layout build synthesized to about 309,000
+  cells on the earlier revision, far above the 40,000 cells one layout run
+  takes, so layout must go unit by unit or at smaller sizes, and neither
+  configuration exists yet.
+- Not built in verification: SymbiYosys proofs, coverage measurement and cover
+  points, and the directed tests that the test plan derives from the two
+  Murphi models. The directed test of an sfence.vma after stores (DR-18) is not
+  written.
+- FAILING_TESTS
+- Two planted faults survive and are waived in `dv/mutants/mutants.tsv`: the
+  LR block cleared by a line event of another line (no test orders an LR retake
+  against the waiting snoop), and an extra RAM enable in the predictor (no
+  function change). Neither was checked with eqy.
+- Trace replay replays an AMO as a load and a store and an LR or SC as a load
+  or a store, so the atomics path is not reached by replay, and the simulator
+  has no Zfh, so half-precision accesses are not traced.
+- The litmus tests are written as testbench code in `dv/mp/tnl_litmus.svh`, not
+  as input files under `dv/tests/cases`.
+- Many store-load flush requests on aliasing mixes name loads that were blocked
+  in the pipe when the store's search arrived, because the search does not see
+  how their pass ends. `top_storeset_mix` shows the count falling by about 15 %
+  after training.
+- The predictor's training queue holds four violations, and a burst of more
+  than four drops the newest (3 to 11 times in a random unit run).
+- `rtl/tnl_mshr.sv` holds about 710 lines of logic, above the 600-line split
+  guide.
+- Snoops are handled one at a time by the MSHR snoop queue.
+- `make ci` takes longer than the 10-minute aim (CI_TIME).
