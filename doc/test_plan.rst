@@ -602,6 +602,98 @@ issues every op with a base that depends on no load. Misaligned accesses are
 not generated, because the memory model lets them split into parts that the
 checker would order as one event.
 
+6.4 Runs
+--------------------------------------------------------------------------------
+
+The runs of dv/tests.mk are listed below. Each prints its iteration or op
+count in the log.
+
+=====================  ===========  ==============================  ==========================================================
+Run                    Build        Plusargs                        Stimulus
+=====================  ===========  ==============================  ==========================================================
+mp_rvwmo_selftest      default      +test=rvwmo_selftest            14 hand-built executions, 3 legal and 11 illegal, each of
+                                                                    which must be judged as given
+mp_random              default      +test=random +ops=1500          per hart: loads and stores of 1 to 8 bytes, AMO of every
+                                                                    op, LR and SC pairs, FENCE, aq and rl, on six hot lines in
+                                                                    random sets, twenty lines of one set and four private
+                                                                    lines, with L2 latency 3 to 60 cycles and channel stalls
+mp_random_plain        default      +test=random_plain +ops=1500    the same with loads and stores only
+mp_min_random          smallest     +test=random +ops=1000          as mp_random at LQ 16, SQ 12, one pipe, 4 ways, 2 MSHRs,
+                                                                    DTLB 16
+mp_max_random          largest      +test=random +ops=1000          as mp_random at LQ 128, SQ 96, three pipes, 16 ways, 32
+                                                                    MSHRs, DTLB 64
+mp_random_io           default      +test=random_io +ops=1000       as mp_random with one op in twenty an uncached load or
+                                                                    store, checked against the device log for exactly once
+                                                                    and program order
+mp_counter_lrsc        default      +test=counter_lrsc              each hart adds 1 to one counter 25 times with an LR/SC
+                                    +iterations=25                  retry loop, without flushes or kills. The counter must
+                                                                    end 100 higher, and no increment may fail 100 times in a
+                                                                    row.
+mp_counter_amo         default      +test=counter_amo               the same with amoadd.d and random aq and rl, mixed with
+                                    +iterations=25                  loads of the counter
+mp_litmus_<name>       default      +test=litmus_<name>             the litmus test of section 6.5, 60 iterations
+                                    +iterations=60
+=====================  ===========  ==============================  ==========================================================
+
+The four-hart builds are compiled with C++ -O1. A random run of 300 ops per
+hart took 4.4 s at -O1 and 28 s at -O0 on the same loaded machine, and the
+compile takes longer in return.
+
+Every run also keeps the checks of the L2 home on all four ports and the port
+assertions of each hart.
+
+6.5 Litmus tests
+--------------------------------------------------------------------------------
+
+Each iteration takes new lines in random sets, with one location in five
+sharing its line with the other. Before an iteration, harts at random read
+each location or write the other half of its word, so the lines start in random
+states and caches. The harts then start the test after random delays of up to
+40 cycles, with a new L2 latency of 3 to 60 cycles. A register reads 0 for the
+initial value and n for the store of value n. The 2+2W outcome is the final
+value of each location in coherence order. The tests are listed below.
+
+==========  ========================================  ====================================  ================
+Test        Harts                                     Outcome not sequentially consistent   Variants
+==========  ========================================  ====================================  ================
+mp          h0: x=1, y=1. h1: r0=y, r1=x              r0=1 r1=0                             fence, rlaq
+sb          h0: x=1, r0=y. h1: y=1, r1=x              r0=0 r1=0                             fence, amo
+lb          h0: r0=x, y=1. h1: r1=y, x=1              r0=1 r1=1                             fence, rl
+iriw        h0: x=1. h1: y=1. h2: r0=x, r1=y.         r0=1 r1=0 r2=1 r3=0                   fence, aq
+            h3: r2=y, r3=x
+2+2w        h0: x=1, y=2. h1: y=1, x=2                x=1 y=1                               fence, rl
+corr        h0: x=1. h1: r0=x, r1=x                   r0=1 r1=0                             amo
+==========  ========================================  ====================================  ================
+
+In the plain variant the outcome of the table is allowed under RVWMO, except
+for corr, where it is forbidden. The fence variant adds fence w,w between the
+stores of mp and 2+2w, fence r,r between the loads of mp and iriw, fence rw,rw
+in sb and fence r,w in lb. The rlaq variant of mp writes y with amoswap.w.rl and
+reads it with lr.w.aq. The amo variants write x (and y in sb) with
+amoswap.w.aqrl, or with a plain amoswap.w in corr. The rl variants write the
+second location with amoswap.w.rl, and the aq variant reads the first location
+with lr.w.aq. In every variant the outcome is forbidden. A forbidden outcome
+fails the run, and the log prints one ``MEASURE litmus`` line for each outcome
+seen and for each relaxed or forbidden outcome that was not seen.
+
+6.6 Deliberate test bugs
+--------------------------------------------------------------------------------
+
+dv/mp/checker_bugs.tsv holds faults that are applied only to copies of rtl/,
+each with the run that must catch it and the text its failing log must hold.
+``make mp-checker-bugs`` (outside CI) applies each one with
+dv/mp/run_checker_bug.sh and prints caught, missed or a reason for no verdict.
+
+6.7 Results
+--------------------------------------------------------------------------------
+
+``make test`` prints the outcome table of every litmus run (lines starting
+``MEASURE litmus``), with each outcome marked allowed or forbidden and each
+relaxed outcome marked seen or not seen, and the event counts of the checker
+for every random run. Runs that fail are listed in dv/known_failures.txt with
+their reason. ``make mp-checker-bugs`` has not been run on the design with
+atomics, FENCE, the uncached path and the load-load search in it.
+
 7 Trace replay
 ================================================================================
 
@@ -702,85 +794,6 @@ atomics     nine AMO kinds in both widths with aq and rl, LR/SC loops,    1257  
 7.4 Runs
 --------------------------------------------------------------------------------
 
-The runs of dv/tests.mk are listed below. Each prints its iteration or op
-count in the log.
-
-=====================  ===========  ==============================  ==========================================================
-Run                    Build        Plusargs                        Stimulus
-=====================  ===========  ==============================  ==========================================================
-mp_rvwmo_selftest      default      +test=rvwmo_selftest            14 hand-built executions, 3 legal and 11 illegal, each of
-                                                                    which must be judged as given
-mp_random              default      +test=random +ops=1500          per hart: loads and stores of 1 to 8 bytes, AMO of every
-                                                                    op, LR and SC pairs, FENCE, aq and rl, on six hot lines in
-                                                                    random sets, twenty lines of one set and four private
-                                                                    lines, with L2 latency 3 to 60 cycles and channel stalls
-mp_random_plain        default      +test=random_plain +ops=1500    the same with loads and stores only
-mp_min_random          smallest     +test=random +ops=1000          as mp_random at LQ 16, SQ 12, one pipe, 4 ways, 2 MSHRs,
-                                                                    DTLB 16
-mp_max_random          largest      +test=random +ops=1000          as mp_random at LQ 128, SQ 96, three pipes, 16 ways, 32
-                                                                    MSHRs, DTLB 64
-mp_random_io           default      +test=random_io +ops=1000       as mp_random with one op in twenty an uncached load or
-                                                                    store, checked against the device log for exactly once
-                                                                    and program order
-mp_counter_lrsc        default      +test=counter_lrsc              each hart adds 1 to one counter 25 times with an LR/SC
-                                    +iterations=25                  retry loop, without flushes or kills. The counter must
-                                                                    end 100 higher, and no increment may fail 100 times in a
-                                                                    row.
-mp_counter_amo         default      +test=counter_amo               the same with amoadd.d and random aq and rl, mixed with
-                                    +iterations=25                  loads of the counter
-mp_litmus_<name>       default      +test=litmus_<name>             the litmus test of section 6.5, 60 iterations
-                                    +iterations=60
-=====================  ===========  ==============================  ==========================================================
-
-The four-hart builds are compiled with C++ -O1. A random run of 300 ops per
-hart took 4.4 s at -O1 and 28 s at -O0 on the same loaded machine, and the
-compile takes longer in return.
-
-Every run also keeps the checks of the L2 home on all four ports and the port
-assertions of each hart.
-
-7.5 Litmus tests
---------------------------------------------------------------------------------
-
-Each iteration takes new lines in random sets, with one location in five
-sharing its line with the other. Before an iteration, harts at random read
-each location or write the other half of its word, so the lines start in random
-states and caches. The harts then start the test after random delays of up to
-40 cycles, with a new L2 latency of 3 to 60 cycles. A register reads 0 for the
-initial value and n for the store of value n. The 2+2W outcome is the final
-value of each location in coherence order. The tests are listed below.
-
-==========  ========================================  ====================================  ================
-Test        Harts                                     Outcome not sequentially consistent   Variants
-==========  ========================================  ====================================  ================
-mp          h0: x=1, y=1. h1: r0=y, r1=x              r0=1 r1=0                             fence, rlaq
-sb          h0: x=1, r0=y. h1: y=1, r1=x              r0=0 r1=0                             fence, amo
-lb          h0: r0=x, y=1. h1: r1=y, x=1              r0=1 r1=1                             fence, rl
-iriw        h0: x=1. h1: y=1. h2: r0=x, r1=y.         r0=1 r1=0 r2=1 r3=0                   fence, aq
-            h3: r2=y, r3=x
-2+2w        h0: x=1, y=2. h1: y=1, x=2                x=1 y=1                               fence, rl
-corr        h0: x=1. h1: r0=x, r1=x                   r0=1 r1=0                             amo
-==========  ========================================  ====================================  ================
-
-In the plain variant the outcome of the table is allowed under RVWMO, except
-for corr, where it is forbidden. The fence variant adds fence w,w between the
-stores of mp and 2+2w, fence r,r between the loads of mp and iriw, fence rw,rw
-in sb and fence r,w in lb. The rlaq variant of mp writes y with amoswap.w.rl and
-reads it with lr.w.aq. The amo variants write x (and y in sb) with
-amoswap.w.aqrl, or with a plain amoswap.w in corr. The rl variants write the
-second location with amoswap.w.rl, and the aq variant reads the first location
-with lr.w.aq. In every variant the outcome is forbidden. A forbidden outcome
-fails the run, and the log prints one ``MEASURE litmus`` line for each outcome
-seen and for each relaxed or forbidden outcome that was not seen.
-
-7.6 Deliberate test bugs
---------------------------------------------------------------------------------
-
-dv/mp/checker_bugs.tsv holds faults that are applied only to copies of rtl/,
-each with the run that must catch it and the text its failing log must hold.
-``make mp-checker-bugs`` (outside CI) applies each one with
-dv/mp/run_checker_bug.sh and prints caught, missed or a reason for no verdict.
-
 The replay runs in ``make test`` are listed below. They use the committed
 traces, so they need neither the cross compiler nor unicorn. ``make traces``
 rebuilds the programs and writes the traces again, and needs both.
@@ -804,37 +817,3 @@ exercised by replay. The simulator has no Zfh, so half-precision loads and
 stores are not traced. Misaligned AMOs trap in the simulator and are not in
 the programs. A trace holds a single hart, so replay does not check ordering
 as other harts observe it.
-7.7 Results
---------------------------------------------------------------------------------
-
-The four-hart runs were made on a design in which AMO, LR, SC, FENCE, the I/O
-path and the load-load search are not yet built, so every run that needs them
-fails. The results of the runs made with ``make`` are listed below.
-
-=====================  =======  ===============================================================
-Run                    Result   Seen
-=====================  =======  ===============================================================
-mp_rvwmo_selftest      pass     14 of 14 known executions judged as expected
-mp_litmus_mp           pass     relaxed r0=1 r1=0 in 1 of 60 iterations
-mp_litmus_sb           pass     relaxed r0=0 r1=0 in 37 of 60
-mp_litmus_lb           pass     relaxed r0=1 r1=1 not seen
-mp_litmus_iriw         pass     relaxed r0=1 r1=0 r2=1 r3=0 not seen
-mp_litmus_2p2w         pass     relaxed x=1 y=1 in 1 of 60, with stores of one hart reaching
-                                memory out of program order
-mp_litmus_corr         pass     forbidden r0=1 r1=0 not seen
-mp_litmus_sb_fence     fail     hang, FENCE never completes
-mp_counter_amo         fail     hang, AMO never completes
-mp_random_plain        fail     6 same-address read violations (coherence, read after access)
-                                among 6,000 events, as expected without the load-load search
-mp_random_io           fail     an uncached store completes with a store access fault
-mp_min_random          fail     an SC returns the loaded word instead of 0 or 1
-mp_max_random          fail     a flush request names an AMO
-=====================  =======  ===============================================================
-
-Runs of random_plain with 1,000 ops per hart were also made by hand. The
-smallest build passed (22,798 cycles), and the largest build showed 4
-same-address read violations. Checker bug 1 was stopped within 3,000 cycles by
-the design's own assertion that a drain writes only an owned line
-(drain_into_owned_line in the coherence pipe of the data cache), before the
-bench could judge it, also in a build without ``--assert``. The other litmus variants and the remaining runs were
-not run on this design.
