@@ -23,34 +23,36 @@ ci: lint test elab mutants
 # =============================================================================
 # Lint
 # =============================================================================
-LINT_CONFIGS := default pnr
+LINT_CONFIGS := default pnr min max odd
 LINT_default :=
 LINT_pnr     := $(PNR_PARAMS)
+LINT_min     := -GLQ_ENTRIES=16 -GSQ_ENTRIES=12 -GLOAD_PIPES=1 -GDCACHE_WAYS=4 -GMSHR_ENTRIES=2 -GDTLB_ENTRIES=16
+LINT_max     := -GLQ_ENTRIES=128 -GSQ_ENTRIES=96 -GLOAD_PIPES=3 -GDCACHE_WAYS=16 -GMSHR_ENTRIES=32 -GDTLB_ENTRIES=64
+LINT_odd     := -GLQ_ENTRIES=48 -GSQ_ENTRIES=20 -GDCACHE_WAYS=12
 
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	@set -e; for config in $(LINT_CONFIGS); do \
-	  echo "verilator lint: $$config"; \
-	  params="$(LINT_default)"; [ $$config = pnr ] && params="$(LINT_pnr)"; \
-	  $(VERILATOR) --lint-only -Wall -Irtl rtl/lint.vlt $$params \
-	    $(RTL_FILES) $(MACRO_FILES) --top-module tnl_top; \
-	done
+	@set -e; $(foreach config,$(LINT_CONFIGS), \
+	  echo "verilator lint: $(config)"; \
+	  $(VERILATOR) --lint-only -Wall -Irtl rtl/lint.vlt $(LINT_$(config)) \
+	    $(RTL_FILES) $(MACRO_FILES) --top-module tnl_top;)
 
 lint-slang:
-	@set -e; for config in $(LINT_CONFIGS); do \
-	  echo "slang lint: $$config"; \
-	  params="$(LINT_default)"; [ $$config = pnr ] && params="$(LINT_pnr)"; \
-	  $(SLANG) -Irtl --top tnl_top $$params $(RTL_FILES) $(MACRO_FILES); \
-	done
+	@set -e; $(foreach config,$(LINT_CONFIGS), \
+	  echo "slang lint: $(config)"; \
+	  $(SLANG) -Irtl --top tnl_top $(LINT_$(config)) $(RTL_FILES) $(MACRO_FILES);)
 
 # =============================================================================
 # Elaboration
 # =============================================================================
+# Every lint build, with the same top-level parameters
 elab:
 	@mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/elab.log \
-	  -p "read_slang -D SYNTHESIS -Irtl --top tnl_top $(RTL_FILES) syn/macros_bb.v; script syn/elab.ys"
+	@set -e; $(foreach config,$(LINT_CONFIGS), \
+	  echo "elab: $(config)"; \
+	  $(YOSYS) -q -l $(BUILD)/elab/elab_$(config).log \
+	    -p "read_slang -D SYNTHESIS -Irtl --top tnl_top $(subst -G,-G ,$(LINT_$(config))) $(RTL_FILES) syn/macros_bb.v; script syn/elab.ys";)
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
 # =============================================================================

@@ -61,9 +61,9 @@ CI. `.ci/run` installs the packages it needs and calls it.
 
 | Target | What it runs |
 |---|---|
-| `make lint` (CI) | Verilator `-Wall` and slang on the default build and on the `make pnr` build, waivers with reasons in `rtl/lint.vlt` |
+| `make lint` (CI) | Verilator `-Wall` and slang on the default, layout (`make pnr`), smallest, largest and non-power-of-two builds, waivers with reasons in `rtl/lint.vlt` |
 | `make test` (CI) | Unit testbenches at the ends of their ranges, the top-level tests on the default, smallest, largest and non-power-of-two builds, the four-hart runs with the RVWMO checker and the litmus tests, and trace replay, all with assertions on. Prints `N passed, N failed` |
-| `make elab` (CI) | Yosys `read_slang` of the whole design: no latch, combinational loop, undriven or multiply driven net |
+| `make elab` (CI) | Yosys `read_slang` of the whole design on the same five builds: no latch, combinational loop, undriven or multiply driven net |
 | `make mutants` (CI) | The planted faults of `dv/mutants/mutants.tsv` against their unit tests |
 | `make mp-checker-bugs` | Deliberate test bugs of `dv/mp/checker_bugs.tsv` against the four-hart runs (outside CI) |
 | `make traces` | Rebuilds the committed traces of `dv/tests/cases/traces` (outside CI; needs `gcc-riscv64-unknown-elf` and the PyPI package `unicorn`) |
