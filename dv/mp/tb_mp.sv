@@ -160,6 +160,7 @@ module tb_mp
       bus.l2_gnt           = '0;
       bus.l2_ack_in_valid  = 1'b0;
       bus.l2_ack_in        = '0;
+      bus.window_fault_kill = 1'b0;
       hart_vif[h]          = bus;
       #1 bus.rst_ni = 1'b0;
     end
