@@ -140,7 +140,15 @@ reason. Work may land with these; a release may not.
   points, and the directed tests that the test plan derives from the two
   Murphi models. The directed test of an sfence.vma after stores (DR-18) is not
   written.
-- FAILING_TESTS
+- The four-hart random runs (`mp_random`, `mp_random_io`, `mp_min_random`,
+  `mp_max_random`) and `mp_counter_amo` are listed in `dv/known_failures.txt`.
+  The RVWMO checker reported memory-order cycles around AMOs while it placed an
+  AMO's write at any line snapshot after dispatch and while the AMO could be
+  performed before it owned its line. Both have changed, and these runs have
+  not been repeated since.
+- `make mp-checker-bugs` (deliberate test bugs for the RVWMO checker) has not
+  been run on the design with atomics, FENCE, the uncached path and the
+  load-load search in it.
 - Two planted faults survive and are waived in `dv/mutants/mutants.tsv`: the
   LR block cleared by a line event of another line (no test orders an LR retake
   against the waiting snoop), and an extra RAM enable in the predictor (no
@@ -159,4 +167,5 @@ reason. Work may land with these; a release may not.
 - `rtl/tnl_mshr.sv` holds about 710 lines of logic, above the 600-line split
   guide.
 - Snoops are handled one at a time by the MSHR snoop queue.
-- `make ci` takes longer than the 10-minute aim (CI_TIME).
+- `make ci` takes longer than the 10-minute aim: `make test` alone took 25 to
+  30 minutes on 8 cores shared with other jobs.
