@@ -102,23 +102,19 @@ DR-15  A store completed to the ROB before its   data           Fixed. The compl
        and a younger load that had read stale                   flush request comes out no later than
        data retired before the flush request                    that completion.
        came out.
-DR-16  A hart spinning on LR renewed the hold    hang           Rule in the specification, as the         tb_top spinlock under the cycle
-       on its line with every LR, so the snoop                  atomics unit is not built. An LR never    watchdog, and the hold rules of tb_amo.
-       for the store that would release the                     extends a hold already running, and when
-       lock waited forever.                                     a hold ends a snoop waiting for that
-                                                                line is served before any LR may lock it
-                                                                again.
-DR-17  AMO and SC addresses were never compared  data           Rule in the specification, as atomics     tb_top amo_load (amoadd.d of A = 5
-       with younger loads that had already       corruption     are not built. An AMO or SC address       followed by a load of A that executes
-       executed, so such a load could keep data                 resolved in a load pipe is written to     first returns 6).
-       older than the atomic write.                             its SQ entry and makes the same LQ
-                                                                search as a store before the op
+DR-16  A hart spinning on LR renewed the hold    hang           Built. An LR never extends a hold         tb_top spinlock under the cycle
+       on its line with every LR, so the snoop                  already running, and when a hold ends a   watchdog, and the hold rules of tb_amo.
+       for the store that would release the                     snoop waiting for that line is served
+       lock waited forever.                                     before any LR may lock it again.
+DR-17  AMO and SC addresses were never compared  data           Built. The AMO or SC address is written   tb_top amo_load (amoadd.d of A = 5
+       with younger loads that had already       corruption     to its SQ entry through the               followed by a load of A that executes
+       executed, so such a load could keep data                 store-address pipe and makes the same LQ  first returns 6).
+       older than the atomic write.                             search as a store before the op
                                                                 completes.
-DR-18  An empty SB was taken to mean that every  ordering       Rule in the specification. Drained means  Directed test sfence_after_stores, not
-       older store had drained, while committed  violation      the SB is empty and no committed store    yet written.
-       stores could still be waiting in the SQ.                 is left in the SQ. sfence.vma uses it
-                                                                now, and AMO, LR, SC, I/O and FENCE will
-                                                                when they are built.
+DR-18  An empty SB was taken to mean that every  ordering       Built. Drained means the SB is empty and  Directed test sfence_after_stores, not
+       older store had drained, while committed  violation      no committed store is left in the SQ.     yet written.
+       stores could still be waiting in the SQ.                 sfence.vma, FENCE, AMO, LR, SC and I/O
+                                                                loads wait for it.
 DR-19  With dirty victims, each line needed a    missed target  Upheld and fixed. The data array keeps 4  tb_top tput_miss.
        victim read, fill writes, drain writes                   banks by PA[4:3], each split by PA[5]
        and load reads on the same one-port                      into halves of one-read one-write
