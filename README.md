@@ -140,12 +140,6 @@ reason. Work may land with these; a release may not.
   points, and the directed tests that the test plan derives from the two
   Murphi models. The directed test of an sfence.vma after stores (DR-18) is not
   written.
-- The four-hart random runs (`mp_random`, `mp_random_io`, `mp_min_random`,
-  `mp_max_random`) and `mp_counter_amo` are listed in `dv/known_failures.txt`.
-  The RVWMO checker reported memory-order cycles around AMOs while it placed an
-  AMO's write at any line snapshot after dispatch and while the AMO could be
-  performed before it owned its line. Both have changed, and these runs have
-  not been repeated since.
 - `make mp-checker-bugs` (deliberate test bugs for the RVWMO checker) has not
   been run on the design with atomics, FENCE, the uncached path and the
   load-load search in it.
