@@ -88,6 +88,7 @@ requirements.
 | Streaming miss kernel, L2 at 40 cycles | at least 0.3 line fills per cycle | 0.297 line fills per cycle (missed) | `make test` (`top_tput_miss`) |
 | Dense streaming kernel (8-byte accesses to every word), L2 at 40 cycles | none (bound in the architecture specification) | 0.139 line fills per cycle | `make test` (`top_tput_dense`) |
 | The MSHRs alone on a streaming miss pattern, L2 at 40 cycles | | 0.319 line fills per cycle | `make test` (`mshr_stream`) |
+| RVWMO axiom checker over four harts, random runs on the default, smallest and largest builds, and shared counters by AMO and by LR/SC | no violation | no violation; counters reach 100 of 100 | `make test` (`mp_random*`, `mp_counter_*`) |
 | Litmus tests, four harts, random latencies | no forbidden outcome | none seen in 17 tests of 60 iterations each | `make test` (`mp_litmus_*`) |
 | Trace replay against the instruction-set simulator | no mismatch | 0 mismatches over 9 programs | `make test` (`trace_*`) |
 | L1-L2 message model with split acknowledgment channels, 3 caches, 1 line | no error | 120,836 states, no error | `make model` |
