@@ -97,17 +97,20 @@ requirements.
 
 `make synth` and `make synth-small` synthesize with the OpenROAD flow and time
 the netlist before placement at the slow and fast corners (`syn/timing.tcl`,
-ideal clocks, no wires). They were run on an earlier revision, from before
-tnl_amo, tnl_io, tnl_mdp and the fill-path revision were added, and not yet on
-this one. That revision synthesized to 618,930 cells for the default build and
-308,813 cells for the layout build (LQ 16, SQ 12, one load pipe, 16 KiB).
+ideal clocks, no wires). The layout build (LQ 16, SQ 12, one load pipe,
+16 KiB) of this revision synthesized to 457,770 cells, of which tnl_mshr takes
+146,535, tnl_sb 99,762, tnl_lq 51,618, tnl_dtlb 44,456, tnl_dcache 31,247,
+tnl_sq 27,489 and tnl_mdp 24,615. The default build has only been synthesized
+on an earlier revision, from before tnl_amo, tnl_io, tnl_mdp and the fill-path
+revision, to 618,930 cells. The worst setup slack per path group at the slow
+corner is listed below.
 
-| Build | Path group | Worst setup slack, slow corner | Worst path |
-|---|---|---|---|
-| default | in to register | -767 ps | `commit_ptr_i` through the LQ store-address search to its flush request register |
-| default | register to register | -53 ps | to the write mask of a data-bank register file |
-| layout build | in to register | -38 ps | `l2_snp_i` line compare with every MSHR, to hold back installs |
-| layout build | register to register | +207 ps | |
+| Build | Revision | Path group | Worst setup slack | Worst path |
+|---|---|---|---|---|
+| layout | this one | in to register | -220 ps | `commit_ptr_i` through the LQ store-address search to its flush request and training registers |
+| layout | this one | register to register | +62 ps | into the write-back buffer claim |
+| default | earlier | in to register | -767 ps | `commit_ptr_i` through the LQ store-address search to its flush request register |
+| default | earlier | register to register | -53 ps | to the write mask of a data-bank register file |
 
 Hold is not judged before clock-tree synthesis. Every other group met.
 
@@ -124,18 +127,16 @@ reason. Work may land with these; a release may not.
   and the probe of a store line before its ReadUnique leaves. The MSHRs alone
   reach 0.319 (`mshr_stream`). The dense kernel (`top_tput_dense`, 0.139) is
   bound by LQ and SQ occupancy, as the architecture specification explains.
-- Timing has not been measured on this revision, and no timing path has been
-  fixed. The figures in the table above are from an earlier revision and show
-  failing paths in the LQ store-address search (-767 ps from `commit_ptr_i`),
-  the data-bank write mask (-53 ps) and the snoop compare of the MSHRs
-  (-38 ps). A change that took the SNP input off the MSHR compare made one
-  unit test fail and was taken out again. tnl_mshr synthesized alone at this
-  revision, with 30 % of the period on each of its ports, misses by 162 ps from
-  a miss request to its response in the same cycle and by 89 ps into the
-  write-back buffer.
-- `make pnr` has not been run. The layout build synthesized to about 309,000
-  cells on the earlier revision, far above the 40,000 cells one layout run
-  takes, so layout must go unit by unit or at smaller sizes, and neither
+- Timing misses 400 MHz before placement: the layout build of this revision
+  fails by 220 ps from `commit_ptr_i` into the LQ store-address search, and the
+  default build was only timed on an earlier revision (-767 ps on the same
+  path, -53 ps register to register). No failing path has been fixed yet. A
+  change that took the SNP input off the MSHR compare made one unit test fail
+  and was taken out again. tnl_mshr synthesized alone, with 30 % of the period
+  on each of its ports, misses by 162 ps from a miss request to its response in
+  the same cycle.
+- `make pnr` has not been run. The layout build synthesizes to 457,770 cells,
+  far above the 40,000 cells one layout run takes, so layout must go unit by unit or at smaller sizes, and neither
   configuration exists yet.
 - Not built in verification: SymbiYosys proofs, coverage measurement and cover
   points, and the directed tests that the test plan derives from the two
@@ -162,5 +163,5 @@ reason. Work may land with these; a release may not.
 - `rtl/tnl_mshr.sv` holds about 710 lines of logic, above the 600-line split
   guide.
 - Snoops are handled one at a time by the MSHR snoop queue.
-- `make ci` takes longer than the 10-minute aim: `make test` alone took 25 to
-  30 minutes on 8 cores shared with other jobs.
+- `make ci` takes longer than the 10-minute aim: `bash .ci/run` took 34
+  minutes on 8 cores, of which `make test` about 21.
