@@ -3,8 +3,8 @@
 # =============================================================================
 
 export PLATFORM            = asap7
-export DESIGN_NAME         = tnl_top
-export DESIGN_NICKNAME     = tnl_top
+export DESIGN_NAME        ?= tnl_top
+export DESIGN_NICKNAME     = $(DESIGN_NAME)
 
 export VERILOG_FILES       = $(TNL_RTL)
 export VERILOG_INCLUDE_DIRS = $(dir $(firstword $(TNL_RTL)))

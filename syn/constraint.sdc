@@ -2,7 +2,8 @@
 # constraint.sdc : 400 MHz core clock and port delays
 # =============================================================================
 
-current_design tnl_top
+# The whole block, or one unit alone for make synth-unit
+current_design $::env(DESIGN_NAME)
 
 set clk_name      core_clock
 set clk_port_name clk_i

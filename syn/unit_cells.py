@@ -19,6 +19,7 @@ def total(name):
     return own.get(name, 0) + sum(total(child) for child in children.get(name, []))
 
 
-for unit in children.get("tnl_top", []):
+top = sys.argv[2] if len(sys.argv) > 2 else "tnl_top"
+for unit in children.get(top, []):
     print(f"{unit.split('$')[0]:16s} {unit.split('.')[-1]:24s} {total(unit):9d}")
-print(f"{'tnl_top':16s} {'':24s} {total('tnl_top'):9d}")
+print(f"{top:16s} {'':24s} {total(top):9d}")
