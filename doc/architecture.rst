@@ -437,7 +437,7 @@ Prediction lookup           The entry is selected from flops, with a bypass of f
                             slots.
 ==========================  ================================================================
 
-5.1 Atomics
+5.2 Atomics
 --------------------------------------------------------------------------------
 
 ``tnl_amo`` takes the op shown by the LQ at the ROB head when it is an AMO, LR,
@@ -508,7 +508,7 @@ an LR to another line. A held access keeps the lock past that point until the
 SB reports it done, because it relies on the line staying in M. A kill in the
 cycle of the arm step withdraws the held access before it is sent.
 
-5.1 Store-set predictor
+5.3 Store-set predictor
 --------------------------------------------------------------------------------
 
 ``tnl_mdp`` names, for each dispatched load, the last store of its store set
@@ -563,7 +563,7 @@ Training queue       TRAIN_DEPTH x two 10-bit hashes           80 flops
 Clear counter        20 bits                                   flops
 ===================  ========================================  ===================
 
-5.1.1 Lookup
+5.3.1 Lookup
 ~~~~~~~~~~~~
 
 Loads, stores, AMOs and SCs look the table up. An AMO or SC is treated as a
@@ -593,7 +593,7 @@ A group dispatched in the cycle after another sees the stores of that earlier
 group in the LFST, because they were written at the end of d+1. Stores of the
 same group have not reached the LFST and are taken from the group itself.
 
-5.1.2 Training
+5.3.2 Training
 ~~~~~~~~~~~~~~
 
 Every ordering violation sends ``mdp_train_i`` with the LQ tag of the load and
@@ -636,7 +636,7 @@ store whose lookup was lost to
 the engine is not written into the LFST, so a later load of that set may name
 an older store of the set or none.
 
-5.1.3 Release and clearing
+5.3.3 Release and clearing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 An LFST entry is released at the end of the cycle in which ``sta_done_i``
@@ -656,7 +656,7 @@ meets it leaves nothing. Reset clears the live bits, the LFST, the queue and
 the counters, so the random contents of the RAM after power-up are never
 used.
 
-5.1.4 Ports
+5.3.4 Ports
 ~~~~~~~~~~~
 
 The ports of ``tnl_mdp`` are listed below.
@@ -677,7 +677,7 @@ mdp_pred_o          out  mdp_pred_t [3:0]      prediction for the load of slot k
 The parameters are ``LQ_ENTRIES``, ``SQ_ENTRIES``, ``CLEAR_INTERVAL`` (from 16)
 and ``TRAIN_DEPTH`` (a power of two from 2).
 
-5.2 Uncached accesses
+5.4 Uncached accesses
 --------------------------------------------------------------------------------
 
 ``tnl_io`` performs loads and stores whose PMA is IO, one access at a time,
