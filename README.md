@@ -68,7 +68,8 @@ CI. `.ci/run` installs the packages it needs and calls it.
 | `make mp-checker-bugs` | Deliberate test bugs of `dv/mp/checker_bugs.tsv` against the four-hart runs (outside CI) |
 | `make traces` | Rebuilds the committed traces of `dv/tests/cases/traces` (outside CI; needs `gcc-riscv64-unknown-elf` and the PyPI package `unicorn`) |
 | `make model` | rumur on the two Murphi models in `model/` (outside CI; needs the Debian package `rumur`) |
-| `make synth` | OpenROAD flow synthesis and floorplan of the default build (outside CI) |
+| `make synth` | OpenROAD flow synthesis and pre-placement timing of the default build (outside CI); `make synth-small` the same for the layout build |
+| `make synth-unit UNIT=tnl_lq` | The same for one unit alone at its default sizes, with 30 % of the period on each of its ports (outside CI) |
 | `make pnr` | OpenROAD flow layout of the smallest shipped build (outside CI) |
 
 Trace replay uses QEMU's RISC-V CPU through the PyPI package unicorn in place
