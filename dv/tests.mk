@@ -465,7 +465,7 @@ TRACE_PROGRAMS := memcpy memset sort list extend fp misaligned evict atomics
 PROGRAM_DIR    := dv/tests/cases/programs
 TRACE_DIR      := dv/tests/cases/traces
 RISCV_CC       ?= riscv64-unknown-elf-gcc
-PROGRAM_FLAGS  := -march=rv64imafd_zicsr -mabi=lp64d -mcmodel=medany -O2 -ffreestanding -fno-builtin \
+PROGRAM_FLAGS  := -march=rv64imafd_zicsr_zifencei -mabi=lp64d -mcmodel=medany -O2 -ffreestanding -fno-builtin \
                   -fno-tree-loop-distribute-patterns -nostdlib -static -Wall -Wextra -Werror \
                   -Wl,--no-warn-rwx-segments -T $(PROGRAM_DIR)/link.ld
 
@@ -505,6 +505,9 @@ $(foreach program,misaligned sort memcpy,$(eval $(call trace_run,trace_min_$(pro
 $(foreach program,misaligned list evict,$(eval $(call trace_run,trace_max_$(program),trace_max,$(program),1)))
 trace_evict_TIMEOUT     := 600
 trace_max_evict_TIMEOUT := 600
+
+# Kills between an LR and its SC make the SC fail, which replay answers with a retry
+trace_atomics_ARGS += +kill_rate=8
 
 # Traces are committed, so only this target needs the cross compiler and unicorn
 .PHONY: traces

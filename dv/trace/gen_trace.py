@@ -24,6 +24,7 @@ FP_STORE_OPS = {1: ("fsh", 2), 2: ("fsw", 4), 3: ("fsd", 8)}
 AMO_OPS = {0x00: "amoadd", 0x01: "amoswap", 0x02: "lr", 0x03: "sc", 0x04: "amoxor",
            0x08: "amoor", 0x0c: "amoand", 0x10: "amomin", 0x14: "amomax",
            0x18: "amominu", 0x1c: "amomaxu"}
+FENCE_SET = "iorw"
 
 
 class TraceError(Exception):
@@ -96,9 +97,32 @@ def decode(word):
         name = AMO_OPS[funct5] + (".w" if size == 4 else ".d")
         kind = {"lr": "lr", "sc": "sc"}.get(AMO_OPS[funct5], "amo")
         return name, kind, size, "s" if size == 4 else "z", "x"
+    if opcode == 0x0f and funct3 == 0:
+        name = "fence.tso" if word >> 28 == 8 else "fence"
+        return name, "fence", 0, "-", None
+    if opcode == 0x0f and funct3 == 1:
+        return "fence.i", "fence", 0, "-", None
     if opcode in (0x03, 0x07, 0x23, 0x27, 0x2f):
         raise TraceError(f"unsupported memory instruction {word:#010x}")
     return None
+
+
+def fence_set(bits):
+    return "".join(FENCE_SET[3 - bit] for bit in (3, 2, 1, 0) if bits >> bit & 1) or "-"
+
+
+def amo_result(name, old, operand, size):
+    """Memory word an AMO leaves behind, from the RV64A definition."""
+    bits = 8 * size
+    mask = (1 << bits) - 1
+    op = name.split(".")[0]
+    signed_old, signed_operand = sext(old, bits), sext(operand, bits)
+    results = {"amoswap": operand, "amoadd": old + operand, "amoxor": old ^ operand,
+               "amoand": old & operand, "amoor": old | operand,
+               "amomin": old if signed_old <= signed_operand else operand,
+               "amomax": old if signed_old >= signed_operand else operand,
+               "amominu": min(old, operand), "amomaxu": max(old, operand)}
+    return results[op] & mask
 
 
 def x_reg(uc, index):
@@ -116,6 +140,7 @@ class Tracer:
     def __init__(self, uc):
         self.uc = uc
         self.records = []
+        self.counts = dict(L=0, S=0, A=0, B=0)
         self.lines = set()
         self.pending = None
         self.instructions = 0
@@ -134,6 +159,9 @@ class Tracer:
             if decoded is None:
                 return
             name, kind, size, ext, rd_file = decoded
+            if kind == "fence":
+                self.emit_fence(pc, name, word)
+                return
             rs1 = (word >> 15) & 31
             rs2 = (word >> 20) & 31
             rd = (word >> 7) & 31
@@ -147,14 +175,17 @@ class Tracer:
             if addr < MEM_BASE or addr + size > MEM_BASE + MEM_SIZE:
                 raise TraceError(f"{name} at {pc:#x} accesses {addr:#x} outside memory")
             raw = int.from_bytes(uc.mem_read(addr, size), "little")
-            if kind == "store" or kind == "sc":
-                source = f_reg(uc, rs2) if rd_file == "f" and kind == "store" else x_reg(uc, rs2)
+            if kind in ("store", "sc", "amo"):
+                source = f_reg(uc, rs2) if rd_file == "f" else x_reg(uc, rs2)
                 store_value = source & ((1 << (8 * size)) - 1)
             else:
-                store_value = None
+                store_value = 0
+            order = ""
+            if kind in ("amo", "lr", "sc"):
+                order = ("aq" if word >> 26 & 1 else "") + ("rl" if word >> 25 & 1 else "")
             self.pending = dict(pc=pc, name=name, kind=kind, size=size, ext=ext, rd=rd,
                                 rd_file=rd_file, addr=addr, raw=raw, store=store_value,
-                                accessed=[])
+                                order=order or "-", accessed=[])
         except TraceError as error:
             self.error = error
             uc.emu_stop()
@@ -186,31 +217,59 @@ class Tracer:
             return
         self.pending = None
         wrote = any(op["accessed"])
+        read = not all(op["accessed"])
         after = int.from_bytes(self.uc.mem_read(op["addr"], op["size"]), "little")
         kind = op["kind"]
-        if kind in ("load", "lr", "amo"):
-            self.emit("L", op, op["ext"], self.result(op))
-        if kind == "store":
-            self.emit("S", op, "-", op["store"])
+        where = f"{op['name']} at {op['pc']:#x}"
+        if kind == "load":
+            if wrote or not read:
+                raise TraceError(f"{where} made {'a write' if wrote else 'no read'}")
+            self.emit_access("L", op, op["ext"], self.result(op))
+        elif kind == "store":
+            if not wrote:
+                raise TraceError(f"{where} made no write")
+            self.emit_access("S", op, "-", op["store"])
+        elif kind == "lr":
+            if wrote or not read:
+                raise TraceError(f"{where} made {'a write' if wrote else 'no read'}")
+            self.emit_atomic(op, self.result(op))
         elif kind == "amo":
-            self.emit("S", op, "-", after)
-        elif kind == "sc":
-            passed = wrote if op["rd"] == 0 else self.result(op) == 0
-            if passed != wrote:
-                raise TraceError(f"{op['name']} at {op['pc']:#x} returned {self.result(op)} "
-                                 f"but {'wrote' if wrote else 'made no write'}")
-            if passed:
-                self.emit("S", op, "-", op["store"])
-        if kind in ("store", "amo") and not wrote:
-            raise TraceError(f"{op['name']} at {op['pc']:#x} made no write")
-        if kind in ("load", "lr") and (wrote or not op["accessed"]):
-            raise TraceError(f"{op['name']} at {op['pc']:#x} made {'a write' if wrote else 'no read'}")
+            expected = amo_result(op["name"], op["raw"], op["store"], op["size"])
+            if not wrote or after != expected:
+                raise TraceError(f"{where} left {after:#x} in memory, RV64A gives {expected:#x} "
+                                 f"from {op['raw']:#x} and operand {op['store']:#x}")
+            self.emit_atomic(op, self.result(op))
+        else:
+            # An SC into x0 leaves no result to read, so it is taken from the write
+            status = (0 if wrote else 1) if op["rd"] == 0 else self.result(op)
+            if (status == 0) != wrote or (wrote and after != op["store"]):
+                raise TraceError(f"{where} returned {status} but "
+                                 f"{'wrote ' + hex(after) if wrote else 'made no write'}")
+            self.emit_atomic(op, status)
 
-    def emit(self, kind, op, ext, value):
-        self.records.append(f"{kind} {len(self.records)} {op['pc']:x} {op['name']} "
-                            f"{op['addr']:x} {op['size']} {ext} {value:016x}")
-        for line in range(op["addr"] // LINE, (op["addr"] + op["size"] - 1) // LINE + 1):
+    def note_lines(self, addr, size):
+        for line in range(addr // LINE, (addr + size - 1) // LINE + 1):
             self.lines.add(line * LINE)
+
+    def add(self, kind, text):
+        self.records.append(f"{kind} {len(self.records)} {text}")
+        self.counts[kind] += 1
+
+    def emit_access(self, kind, op, ext, value):
+        self.add(kind, f"{op['pc']:x} {op['name']} {op['addr']:x} {op['size']} {ext} {value:016x}")
+        self.note_lines(op["addr"], op["size"])
+
+    def emit_atomic(self, op, value):
+        self.add("A", f"{op['pc']:x} {op['name']} {op['addr']:x} {op['size']} {op['order']} "
+                      f"{op['store']:016x} {op['raw']:016x} {value:016x}")
+        self.note_lines(op["addr"], op["size"])
+
+    def emit_fence(self, pc, name, word):
+        if name == "fence.i":
+            pred, succ = "-", "-"
+        else:
+            pred, succ = fence_set(word >> 24 & 15), fence_set(word >> 20 & 15)
+        self.add("B", f"{pc:x} {name} {pred} {succ}")
 
 
 def line_text(memory, line):
@@ -223,7 +282,7 @@ def line_text(memory, line):
 # Main
 # =============================================================================
 def main():
-    parser = argparse.ArgumentParser(description="Trace the loads and stores of a program")
+    parser = argparse.ArgumentParser(description="Trace the memory accesses of a program")
     parser.add_argument("elf")
     parser.add_argument("output")
     parser.add_argument("--max-instructions", type=int, default=2_000_000)
@@ -250,33 +309,40 @@ def main():
         if tracer.error is not None:
             raise tracer.error
         pc = uc.reg_read(rv.UC_RISCV_REG_PC)
+        if tracer.pending is not None:
+            pc = tracer.pending["pc"]
         word = int.from_bytes(uc.mem_read(pc, 4), "little")
         if error.errno not in (unicorn.UC_ERR_INSN_INVALID, unicorn.UC_ERR_EXCEPTION) or word != EBREAK:
-            raise TraceError(f"stopped at {pc:#x} by {error}") from error
+            decoded = decode(word)
+            if decoded is not None and decoded[0] in ("flh", "fsh"):
+                raise TraceError(f"{decoded[0]} at {pc:#x}: the CPU of unicorn "
+                                 f"{unicorn.__version__} does not implement Zfh") from error
+            raise TraceError(f"stopped at {pc:#x} ({word:#010x}) by {error}") from error
     tracer.finish_pending()
     if tracer.error is not None:
         raise tracer.error
 
     final = uc.mem_read(MEM_BASE, MEM_SIZE)
-    loads = sum(1 for record in tracer.records if record[0] == "L")
-    stores = len(tracer.records) - loads
+    counts = tracer.counts
     command = f"python3 dv/trace/gen_trace.py {os.path.basename(args.elf)} {args.output}"
     with open(args.output, "w", encoding="ascii") as handle:
         handle.write(f"# generated by dv/trace/gen_trace.py (unicorn {unicorn.__version__}): {command}\n")
         if args.built_with:
             handle.write(f"# program built with: {args.built_with}\n")
-        handle.write("# I/F <line> <initial/final 64 bytes>, L/S <index> <pc> <op> <addr> <size> "
-                     "<ext> <value>\n")
+        handle.write("# I/F <line> <initial/final 64 bytes>\n"
+                     "# L/S <index> <pc> <op> <addr> <size> <ext> <value>\n"
+                     "# A <index> <pc> <op> <addr> <size> <aq/rl> <data> <old> <result>\n"
+                     "# B <index> <pc> <op> <pred> <succ>\n"
+                     "# E <instructions> <loads> <stores> <atomics> <fences>\n")
         for line in sorted(tracer.lines):
             handle.write(f"I {line:x} {line_text(initial, line)}\n")
         for record in tracer.records:
             handle.write(record + "\n")
         for line in sorted(tracer.lines):
             handle.write(f"F {line:x} {line_text(final, line)}\n")
-        handle.write(f"E {tracer.instructions} {loads} {stores}\n")
-    print(f"{args.output}: {tracer.instructions} instructions, {loads} loads, {stores} stores, "
-          f"{len(tracer.lines)} lines")
-
+        handle.write(f"E {tracer.instructions} {counts['L']} {counts['S']} {counts['A']} {counts['B']}\n")
+    print(f"{args.output}: {tracer.instructions} instructions, {counts['L']} loads, {counts['S']} stores, "
+          f"{counts['A']} atomics, {counts['B']} fences, {len(tracer.lines)} lines")
 
 if __name__ == "__main__":
     try:

@@ -181,6 +181,7 @@ module tb_trace
     cfg.rob_entries  = ROB_ENTRIES;
     cfg.pmp_entries  = PMP_ENTRIES;
     cfg.pma_regions  = PMA_REGIONS;
+    cfg.lrsc_window  = LRSC_WINDOW;
     if (!$value$plusargs("replay=%s", path)) path = "";
     if ($value$plusargs("seed=%d", value)) cfg.seed = value;
     if ($value$plusargs("max_cycles=%d", value)) cfg.max_cycles = value;
@@ -206,6 +207,7 @@ module tb_trace
     cfg.set_random_traffic();
     cfg.virtual_rate = 0;
     cfg.grant_error  = 0;
+    if ($value$plusargs("kill_rate=%d", value)) cfg.kill_rate = value;
 
     env    = new(bus, cfg);
     driver = new(env, name, $sformatf("seed %0d, LQ %0d SQ %0d pipes %0d MSHR %0d ways %0d", cfg.seed, LQ_ENTRIES,
