@@ -509,6 +509,21 @@ trace_max_evict_TIMEOUT := 600
 # Kills between an LR and its SC make the SC fail, which replay answers with a retry
 trace_atomics_ARGS += +kill_rate=8
 
+# Copies of the atomics trace with one wrong result each, which replay must
+# report as a mismatch (outside CI)
+TRACE_BREAKS := amo lr sc
+.PHONY: trace-checks
+trace-checks: $(BUILD)/test/trace/Vtrace
+	@mkdir -p $(BUILD)/trace-checks
+	@set -e; for kind in $(TRACE_BREAKS); do \
+	  python3 dv/trace/break_trace.py $(TRACE_DIR)/atomics.trace $(BUILD)/trace-checks/$$kind.trace $$kind; \
+	  $< +verilator+rand+reset+2 +verilator+seed+1 +replay=$(BUILD)/trace-checks/$$kind.trace \
+	    $(filter-out +replay=%,$(trace_atomics_ARGS)) > $(BUILD)/trace-checks/$$kind.log 2>&1 || true; \
+	  if grep -q "^TEST FAILED .*trace mismatch" $(BUILD)/trace-checks/$$kind.log; then \
+	    echo "trace-checks: wrong $$kind result reported"; \
+	  else echo "trace-checks: wrong $$kind result NOT reported, see $(BUILD)/trace-checks/$$kind.log"; exit 1; fi; \
+	done
+
 # Traces are committed, so only this target needs the cross compiler and unicorn
 .PHONY: traces
 traces:

@@ -156,8 +156,8 @@ package tnl_trace_pkg;
       return 1'b1;
     endfunction
 
-    // FENCE.I reaches the LSU as a FENCE W,I: the store buffer drains before
-    // younger fetches, and younger loads wait as for any successor set
+    // The interface has no op for FENCE.I, so it is issued as FENCE W,I and
+    // the store buffer drains before any younger fetch
     function bit decode_fence(tnl_trace_record record, string pred, string succ);
       record.uop = UOP_FENCE;
       case (record.mnemonic)
