@@ -501,13 +501,14 @@ $(BUILD)/test/$(1).result: $(TRACE_DIR)/$(3).trace
 endef
 $(foreach program,$(TRACE_PROGRAMS),$(eval $(call trace_run,trace_$(program),trace,$(program),1)))
 $(foreach program,misaligned list,$(eval $(call trace_run,trace_$(program)_seed2,trace,$(program),2)))
-$(foreach program,misaligned sort memcpy,$(eval $(call trace_run,trace_min_$(program),trace_min,$(program),1)))
+$(foreach program,misaligned sort memcpy atomics,$(eval $(call trace_run,trace_min_$(program),trace_min,$(program),1)))
 $(foreach program,misaligned list evict,$(eval $(call trace_run,trace_max_$(program),trace_max,$(program),1)))
 trace_evict_TIMEOUT     := 600
 trace_max_evict_TIMEOUT := 600
 
 # Kills between an LR and its SC make the SC fail, which replay answers with a retry
-trace_atomics_ARGS += +kill_rate=8
+trace_atomics_ARGS     += +kill_rate=8
+trace_min_atomics_ARGS += +kill_rate=8
 
 # Copies of the atomics trace with one wrong result each, which replay must
 # report as a mismatch (outside CI)
