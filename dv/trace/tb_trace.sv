@@ -208,6 +208,7 @@ module tb_trace
     cfg.virtual_rate = 0;
     cfg.grant_error  = 0;
     if ($value$plusargs("kill_rate=%d", value)) cfg.kill_rate = value;
+    if ($value$plusargs("commit_rate=%d", value)) cfg.commit_rate = value;
 
     env    = new(bus, cfg);
     driver = new(env, name, $sformatf("seed %0d, LQ %0d SQ %0d pipes %0d MSHR %0d ways %0d", cfg.seed, LQ_ENTRIES,
