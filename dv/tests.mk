@@ -465,7 +465,7 @@ TRACE_PROGRAMS := memcpy memset sort list extend fp misaligned evict atomics
 PROGRAM_DIR    := dv/tests/cases/programs
 TRACE_DIR      := dv/tests/cases/traces
 RISCV_CC       ?= riscv64-unknown-elf-gcc
-PROGRAM_FLAGS  := -march=rv64imafd_zicsr -mabi=lp64d -mcmodel=medany -O2 -ffreestanding -fno-builtin \
+PROGRAM_FLAGS  := -march=rv64imafd_zicsr_zifencei -mabi=lp64d -mcmodel=medany -O2 -ffreestanding -fno-builtin \
                   -fno-tree-loop-distribute-patterns -nostdlib -static -Wall -Wextra -Werror \
                   -Wl,--no-warn-rwx-segments -T $(PROGRAM_DIR)/link.ld
 
@@ -501,10 +501,29 @@ $(BUILD)/test/$(1).result: $(TRACE_DIR)/$(3).trace
 endef
 $(foreach program,$(TRACE_PROGRAMS),$(eval $(call trace_run,trace_$(program),trace,$(program),1)))
 $(foreach program,misaligned list,$(eval $(call trace_run,trace_$(program)_seed2,trace,$(program),2)))
-$(foreach program,misaligned sort memcpy,$(eval $(call trace_run,trace_min_$(program),trace_min,$(program),1)))
+$(foreach program,misaligned sort memcpy atomics,$(eval $(call trace_run,trace_min_$(program),trace_min,$(program),1)))
 $(foreach program,misaligned list evict,$(eval $(call trace_run,trace_max_$(program),trace_max,$(program),1)))
 trace_evict_TIMEOUT     := 600
 trace_max_evict_TIMEOUT := 600
+
+# Kills between an LR and its SC make the SC fail, which replay answers with a retry
+trace_atomics_ARGS     += +kill_rate=8
+trace_min_atomics_ARGS += +kill_rate=8
+
+# Copies of the atomics trace with one wrong result each, which replay must
+# report as a mismatch (outside CI)
+TRACE_BREAKS := amo lr sc
+.PHONY: trace-checks
+trace-checks: $(BUILD)/test/trace/Vtrace
+	@mkdir -p $(BUILD)/trace-checks
+	@set -e; for kind in $(TRACE_BREAKS); do \
+	  python3 dv/trace/break_trace.py $(TRACE_DIR)/atomics.trace $(BUILD)/trace-checks/$$kind.trace $$kind; \
+	  $< +verilator+rand+reset+2 +verilator+seed+1 +replay=$(BUILD)/trace-checks/$$kind.trace \
+	    $(filter-out +replay=%,$(trace_atomics_ARGS)) > $(BUILD)/trace-checks/$$kind.log 2>&1 || true; \
+	  if grep -q "^TEST FAILED .*trace mismatch" $(BUILD)/trace-checks/$$kind.log; then \
+	    echo "trace-checks: wrong $$kind result reported"; \
+	  else echo "trace-checks: wrong $$kind result NOT reported, see $(BUILD)/trace-checks/$$kind.log"; exit 1; fi; \
+	done
 
 # Traces are committed, so only this target needs the cross compiler and unicorn
 .PHONY: traces
