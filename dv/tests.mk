@@ -395,6 +395,13 @@ top_max_random_atomic_ARGS  := +test=random_atomic +seed=4 +ops=2000
 top_odd_random_atomic_BUILD := top_odd
 top_odd_random_atomic_ARGS  := +test=random_atomic +seed=4 +ops=2000
 
+# Protocol model counterexamples and design review cases
+$(foreach test,snoop_sent_evict snoop_unsent_wb upgrade_takes_data upgrade_way_kept request_after_wback \
+  snoop_on_upgrade grant_ack_order corr_s2_invalidate corr_marked_load drain_spin_snoop drain_snoop_wait \
+  first_drain_write lock_between_entries head_rerequest miss_at_fill_end drain_from_s drain_from_s_refused mp_fence \
+  amo_sc_search sfence_after_stores draining_line_loads, \
+  $(eval $(call top_run,$(test))))
+
 
 # -----------------------------------------------------------------------------
 # Four harts

@@ -1,10 +1,277 @@
 // =============================================================================
-// tnl_tb_tests.svh : directed tests of atomics, I/O and the fill path
+// tnl_tb_tests.svh : directed tests of atomics, I/O, fill and protocol cases
 // =============================================================================
+
+// =============================================================================
+// L2 channel log of the protocol tests
+// =============================================================================
+typedef enum int {
+  CHAN_REQ,
+  CHAN_RSP,
+  CHAN_SNP,
+  CHAN_GNT,
+  CHAN_ACK_OUT,
+  CHAN_ACK_IN,
+  CHAN_SFENCE
+} tb_channel_e;
+
+// One transfer. Cycles count as in the core and home models. A message with
+// two flits or beats is one event, from its first cycle to its last.
+class tnl_l2_event;
+  tb_channel_e               channel;
+  longint                    cycle;
+  longint                    last_cycle;
+  int unsigned               op;
+  int unsigned               id;
+  logic [LINE_ADDR_BITS-1:0] line;
+  bit                        line_known;
+  bit                        shared;
+  bit                        has_data;
+  bit                        error;
+  mesi_e                     state;
+  logic [511:0]              data;
+
+  function string describe();
+    string name;
+    case (channel)
+      CHAN_REQ:     name = $sformatf("REQ %s", l2_req_op_e'(op));
+      CHAN_RSP:     name = $sformatf("RSP %s", l2_rsp_op_e'(op));
+      CHAN_SNP:     name = $sformatf("SNP %s", l2_snp_op_e'(op));
+      CHAN_GNT:     name = $sformatf("GNT %s", l2_gnt_op_e'(op));
+      CHAN_ACK_OUT: name = "ACK out GrantAck";
+      CHAN_ACK_IN:  name = $sformatf("ACK in %s", ack_name(l2_ack_op_e'(op)));
+      default:      name = "sfence.vma done";
+    endcase
+    return $sformatf("%s id %0d line %h cycle %0d", name, id, {line, 6'b0}, cycle);
+  endfunction
+endclass
+
+class tnl_l2_watch;
+  virtual tnl_tb_if          vif;
+  tnl_l2_event               events[$];
+  logic [LINE_ADDR_BITS-1:0] request_line[int unsigned];
+  logic [LINE_ADDR_BITS-1:0] victim_line[int unsigned];
+  tnl_l2_event               rsp_open;
+  tnl_l2_event               gnt_open[int unsigned];
+
+  // RSP gate, applied after the home has driven its ready
+  bit                        hold_all_rsp;
+  longint                    sfence_offered = -1;
+  bit                        sfence_open;
+  bit                        hold_one;
+  l2_rsp_op_e                hold_op;
+  logic [LINE_ADDR_BITS-1:0] hold_line;
+
+  function new(virtual tnl_tb_if vif);
+    this.vif = vif;
+  endfunction
+
+  function void hold_message(l2_rsp_op_e op, logic [LINE_ADDR_BITS-1:0] line);
+    hold_one  = 1'b1;
+    hold_op   = op;
+    hold_line = line;
+  endfunction
+
+  function bit held_offered();
+    return vif.rst_ni && hold_one && vif.l2_rsp_valid && vif.l2_rsp.op == hold_op && vif.l2_rsp.line == hold_line;
+  endfunction
+
+  function void gate();
+    if (!vif.rst_ni) return;
+    if (hold_all_rsp) vif.l2_rsp_ready = 1'b0;
+    else if (held_offered() && !vif.l2_rsp.beat) vif.l2_rsp_ready = 1'b0;
+  endfunction
+
+  function tnl_l2_event add(tb_channel_e channel, int unsigned op, int unsigned id);
+    tnl_l2_event entry = new();
+    entry.channel    = channel;
+    entry.cycle      = cycle;
+    entry.last_cycle = cycle;
+    entry.op         = op;
+    entry.id         = id;
+    events.push_back(entry);
+    return entry;
+  endfunction
+
+  function void set_line(tnl_l2_event entry, logic [LINE_ADDR_BITS-1:0] line);
+    entry.line       = line;
+    entry.line_known = 1'b1;
+  endfunction
+
+  // ===========================================================================
+  // Sample, in the same slot as the home
+  // ===========================================================================
+  function void sample();
+    tnl_l2_event entry;
+    if (!vif.rst_ni) return;
+
+    // REQ
+    if (vif.l2_req_valid && vif.l2_req_ready) begin
+      entry = add(CHAN_REQ, vif.l2_req.op, vif.l2_req.id);
+      set_line(entry, line_of(vif.l2_req.addr));
+      if (vif.l2_req.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE}) request_line[vif.l2_req.id] = entry.line;
+    end
+
+    // RSP, one event per message
+    if (vif.l2_rsp_valid && vif.l2_rsp_ready) begin
+      l2_rsp_t flit = vif.l2_rsp;
+      if (!flit.beat) begin
+        rsp_open = add(CHAN_RSP, flit.op, (flit.op == RSP_SNOOP) ? flit.snoop_id : flit.id);
+        set_line(rsp_open, flit.line);
+        rsp_open.shared   = flit.shared;
+        rsp_open.has_data = flit.has_data;
+        rsp_open.data     = '0;
+        rsp_open.data[255:0] = flit.data;
+        if (flit.op != RSP_SNOOP) victim_line[flit.id] = flit.line;
+      end else if (rsp_open != null) begin
+        rsp_open.data[511:256] = flit.data;
+      end
+      if (flit.last && rsp_open != null) rsp_open.last_cycle = cycle;
+    end
+
+    // SNP
+    if (vif.l2_snp_valid && vif.l2_snp_ready) begin
+      entry = add(CHAN_SNP, vif.l2_snp.op, vif.l2_snp.snoop_id);
+      set_line(entry, vif.l2_snp.line);
+    end
+
+    // GNT, one event per message
+    if (vif.l2_gnt_valid && vif.l2_gnt_ready) begin
+      l2_gnt_t beat = vif.l2_gnt;
+      if (!beat.beat) begin
+        entry = add(CHAN_GNT, beat.op, beat.id);
+        entry.state = beat.state;
+        entry.error = beat.error;
+        entry.data  = '0;
+        entry.data[255:0] = beat.data;
+        if (beat.op == GNT_DATA && request_line.exists(beat.id)) set_line(entry, request_line[beat.id]);
+        gnt_open[{beat.op, beat.id}] = entry;
+      end else if (gnt_open.exists({beat.op, beat.id})) begin
+        gnt_open[{beat.op, beat.id}].data[511:256] = beat.data;
+      end
+      if (beat.last && gnt_open.exists({beat.op, beat.id})) gnt_open[{beat.op, beat.id}].last_cycle = cycle;
+    end
+
+    // ACK out and ACK in
+    if (vif.l2_ack_out_valid) begin
+      entry = add(CHAN_ACK_OUT, 0, vif.l2_ack_out.id);
+      if (request_line.exists(vif.l2_ack_out.id)) set_line(entry, request_line[vif.l2_ack_out.id]);
+    end
+    if (vif.l2_ack_in_valid) begin
+      entry = add(CHAN_ACK_IN, vif.l2_ack_in.op, vif.l2_ack_in.id);
+      entry.error = vif.l2_ack_in.error;
+      if (vif.l2_ack_in.op == ACK_GRANT && request_line.exists(vif.l2_ack_in.id)) set_line(entry, request_line[vif.l2_ack_in.id]);
+      if (vif.l2_ack_in.op == ACK_WB_ACK && victim_line.exists(vif.l2_ack_in.id)) set_line(entry, victim_line[vif.l2_ack_in.id]);
+    end
+
+    if (vif.sfence_valid && !sfence_open) sfence_offered = cycle;
+    sfence_open = vif.sfence_valid && !vif.sfence_ready;
+    if (vif.sfence_valid && vif.sfence_ready) void'(add(CHAN_SFENCE, 0, 0));
+  endfunction
+
+  // ===========================================================================
+  // Queries
+  // ===========================================================================
+  // First event of a channel after a cycle for a line, any op when op < 0
+  function tnl_l2_event first(tb_channel_e channel, int op, logic [LINE_ADDR_BITS-1:0] line, longint after = -1);
+    foreach (events[i]) begin
+      tnl_l2_event entry = events[i];
+      if (entry.channel != channel || entry.cycle <= after) continue;
+      if (op >= 0 && entry.op != op) continue;
+      if (!entry.line_known || entry.line != line) continue;
+      return entry;
+    end
+    return null;
+  endfunction
+
+  function int unsigned count(tb_channel_e channel, int op, logic [LINE_ADDR_BITS-1:0] line, longint after = -1,
+                              longint up_to = 64'h7fff_ffff_ffff_ffff);
+    int unsigned total = 0;
+    foreach (events[i]) begin
+      tnl_l2_event entry = events[i];
+      if (entry.channel != channel || entry.cycle <= after || entry.cycle >= up_to) continue;
+      if (op >= 0 && entry.op != op) continue;
+      if (!entry.line_known || entry.line != line) continue;
+      total++;
+    end
+    return total;
+  endfunction
+
+  // The response to a snoop: the first snoop response with its ID after it
+  function tnl_l2_event response_to(tnl_l2_event snoop);
+    foreach (events[i]) begin
+      tnl_l2_event entry = events[i];
+      if (entry.channel == CHAN_RSP && entry.op == RSP_SNOOP && entry.id == snoop.id && entry.cycle >= snoop.cycle) return entry;
+    end
+    return null;
+  endfunction
+
+  // The grant that answers a request: GrantData or Grant with its ID
+  function tnl_l2_event grant_of(tnl_l2_event request);
+    foreach (events[i]) begin
+      tnl_l2_event entry = events[i];
+      if (entry.cycle <= request.cycle || entry.id != request.id) continue;
+      if (entry.channel == CHAN_GNT && entry.op == GNT_DATA) return entry;
+      if (entry.channel == CHAN_ACK_IN && entry.op == ACK_GRANT) return entry;
+    end
+    return null;
+  endfunction
+
+  function tnl_l2_event grant_ack_of(tnl_l2_event grant);
+    foreach (events[i]) begin
+      tnl_l2_event entry = events[i];
+      if (entry.channel == CHAN_ACK_OUT && entry.id == grant.id && entry.cycle >= grant.last_cycle) return entry;
+    end
+    return null;
+  endfunction
+
+  // The WbAck of a WriteBack or Evict
+  function tnl_l2_event wback_of(tnl_l2_event victim);
+    foreach (events[i]) begin
+      tnl_l2_event entry = events[i];
+      if (entry.channel == CHAN_ACK_IN && entry.op == ACK_WB_ACK && entry.id == victim.id && entry.cycle > victim.cycle) return entry;
+    end
+    return null;
+  endfunction
+
+  // Every GrantData and Grant answered by exactly one GrantAck before its ID
+  // carries the next request
+  function string grant_ack_errors();
+    foreach (events[i]) begin
+      tnl_l2_event grant = events[i];
+      int unsigned acks = 0;
+      bit          grant_kind;
+      grant_kind = (grant.channel == CHAN_GNT && grant.op == GNT_DATA) || (grant.channel == CHAN_ACK_IN && grant.op == ACK_GRANT);
+      if (!grant_kind) continue;
+      for (int k = i + 1; k < events.size(); k++) begin
+        tnl_l2_event later = events[k];
+        if (later.channel == CHAN_REQ && later.id == grant.id && later.op != REQ_READ_NOSNOOP && later.op != REQ_WRITE_NOSNOOP) break;
+        if (later.channel == CHAN_ACK_OUT && later.id == grant.id) acks++;
+      end
+      if (acks != 1) return $sformatf("%s answered by %0d GrantAcks", grant.describe(), acks);
+    end
+    return "";
+  endfunction
+
+  function string history(logic [LINE_ADDR_BITS-1:0] line, longint after = -1);
+    string text = "";
+    foreach (events[i]) begin
+      if (events[i].cycle <= after || !events[i].line_known || events[i].line != line) continue;
+      text = {text, "\n    ", events[i].describe()};
+      if (events[i].channel == CHAN_RSP) text = {text, $sformatf(" shared %0d data %0d", events[i].shared, events[i].has_data)};
+      if (events[i].channel == CHAN_GNT) text = {text, $sformatf(" state %s error %0d", events[i].state.name(), events[i].error)};
+    end
+    return text;
+  endfunction
+endclass
 
 class tnl_tb_tests extends tnl_tb_env;
 
   localparam logic [XLEN-1:0] VA_IO_BARE = 64'h0000_0000_1000_0100;
+
+  tnl_l2_watch                watch;
+  bit                         spin_on;
+  logic [XLEN-1:0]            spin_address;
 
   function new(virtual tnl_tb_if vif, tnl_tb_cfg cfg);
     super.new(vif, cfg);
@@ -33,6 +300,31 @@ class tnl_tb_tests extends tnl_tb_env;
       "storeset_mix":   test_storeset_mix();
       "reset_first":    test_reset_first();
       "random_atomic":  test_random_atomic();
+
+      // Protocol model counterexamples
+      "snoop_sent_evict":     test_snoop_sent_evict();
+      "snoop_unsent_wb":      test_snoop_unsent_wb();
+      "upgrade_takes_data":   test_upgrade_lost(1);
+      "upgrade_way_kept":     test_upgrade_way_kept();
+      "request_after_wback":  test_request_after_wback();
+      "snoop_on_upgrade":     test_upgrade_lost(0);
+      "grant_ack_order":      test_grant_ack_order();
+      "corr_s2_invalidate":   test_corr(0);
+      "corr_marked_load":     test_corr(1);
+      "drain_spin_snoop":     test_drain_snoop(0);
+      "drain_snoop_wait":     test_drain_snoop(1);
+      "first_drain_write":    test_first_drain_write();
+      "lock_between_entries": test_lock_between_entries();
+      "head_rerequest":       test_head_rerequest();
+      "miss_at_fill_end":     test_miss_at_fill_end();
+      "drain_from_s":         test_drain_from_s(0);
+      "drain_from_s_refused": test_drain_from_s(1);
+
+      // Design review cases
+      "mp_fence":             test_mp_fence();
+      "amo_sc_search":        test_amo_sc_search();
+      "sfence_after_stores":  test_sfence_after_stores();
+      "draining_line_loads":  test_draining_line_loads();
       default:          super.run_test(name);
     endcase
   endtask
@@ -801,6 +1093,1424 @@ class tnl_tb_tests extends tnl_tb_env;
     share_lines();
     tick(12);
     random_traffic(cfg.ops, cfg.ops / 3 + 1, 0, 1);
+  endtask
+
+  // ===========================================================================
+  // Protocol model and review cases: common steps
+  // ===========================================================================
+  task start_watch();
+    watch = new(vif);
+    fork
+      forever begin
+        @(posedge vif.clk_i);
+        #2 watch.gate();
+        #6 watch.sample();
+      end
+    join_none
+  endtask
+
+  task setup_protocol(int unsigned latency);
+    setup_bare();
+    cfg.l2_latency_min = latency;
+    cfg.l2_latency_max = latency;
+    cfg.issue_rate     = 1000;
+    start_watch();
+    tick(12);
+  endtask
+
+  function tnl_l2_line home_line(logic [XLEN-1:0] vaddr);
+    return home.line_state(va_line(vaddr));
+  endfunction
+
+  // A load that settles alone, so that installs happen in program order
+  task load_settled(logic [XLEN-1:0] vaddr, string label);
+    core.push(core.new_op(0, vaddr, SIZE_8, 0, 0, label));
+    wait_settled(3000, label);
+  endtask
+
+  // Wait until the home has accepted a request for a line, counting from a base
+  task wait_request(logic [XLEN-1:0] vaddr, int unsigned base, int unsigned limit, string what);
+    int unsigned waited = 0;
+    while (home_line(vaddr).request_count <= base) begin
+      tick();
+      if (++waited > limit) begin
+        tb_fail($sformatf("%s: no request for line %h within %0d cycles", what, vaddr & ~64'h3f, limit));
+        return;
+      end
+    end
+  endtask
+
+  // Queue a transaction of another hart built by the test
+  function void queue_other(tnl_l2_txn txn);
+    tnl_l2_line state = home.line_state(txn.line);
+    state.waiting.push_back(txn);
+    home.mark_busy(txn.line);
+  endfunction
+
+  task wait_txn(tnl_l2_txn txn, int unsigned limit, string what);
+    int unsigned waited = 0;
+    while (!txn.done) begin
+      tick();
+      if (++waited > limit) begin
+        tb_fail($sformatf("%s: access of the other hart to line %h not performed within %0d cycles", what, {txn.line, 6'b0}, limit));
+        return;
+      end
+    end
+  endtask
+
+  // Take a line back from the cache so that home memory holds its final value
+  task take_back(logic [XLEN-1:0] vaddr, string what);
+    tnl_l2_txn txn = home.add_virtual(TXN_INVALIDATE, va_line(vaddr), home.ports);
+    wait_txn(txn, 2000, what);
+  endtask
+
+  function logic [63:0] memory_word(logic [XLEN-1:0] vaddr);
+    logic [511:0] data = home.memory.read_line(va_line(vaddr));
+    return data[64*vaddr[5:3]+:64];
+  endfunction
+
+  function logic [63:0] line_word(logic [511:0] data, int unsigned word);
+    return data[64*word+:64];
+  endfunction
+
+  // Bring a line into the cache in E (or M), retrying over the slots of a set
+  task own_clean(logic [XLEN-1:0] base, int unsigned set, output logic [XLEN-1:0] vaddr, output int unsigned slot);
+    vaddr = '0;
+    for (slot = 0; slot < int'(DEF_DCACHE_WAYS); slot++) begin
+      logic [XLEN-1:0] candidate = set_address(base, set, slot);
+      load_settled(candidate, "own");
+      if (home_line(candidate).dir[0] == DIR_OWNED) begin
+        vaddr = candidate;
+        return;
+      end
+    end
+    tb_fail($sformatf("no line of set %0d was granted in E after %0d loads", set, DEF_DCACHE_WAYS));
+  endtask
+
+  // Bring a line into the cache in S
+  task share_line(logic [XLEN-1:0] vaddr, string what);
+    home_line(vaddr).other_copy = 1'b1;
+    load_settled(vaddr, what);
+    if (home_line(vaddr).dir[0] != DIR_S) tb_fail($sformatf("%s: line %h is %s after a shared grant", what, vaddr & ~64'h3f, home_line(vaddr).dir[0].name()));
+  endtask
+
+  // Snoop response to the first snoop of a line after a cycle, failing when none
+  function tnl_l2_event snoop_answer(logic [XLEN-1:0] vaddr, longint after, string what, output tnl_l2_event snoop);
+    tnl_l2_event answer = null;
+    snoop = watch.first(CHAN_SNP, -1, va_line(vaddr), after);
+    if (snoop == null) begin
+      tb_fail($sformatf("%s: no snoop of line %h was sent%s", what, vaddr & ~64'h3f, watch.history(va_line(vaddr), after)));
+      return null;
+    end
+    answer = watch.response_to(snoop);
+    if (answer == null) tb_fail($sformatf("%s: %s has no response", what, snoop.describe()));
+    return answer;
+  endfunction
+
+  task check_grant_acks(string what);
+    string error = watch.grant_ack_errors();
+    if (error != "") tb_fail($sformatf("%s: %s", what, error));
+  endtask
+
+  // ===========================================================================
+  // snoop_sent_evict: snoop of a line whose Evict left and has no WbAck yet
+  // ===========================================================================
+  // The Evict is held on RSP until the other hart's ReadShared starts at the
+  // home. Offset is the start of that transaction minus the first cycle the
+  // Evict can leave, so at 0 the snoop meets an Evict sent in the same cycle.
+  task test_snoop_sent_evict();
+    logic [XLEN-1:0] base = 64'h8090_0000;
+    int unsigned     covered = 0;
+    setup_protocol(20);
+    cfg.grant_m_rate = 0;
+    home.wback_delay = 60;
+    for (int offset = -3; offset <= 2 && !failed; offset++) begin
+      int unsigned     set = 4 + 3 * (offset + 3);
+      logic [XLEN-1:0] line_va = '0;
+      int unsigned     slot = 0;
+      tnl_l2_txn       other = null;
+      tnl_l2_event     evict = null;
+      tnl_l2_event     snoop = null;
+      tnl_l2_event     answer = null;
+      longint          start = -1;
+      bit              offered = 1'b0;
+      own_clean(base, set, line_va, slot);
+      if (failed) return;
+      start = cycle;
+      watch.hold_message(RSP_EVICT, va_line(line_va));
+      for (int miss = 0; miss < 3 * int'(DEF_DCACHE_WAYS) && !offered; miss++) begin
+        core.push(core.new_op(0, set_address(base, set, 16 + miss), SIZE_8, 0, 0, "evicts"));
+        for (int waited = 0; waited < 300 && !offered; waited++) begin
+          tick();
+          offered = watch.held_offered();
+        end
+      end
+      if (!offered) begin
+        tb_fail($sformatf("snoop_sent_evict offset %0d: line %h was never evicted", offset, line_va));
+        return;
+      end
+      if (offset <= 0) begin
+        other = home.add_virtual(TXN_VIRTUAL_READ, va_line(line_va), 1);
+        tick(-offset);
+        watch.hold_one = 1'b0;
+      end else begin
+        watch.hold_one = 1'b0;
+        tick(offset);
+        other = home.add_virtual(TXN_VIRTUAL_READ, va_line(line_va), 1);
+      end
+      wait_txn(other, 2000, "snoop_sent_evict");
+      wait_settled(3000, "snoop_sent_evict");
+      evict = watch.first(CHAN_RSP, RSP_EVICT, va_line(line_va), start);
+      snoop = watch.first(CHAN_SNP, -1, va_line(line_va), start);
+      if (evict == null) begin
+        tb_fail($sformatf("snoop_sent_evict offset %0d: no Evict of %h%s", offset, line_va, watch.history(va_line(line_va), start)));
+        return;
+      end
+      if (snoop != null) begin
+        answer = watch.response_to(snoop);
+        if (answer == null) begin
+          tb_fail($sformatf("snoop_sent_evict offset %0d: %s has no response", offset, snoop.describe()));
+          return;
+        end
+        if (answer.shared || answer.has_data) begin
+          tb_fail($sformatf("snoop_sent_evict offset %0d: snoop of an evicted clean line answered shared %0d data %0d, expected I without data",
+                            offset, answer.shared, answer.has_data));
+        end
+        if (answer.cycle <= evict.cycle) tb_fail($sformatf("snoop_sent_evict offset %0d: snoop response in cycle %0d ahead of the Evict in cycle %0d on RSP",
+                                                          offset, answer.cycle, evict.cycle));
+        if (snoop.cycle >= evict.cycle && watch.wback_of(evict) != null && snoop.cycle < watch.wback_of(evict).cycle) covered++;
+      end
+      if (watch.wback_of(evict) == null) tb_fail($sformatf("snoop_sent_evict offset %0d: no WbAck for the Evict of %h", offset, line_va));
+      tb_info($sformatf("snoop_sent_evict offset %0d: Evict sent cycle %0d, snoop %s, WbAck cycle %0d", offset, evict.cycle,
+                        snoop == null ? "not sent" : $sformatf("taken cycle %0d", snoop.cycle),
+                        watch.wback_of(evict) == null ? -1 : watch.wback_of(evict).cycle));
+      // The other hart read the line, and this hart reads it again
+      load_settled(line_va + 8, "reload");
+    end
+    tb_info($sformatf("snoop_sent_evict: %0d of 6 offsets snooped the line after its Evict was sent and before its WbAck", covered));
+    if (covered == 0) tb_fail("snoop_sent_evict: no snoop reached a line whose Evict was sent and not yet acknowledged");
+  endtask
+
+  // ===========================================================================
+  // snoop_unsent_wb: snoop takes a dirty victim from the WBB
+  // ===========================================================================
+  // RSP is refused while misses evict a set of dirty lines, so the first
+  // WriteBack waits on RSP and the next victims wait in the WBB unsent.
+  task test_snoop_unsent_wb();
+    logic [XLEN-1:0] base = 64'h80a0_0000;
+    int unsigned     covered = 0;
+    setup_protocol(10);
+    for (int round = 0; round < 3 && !failed; round++) begin
+      int unsigned     set = 10 + 7 * round;
+      logic [XLEN-1:0] dirty[$] = {};
+      tnl_l2_txn       others[$] = {};
+      longint          start = -1;
+      int unsigned     requests_base = 0;
+      for (int slot = 0; slot < int'(DEF_DCACHE_WAYS); slot++) begin
+        dirty.push_back(set_address(base, set, slot));
+        core.push(core.new_op(1, set_address(base, set, slot) + 8 * slot, SIZE_8, 0, 0, "dirty"));
+      end
+      wait_settled(4000, "snoop_unsent_wb warm-up");
+      start = cycle;
+      requests_base = home.requests;
+      watch.hold_all_rsp = 1'b1;
+      for (int slot = 0; slot < 6; slot++) core.push(core.new_op(0, set_address(base, set, 8 + slot), SIZE_8, 0, 0, "miss"));
+      for (int waited = 0; waited < 400 && home.requests < requests_base + 3; waited++) tick();
+      tick(20);
+      foreach (dirty[i]) others.push_back(home.add_virtual(TXN_VIRTUAL_READ, va_line(dirty[i]), 1));
+      tick(40);
+      watch.hold_all_rsp = 1'b0;
+      foreach (others[i]) wait_txn(others[i], 3000, "snoop_unsent_wb");
+      wait_settled(4000, "snoop_unsent_wb");
+      foreach (dirty[i]) begin
+        logic [LINE_ADDR_BITS-1:0] line = va_line(dirty[i]);
+        tnl_l2_event snoop = null;
+        tnl_l2_event answer = snoop_answer(dirty[i], start, "snoop_unsent_wb", snoop);
+        tnl_l2_event writeback = watch.first(CHAN_RSP, RSP_WRITEBACK, line, start);
+        tnl_l2_event evict = watch.first(CHAN_RSP, RSP_EVICT, line, start);
+        if (answer == null) return;
+        if (answer.has_data && !answer.shared) begin
+          // Taken from the WBB: an Evict follows the data, never a WriteBack
+          covered++;
+          if (writeback != null) tb_fail($sformatf("snoop_unsent_wb: line %h answered I with data and still written back%s", dirty[i], watch.history(line, start)));
+          if (evict == null || evict.cycle <= answer.cycle) begin
+            tb_fail($sformatf("snoop_unsent_wb: line %h answered I with data but no Evict followed the response%s", dirty[i], watch.history(line, start)));
+          end else if (watch.wback_of(evict) == null) begin
+            tb_fail($sformatf("snoop_unsent_wb: no WbAck for the Evict of %h", dirty[i]));
+          end
+        end else if (writeback != null) begin
+          if (answer.has_data || answer.shared || answer.cycle <= writeback.cycle) begin
+            tb_fail($sformatf("snoop_unsent_wb: line %h written back, then answered shared %0d data %0d%s", dirty[i], answer.shared,
+                              answer.has_data, watch.history(line, start)));
+          end
+        end else if (!(answer.has_data && answer.shared)) begin
+          tb_fail($sformatf("snoop_unsent_wb: dirty line %h answered shared %0d data %0d without a WriteBack%s", dirty[i], answer.shared,
+                            answer.has_data, watch.history(line, start)));
+        end
+      end
+      // This hart reads every line again
+      foreach (dirty[i]) core.push(core.new_op(0, dirty[i] + 8 * i, SIZE_8, 0, 0, "read back"));
+      wait_settled(4000, "snoop_unsent_wb read back");
+    end
+    tb_info($sformatf("snoop_unsent_wb: %0d dirty victims answered from the WBB, home counted %0d snooped victims", covered, home.snooped_victims));
+    if (covered == 0) tb_fail("snoop_unsent_wb: no snoop took a dirty victim from the WBB before its WriteBack was sent");
+  endtask
+
+  // ===========================================================================
+  // upgrade_takes_data, snoop_on_upgrade: an S copy lost under its Upgrade
+  // ===========================================================================
+  // held_req: REQ is held off, so the Upgrade waits offered on REQ while the
+  // other hart's ReadUnique is served. Otherwise the Upgrade is accepted and
+  // the other hart's request is put ahead of it at the home.
+  task upgrade_lost(bit held_req, int variant, logic [XLEN-1:0] line_va, output bit covered);
+    tnl_l2_line      state = home_line(line_va);
+    int unsigned     word = variant % 7;
+    tnl_op           store = null;
+    tnl_l2_txn       other = null;
+    tnl_l2_event     upgrade = null;
+    tnl_l2_event     grant = null;
+    tnl_l2_event     snoop = null;
+    tnl_l2_event     answer = null;
+    longint          start = -1;
+    int unsigned     requests = 0;
+    string           what = held_req ? "upgrade_takes_data" : "snoop_on_upgrade";
+    covered = 1'b0;
+    share_line(line_va, what);
+    if (failed) return;
+    start    = cycle;
+    requests = state.request_count;
+    store = core.new_op(1, line_va + 8 * word, SIZE_8, 0, 0, "upgrading");
+    other = new();
+    other.kind       = (variant % 2 == 0) ? TXN_VIRTUAL_WRITE : TXN_INVALIDATE;
+    other.hart       = 1;
+    other.line       = va_line(line_va);
+    other.write_mask = 64'hff << (8 * (word + 1));
+    if (held_req) begin
+      bit offered = 1'b0;
+      home.hold_requests = 1'b1;
+      core.push(store);
+      for (int waited = 0; waited < 400 && !offered; waited++) begin
+        tick();
+        offered = vif.l2_req_valid && vif.l2_req.op == REQ_UPGRADE && line_of(vif.l2_req.addr) == va_line(line_va);
+      end
+      if (!offered) begin
+        home.hold_requests = 1'b0;
+        tb_fail($sformatf("%s %0d: no Upgrade for %h offered on REQ", what, variant, line_va));
+        return;
+      end
+      tick(5 * variant);
+      state.waiting.push_back(other);
+      home.mark_busy(other.line);
+      wait_txn(other, 1000, what);
+      tick(3);
+      home.hold_requests = 1'b0;
+    end else begin
+      core.push(store);
+      wait_request(line_va, requests, 400, what);
+      if (failed) return;
+      // The Upgrade is queued at the home and starts in the next cycle, so
+      // the other hart's request is put ahead of it now
+      state.waiting.push_front(other);
+      home.mark_busy(other.line);
+      wait_txn(other, 1000, what);
+    end
+    wait_settled(3000, what);
+
+    upgrade = watch.first(CHAN_REQ, REQ_UPGRADE, va_line(line_va), start);
+    answer  = snoop_answer(line_va, start, what, snoop);
+    if (upgrade == null || answer == null) begin
+      tb_fail($sformatf("%s %0d: Upgrade or snoop of %h missing%s", what, variant, line_va, watch.history(va_line(line_va), start)));
+      return;
+    end
+    grant = watch.grant_of(upgrade);
+    if (answer.shared || answer.has_data) tb_fail($sformatf("%s %0d: SnpInvalidate of the S copy answered shared %0d data %0d", what, variant, answer.shared, answer.has_data));
+    if (grant == null || grant.channel != CHAN_GNT || grant.error) begin
+      tb_fail($sformatf("%s %0d: the Upgrade of %h was not answered with GrantData%s", what, variant, line_va, watch.history(va_line(line_va), start)));
+      return;
+    end
+    covered = 1'b1;
+    if (!(grant.state inside {MESI_E, MESI_M})) tb_fail($sformatf("%s %0d: GrantData for the Upgrade in %s", what, variant, grant.state.name()));
+    if (watch.grant_ack_of(grant) == null) tb_fail($sformatf("%s %0d: no GrantAck for the GrantData of the Upgrade", what, variant));
+    if (watch.count(CHAN_REQ, -1, va_line(line_va), start) != 1) begin
+      tb_fail($sformatf("%s %0d: the Upgrade of %h was followed by another request%s", what, variant, line_va, watch.history(va_line(line_va), start)));
+    end
+    if (!held_req && !(snoop.cycle > upgrade.cycle && snoop.cycle < grant.cycle)) begin
+      tb_fail($sformatf("%s %0d: the snoop in cycle %0d did not arrive between the Upgrade in cycle %0d and its grant in cycle %0d",
+                        what, variant, snoop.cycle, upgrade.cycle, grant.cycle));
+    end
+    tb_info($sformatf("%s %0d: Upgrade cycle %0d, snoop taken cycle %0d answered cycle %0d, GrantData %s cycle %0d",
+                      what, variant, upgrade.cycle, snoop.cycle, answer.cycle, grant.state.name(), grant.cycle));
+
+    // The line is M with both writes: loads hit, and another store needs no request
+    start = cycle;
+    core.push(core.new_op(0, line_va + 8 * word, SIZE_8, 0, 0, "own store"));
+    core.push(core.new_op(0, line_va + 8 * (word + 1), SIZE_8, 0, 0, "other write"));
+    core.push(core.new_op(1, line_va + 56, SIZE_8, 0, 0, "line is M"));
+    wait_settled(3000, what);
+    if (watch.count(CHAN_REQ, -1, va_line(line_va), start) != 0 || state.dir[0] != DIR_OWNED) begin
+      tb_fail($sformatf("%s %0d: line %h is %s after the grant, or needed a request%s", what, variant, line_va, state.dir[0].name(),
+                        watch.history(va_line(line_va), start)));
+    end
+  endtask
+
+  task test_upgrade_lost(bit held_req);
+    logic [XLEN-1:0] base = held_req ? 64'h80b0_0000 : 64'h80b4_0000;
+    int unsigned     covered = 0;
+    setup_protocol(30);
+    for (int variant = 0; variant < 4 && !failed; variant++) begin
+      bit reached = '0;
+      upgrade_lost(held_req, variant, base + 64'(variant) * 64'h1040, reached);
+      covered += reached;
+    end
+    check_grant_acks(held_req ? "upgrade_takes_data" : "snoop_on_upgrade");
+    tb_info($sformatf("%s: %0d of 4 Upgrades answered with GrantData after a snoop took the S copy",
+                      held_req ? "upgrade_takes_data" : "snoop_on_upgrade", covered));
+    if (covered != 4 && !failed) tb_fail("upgrade lost: not every variant reached an Upgrade answered with GrantData");
+  endtask
+
+  // ===========================================================================
+  // upgrade_way_kept: allocation in a set whose PLRU points at an S way with
+  // an Upgrade pending
+  // ===========================================================================
+  // The design's PLRU is not visible, so each touch order is first played on
+  // two fresh sets: without a store, and with the store completed. When both
+  // evict the same line j, the order leaves PLRU on j, and a third fresh set
+  // plays it with the Upgrade of j held at the home during the miss.
+  task fill_pattern(logic [XLEN-1:0] base, int unsigned set, int unsigned order[$]);
+    for (int slot = 0; slot < int'(DEF_DCACHE_WAYS); slot++) share_line(set_address(base, set, slot), "upgrade_way_kept install");
+    foreach (order[i]) load_settled(set_address(base, set, order[i]) + 16, "upgrade_way_kept touch");
+  endtask
+
+  // Miss on a new line of the set and return the slot of the line it evicts
+  task evicted_slot(logic [XLEN-1:0] base, int unsigned set, output int slot);
+    longint start = cycle;
+    slot = -1;
+    core.push(core.new_op(0, set_address(base, set, DEF_DCACHE_WAYS), SIZE_8, 0, 0, "upgrade_way_kept miss"));
+    wait_settled(3000, "upgrade_way_kept miss");
+    for (int k = 0; k < int'(DEF_DCACHE_WAYS); k++) begin
+      logic [LINE_ADDR_BITS-1:0] line = va_line(set_address(base, set, k));
+      if (watch.first(CHAN_RSP, RSP_EVICT, line, start) != null || watch.first(CHAN_RSP, RSP_WRITEBACK, line, start) != null) slot = k;
+    end
+  endtask
+
+  task test_upgrade_way_kept();
+    logic [XLEN-1:0] base = 64'h80c0_0000;
+    int unsigned     covered = 0;
+    int unsigned     orders[4][8] = '{'{0, 1, 2, 3, 4, 5, 6, 7}, '{7, 6, 5, 4, 3, 2, 1, 0}, '{0, 2, 4, 6, 1, 3, 5, 7}, '{3, 6, 1, 4, 7, 2, 5, 0}};
+    setup_protocol(20);
+    for (int pattern = 0; pattern < 4 && !failed; pattern++) begin
+      int unsigned     order[$] = {};
+      int              plain_slot = 0;
+      int              stored_slot = 0;
+      int unsigned     set = 20 + 4 * pattern;
+      logic [XLEN-1:0] target = '0;
+      tnl_l2_line      state = null;
+      tnl_l2_event     upgrade = null;
+      tnl_l2_event     grant = null;
+      tnl_l2_event     miss = null;
+      longint          start = -1;
+      for (int i = 1; i < 8; i++) order.push_back(orders[pattern][i] % DEF_DCACHE_WAYS);
+
+      // Calibration without the store
+      fill_pattern(base, set, order);
+      evicted_slot(base, set, plain_slot);
+      if (plain_slot < 0) begin
+        tb_fail($sformatf("upgrade_way_kept pattern %0d: the miss in set %0d evicted no line of the set", pattern, set));
+        return;
+      end
+
+      // Calibration with the store done before the miss
+      fill_pattern(base, set + 1, order);
+      core.push(core.new_op(1, set_address(base, set + 1, plain_slot) + 24, SIZE_8, 0, 0, "upgrade_way_kept store"));
+      wait_settled(3000, "upgrade_way_kept store");
+      evicted_slot(base, set + 1, stored_slot);
+
+      // The case: the miss allocates while the Upgrade of that line waits
+      fill_pattern(base, set + 2, order);
+      target = set_address(base, set + 2, plain_slot);
+      state  = home_line(target);
+      state.hold_grant = 1'b1;
+      start = cycle;
+      core.push(core.new_op(1, target + 24, SIZE_8, 0, 0, "upgrading"));
+      wait_request(target, state.request_count, 400, "upgrade_way_kept");
+      core.push(core.new_op(0, set_address(base, set + 2, DEF_DCACHE_WAYS), SIZE_8, 0, 0, "allocates"));
+      for (int waited = 0; waited < 300 && watch.first(CHAN_ACK_OUT, -1, va_line(set_address(base, set + 2, DEF_DCACHE_WAYS)), start) == null; waited++) tick();
+      tick(20);
+      if (watch.first(CHAN_RSP, -1, va_line(target), start) != null) begin
+        tb_fail($sformatf("upgrade_way_kept pattern %0d: line %h with its Upgrade pending left the cache%s", pattern, target, watch.history(va_line(target), start)));
+      end
+      miss = watch.first(CHAN_REQ, -1, va_line(set_address(base, set + 2, DEF_DCACHE_WAYS)), start);
+      state.hold_grant = 1'b0;
+      wait_settled(3000, "upgrade_way_kept");
+      upgrade = watch.first(CHAN_REQ, REQ_UPGRADE, va_line(target), start);
+      grant = (upgrade != null) ? watch.grant_of(upgrade) : null;
+      if (upgrade == null || grant == null || grant.channel != CHAN_ACK_IN) begin
+        tb_fail($sformatf("upgrade_way_kept pattern %0d: the Upgrade of %h was not answered with Grant%s", pattern, target, watch.history(va_line(target), start)));
+        return;
+      end
+      if (miss == null || miss.cycle < upgrade.cycle || miss.cycle > grant.cycle) begin
+        tb_fail($sformatf("upgrade_way_kept pattern %0d: the miss did not allocate while the Upgrade waited (miss %0d, Upgrade %0d, Grant %0d)",
+                          pattern, miss == null ? -1 : miss.cycle, upgrade.cycle, grant.cycle));
+      end
+      if (state.dir[0] != DIR_OWNED) tb_fail($sformatf("upgrade_way_kept pattern %0d: line %h is %s after its Grant", pattern, target, state.dir[0].name()));
+      start = cycle;
+      core.push(core.new_op(0, target + 24, SIZE_8, 0, 0, "read back"));
+      core.push(core.new_op(1, target + 32, SIZE_8, 0, 0, "line is M"));
+      wait_settled(3000, "upgrade_way_kept read back");
+      if (watch.count(CHAN_REQ, -1, va_line(target), start) != 0) tb_fail($sformatf("upgrade_way_kept pattern %0d: line %h was requested again after its Grant", pattern, target));
+      tb_info($sformatf("upgrade_way_kept pattern %0d: PLRU victim slot %0d without the store, %0d with it, Upgrade kept its way", pattern, plain_slot, stored_slot));
+      if (stored_slot == plain_slot) covered++;
+    end
+    tb_info($sformatf("upgrade_way_kept: %0d of 4 touch orders left PLRU on the S way in both calibrations", covered));
+    if (covered == 0) tb_fail("upgrade_way_kept: no allocation met PLRU pointing at the way of the pending Upgrade");
+  endtask
+
+  // ===========================================================================
+  // request_after_wback: miss on an S line right after its Evict
+  // ===========================================================================
+  task test_request_after_wback();
+    logic [XLEN-1:0] base = 64'h80d0_0000;
+    int unsigned     covered = 0;
+    setup_protocol(20);
+    home.wback_delay = 60;
+    for (int round = 0; round < 4 && !failed; round++) begin
+      int unsigned     set = 8 + 5 * round;
+      logic [XLEN-1:0] target = set_address(base, set, round % DEF_DCACHE_WAYS);
+      tnl_l2_event     evict = null;
+      tnl_l2_event     wback = null;
+      tnl_l2_event     request = null;
+      tnl_l2_event     grant = null;
+      tnl_op           reload = null;
+      longint          start = -1;
+      for (int slot = 0; slot < int'(DEF_DCACHE_WAYS); slot++) share_line(set_address(base, set, slot), "request_after_wback");
+      start = cycle;
+      evict = null;
+      for (int miss = 0; miss < 3 * int'(DEF_DCACHE_WAYS) && evict == null; miss++) begin
+        core.push(core.new_op(0, set_address(base, set, 16 + miss), SIZE_8, 0, 0, "evicts"));
+        for (int waited = 0; waited < 300 && evict == null; waited++) begin
+          tick();
+          evict = watch.first(CHAN_RSP, RSP_EVICT, va_line(target), start);
+        end
+      end
+      if (evict == null) begin
+        tb_fail($sformatf("request_after_wback round %0d: line %h was never evicted", round, target));
+        return;
+      end
+      reload = core.new_op(0, target + 8, SIZE_8, 0, 0, "at once");
+      core.push(reload);
+      wait_settled(3000, "request_after_wback");
+      wback   = watch.wback_of(evict);
+      request = watch.first(CHAN_REQ, -1, va_line(target), evict.cycle);
+      if (wback == null || request == null) begin
+        tb_fail($sformatf("request_after_wback round %0d: WbAck or new request of %h missing%s", round, target, watch.history(va_line(target), start)));
+        return;
+      end
+      grant = watch.grant_of(request);
+      if (request.cycle <= wback.cycle) tb_fail($sformatf("request_after_wback round %0d: %s before the WbAck in cycle %0d", round, request.describe(), wback.cycle));
+      if (request.op != REQ_READ_SHARED) tb_fail($sformatf("request_after_wback round %0d: the miss sent %s", round, request.describe()));
+      if (grant == null || grant.channel != CHAN_GNT || grant.error) tb_fail($sformatf("request_after_wback round %0d: %s had no normal grant", round, request.describe()));
+      tb_info($sformatf("request_after_wback round %0d: Evict cycle %0d, load issued cycle %0d, WbAck cycle %0d, ReadShared cycle %0d",
+                        round, evict.cycle, reload.issue_cycle, wback.cycle, request.cycle));
+      if (reload.issue_cycle >= 0 && reload.issue_cycle < wback.cycle) covered++;
+    end
+    tb_info($sformatf("request_after_wback: %0d of 4 misses waited for the WbAck of their line", covered));
+    if (covered == 0) tb_fail("request_after_wback: no miss was issued before the WbAck of its evicted line");
+  endtask
+
+  // ===========================================================================
+  // grant_ack_order: another hart's request waits at the home for GrantAck
+  // ===========================================================================
+  task test_grant_ack_order();
+    logic [XLEN-1:0] base = 64'h80e0_0000;
+    int unsigned     covered = 0;
+    setup_protocol(20);
+    cfg.ack_out_delay = 24;
+    for (int variant = 0; variant < 6 && !failed; variant++) begin
+      logic [XLEN-1:0] line_va = base + 64'(variant) * 64'h1040;
+      tnl_l2_line      state = home_line(line_va);
+      bit              upgrade = (variant < 4);
+      tnl_l2_txn       other = null;
+      tnl_l2_event     request = null;
+      tnl_l2_event     grant = null;
+      tnl_l2_event     ack = null;
+      tnl_l2_event     snoop = null;
+      longint          start = -1;
+      if (upgrade) share_line(line_va, "grant_ack_order");
+      if (failed) return;
+      start = cycle;
+      core.push(core.new_op(!upgrade ? variant[0] : 1'b1, line_va + 8 * variant, SIZE_8, 0, 0, "granted"));
+      wait_request(line_va, state.request_count, 400, "grant_ack_order");
+      other = home.add_virtual(variant % 2 ? TXN_VIRTUAL_READ : TXN_VIRTUAL_WRITE, va_line(line_va), 1);
+      wait_txn(other, 2000, "grant_ack_order");
+      wait_settled(3000, "grant_ack_order");
+      request = watch.first(CHAN_REQ, -1, va_line(line_va), start);
+      grant   = (request != null) ? watch.grant_of(request) : null;
+      ack     = (grant != null) ? watch.grant_ack_of(grant) : null;
+      snoop   = watch.first(CHAN_SNP, -1, va_line(line_va), start);
+      if (request == null || grant == null || ack == null) begin
+        tb_fail($sformatf("grant_ack_order %0d: request, grant or GrantAck of %h missing%s", variant, line_va, watch.history(va_line(line_va), start)));
+        return;
+      end
+      if (upgrade && (request.op != REQ_UPGRADE || grant.channel != CHAN_ACK_IN)) tb_fail($sformatf("grant_ack_order %0d: expected an Upgrade answered with Grant%s", variant, watch.history(va_line(line_va), start)));
+      if (snoop != null && snoop.cycle <= ack.cycle) tb_fail($sformatf("grant_ack_order %0d: %s before the GrantAck in cycle %0d", variant, snoop.describe(), ack.cycle));
+      if (snoop != null && ack.cycle > grant.last_cycle) covered++;
+      tb_info($sformatf("grant_ack_order %0d: %s, grant cycle %0d, GrantAck cycle %0d, other hart's snoop %s", variant, request.describe(), grant.last_cycle,
+                        ack.cycle, snoop == null ? "none" : $sformatf("cycle %0d", snoop.cycle)));
+      core.push(core.new_op(0, line_va + 8 * variant, SIZE_8, 0, 0, "read back"));
+      wait_settled(3000, "grant_ack_order");
+    end
+    check_grant_acks("grant_ack_order");
+    tb_info($sformatf("grant_ack_order: %0d of 6 requests of the other hart were held at the home until the GrantAck", covered));
+    if (covered == 0) tb_fail("grant_ack_order: no request of another hart waited at the home for a GrantAck");
+  endtask
+
+  // ===========================================================================
+  // corr_s2_invalidate, corr_marked_load: an invalidation between two loads
+  // of one line that executed out of order
+  // ===========================================================================
+  // Offset is the cycle the other hart's write starts at the home minus the
+  // release of the younger load L1. Across the in-pipe sweep, the first offset
+  // at which L1 still reads the old value, next to one at which it misses,
+  // puts the invalidation in the cycle of L1's S2.
+  task test_corr(bit marked);
+    logic [XLEN-1:0] base = marked ? 64'h80f8_0000 : 64'h80f0_0000;
+    string           what = marked ? "corr_marked_load" : "corr_s2_invalidate";
+    int              offsets[$] = {};
+    int              outcome[int];
+    int unsigned     covered = 0;
+    int unsigned     flushes = 0;
+    setup_protocol(20);
+    if (marked) offsets = '{8, 10, 12, 16, 24, 40};
+    else for (int offset = -6; offset <= 6; offset++) offsets.push_back(offset);
+    foreach (offsets[k]) begin
+      int              offset = offsets[k];
+      logic [XLEN-1:0] address = base + 64'(k) * 64'h1040;
+      tnl_op           warm = core.new_op(0, address, SIZE_8, 0, 0, "warm");
+      tnl_op           older = core.new_op(0, address, SIZE_8, 0, 0, "L0");
+      tnl_op           younger = core.new_op(0, address, SIZE_8, 0, 0, "L1");
+      tnl_op           older_done = null;
+      tnl_op           younger_done = null;
+      tnl_l2_txn       write = new();
+      tnl_l2_event     snoop = null;
+      logic [63:0]     old_value = '0;
+      logic [63:0]     new_value = '0;
+      longint          start = -1;
+      longint          request_cycle = -1;
+      if (failed) return;
+      core.push(warm);
+      wait_settled(3000, what);
+      warm = done_op(warm, what);
+      if (warm == null) return;
+      old_value = warm.wb_data;
+      new_value = ~old_value;
+      write.kind       = TXN_VIRTUAL_WRITE;
+      write.hart       = 1;
+      write.line       = va_line(address);
+      write.write_mask = 64'hff << (8 * address[5:3]);
+      write.use_data   = 1'b1;
+      write.write_data = '0;
+      write.write_data[64*address[5:3]+:64] = new_value;
+
+      start = cycle;
+      older.hold_load   = 1'b1;
+      younger.hold_load = 1'b1;
+      core.push(older);
+      core.push(younger);
+      for (int waited = 0; waited < 200 && !younger.tags_known; waited++) tick();
+      tick(3);
+      if (marked) begin
+        younger.hold_load = 1'b0;
+        wait_op(younger, 200, what, 1);
+        tick(offset);
+        queue_other(write);
+      end else if (offset >= 0) begin
+        younger.hold_load = 1'b0;
+        tick(offset);
+        queue_other(write);
+      end else begin
+        queue_other(write);
+        tick(-offset);
+        younger.hold_load = 1'b0;
+      end
+      wait_txn(write, 2000, what);
+      tick(5);
+      older.hold_load = 1'b0;
+      wait_settled(3000, what);
+
+      older_done   = done_op(older, what);
+      younger_done = done_op(younger, what);
+      snoop        = watch.first(CHAN_SNP, SNP_INVALIDATE, va_line(address), start);
+      if (older_done == null || younger_done == null || snoop == null) begin
+        tb_fail($sformatf("%s offset %0d: a load did not commit or no snoop was sent", what, offset));
+        return;
+      end
+      foreach (core.requests[i]) begin
+        if (core.requests[i].serial == int'(younger.serial) && core.requests[i].cause == FLUSH_LOAD_LOAD && request_cycle < 0) request_cycle = core.requests[i].cycle;
+      end
+      outcome[offset] = (younger.wb_valid && younger.wb_data == old_value) ? 1 : 0;
+      tb_info($sformatf("%s offset %0d: L1 issued cycle %0d, snoop taken cycle %0d, L1 first read %s, L0 read %s in cycle %0d, load-load flush request %s",
+                        what, offset, younger.issue_cycle, snoop.cycle,
+                        !younger.wb_valid ? "nothing" : (outcome[offset] ? "the old value" : "the new value"),
+                        older_done.wb_data == new_value ? "the new value" : "the old value", older_done.complete_cycle,
+                        request_cycle < 0 ? "none" : $sformatf("cycle %0d", request_cycle)));
+      if (older_done.wb_data != new_value) tb_fail($sformatf("%s offset %0d: L0 executed after the other hart's write and read %h, expected %h", what, offset, older_done.wb_data, new_value));
+      if (younger_done.wb_data != new_value) tb_fail($sformatf("%s offset %0d: L1 committed with %h after L0 read the new value %h", what, offset, younger_done.wb_data, new_value));
+      if (outcome[offset] == 1) begin
+        if (request_cycle < 0) begin
+          tb_fail($sformatf("%s offset %0d: L1 read the old value and L0 the new one, and no load-load flush request named L1", what, offset));
+        end else begin
+          flushes++;
+          if (request_cycle != older.issue_cycle + 4 && request_cycle != older_done.complete_cycle) begin
+            tb_fail($sformatf("%s offset %0d: load-load flush request in cycle %0d, expected two cycles after an S2 pass of L0 (issued cycle %0d, completed cycle %0d)",
+                              what, offset, request_cycle, older.issue_cycle, older_done.complete_cycle));
+          end
+        end
+        if (marked && younger.wb_cycle < snoop.cycle && request_cycle >= 0) covered++;
+      end
+    end
+    if (!marked) begin
+      for (int offset = -5; offset <= 6; offset++) begin
+        if (outcome.exists(offset - 1) && outcome.exists(offset) && outcome[offset - 1] == 0 && outcome[offset] == 1) covered++;
+      end
+    end
+    tb_info($sformatf("%s: %0d load-load flush requests named L1, %0d covering offsets", what, flushes, covered));
+    if (covered == 0) begin
+      tb_fail(marked ? "corr_marked_load: no executed younger load was marked and flushed"
+                     : "corr_s2_invalidate: the sweep never moved from a missing L1 to one reading the old value in adjacent cycles");
+    end
+  endtask
+
+  // ===========================================================================
+  // drain_spin_snoop, drain_snoop_wait: snoop against the drain lock
+  // ===========================================================================
+  // The snoop latency of an owned line with no store traffic is the baseline.
+  // A snoop in the sweep that takes longer waited on the line lock.
+  task start_spinner();
+    fork
+      forever begin
+        @(posedge vif.clk_i);
+        if (spin_on) while (core.fetch_queue.size() < 8) core.push(core.new_op(0, spin_address, SIZE_8, 0, 0, "spin"));
+      end
+    join_none
+  endtask
+
+  // The other hart writes the last word of the line, cycles from the SNP
+  // transfer to the first flit of the response
+  task snoop_write(logic [XLEN-1:0] line_va, string what, output int latency, output tnl_l2_event answer);
+    longint      start = cycle;
+    tnl_l2_txn   other = home.add_virtual(TXN_VIRTUAL_WRITE, va_line(line_va), 1);
+    tnl_l2_event snoop = null;
+    other.write_mask = 64'hff << 56;
+    latency = -1;
+    wait_txn(other, 2000, what);
+    answer = snoop_answer(line_va, start, what, snoop);
+    if (answer != null) latency = int'(answer.cycle - snoop.cycle);
+  endtask
+
+  // Store to the line and let it settle, so it is M and its post-fill hold is over
+  task own_dirty(logic [XLEN-1:0] line_va, string what);
+    core.push(core.new_op(1, line_va, SIZE_8, 0, 0, what));
+    wait_settled(3000, what);
+    tick(60);
+  endtask
+
+  task snoop_baseline(logic [XLEN-1:0] line_va, string what, output int baseline);
+    int          samples[$] = {};
+    tnl_l2_event answer = null;
+    baseline = 0;
+    for (int i = 0; i < 3 && !failed; i++) begin
+      int latency = 0;
+      own_dirty(line_va, what);
+      snoop_write(line_va, what, latency, answer);
+      samples.push_back(latency);
+      if (latency > baseline) baseline = latency;
+    end
+    own_dirty(line_va, what);
+    tb_info($sformatf("%s: snoop latency of an owned line with no stores %0d, %0d and %0d cycles", what, samples[0], samples[1], samples[2]));
+  endtask
+
+  task test_drain_snoop(bit one_cycle);
+    logic [XLEN-1:0] line_va = 64'h8100_0040;
+    string           what = one_cycle ? "drain_snoop_wait" : "drain_spin_snoop";
+    int              baseline = 0;
+    int unsigned     waited_rounds = 0;
+    int unsigned     over_limit = 0;
+    int              longest = 0;
+    setup_protocol(20);
+    cfg.set_full_speed();
+    spin_address = 64'h8101_0810;
+    start_spinner();
+    load_settled(spin_address, "spin warm-up");
+    snoop_baseline(line_va, what, baseline);
+    for (int phase = 0; phase < (one_cycle ? 1 : 2) && !failed; phase++) begin
+      for (int offset = 0; offset < 16 && !failed; offset++) begin
+        tnl_op       stores[$] = {};
+        int          latency = 0;
+        int          extra = 0;
+        tnl_l2_event answer = null;
+        for (int word = 0; word < 8; word++) begin
+          mem_size_e size = (word % 3 == 1) ? SIZE_4 : SIZE_8;
+          stores.push_back(core.new_op(1, line_va + 8 * ((word + offset) % 8), size, 0, 0, "drained"));
+        end
+        // Fill beats of other lines land on the banks during the drain
+        if (phase == 1) begin
+          cfg.l2_latency_min = 2;
+          cfg.l2_latency_max = 6;
+          for (int miss = 0; miss < 6; miss++) core.push(core.new_op(0, 64'h8102_0000 + 64'(offset) * 64'h2000 + 64'(miss) * 64'h40 + 8 * miss, SIZE_8, 0, 0, "fill"));
+        end
+        foreach (stores[i]) core.push(stores[i]);
+        spin_on = 1'b1;
+        for (int waited = 0; waited < 500 && !stores[0].committed; waited++) tick();
+        if (!stores[0].committed) begin
+          spin_on = 1'b0;
+          tb_fail($sformatf("%s offset %0d: the first store did not commit within 500 cycles", what, offset));
+          return;
+        end
+        tick(offset);
+        snoop_write(line_va, what, latency, answer);
+        spin_on = 1'b0;
+        wait_settled(3000, what);
+        cfg.l2_latency_min = 20;
+        cfg.l2_latency_max = 20;
+        if (answer == null) return;
+        extra = latency - baseline;
+        if (extra > 0) waited_rounds++;
+        if (extra > longest) longest = extra;
+        tb_info($sformatf("%s %s offset %0d: snoop answered in %0d cycles, %0d over the baseline, data %0d",
+                          what, phase ? "with fills" : "no fills", offset, latency, extra, answer.has_data));
+        if (phase == 0 && extra > (one_cycle ? 1 : 9)) begin
+          over_limit++;
+          tb_info($sformatf("%s offset %0d: with no fill beat the snoop waited %0d cycles on the drain, the limit is %0d",
+                            what, offset, extra, one_cycle ? 1 : 9));
+        end
+        if (!answer.has_data) tb_fail($sformatf("%s offset %0d: snoop of the line held in M answered without data", what, offset));
+        own_dirty(line_va, what);
+      end
+    end
+    tb_info($sformatf("%s: %0d snoops waited on the drain, longest %0d cycles over the baseline, longest snoop wait seen by the home %0d",
+                      what, waited_rounds, longest, home.snoop_wait_max));
+    if (over_limit != 0) tb_fail($sformatf("%s: %0d of 16 snoops with no fill beat waited longer on the drain than the limit of %0d cycles, up to %0d",
+                                           what, over_limit, one_cycle ? 1 : 9, longest));
+    if (waited_rounds == 0) tb_fail($sformatf("%s: no snoop waited on the drain lock", what));
+  endtask
+
+  // ===========================================================================
+  // first_drain_write: snoop of X in the cycle of its first drain write
+  // ===========================================================================
+  // X is owned early while the head waits on a held grant for W. The snoop
+  // is swept past the release of W, so one offset next to another with the
+  // other outcome puts it in the cycle of the first write of X.
+  task test_first_drain_write();
+    int outcome[int];
+    int unsigned covered = 0;
+    setup_protocol(20);
+    cfg.set_full_speed();
+    spin_address = 64'h8111_0800;
+    start_spinner();
+    load_settled(spin_address, "spin warm-up");
+    for (int offset = 0; offset <= 24 && !failed; offset++) begin
+      logic [XLEN-1:0] head_va = 64'h8118_0000 + 64'(offset) * 64'h1040;
+      logic [XLEN-1:0] line_va = 64'h8120_0000 + 64'(offset) * 64'h1040;
+      tnl_l2_line      head_state = home_line(head_va);
+      tnl_l2_line      state = home_line(line_va);
+      tnl_op           first = core.new_op(1, line_va, SIZE_8, 0, 0, "X word 0");
+      tnl_op           second = core.new_op(1, line_va + 8, SIZE_8, 0, 0, "X word 1");
+      tnl_l2_txn       other = null;
+      tnl_l2_event     snoop = null;
+      tnl_l2_event     answer = null;
+      longint          start = cycle;
+      head_state.hold_grant = 1'b1;
+      core.push(core.new_op(1, head_va, SIZE_8, 0, 0, "head"));
+      core.push(first);
+      core.push(second);
+      wait_committed(second, 2000, "first_drain_write");
+      for (int waited = 0; waited < 2000 && watch.first(CHAN_ACK_OUT, -1, va_line(line_va), start) == null; waited++) tick();
+      tick(30);
+      if (state.dir[0] != DIR_OWNED) begin
+        head_state.hold_grant = 1'b0;
+        tb_fail($sformatf("first_drain_write offset %0d: X %h not owned by its early ReadUnique%s", offset, line_va, watch.history(va_line(line_va), start)));
+        return;
+      end
+      spin_on = 1'b1;
+      tick(4);
+      head_state.hold_grant = 1'b0;
+      tick(offset);
+      other = home.add_virtual(TXN_VIRTUAL_WRITE, va_line(line_va), 1);
+      other.write_mask = 64'hff << 56;
+      wait_txn(other, 2000, "first_drain_write");
+      spin_on = 1'b0;
+      wait_settled(3000, "first_drain_write");
+      answer = snoop_answer(line_va, start, "first_drain_write", snoop);
+      if (answer == null) return;
+      outcome[offset] = (watch.count(CHAN_REQ, REQ_READ_UNIQUE, va_line(line_va), snoop.cycle) != 0) ? 1 : 0;
+      tb_info($sformatf("first_drain_write offset %0d: snoop taken cycle %0d, response data %s, %s", offset, snoop.cycle,
+                        (line_word(answer.data, 0) == first.store_data && line_word(answer.data, 1) == second.store_data) ? "with the stores" : "without the stores",
+                        outcome[offset] ? "X requested again" : "no second request"));
+      if (outcome[offset] == 0 && (line_word(answer.data, 0) != first.store_data || line_word(answer.data, 1) != second.store_data)) begin
+        tb_fail($sformatf("first_drain_write offset %0d: snoop took X without the committed stores and X was not requested again%s", offset,
+                          watch.history(va_line(line_va), start)));
+      end
+      take_back(line_va, "first_drain_write");
+      if (memory_word(line_va) != first.store_data || memory_word(line_va + 8) != second.store_data) begin
+        tb_fail($sformatf("first_drain_write offset %0d: home memory holds %h %h, expected the stores %h %h", offset, memory_word(line_va),
+                          memory_word(line_va + 8), first.store_data, second.store_data));
+      end
+    end
+    for (int offset = 1; offset <= 24; offset++) begin
+      if (outcome.exists(offset - 1) && outcome.exists(offset) && outcome[offset - 1] != outcome[offset]) covered++;
+    end
+    tb_info($sformatf("first_drain_write: %0d adjacent offsets changed from one outcome to the other", covered));
+    if (covered == 0) tb_fail("first_drain_write: the sweep never bracketed the first drain write of X within one cycle");
+  endtask
+
+  // ===========================================================================
+  // lock_between_entries: snoop between two SB entries of one line
+  // ===========================================================================
+  // Stores A and B to X commit in one burst, B a few cycles after A, so that
+  // B may find A draining and open a second entry. The snoop is swept across
+  // the drain of A.
+  task test_lock_between_entries();
+    logic [XLEN-1:0] line_va = 64'h8130_0080;
+    int              baseline = 0;
+    int unsigned     covered = 0;
+    int unsigned     between = 0;
+    setup_protocol(20);
+    cfg.set_full_speed();
+    snoop_baseline(line_va, "lock_between_entries", baseline);
+    for (int gap = 0; gap < 16 && !failed; gap += 3) begin
+      for (int offset = 0; offset < 20 && !failed; offset += 2) begin
+        tnl_op       store_a = core.new_op(1, line_va, SIZE_8, 0, 0, "A");
+        tnl_op       store_b = core.new_op(1, line_va + 8, SIZE_8, 0, 0, "B");
+        tnl_l2_txn   other = null;
+        tnl_l2_event snoop = null;
+        tnl_l2_event answer = null;
+        longint      start = cycle;
+        bit          has_a = '0;
+        bit          has_b = '0;
+        bit          again = '0;
+        int          extra = 0;
+        core.hold_commit = 1'b1;
+        core.push(store_a);
+        for (int filler = 0; filler < 4 * gap - 1; filler++) core.push(core.new_op(0, line_va + 16, SIZE_8, 0, 0, "filler"));
+        core.push(store_b);
+        wait_op(store_b, 500, "lock_between_entries", 0);
+        tick(6);
+        core.hold_commit = 1'b0;
+        tick(offset);
+        other = home.add_virtual(TXN_INVALIDATE, va_line(line_va), 1);
+        wait_txn(other, 2000, "lock_between_entries");
+        wait_settled(3000, "lock_between_entries");
+        answer = snoop_answer(line_va, start, "lock_between_entries", snoop);
+        if (answer == null) return;
+        has_a = answer.has_data && line_word(answer.data, 0) == store_a.store_data;
+        has_b = answer.has_data && line_word(answer.data, 1) == store_b.store_data;
+        again = watch.count(CHAN_REQ, REQ_READ_UNIQUE, va_line(line_va), snoop.cycle) != 0;
+        extra = int'(answer.cycle - snoop.cycle) - baseline;
+        tb_info($sformatf("lock_between_entries gap %0d offset %0d: A committed cycle %0d, B cycle %0d, snoop taken cycle %0d, %0d over the baseline, response has A %0d B %0d, X requested again %0d",
+                          gap, offset, store_a.commit_cycle, store_b.commit_cycle, snoop.cycle, extra, has_a, has_b, again));
+        if (has_b && !has_a) tb_fail($sformatf("lock_between_entries gap %0d offset %0d: snoop data holds B without the older A", gap, offset));
+        if (has_a && !has_b) begin
+          between++;
+          if (!again) tb_fail($sformatf("lock_between_entries gap %0d offset %0d: snoop came between A and B but B never requested X again%s", gap, offset,
+                                        watch.history(va_line(line_va), start)));
+          if (extra > 0) covered++;
+        end
+        take_back(line_va, "lock_between_entries");
+        if (memory_word(line_va) != store_a.store_data || memory_word(line_va + 8) != store_b.store_data) begin
+          tb_fail($sformatf("lock_between_entries gap %0d offset %0d: home memory holds %h %h, expected A %h and B %h", gap, offset,
+                            memory_word(line_va), memory_word(line_va + 8), store_a.store_data, store_b.store_data));
+        end
+        own_dirty(line_va, "lock_between_entries");
+      end
+    end
+    tb_info($sformatf("lock_between_entries: %0d snoops between the two entries, %0d of them after waiting on the lock", between, covered));
+    if (covered == 0) tb_fail("lock_between_entries: no snoop waited on the lock of an entry with the next entry of the same line behind it");
+  endtask
+
+  // ===========================================================================
+  // head_rerequest: SB entry loses its line before its first write
+  // ===========================================================================
+  task test_head_rerequest();
+    int unsigned covered = 0;
+    setup_protocol(30);
+    for (int variant = 0; variant < 4 && !failed; variant++) begin
+      logic [XLEN-1:0] head_va = 64'h8140_0000 + 64'(variant) * 64'h2000;
+      logic [XLEN-1:0] line_va = 64'h8140_1040 + 64'(variant) * 64'h2000;
+      tnl_l2_line      head_state = home_line(head_va);
+      tnl_l2_line      state = home_line(line_va);
+      tnl_op           last = core.new_op(1, line_va + 20, SIZE_4, 0, 0, "X");
+      logic [XLEN-1:0] held[$] = {};
+      tnl_l2_event     taken = null;
+      tnl_l2_event     second = null;
+      longint          start = cycle;
+      int unsigned     waited = 0;
+      head_state.hold_grant = 1'b1;
+      core.push(core.new_op(1, head_va + 8, SIZE_8, 0, 0, "head"));
+      core.push(core.new_op(1, line_va, SIZE_8, 0, 0, "X"));
+      core.push(last);
+      wait_committed(last, 2000, "head_rerequest");
+      while (!(state.request_count != 0 && !line_busy(va_line(line_va))) && waited++ < 2000) tick();
+      if (state.dir[0] != DIR_OWNED || ref_model.pending_count(va_line(line_va)) == 0) begin
+        head_state.hold_grant = 1'b0;
+        tb_fail($sformatf("head_rerequest %0d: X %h is %s with %0d stores pending after its early ReadUnique", variant, line_va,
+                          state.dir[0].name(), ref_model.pending_count(va_line(line_va))));
+        return;
+      end
+
+      // Variant 3: loads take every MSHR they may while X is asked for again
+      if (variant == 3) begin
+        for (int miss = 0; miss < int'(cfg.mshr_entries); miss++) begin
+          logic [XLEN-1:0] address = 64'h8150_0000 + 64'(miss) * 64'h1080;
+          home_line(address).hold_grant = 1'b1;
+          held.push_back(address);
+          core.push(core.new_op(0, address, SIZE_8, 0, 0, "holds an MSHR"));
+        end
+        tick(60);
+      end
+
+      case (variant)
+        0: wait_txn(home.add_virtual(TXN_INVALIDATE, va_line(line_va), 1), 1000, "head_rerequest");
+        2: begin
+          for (int miss = 0; miss < 3 * int'(DEF_DCACHE_WAYS) && taken == null; miss++) begin
+            core.push(core.new_op(0, line_va - 64'h1040 + 64'(16 + miss) * 64'h1000 + 64'h40, SIZE_8, 0, 0, "evicts"));
+            for (int wait_miss = 0; wait_miss < 200 && taken == null; wait_miss++) begin
+              tick();
+              taken = watch.first(CHAN_RSP, -1, va_line(line_va), start);
+            end
+          end
+        end
+        default: wait_txn(home.add_virtual(TXN_VIRTUAL_WRITE, va_line(line_va), 1), 1000, "head_rerequest");
+      endcase
+      taken = watch.first(CHAN_RSP, -1, va_line(line_va), start);
+      head_state.hold_grant = 1'b0;
+      for (waited = 0; waited < 1000 && second == null; waited++) begin
+        tick();
+        if (taken != null) second = watch.first(CHAN_REQ, REQ_READ_UNIQUE, va_line(line_va), taken.cycle);
+      end
+      if (variant == 3) begin
+        int unsigned open_requests = 0;
+        foreach (held[i]) if (home_line(held[i]).request_count != 0 && home_line(held[i]).grant_last_cycle < 0) open_requests++;
+        tb_info($sformatf("head_rerequest %0d: %0d load misses held at the home when X was asked for again", variant, open_requests));
+        foreach (held[i]) home_line(held[i]).hold_grant = 1'b0;
+      end
+      wait_settled(4000, "head_rerequest");
+      if (taken == null || second == null) begin
+        tb_fail($sformatf("head_rerequest %0d: X %h was not %s and requested again%s", variant, line_va, variant == 2 ? "evicted" : "snooped",
+                          watch.history(va_line(line_va), start)));
+        return;
+      end
+      covered++;
+      if (watch.count(CHAN_REQ, -1, va_line(line_va), start) != 2) tb_fail($sformatf("head_rerequest %0d: expected two ReadUniques for X%s", variant, watch.history(va_line(line_va), start)));
+      if (ref_model.pending_count(va_line(line_va)) != 0) begin
+        void'(home.sweep());
+        tick(300);
+        if (ref_model.pending_count(va_line(line_va)) != 0) tb_fail($sformatf("head_rerequest %0d: the stores to X never reached the line", variant));
+      end
+      tb_info($sformatf("head_rerequest %0d: X taken by %s in cycle %0d, asked for again in cycle %0d with id %0d", variant,
+                        l2_rsp_op_e'(taken.op), taken.cycle, second.cycle, second.id));
+    end
+    tb_info($sformatf("head_rerequest: %0d of 4 entries lost X before the first write and asked again", covered));
+  endtask
+
+  // ===========================================================================
+  // miss_at_fill_end: a load misses in the cycle the fill of its line ends
+  // ===========================================================================
+  task test_miss_at_fill_end();
+    int unsigned covered = 0;
+    setup_protocol(20);
+    for (int offset = -2; offset <= 10 && !failed; offset++) begin
+      logic [XLEN-1:0] line_va = 64'h8160_0000 + 64'(offset + 2) * 64'h1040;
+      tnl_l2_line      state = home_line(line_va);
+      tnl_op           first = core.new_op(0, line_va, SIZE_8, 0, 0, "L0");
+      tnl_op           late = core.new_op(0, line_va + 24, SIZE_8, 0, 0, "L1");
+      tnl_l2_event     grant = null;
+      tnl_l2_event     ack = null;
+      longint          start = cycle;
+      longint          s2;
+      bit              missed = '0;
+      state.hold_grant = 1'b1;
+      late.hold_load   = 1'b1;
+      core.push(first);
+      core.push(late);
+      wait_request(line_va, 0, 400, "miss_at_fill_end");
+      tick(40);
+      if (offset >= 0) begin
+        state.hold_grant = 1'b0;
+        tick(offset);
+        late.hold_load = 1'b0;
+      end else begin
+        late.hold_load = 1'b0;
+        tick(-offset);
+        state.hold_grant = 1'b0;
+      end
+      wait_settled(3000, "miss_at_fill_end");
+      late  = done_op(late, "miss_at_fill_end");
+      grant = watch.first(CHAN_GNT, GNT_DATA, va_line(line_va), start);
+      ack   = (grant != null) ? watch.grant_ack_of(grant) : null;
+      if (late == null || grant == null || ack == null) begin
+        tb_fail($sformatf("miss_at_fill_end offset %0d: L1, the grant or its GrantAck missing%s", offset, watch.history(va_line(line_va), start)));
+        return;
+      end
+      s2     = late.issue_cycle + 2;
+      missed = late.wb_cycle > late.issue_cycle + 4;
+      tb_info($sformatf("miss_at_fill_end offset %0d: last beat cycle %0d, GrantAck cycle %0d, L1 in S2 cycle %0d, data cycle %0d (%s)", offset,
+                        grant.last_cycle, ack.cycle, s2, late.wb_cycle, missed ? "missed" : "hit"));
+      if (state.request_count != 1) tb_fail($sformatf("miss_at_fill_end offset %0d: line %h requested %0d times", offset, line_va, state.request_count));
+      if (late.wb_cycle > ack.cycle + 40) tb_fail($sformatf("miss_at_fill_end offset %0d: L1 returned data %0d cycles after the GrantAck", offset, late.wb_cycle - ack.cycle));
+      if (missed && s2 >= ack.cycle - 2 && s2 <= ack.cycle) covered++;
+    end
+    tb_info($sformatf("miss_at_fill_end: %0d offsets had L1 miss in S2 within two cycles before the GrantAck", covered));
+    if (covered == 0) tb_fail("miss_at_fill_end: no load missed in S2 in the last cycles of the fill of its line");
+  endtask
+
+  // ===========================================================================
+  // drain_from_s: the SB head waits for the Grant of its Upgrade
+  // ===========================================================================
+  // With a Grant that carries an error the store is dropped, so a drain write
+  // made before the Grant would show in the loads that follow.
+  task test_drain_from_s(bit refused);
+    string       what = refused ? "drain_from_s_refused" : "drain_from_s";
+    int unsigned covered = 0;
+    setup_protocol(20);
+    for (int variant = 0; variant < 4 && !failed; variant++) begin
+      logic [XLEN-1:0] line_va = 64'h8170_0000 + 64'(variant) * 64'h1040;
+      tnl_l2_line      state = home_line(line_va);
+      tnl_op           store = core.new_op(1, line_va + 16, SIZE_8, 0, 0, "from S");
+      tnl_op           reads[$] = {};
+      tnl_l2_event     upgrade = null;
+      tnl_l2_event     grant = null;
+      longint          start = -1;
+      share_line(line_va, "drain_from_s");
+      if (failed) return;
+      start = cycle;
+      state.hold_grant = 1'b1;
+      state.error_next_ownership = refused;
+      core.push(store);
+      wait_committed(store, 2000, "drain_from_s");
+      wait_request(line_va, 1, 400, "drain_from_s");
+      for (int i = 0; i < 4; i++) core.push(core.new_op(0, line_va + 16, SIZE_8, 0, 0, "forwarded"));
+      tick(80);
+      upgrade = watch.first(CHAN_REQ, REQ_UPGRADE, va_line(line_va), start);
+      if (upgrade != null && watch.grant_of(upgrade) == null && store.committed) covered++;
+      state.hold_grant = 1'b0;
+      wait_settled(3000, "drain_from_s");
+      grant = (upgrade != null) ? watch.grant_of(upgrade) : null;
+      if (grant == null || grant.channel != CHAN_ACK_IN || grant.error != refused) begin
+        tb_fail($sformatf("drain_from_s %0d: expected the Upgrade answered with Grant%s%s", variant, refused ? " with error" : "", watch.history(va_line(line_va), start)));
+        return;
+      end
+      if (watch.grant_ack_of(grant) == null) tb_fail($sformatf("drain_from_s %0d: no GrantAck for the Grant", variant));
+      start = cycle;
+      for (int word = 0; word < 8; word++) reads.push_back(core.new_op(0, line_va + 8 * word, SIZE_8, 0, 0, "after Grant"));
+      foreach (reads[i]) core.push(reads[i]);
+      core.push(core.new_op(1, line_va + 40, SIZE_8, 0, 0, "second store"));
+      wait_settled(3000, "drain_from_s");
+      reads[2] = done_op(reads[2], "drain_from_s");
+      if (reads[2] == null) return;
+      if (!refused && reads[2].wb_data != store.store_data) tb_fail($sformatf("drain_from_s %0d: after the Grant the word holds %h, expected the store %h", variant, reads[2].wb_data, store.store_data));
+      if (refused && reads[2].wb_data == store.store_data) tb_fail($sformatf("drain_from_s %0d: the store refused by the Grant error is in the S copy, so it was written before the Grant", variant));
+      if (!refused && (state.dir[0] != DIR_OWNED || watch.count(CHAN_REQ, -1, va_line(line_va), start) != 0)) begin
+        tb_fail($sformatf("drain_from_s %0d: line %h is not M after the Grant%s", variant, line_va, watch.history(va_line(line_va), start)));
+      end
+      tb_info($sformatf("drain_from_s %0d: Upgrade cycle %0d, Grant%s cycle %0d, word after it %h", variant, upgrade.cycle, refused ? " with error" : "",
+                        grant.cycle, reads[2].wb_data));
+    end
+    check_grant_acks("drain_from_s");
+    tb_info($sformatf("%s: %0d of 4 heads waited 80 cycles on the Grant of their Upgrade", what, covered));
+    if (covered != 4) tb_fail($sformatf("%s: not every store waited in the SB on an Upgrade", what));
+  endtask
+
+  // ===========================================================================
+  // amo_sc_search: the address pass of an AMO or SC flags a younger load
+  // ===========================================================================
+  task test_amo_sc_search();
+    logic [XLEN-1:0] base = 64'h8180_0000;
+    logic [XLEN-1:0] slow = 64'h8184_0000;
+    int unsigned     covered_amo = 0;
+    int unsigned     covered_sc = 0;
+    setup_atomics(20);
+    start_watch();
+    for (int round = 0; round < 8 && !failed; round++) begin
+      logic [XLEN-1:0] address = base + 64'(round) * 64'h40;
+      bit              pair = round[0];
+      bit              narrow = round[1];
+      tnl_op           hold = blocker(slow + 64'(round) * 64'h40);
+      tnl_op           lr = core.new_atomic(UOP_LR, address, SIZE_8, AMO_ADD, 0, 0, "reserve");
+      tnl_op           atomic = null;
+      tnl_op           load = core.new_op(0, narrow ? address + 4 : address, narrow ? SIZE_4 : SIZE_8, 1, 0, "younger");
+      tnl_op           load_done = null;
+      longint          request_cycle = -1;
+      flush_cause_e    request_cause = FLUSH_ORDER;
+      logic [63:0]     expected = '0;
+      core.push(store_value(address, SIZE_8, 64'h0123_4567_89ab_cdef + 64'(round)));
+      core.push(core.new_op(0, address, SIZE_8, 0, 0, "warm"));
+      core.push(core.new_op(0, slow + 64'(round) * 64'h40 + 8, SIZE_8, 0, 0, "warm"));
+      wait_settled(3000, "amo_sc_search setup");
+      if (pair) begin
+        atomic = core.new_atomic(UOP_SC, address, SIZE_8, AMO_ADD, 0, 0, "flags");
+      end else begin
+        atomic = core.new_atomic(UOP_AMO, address, SIZE_8, amo_op_e'(round % 9), 0, 0, "flags");
+        atomic.store_data = 64'h1111_0000_0000_0101 * (round + 1);
+      end
+      core.push(hold);
+      if (pair) core.push(lr);
+      core.push(atomic);
+      core.push(load);
+      for (int waited = 0; waited < 300 && !load.wb_valid; waited++) tick();
+      hold.hold_load = 1'b0;
+      wait_settled(3000, "amo_sc_search");
+      atomic    = done_op(atomic, "amo_sc_search");
+      load_done = done_op(load, "amo_sc_search");
+      if (atomic == null || load_done == null) return;
+      foreach (core.requests[i]) begin
+        if (core.requests[i].serial == int'(load.serial) && request_cycle < 0) begin
+          request_cycle = core.requests[i].cycle;
+          request_cause = core.requests[i].cause;
+        end
+      end
+      take_back(address, "amo_sc_search");
+      expected = memory_word(address);
+      tb_info($sformatf("amo_sc_search round %0d: %s result %h completed cycle %0d, younger load first read %s, flush request %s",
+                        round, atomic.describe(), atomic.wb_data, atomic.complete_cycle,
+                        load.wb_valid ? $sformatf("%h in cycle %0d", load.wb_data, load.wb_cycle) : "nothing",
+                        request_cycle < 0 ? "none" : $sformatf("cycle %0d", request_cycle)));
+      if (!load.wb_valid || load.wb_cycle > atomic.complete_cycle) begin
+        tb_fail($sformatf("amo_sc_search round %0d: the younger load did not execute before the %s", round, atomic.describe()));
+      end else if (pair && atomic.wb_data != 0) begin
+        tb_fail($sformatf("amo_sc_search round %0d: %s after its LR failed, so no store was searched", round, atomic.describe()));
+      end else if (request_cycle < 0) begin
+        tb_fail($sformatf("amo_sc_search round %0d: %s overlapped %s, which read before its address pass, and no flush request named the load",
+                          round, atomic.describe(), load.describe()));
+      end else begin
+        if (request_cause != FLUSH_ORDER) tb_fail($sformatf("amo_sc_search round %0d: the flush request has cause %0d, expected the ordering cause", round, request_cause));
+        if (request_cycle > atomic.complete_cycle) tb_fail($sformatf("amo_sc_search round %0d: flush request in cycle %0d after %s completed in cycle %0d",
+                                                                     round, request_cycle, atomic.describe(), atomic.complete_cycle));
+        if (pair) covered_sc++;
+        else covered_amo++;
+      end
+      if (load_done.wb_data != extend(narrow ? expected >> 32 : expected, load.size, 1)) begin
+        tb_fail($sformatf("amo_sc_search round %0d: the load committed %h, memory after %s holds %h", round, load_done.wb_data, atomic.describe(), expected));
+      end
+    end
+    tb_info($sformatf("amo_sc_search: %0d AMO and %0d SC address passes flagged a younger load", covered_amo, covered_sc));
+    if (covered_amo == 0 || covered_sc == 0) tb_fail("amo_sc_search: an AMO and an SC search that flags a load were not both reached");
+  endtask
+
+  // ===========================================================================
+  // sfence_after_stores: sfence.vma right after stores commit
+  // ===========================================================================
+  // The sfence.vma is presented in the cycle the last store commits, or a few
+  // cycles later, so that store is still in the SQ. Grants held on the store
+  // lines keep the stores in the SB or SQ until they are released.
+  task sfence_at_commit(logic [XLEN-1:0] addresses[$], bit hold_lines, int unsigned delay, string what,
+                        output bit presented_at_commit, output bit early);
+    tnl_op  stores[$] = {};
+    longint start = cycle;
+    longint last_grant = -1;
+    longint ready_cycle = -1;
+    presented_at_commit = 1'b0;
+    early = 1'b0;
+    core.hold_commit = 1'b1;
+    foreach (addresses[i]) begin
+      stores.push_back(core.new_op(1, addresses[i], SIZE_8, 0, 0, what));
+      if (hold_lines) home_line(addresses[i]).hold_grant = 1'b1;
+    end
+    foreach (stores[i]) core.push(stores[i]);
+    foreach (stores[i]) wait_op(stores[i], 1000, what, 0);
+    tick(4);
+    core.sfence_payload.vaddr_valid = 1'b0;
+    core.sfence_payload.vaddr       = '0;
+    core.sfence_payload.asid_valid  = 1'b0;
+    core.sfence_payload.asid        = xlate.satp.asid;
+
+    // Four stores commit a cycle, and the sfence.vma joins the last group
+    core.hold_commit = 1'b0;
+    tick((stores.size() + 3) / 4 - 1 + delay);
+    core.sfence_active = 1'b1;
+    tick(3);
+    presented_at_commit = stores[$].committed && watch.sfence_offered == stores[$].commit_cycle;
+    if (hold_lines) begin
+      tick(60);
+      foreach (addresses[i]) begin
+        tick(8);
+        home_line(addresses[i]).hold_grant = 1'b0;
+      end
+    end
+    for (int waited = 0; waited < 3000 && core.sfence_active; waited++) tick();
+    if (core.sfence_active) begin
+      tb_fail($sformatf("%s: sfence.vma not done within 3000 cycles", what));
+      return;
+    end
+    wait_settled(4000, what);
+    foreach (watch.events[i]) if (watch.events[i].channel == CHAN_SFENCE && watch.events[i].cycle > start && ready_cycle < 0) ready_cycle = watch.events[i].cycle;
+    foreach (addresses[i]) begin
+      tnl_l2_event request = watch.first(CHAN_REQ, -1, va_line(addresses[i]), start);
+      tnl_l2_event grant = (request != null) ? watch.grant_of(request) : null;
+      if (hold_lines && grant == null) tb_fail($sformatf("%s: no grant for the line of the store to %h%s", what, addresses[i], watch.history(va_line(addresses[i]), start)));
+      if (grant != null && grant.last_cycle > last_grant) last_grant = grant.last_cycle;
+    end
+    tb_info($sformatf("%s: %0d stores, last committed cycle %0d, sfence.vma offered cycle %0d and done cycle %0d, last ownership grant cycle %0d",
+                      what, stores.size(), stores[$].commit_cycle, watch.sfence_offered, ready_cycle, last_grant));
+    if (ready_cycle <= stores[$].commit_cycle) begin
+      early = 1'b1;
+      tb_info($sformatf("%s: sfence_ready_o in cycle %0d while the store committed in cycle %0d was still in the SQ", what, ready_cycle, stores[$].commit_cycle));
+    end
+    if (hold_lines && ready_cycle <= last_grant) begin
+      early = 1'b1;
+      tb_info($sformatf("%s: sfence_ready_o in cycle %0d before the last store's line was granted in cycle %0d", what, ready_cycle, last_grant));
+    end
+    foreach (addresses[i]) core.push(core.new_op(0, addresses[i], SIZE_8, 0, 0, "after sfence"));
+    wait_settled(4000, what);
+  endtask
+
+  task test_sfence_after_stores();
+    int unsigned counts[8] = '{1, 1, 1, 1, 4, 4, DEF_SB_ENTRIES + 4, DEF_SB_ENTRIES + 4};
+    bit          holds[8]  = '{1, 0, 1, 1, 1, 0, 1, 1};
+    int unsigned delays[8] = '{0, 0, 1, 3, 0, 0, 0, 3};
+    int unsigned covered = 0;
+    int unsigned early_rounds = 0;
+    setup_protocol(20);
+    cfg.greedy = 1'b1;
+    for (int round = 0; round < 8 && !failed; round++) begin
+      logic [XLEN-1:0] addresses[$] = {};
+      bit              at_commit = 1'b0;
+      bit              early = 1'b0;
+      for (int i = 0; i < int'(counts[round]); i++) addresses.push_back(64'h8190_0000 + 64'(round) * 64'h8000 + 64'(i) * 64'h40 + 8 * (i % 8));
+      // Stores to lines already owned need no grant to drain
+      if (!holds[round]) begin
+        foreach (addresses[i]) core.push(core.new_op(1, addresses[i], SIZE_8, 0, 0, "own"));
+        wait_settled(4000, "sfence_after_stores");
+      end
+      sfence_at_commit(addresses, holds[round], delays[round],
+                       $sformatf("sfence_after_stores round %0d (%0d stores, %s, sfence.vma %0d cycles after the commit)", round, counts[round],
+                                 holds[round] ? "grants held" : "lines owned", delays[round]), at_commit, early);
+      if (at_commit) covered++;
+      if (early) early_rounds++;
+    end
+    tb_info($sformatf("sfence_after_stores: %0d of 8 sfence.vma presented in the cycle the last store committed, %0d rounds with sfence_ready_o before the stores drained",
+                      covered, early_rounds));
+    if (early_rounds != 0) tb_fail($sformatf("sfence_after_stores: in %0d of 8 rounds sfence_ready_o rose before every committed store had left the SQ and SB", early_rounds));
+    if (covered == 0) tb_fail("sfence_after_stores: no sfence.vma waited with committed stores still in the SQ");
+  endtask
+
+  // ===========================================================================
+  // draining_line_loads: loads of the words a drain is writing
+  // ===========================================================================
+  // Partial stores leave bytes of each word to the cache, so the loads read
+  // the row and take the stored bytes from the SB. The loads start once the
+  // stores have committed and cover every cycle of the window after it.
+  task test_draining_line_loads();
+    logic [XLEN-1:0] line_va = 64'h81a0_0100;
+    int unsigned     covered = 0;
+    setup_protocol(20);
+    cfg.set_full_speed();
+    for (int round = 0; round < 10 && !failed; round++) begin
+      int unsigned     words[2] = '{round % 8, (round + 3) % 8};
+      tnl_op           stores[$] = {};
+      tnl_op           loads[$] = {};
+      longint          window_start = -1;
+      int unsigned     busy = 0;
+      own_dirty(line_va, "draining_line_loads");
+      core.hold_commit = 1'b1;
+      foreach (words[w]) begin
+        stores.push_back(core.new_op(1, line_va + 8 * words[w] + 1, SIZE_2, 0, 0, "partial"));
+        stores.push_back(core.new_op(1, line_va + 8 * words[w] + 4, SIZE_4, 0, 0, "partial"));
+      end
+      foreach (stores[i]) core.push(stores[i]);
+      foreach (stores[i]) wait_op(stores[i], 500, "draining_line_loads", 0);
+      core.hold_commit = 1'b0;
+      tick(round % 4);
+      // Two loads a cycle, one per word, dispatched from here on
+      for (int step = 0; step < 24; step++) begin
+        foreach (words[w]) begin
+          tnl_op load = core.new_op(0, line_va + 8 * words[w], SIZE_8, 0, 0, "reads the drain");
+          load.force_pipe = w % int'(cfg.load_pipes);
+          loads.push_back(load);
+          core.push(load);
+        end
+        tick();
+      end
+      wait_settled(3000, "draining_line_loads");
+      window_start = stores[$].commit_cycle + 4;
+      for (longint at = window_start; at < window_start + 12; at++) begin
+        bit seen = 1'b0;
+        foreach (loads[i]) if (loads[i].issue_cycle == at) seen = 1'b1;
+        busy += seen;
+      end
+      tb_info($sformatf("draining_line_loads round %0d: last store committed cycle %0d, loads issued in %0d of the 12 cycles from %0d",
+                        round, stores[$].commit_cycle, busy, window_start));
+      if (busy == 12) covered++;
+    end
+    tb_info($sformatf("draining_line_loads: %0d of 10 rounds issued loads of the drained words in every cycle of the window", covered));
+    if (covered == 0) tb_fail("draining_line_loads: no round kept loads of the drained words issuing through the drain");
+  endtask
+
+  // ===========================================================================
+  // mp_fence: message passing, the home writes x then y, this hart reads
+  // y; fence r,r; x
+  // ===========================================================================
+  task test_mp_fence();
+    logic [XLEN-1:0] x_va = 64'h81b0_0040;
+    logic [XLEN-1:0] y_va = 64'h81b8_0080;
+    int unsigned     outcomes[4] = '{0, 0, 0, 0};
+    int unsigned     covered = 0;
+    setup_protocol(20);
+    cfg.l2_latency_min = 3;
+    cfg.l2_latency_max = 60;
+    for (int iteration = 0; iteration < 60 && !failed; iteration++) begin
+      tnl_op       read_y = core.new_op(0, y_va, SIZE_8, 0, 0, "ld y");
+      tnl_op       fence = core.new_fence(4'b0010, 4'b0010, 0, "r,r");
+      tnl_op       read_x = core.new_op(0, x_va, SIZE_8, 0, 0, "ld x");
+      tnl_op       first_y = null;
+      tnl_op       first_x = null;
+      tnl_l2_txn   write_x = new();
+      tnl_l2_txn   write_y = new();
+      logic [63:0] x_value = 64'h1000 + 64'(iteration);
+      logic [63:0] y_value = 64'h2000 + 64'(iteration);
+      int unsigned delay = rand_below(50);
+      bit          y_new = '0;
+      bit          x_new = '0;
+      // x is cached and y is not, so ld x can run ahead of a missing ld y
+      load_settled(x_va, "mp_fence x");
+      take_back(y_va, "mp_fence y");
+      write_x.kind = TXN_VIRTUAL_WRITE;
+      write_x.hart = 1;
+      write_x.line = va_line(x_va);
+      write_x.write_mask = 64'hff << (8 * x_va[5:3]);
+      write_x.use_data = 1'b1;
+      write_x.write_data = '0;
+      write_x.write_data[64*x_va[5:3]+:64] = x_value;
+      write_y.kind = TXN_VIRTUAL_WRITE;
+      write_y.hart = 1;
+      write_y.line = va_line(y_va);
+      write_y.write_mask = 64'hff << (8 * y_va[5:3]);
+      write_y.use_data = 1'b1;
+      write_y.write_data = '0;
+      write_y.write_data[64*y_va[5:3]+:64] = y_value;
+      first_y = read_y;
+      first_x = read_x;
+      core.push(read_y);
+      core.push(fence);
+      core.push(read_x);
+      tick(delay);
+      queue_other(write_x);
+      wait_txn(write_x, 2000, "mp_fence");
+      tick(rand_below(8));
+      queue_other(write_y);
+      wait_txn(write_y, 2000, "mp_fence");
+      wait_settled(3000, "mp_fence");
+      read_y = done_op(read_y, "mp_fence");
+      read_x = done_op(read_x, "mp_fence");
+      if (read_y == null || read_x == null) return;
+      y_new = (read_y.wb_data == y_value);
+      x_new = (read_x.wb_data == x_value);
+      outcomes[{y_new, x_new}]++;
+      if (y_new && !x_new) tb_fail($sformatf("mp_fence iteration %0d: ld y read the new y but ld x after fence r,r read the old x %h", iteration, read_x.wb_data));
+      if (first_x.issue_cycle >= 0 && first_y.wb_valid && first_x.issue_cycle < first_y.wb_cycle && first_y.wb_cycle > first_y.issue_cycle + 4) covered++;
+    end
+    tb_info($sformatf("mp_fence: outcomes (y, x) old-old %0d, old-new %0d, new-old %0d, new-new %0d; ld x issued while ld y missed in %0d of 60",
+                      outcomes[0], outcomes[1], outcomes[2], outcomes[3], covered));
+    if (covered == 0) tb_fail("mp_fence: ld x was never issued while the older ld y was still missing");
   endtask
 
 endclass
