@@ -1295,61 +1295,67 @@ class tnl_tb_tests extends tnl_tb_env;
   // snoop_unsent_wb: snoop takes a dirty victim from the WBB
   // ===========================================================================
   // RSP is refused while misses evict a set of dirty lines, so the first
-  // WriteBack waits on RSP and the next victims wait in the WBB unsent.
+  // victim waits on RSP and the next ones wait in the WBB unsent. The block
+  // takes few snoops while RSP is refused, so each round snoops one line of
+  // the set, a different one in each fresh set with the same history.
   task test_snoop_unsent_wb();
     logic [XLEN-1:0] base = 64'h80a0_0000;
     int unsigned     covered = 0;
     setup_protocol(10);
-    for (int round = 0; round < 3 && !failed; round++) begin
-      int unsigned     set = 10 + 7 * round;
-      logic [XLEN-1:0] dirty[$] = {};
-      tnl_l2_txn       others[$] = {};
-      longint          start = -1;
-      int unsigned     requests_base = 0;
+    for (int round = 0; round < int'(DEF_DCACHE_WAYS) && !failed; round++) begin
+      int unsigned               set = 10 + 5 * round;
+      logic [XLEN-1:0]           target = set_address(base, set, round);
+      logic [LINE_ADDR_BITS-1:0] line = va_line(target);
+      tnl_l2_txn                 other = null;
+      tnl_l2_event               snoop = null;
+      tnl_l2_event               answer = null;
+      tnl_l2_event               writeback = null;
+      tnl_l2_event               evict = null;
+      longint                    start = -1;
+      int unsigned               requests_base = 0;
       for (int slot = 0; slot < int'(DEF_DCACHE_WAYS); slot++) begin
-        dirty.push_back(set_address(base, set, slot));
         core.push(core.new_op(1, set_address(base, set, slot) + 8 * slot, SIZE_8, 0, 0, "dirty"));
+        wait_settled(4000, "snoop_unsent_wb warm-up");
       end
-      wait_settled(4000, "snoop_unsent_wb warm-up");
       start = cycle;
       requests_base = home.requests;
       watch.hold_all_rsp = 1'b1;
       for (int slot = 0; slot < 6; slot++) core.push(core.new_op(0, set_address(base, set, 8 + slot), SIZE_8, 0, 0, "miss"));
       for (int waited = 0; waited < 400 && home.requests < requests_base + 3; waited++) tick();
       tick(20);
-      foreach (dirty[i]) others.push_back(home.add_virtual(TXN_VIRTUAL_READ, va_line(dirty[i]), 1));
+      other = home.add_virtual(TXN_VIRTUAL_READ, line, 1);
       tick(40);
       watch.hold_all_rsp = 1'b0;
-      foreach (others[i]) wait_txn(others[i], 3000, "snoop_unsent_wb");
+      wait_txn(other, 3000, "snoop_unsent_wb");
       wait_settled(4000, "snoop_unsent_wb");
-      foreach (dirty[i]) begin
-        logic [LINE_ADDR_BITS-1:0] line = va_line(dirty[i]);
-        tnl_l2_event snoop = null;
-        tnl_l2_event answer = snoop_answer(dirty[i], start, "snoop_unsent_wb", snoop);
-        tnl_l2_event writeback = watch.first(CHAN_RSP, RSP_WRITEBACK, line, start);
-        tnl_l2_event evict = watch.first(CHAN_RSP, RSP_EVICT, line, start);
-        if (answer == null) return;
-        if (answer.has_data && !answer.shared) begin
-          // Taken from the WBB: an Evict follows the data, never a WriteBack
-          covered++;
-          if (writeback != null) tb_fail($sformatf("snoop_unsent_wb: line %h answered I with data and still written back%s", dirty[i], watch.history(line, start)));
-          if (evict == null || evict.cycle <= answer.cycle) begin
-            tb_fail($sformatf("snoop_unsent_wb: line %h answered I with data but no Evict followed the response%s", dirty[i], watch.history(line, start)));
-          end else if (watch.wback_of(evict) == null) begin
-            tb_fail($sformatf("snoop_unsent_wb: no WbAck for the Evict of %h", dirty[i]));
-          end
-        end else if (writeback != null) begin
-          if (answer.has_data || answer.shared || answer.cycle <= writeback.cycle) begin
-            tb_fail($sformatf("snoop_unsent_wb: line %h written back, then answered shared %0d data %0d%s", dirty[i], answer.shared,
-                              answer.has_data, watch.history(line, start)));
-          end
-        end else if (!(answer.has_data && answer.shared)) begin
-          tb_fail($sformatf("snoop_unsent_wb: dirty line %h answered shared %0d data %0d without a WriteBack%s", dirty[i], answer.shared,
+      answer    = snoop_answer(target, start, "snoop_unsent_wb", snoop);
+      writeback = watch.first(CHAN_RSP, RSP_WRITEBACK, line, start);
+      evict     = watch.first(CHAN_RSP, RSP_EVICT, line, start);
+      if (answer == null) return;
+      if (answer.has_data && !answer.shared) begin
+        // Taken from the WBB: an Evict follows the data, never a WriteBack
+        covered++;
+        if (writeback != null) tb_fail($sformatf("snoop_unsent_wb: line %h answered I with data and still written back%s", target, watch.history(line, start)));
+        if (evict == null || evict.cycle <= answer.cycle) begin
+          tb_fail($sformatf("snoop_unsent_wb: line %h answered I with data but no Evict followed the response%s", target, watch.history(line, start)));
+        end else if (watch.wback_of(evict) == null) begin
+          tb_fail($sformatf("snoop_unsent_wb: no WbAck for the Evict of %h", target));
+        end
+      end else if (writeback != null) begin
+        if (answer.has_data || answer.shared || answer.cycle <= writeback.cycle) begin
+          tb_fail($sformatf("snoop_unsent_wb: line %h written back, then answered shared %0d data %0d%s", target, answer.shared,
                             answer.has_data, watch.history(line, start)));
         end
+      end else if (!(answer.has_data && answer.shared)) begin
+        tb_fail($sformatf("snoop_unsent_wb: dirty line %h answered shared %0d data %0d without a WriteBack%s", target, answer.shared,
+                          answer.has_data, watch.history(line, start)));
       end
-      // This hart reads every line again
-      foreach (dirty[i]) core.push(core.new_op(0, dirty[i] + 8 * i, SIZE_8, 0, 0, "read back"));
+      tb_info($sformatf("snoop_unsent_wb round %0d: line %h snooped in cycle %0d, %s", round, target, snoop.cycle,
+                        (answer.has_data && !answer.shared) ? "answered I with its data from the WBB, then Evict" :
+                        (writeback != null) ? "written back first, then answered I" : "still in the cache, answered S with data"));
+
+      // The other hart read the line, and this hart reads the set again
+      for (int slot = 0; slot < int'(DEF_DCACHE_WAYS); slot++) core.push(core.new_op(0, set_address(base, set, slot) + 8 * slot, SIZE_8, 0, 0, "read back"));
       wait_settled(4000, "snoop_unsent_wb read back");
     end
     tb_info($sformatf("snoop_unsent_wb: %0d dirty victims answered from the WBB, home counted %0d snooped victims", covered, home.snooped_victims));
@@ -1778,6 +1784,99 @@ class tnl_tb_tests extends tnl_tb_env;
       tb_fail(marked ? "corr_marked_load: no executed younger load was marked and flushed"
                      : "corr_s2_invalidate: the sweep never moved from a missing L1 to one reading the old value in adjacent cycles");
     end
+    if (!marked && !failed) corr_evict_sweep();
+  endtask
+
+  // The same case with Y evicted by a miss to its set. Y is installed first
+  // and the other ways are touched after it, so PLRU points at Y. Offset is
+  // the issue of the evicting miss minus the release of L1.
+  task corr_evict_sweep();
+    logic [XLEN-1:0] base = 64'h80f4_0000;
+    int              outcome[int];
+    int unsigned     covered = 0;
+    for (int offset = -10; offset <= 4 && !failed; offset++) begin
+      int unsigned     set = 20 + (offset + 10);
+      logic [XLEN-1:0] address = set_address(base, set, 0) + 8;
+      tnl_op           warm = core.new_op(0, address, SIZE_8, 0, 0, "Y first");
+      tnl_op           older = core.new_op(0, address, SIZE_8, 0, 0, "L0");
+      tnl_op           younger = core.new_op(0, address, SIZE_8, 0, 0, "L1");
+      tnl_op           miss = core.new_op(0, set_address(base, set, DEF_DCACHE_WAYS), SIZE_8, 0, 0, "evicts Y");
+      tnl_op           older_done = null;
+      tnl_op           younger_done = null;
+      tnl_l2_txn       write = new();
+      tnl_l2_event     evict = null;
+      logic [63:0]     old_value = '0;
+      logic [63:0]     new_value = '0;
+      longint          start = -1;
+      longint          request_cycle = -1;
+      core.push(warm);
+      wait_settled(3000, "corr_s2_invalidate eviction");
+      for (int slot = 1; slot < int'(DEF_DCACHE_WAYS); slot++) load_settled(set_address(base, set, slot), "fills the set");
+      for (int slot = 1; slot < int'(DEF_DCACHE_WAYS); slot++) load_settled(set_address(base, set, slot) + 16, "touch");
+      warm = done_op(warm, "corr_s2_invalidate eviction");
+      if (warm == null) return;
+      old_value = warm.wb_data;
+      new_value = ~old_value;
+
+      start = cycle;
+      older.hold_load   = 1'b1;
+      younger.hold_load = 1'b1;
+      miss.hold_load    = 1'b1;
+      core.push(older);
+      core.push(younger);
+      core.push(miss);
+      for (int waited = 0; waited < 200 && !miss.tags_known; waited++) tick();
+      tick(3);
+      if (offset >= 0) begin
+        younger.hold_load = 1'b0;
+        tick(offset);
+        miss.hold_load = 1'b0;
+      end else begin
+        miss.hold_load = 1'b0;
+        tick(-offset);
+        younger.hold_load = 1'b0;
+      end
+      for (int waited = 0; waited < 400 && evict == null; waited++) begin
+        tick();
+        evict = watch.first(CHAN_RSP, -1, va_line(address), start);
+      end
+      if (evict == null) begin
+        tb_fail($sformatf("corr_s2_invalidate eviction offset %0d: the miss did not evict Y %h%s", offset, address, watch.history(va_line(address), start)));
+        return;
+      end
+      write.kind       = TXN_VIRTUAL_WRITE;
+      write.hart       = 1;
+      write.line       = va_line(address);
+      write.write_mask = 64'hff << (8 * address[5:3]);
+      write.use_data   = 1'b1;
+      write.write_data = '0;
+      write.write_data[64*address[5:3]+:64] = new_value;
+      queue_other(write);
+      wait_txn(write, 2000, "corr_s2_invalidate eviction");
+      tick(5);
+      older.hold_load = 1'b0;
+      wait_settled(3000, "corr_s2_invalidate eviction");
+      older_done   = done_op(older, "corr_s2_invalidate eviction");
+      younger_done = done_op(younger, "corr_s2_invalidate eviction");
+      if (older_done == null || younger_done == null) return;
+      foreach (core.requests[i]) begin
+        if (core.requests[i].serial == int'(younger.serial) && core.requests[i].cause == FLUSH_LOAD_LOAD && request_cycle < 0) request_cycle = core.requests[i].cycle;
+      end
+      outcome[offset] = (younger.wb_valid && younger.wb_data == old_value) ? 1 : 0;
+      tb_info($sformatf("corr_s2_invalidate eviction offset %0d: L1 issued cycle %0d, miss issued cycle %0d, %s cycle %0d, L1 first read %s, L0 read %s, load-load flush request %s",
+                        offset, younger.issue_cycle, miss.issue_cycle, l2_rsp_op_e'(evict.op), evict.cycle,
+                        !younger.wb_valid ? "nothing" : (outcome[offset] ? "the old value" : "the new value"),
+                        older_done.wb_data == new_value ? "the new value" : "the old value",
+                        request_cycle < 0 ? "none" : $sformatf("cycle %0d", request_cycle)));
+      if (older_done.wb_data != new_value) tb_fail($sformatf("corr_s2_invalidate eviction offset %0d: L0 read %h after Y was evicted and written, expected %h", offset, older_done.wb_data, new_value));
+      if (younger_done.wb_data != new_value) tb_fail($sformatf("corr_s2_invalidate eviction offset %0d: L1 committed with %h after L0 read the new value %h", offset, younger_done.wb_data, new_value));
+      if (outcome[offset] == 1 && request_cycle < 0) tb_fail($sformatf("corr_s2_invalidate eviction offset %0d: L1 read the old value and L0 the new one, and no load-load flush request named L1", offset));
+    end
+    for (int offset = -9; offset <= 4; offset++) begin
+      if (outcome.exists(offset - 1) && outcome.exists(offset) && outcome[offset - 1] != outcome[offset]) covered++;
+    end
+    tb_info($sformatf("corr_s2_invalidate eviction: %0d adjacent offsets changed between L1 reading the old value and missing", covered));
+    if (covered == 0) tb_fail("corr_s2_invalidate: the eviction sweep never bracketed the eviction of Y against the S2 cycle of L1");
   endtask
 
   // ===========================================================================
