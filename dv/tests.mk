@@ -401,6 +401,8 @@ $(foreach test,snoop_sent_evict snoop_unsent_wb upgrade_takes_data upgrade_way_k
   first_drain_write lock_between_entries head_rerequest miss_at_fill_end drain_from_s drain_from_s_refused mp_fence \
   amo_sc_search sfence_after_stores draining_line_loads, \
   $(eval $(call top_run,$(test))))
+$(foreach test,snoop_sent_evict upgrade_way_kept corr_s2_invalidate drain_spin_snoop lock_between_entries, \
+  $(eval top_$(test)_TIMEOUT := 900))
 
 
 # -----------------------------------------------------------------------------
