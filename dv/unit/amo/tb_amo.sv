@@ -248,7 +248,12 @@ module tb_amo;
   bit          block;
   logic [37:0] block_line;
   bit          block_clear;
+  int          block_from;
   int          serve_at   [LINES];
+
+  // Last phase: the snoop that a dropped lock left waiting is served late,
+  // and snoops of other lines are served ahead of it
+  bit          retake_phase;
 
   // Inputs of the last cycle, for the rules that look one cycle back
   bit          drained_prev;
@@ -265,6 +270,7 @@ module tb_amo;
   int n_lr_other;
   int n_blocked;
   int n_block_wait;
+  int n_retake_order;
   int n_kills;
   int n_kill_arm;
   int n_kill_lr;
@@ -502,6 +508,9 @@ module tb_amo;
                  && $urandom_range(99) < p_wait) begin
       lock_wait.valid = 1'b1;
       lock_wait.line  = line_of(sb_req.word);
+    end else if (retake_phase && block && $urandom_range(99) < 20) begin
+      lock_wait.valid = 1'b1;
+      lock_wait.line  = pool[$urandom_range(LINES - 1)];
     end else if ($urandom_range(99) < 3) begin
       lock_wait.valid = 1'b1;
       lock_wait.line  = pool[$urandom_range(LINES - 1)] ^ 38'h100;
@@ -513,6 +522,7 @@ module tb_amo;
       bit locked;
       locked = (lock_now() && hold_line == pool[i])
             || (sb_state != SB_IDLE && line_of(sb_req.word) == pool[i] && !sb_req.held);
+      if (retake_phase && block && block_line == pool[i] && cycle < block_from + 24) locked = 1;
       if (serve_at[i] >= 0 && cycle >= serve_at[i] && !locked && !line_event.valid) begin
         line_event.valid = 1'b1;
         line_event.kind  = ($urandom_range(1) != 0) ? LINE_EVENT_INVAL : LINE_EVENT_DOWNGRADE;
@@ -843,6 +853,7 @@ module tb_amo;
       if (waited_now) begin
         block      = 1;
         block_line = hold_line;
+        block_from = cycle;
         n_blocked++;
       end
       waited = 0;
@@ -853,6 +864,10 @@ module tb_amo;
       waited = 0;
     end
     if (first_req && s_req.kind == ATOMIC_READ && !s_req.held) waited = 0;
+    if (line_event.valid && block && line_event.line != block_line && cur_valid && cur.kind == K_LR
+        && !passed && line_of(cur.addr) == block_line) begin
+      n_retake_order++;
+    end
     if (line_event.valid && block && line_event.line == block_line) block = 0;
   endtask
 
@@ -999,6 +1014,8 @@ module tb_amo;
     busy = 0;
     waited = 0;
     block = 0;
+    block_from = 0;
+    retake_phase = 0;
     drained = 1'b1;
     drained_prev = 1;
     nonint_prev = 0;
@@ -1030,6 +1047,7 @@ module tb_amo;
       if (commit_seq == OPS / 2 && n_resets == 0) mid_reset();
       if (commit_seq == OPS / 4) p_kill = 12;
       if (commit_seq == 3 * OPS / 4) p_wait = 30;
+      if (commit_seq == 7 * OPS / 8) retake_phase = 1;
       drive_cycle();
       tick();
       if (commit_seq != last_seq) begin
@@ -1053,7 +1071,8 @@ module tb_amo;
              n_sc_pass, n_sc_fail, n_window_fail, n_lr_held, n_lr_other, n_blocked, n_block_wait);
     $display("kills %0d (arm %0d, LR in flight %0d) flushes %0d (head %0d) own errors %0d faults %0d",
              n_kills, n_kill_arm, n_kill_lr, n_flushes, n_head_flush, n_own_errors, n_sta_exc);
-    $display("fence drains %0d snoop waits %0d resets %0d", n_fence_drain, n_waits, n_resets);
+    $display("fence drains %0d snoop waits %0d resets %0d, other lines served ahead of a blocked LR %0d",
+             n_fence_drain, n_waits, n_resets, n_retake_order);
     $display("kills and head flushes at drain %0d, address pass %0d, request %0d, result %0d, after result %0d, other %0d",
              n_kill_at[0], n_kill_at[1], n_kill_at[2], n_kill_at[3], n_kill_at[4], n_kill_at[5]);
     for (int k = 0; k < 5; k++) begin
@@ -1064,7 +1083,7 @@ module tb_amo;
     end
     if (n_sc_pass == 0 || n_sc_fail == 0 || n_window_fail == 0 || n_lr_held == 0 || n_lr_other == 0
         || n_blocked == 0 || n_block_wait == 0 || n_kill_arm == 0 || n_kill_lr == 0 || n_head_flush == 0
-        || n_own_errors == 0 || n_sta_exc == 0 || n_fence_drain == 0) begin
+        || n_own_errors == 0 || n_sta_exc == 0 || n_fence_drain == 0 || n_retake_order == 0) begin
       fail("a stimulus class never occurred");
     end
     if (errors == 0) $display("TEST PASSED tb_amo");
