@@ -10,7 +10,7 @@ module tnl_mdp
     parameter int unsigned LQ_ENTRIES     = DEF_LQ_ENTRIES,
     parameter int unsigned SQ_ENTRIES     = DEF_SQ_ENTRIES,
     parameter int unsigned CLEAR_INTERVAL = 1048576,
-    parameter int unsigned TRAIN_DEPTH    = 4
+    parameter int unsigned TRAIN_DEPTH    = 16
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -117,12 +117,15 @@ module tnl_mdp
   logic         [    CLEAR_BITS-1:0] clear_count_q;
   ssid_t                             next_id_q;
 
-  // Training queue and engine
+  // Training intake, queue and engine
+  logic                              intake_valid_q;
+  hash_t                             intake_load_q;
+  hash_t                             intake_store_q;
   hash_t        [   TRAIN_DEPTH-1:0] queue_load_q;
   hash_t        [   TRAIN_DEPTH-1:0] queue_store_q;
+  logic         [   TRAIN_DEPTH-1:0] queue_valid_q;
   logic         [    QUEUE_BITS-1:0] queue_head_q;
   logic         [    QUEUE_BITS-1:0] queue_tail_q;
-  logic         [      QUEUE_BITS:0] queue_count_q;
   train_state_e                      train_state_q;
   hash_t                             train_load_q;
   hash_t                             train_store_q;
@@ -144,16 +147,21 @@ module tnl_mdp
   // ===========================================================================
   // A training takes replicas 0 and 1 for one read cycle, then every replica
   // for one or two write cycles. Dispatch slots lose their lookup in those
-  // cycles, so a lookup never returns a row in the middle of an update.
+  // cycles, so a lookup never returns a row in the middle of an update. A pair
+  // that the read finds in one set already is not written, and its merge cycle
+  // leaves the replicas to the dispatch slots.
   logic                              train_read;
+  logic                              train_skip;
+  logic                              merge_write;
   logic                              train_writing;
   logic         [DISPATCH_WIDTH-1:0] slot_free;
 
   logic                              clear_now;
 
   assign clear_now     = (clear_count_q == CLEAR_BITS'(CLEAR_INTERVAL - 1));
-  assign train_read    = (train_state_q == TRAIN_IDLE) && (queue_count_q != '0);
-  assign train_writing = (train_state_q != TRAIN_IDLE);
+  assign train_read    = (train_state_q == TRAIN_IDLE) && queue_valid_q[queue_head_q];
+  assign merge_write   = (train_state_q == TRAIN_MERGE) && !train_skip;
+  assign train_writing = merge_write || (train_state_q == TRAIN_WRITE);
 
   for (genvar k = 0; k < DISPATCH_WIDTH; k++) begin : g_slot_free
     assign slot_free[k] = !train_writing && !(train_read && (k < 2));
@@ -182,14 +190,32 @@ module tnl_mdp
   // ===========================================================================
   // Training queue
   // ===========================================================================
-  logic  queue_push;
-  logic  queue_pop;
-  hash_t queue_load_head;
-  hash_t queue_store_head;
+  // A violation is taken into the intake register first, and the pair is
+  // compared with the queue in the next cycle. A pair that is already queued
+  // or in the engine is dropped, because training it twice gives the same rows.
+  logic                    queue_push;
+  logic                    queue_pop;
+  logic                    queue_full;
+  logic  [TRAIN_DEPTH-1:0] queue_same;
+  logic                    engine_same;
+  logic                    intake_repeat;
+  logic                    train_lost;
+  hash_t                   queue_load_head;
+  hash_t                   queue_store_head;
+
+  for (genvar i = 0; i < TRAIN_DEPTH; i++) begin : g_queue_same
+    assign queue_same[i] = queue_valid_q[i] && (queue_load_q[i] == intake_load_q)
+                        && (queue_store_q[i] == intake_store_q);
+  end
+
+  assign engine_same = (train_state_q != TRAIN_IDLE) && (train_load_q == intake_load_q)
+                    && (train_store_q == intake_store_q);
+  assign intake_repeat = (queue_same != '0) || engine_same;
+  assign queue_full = (queue_valid_q == '1);
 
   assign queue_pop = train_read;
-  assign queue_push = mdp_train_i.valid
-                   && ((queue_count_q != (QUEUE_BITS + 1)'(TRAIN_DEPTH)) || queue_pop);
+  assign queue_push = intake_valid_q && !intake_repeat && (!queue_full || queue_pop);
+  assign train_lost = intake_valid_q && !intake_repeat && queue_full && !queue_pop;
   assign queue_load_head = queue_load_q[queue_head_q];
   assign queue_store_head = queue_store_q[queue_head_q];
 
@@ -211,14 +237,17 @@ module tnl_mdp
   logic                           take_new_id;
   logic      [   IDS_PER_ROW-1:0] store_keep;
 
-  assign load_row    = row_addr_t'(train_load_q >> SLOT_BITS);
-  assign store_row   = row_addr_t'(train_store_q >> SLOT_BITS);
-  assign same_row    = (load_row == store_row);
-  assign load_id     = id_in_row(ram_rdata[0], slot_t'(train_load_q));
-  assign store_id    = id_in_row(ram_rdata[1], slot_t'(train_store_q));
-  assign load_known  = row_live_q[load_row] && valid_in_row(ram_rdata[0], slot_t'(train_load_q));
+  assign load_row = row_addr_t'(train_load_q >> SLOT_BITS);
+  assign store_row = row_addr_t'(train_store_q >> SLOT_BITS);
+  assign same_row = (load_row == store_row);
+  assign load_id = id_in_row(ram_rdata[0], slot_t'(train_load_q));
+  assign store_id = id_in_row(ram_rdata[1], slot_t'(train_store_q));
+  assign load_known = row_live_q[load_row] && valid_in_row(ram_rdata[0], slot_t'(train_load_q));
   assign store_known = row_live_q[store_row] && valid_in_row(ram_rdata[1], slot_t'(train_store_q));
   assign take_new_id = !load_known && !store_known;
+
+  assign train_skip = (train_state_q == TRAIN_MERGE) && load_known && store_known
+                   && (load_id == store_id);
 
   // An existing set is kept, and two sets join under the lower ID
   always_comb begin
@@ -258,7 +287,7 @@ module tnl_mdp
       enable = lookup[k] || train_writing || (train_read && (k < 2));
       addr   = row_addr_t'(hash[k] >> SLOT_BITS);
       wdata  = row_store;
-      if (train_state_q == TRAIN_MERGE) begin
+      if (merge_write) begin
         addr  = row_addr_t'(train_load_q >> SLOT_BITS);
         wdata = row_first;
       end else if (train_state_q == TRAIN_WRITE) begin
@@ -345,26 +374,27 @@ module tnl_mdp
   // ===========================================================================
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      row_live_q    <= '0;
-      lfst_q        <= '0;
-      clear_count_q <= '0;
-      next_id_q     <= '0;
-      queue_head_q  <= '0;
-      queue_tail_q  <= '0;
-      queue_count_q <= '0;
-      train_state_q <= TRAIN_IDLE;
-      train_load_q  <= '0;
-      train_store_q <= '0;
-      row_second_q  <= '0;
-      lookup_q      <= '0;
-      record_q      <= '0;
-      is_load_q     <= '0;
-      is_store_q    <= '0;
-      known_q       <= '0;
-      hash_q        <= '0;
-      lq_q          <= '0;
-      sq_q          <= '0;
-      rob_q         <= '0;
+      row_live_q     <= '0;
+      lfst_q         <= '0;
+      clear_count_q  <= '0;
+      next_id_q      <= '0;
+      intake_valid_q <= 1'b0;
+      queue_valid_q  <= '0;
+      queue_head_q   <= '0;
+      queue_tail_q   <= '0;
+      train_state_q  <= TRAIN_IDLE;
+      train_load_q   <= '0;
+      train_store_q  <= '0;
+      row_second_q   <= '0;
+      lookup_q       <= '0;
+      record_q       <= '0;
+      is_load_q      <= '0;
+      is_store_q     <= '0;
+      known_q        <= '0;
+      hash_q         <= '0;
+      lq_q           <= '0;
+      sq_q           <= '0;
+      rob_q          <= '0;
     end else begin
       // Periodic clear
       clear_count_q <= clear_now ? '0 : clear_count_q + 1'b1;
@@ -372,19 +402,27 @@ module tnl_mdp
         row_live_q <= '0;
       end
 
+      // Training queue
+      intake_valid_q <= mdp_train_i.valid;
+      if (queue_pop) begin
+        queue_valid_q[queue_head_q] <= 1'b0;
+        queue_head_q                <= queue_head_q + 1'b1;
+      end
+      if (queue_push) begin
+        queue_valid_q[queue_tail_q] <= 1'b1;
+        queue_tail_q                <= queue_tail_q + 1'b1;
+      end
+
       // Training engine
       if (queue_pop) begin
-        queue_head_q  <= queue_head_q + 1'b1;
         train_load_q  <= queue_load_head;
         train_store_q <= queue_store_head;
         train_state_q <= TRAIN_MERGE;
       end
-      if (queue_push) begin
-        queue_tail_q <= queue_tail_q + 1'b1;
-      end
-      queue_count_q <= queue_count_q + (QUEUE_BITS + 1)'(queue_push) - (QUEUE_BITS + 1)'(queue_pop);
 
-      if (train_state_q == TRAIN_MERGE) begin
+      if (train_skip) begin
+        train_state_q <= TRAIN_IDLE;
+      end else if (train_state_q == TRAIN_MERGE) begin
         row_live_q[load_row] <= 1'b1;
         row_second_q         <= row_second;
         train_state_q        <= same_row ? TRAIN_IDLE : TRAIN_WRITE;
@@ -414,11 +452,15 @@ module tnl_mdp
     end
   end
 
-  // Training queue payload and PC hashes of ops in flight, not reset
+  // Training payloads and PC hashes of ops in flight, not reset
   always_ff @(posedge clk_i) begin
+    if (mdp_train_i.valid) begin
+      intake_load_q  <= load_hash_q[mdp_train_i.lq.idx[LQ_PTR_BITS-1:0]];
+      intake_store_q <= store_hash_q[mdp_train_i.sq.idx[SQ_PTR_BITS-1:0]];
+    end
     if (queue_push) begin
-      queue_load_q[queue_tail_q]  <= load_hash_q[mdp_train_i.lq.idx[LQ_PTR_BITS-1:0]];
-      queue_store_q[queue_tail_q] <= store_hash_q[mdp_train_i.sq.idx[SQ_PTR_BITS-1:0]];
+      queue_load_q[queue_tail_q]  <= intake_load_q;
+      queue_store_q[queue_tail_q] <= intake_store_q;
     end
     for (int unsigned k = 0; k < DISPATCH_WIDTH; k++) begin
       if (record_q[k] && is_load_q[k]) begin
@@ -475,13 +517,17 @@ module tnl_mdp
   end
 `endif
 
-  `TNL_ASSERT(a_queue_bound, queue_count_q <= (QUEUE_BITS + 1)'(TRAIN_DEPTH))
+  `TNL_ASSERT(a_queue_pop_valid, queue_pop |-> queue_valid_q[queue_head_q])
+  `TNL_ASSERT(a_queue_push_free, (queue_push && !queue_pop) |-> !queue_valid_q[queue_tail_q])
+  `TNL_ASSERT(a_train_kept, !train_lost)
   `TNL_ASSERT(a_train_state_legal, train_state_q != 2'd3)
   `TNL_ASSERT(a_no_lookup_in_write, train_writing |-> (lookup == '0))
   `TNL_ASSERT(a_lfst_unique, !lfst_duplicate)
   `TNL_ASSERT_KNOWN(a_pred_valid_known, {mdp_pred_o[0].valid, mdp_pred_o[1].valid,
                                          mdp_pred_o[2].valid, mdp_pred_o[3].valid})
-  `TNL_COVER(c_train_dropped, mdp_train_i.valid && !queue_push)
+  `TNL_COVER(c_train_repeat, intake_valid_q && intake_repeat)
+  `TNL_COVER(c_train_skip, train_skip && (lookup != '0))
+  `TNL_COVER(c_queue_full, queue_full)
   `TNL_COVER(c_group_forward,
              in_set[0] && is_store_q[0] && in_set[3] && is_load_q[3] && (id[0] == id[3]))
 

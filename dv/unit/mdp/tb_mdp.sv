@@ -10,7 +10,7 @@ module tb_mdp;
   parameter int unsigned LQ_ENTRIES     = 64;
   parameter int unsigned SQ_ENTRIES     = 48;
   parameter int unsigned CLEAR_INTERVAL = 4000;
-  parameter int unsigned TRAIN_DEPTH    = 4;
+  parameter int unsigned TRAIN_DEPTH    = 16;
   parameter int unsigned CYCLES         = 30000;
 
   localparam int unsigned ROB_SIZE = 256;
@@ -121,6 +121,8 @@ module tb_mdp;
   int        m_id     [1024];
   lfst_t     m_lfst   [64];
   train_t    m_queue  [$];
+  bit        m_intake_valid;
+  train_t    m_intake;
   int        m_state;           // 0 idle, 1 merge, 2 second row write
   train_t    m_train;
   int        m_load_id;
@@ -144,6 +146,9 @@ module tb_mdp;
   int n_group_preds;
   int n_trains;
   int n_train_drops;
+  int n_train_repeats;
+  int n_skips;
+  int n_queue_peak;
   int n_blocked;
   int n_clears;
   int n_flushes;
@@ -298,9 +303,26 @@ module tb_mdp;
     train_t    popped;
     int        merge_lh;
     int        merge_sh;
+    bit        repeat_pair;
+    bit        queue_full;
+    bit        skip_now;
 
     read_now  = (m_state == 0) && (m_queue.size() > 0);
-    writing   = (m_state != 0);
+
+    // The pair taken in last cycle is dropped when it is already queued or in
+    // the engine, and is lost when it meets a full queue that does not move
+    repeat_pair = 0;
+    if (m_intake_valid) begin
+      foreach (m_queue[i]) begin
+        if (m_queue[i].lh == m_intake.lh && m_queue[i].sh == m_intake.sh) repeat_pair = 1;
+      end
+      if (m_state != 0 && m_train.lh == m_intake.lh && m_train.sh == m_intake.sh) repeat_pair = 1;
+    end
+    queue_full = (m_queue.size() == TRAIN_DEPTH);
+
+    // A merge that finds the pair in one set already writes nothing
+    skip_now  = (m_state == 1) && m_valid[m_train.lh] && m_valid[m_train.sh] && (m_load_id == m_store_id);
+    writing   = (m_state != 0) && !skip_now;
     clear_now = (m_clear_count == CLEAR_INTERVAL - 1);
 
     // Sets of the group looked up in the previous cycle
@@ -342,7 +364,10 @@ module tb_mdp;
       m_load_id  = m_id[popped.lh];
       m_store_id = m_id[popped.sh];
     end
-    if (m_state == 1) begin
+    if (skip_now) begin
+      m_state = 0;
+      n_skips++;
+    end else if (m_state == 1) begin
       bit lk;
       bit sk;
       int new_id;
@@ -391,18 +416,26 @@ module tb_mdp;
     end
     m_clear_count = clear_now ? 0 : m_clear_count + 1;
 
+    // Queue entry from the intake
+    if (m_intake_valid && repeat_pair) begin
+      n_train_repeats++;
+    end else if (m_intake_valid && queue_full && !read_now) begin
+      n_train_drops++;
+      fail($sformatf("training of hashes %0d and %0d lost to a full queue", m_intake.lh, m_intake.sh));
+    end else if (m_intake_valid) begin
+      m_queue.push_back(m_intake);
+    end
+    if (m_queue.size() > n_queue_peak) n_queue_peak = m_queue.size();
+
     // Training arrives
+    m_intake_valid = train.valid;
     if (train.valid) begin
       int ls;
       int ss;
       n_trains++;
       ls = find_lq(train.lq);
       ss = find_sq(train.sq);
-      if (m_queue.size() < TRAIN_DEPTH) begin
-        m_queue.push_back('{lh: pc_hash(ops[ls].pc), sh: pc_hash(ops[ss].pc)});
-      end else begin
-        n_train_drops++;
-      end
+      m_intake = '{lh: pc_hash(ops[ls].pc), sh: pc_hash(ops[ss].pc)};
     end
 
     m_lfst = next_lfst;
@@ -710,6 +743,7 @@ module tb_mdp;
     idle(3);
     train_pair(x_load, y_store);
     step();
+    step();
     for (int k = 0; k < SLOTS; k++) one(k, UOP_LOAD, PC_LOAD);
     at = cycle + 1;
     expect_pred(at, 0, 0, -1);
@@ -759,7 +793,7 @@ module tb_mdp;
     step();
     s_keep = g_seq[0];
     x_load = g_seq[1];
-    while ((cycle % CLEAR_INTERVAL) != CLEAR_INTERVAL - 3) step();
+    while ((cycle % CLEAR_INTERVAL) != CLEAR_INTERVAL - 4) step();
     train_pair(x_load, s_keep);
     step();
     while ((cycle % CLEAR_INTERVAL) != 1) step();
@@ -789,7 +823,7 @@ module tb_mdp;
     step();
     s_keep = g_seq[0];
     x_load = g_seq[1];
-    while ((cycle % CLEAR_INTERVAL) != CLEAR_INTERVAL - 4) step();
+    while ((cycle % CLEAR_INTERVAL) != CLEAR_INTERVAL - 5) step();
     train_pair(x_load, s_keep);
     step();
     drain_all();
@@ -837,7 +871,7 @@ module tb_mdp;
     end
 
     // Violation between a load and an older store
-    if (burst == 0 && $urandom_range(399) == 0) burst = 6;
+    if (burst == 0 && $urandom_range(399) == 0) burst = $urandom_range(20, 6);
     if (burst > 0 || $urandom_range(29) == 0) begin
       int loads [$];
       if (burst > 0) burst--;
@@ -889,6 +923,7 @@ module tb_mdp;
     live.delete();
     expects.delete();
     m_queue.delete();
+    m_intake_valid = 0;
     lq_tail  = '0;
     sq_tail  = '0;
     rob_tail = '0;
@@ -969,13 +1004,15 @@ module tb_mdp;
       step();
     end
 
-    $display("tb_mdp LQ %0d SQ %0d: %0d predictions (%0d inside a group), %0d trainings (%0d dropped),",
-             LQ_ENTRIES, SQ_ENTRIES, n_preds, n_group_preds, n_trains, n_train_drops);
+    $display("tb_mdp LQ %0d SQ %0d: %0d predictions (%0d inside a group), %0d trainings (%0d repeats, %0d lost),",
+             LQ_ENTRIES, SQ_ENTRIES, n_preds, n_group_preds, n_trains, n_train_repeats, n_train_drops);
+    $display("  training queue peak %0d of %0d, %0d trainings of a pair already in one set,", n_queue_peak,
+             TRAIN_DEPTH, n_skips);
     $display("  %0d same-row and %0d two-row writes, %0d set merges, %0d blocked lookups,", n_same_row,
              n_two_rows, n_merges, n_blocked);
     $display("  %0d clears, %0d flushes, %0d store addresses, %0d directed checks", n_clears, n_flushes,
              n_sta, n_expects);
-    if (n_preds < 100 || n_group_preds == 0 || n_train_drops == 0 || n_same_row == 0 || n_two_rows == 0
+    if (n_preds < 100 || n_group_preds == 0 || n_train_repeats == 0 || n_skips == 0 || n_queue_peak <= 4 || n_same_row == 0 || n_two_rows == 0
         || n_merges == 0 || n_blocked == 0 || n_clears < 2 || n_flushes < 10 || n_expects == 0) begin
       fail("a stimulus class never occurred");
     end
