@@ -156,47 +156,36 @@ module tnl_pmp
     logic unused_pmp;
     assign unused_pmp = ^{first_in, last_in, priv_i, access_q, pmp_cfg_i};
   end else begin : g_pmp
-    logic [PMP_ENTRIES-1:0] entry_match;
-    logic [PMP_ENTRIES-1:0] entry_fault;
-    logic [PMP_ENTRIES-1:0] entry_first;
-
-    // Every entry decides on its own, then the lowest match is picked with
-    // x & -x, so the select stays a carry tree rather than a priority chain
-    for (genvar i = 0; i < PMP_ENTRIES; i++) begin : g_entry
-      assign entry_match[i] = first_in[i] || last_in[i];
-
-      always_comb begin
-        if (!(first_in[i] && last_in[i])) begin
-          entry_fault[i] = 1'b1;
-        end else if (priv_i == PRIV_M && !pmp_cfg_i[i].lock) begin
-          entry_fault[i] = 1'b0;
-        end else begin
-          case (access_q)
-            ACCESS_LOAD:  entry_fault[i] = !pmp_cfg_i[i].r;
-            ACCESS_STORE: entry_fault[i] = !pmp_cfg_i[i].w;
-            default:      entry_fault[i] = !(pmp_cfg_i[i].r && pmp_cfg_i[i].w);
-          endcase
+    // Lowest-numbered entry that matches any byte decides
+    always_comb begin
+      pmp_fault = (priv_i != PRIV_M);
+      for (int i = PMP_ENTRIES - 1; i >= 0; i--) begin
+        if (first_in[i] || last_in[i]) begin
+          if (!(first_in[i] && last_in[i])) begin
+            pmp_fault = 1'b1;
+          end else if (priv_i == PRIV_M && !pmp_cfg_i[i].lock) begin
+            pmp_fault = 1'b0;
+          end else begin
+            case (access_q)
+              ACCESS_LOAD:  pmp_fault = !pmp_cfg_i[i].r;
+              ACCESS_STORE: pmp_fault = !pmp_cfg_i[i].w;
+              default:      pmp_fault = !(pmp_cfg_i[i].r && pmp_cfg_i[i].w);
+            endcase
+          end
         end
       end
     end
-
-    assign entry_first = entry_match & (~entry_match + 1'b1);
-    assign pmp_fault   = (entry_match == '0) ? (priv_i != PRIV_M) : ((entry_first & entry_fault) != '0);
   end
 
-  // Lowest matching region
-  logic      [PMA_REGIONS-1:0] pma_first;
-  pma_attr_e                   attr;
-
-  assign pma_first = pma_hit_q & (~pma_hit_q + 1'b1);
+  pma_attr_e attr;
 
   always_comb begin
-    logic [$bits(pma_attr_e)-1:0] attr_bits;
-    attr_bits = '0;
-    for (int r = 0; r < PMA_REGIONS; r++) begin
-      attr_bits |= pma_first[r] ? pma_i[r].attr : '0;
+    attr = PMA_NONE;
+    for (int r = PMA_REGIONS - 1; r >= 0; r--) begin
+      if (pma_hit_q[r]) begin
+        attr = pma_i[r].attr;
+      end
     end
-    attr = pma_attr_e'(attr_bits);
   end
 
   assign rsp_o.fault = valid_q && pmp_fault;
