@@ -6,18 +6,18 @@
 # Verdicts: caught (the run failed and its log holds the expected text), missed
 # (the run passed), other-failure (it failed without that text), assertion (an
 # assertion of the design stopped the run first), and the ones that give no
-# verdict: build-error, timeout, line-gone.
+# verdict: build-error, timeout, line-gone, no-verdict.
 set -u
 cd "$(dirname "$0")/../.."
 
-TABLE=dv/mp/checker_bugs.tsv
+TABLE=${BUG_TABLE:-dv/mp/checker_bugs.tsv}
 OUT=${BUILD:-build}/checker_bugs
 TIMEOUT=${BUG_TIMEOUT:-900}
 mkdir -p "$OUT"
 
 ids=("$@")
 if [ "${ids[0]:-}" = all ]; then
-  mapfile -t ids < <(awk -F'\t' '!/^#/ && $1 != "id" && NF >= 7 {print $1}' "$TABLE")
+  mapfile -t ids < <(awk -F'\t' '!/^#/ && $1 != "id" && NF >= 8 {print $1}' "$TABLE")
 fi
 if [ ${#ids[@]} -eq 0 ]; then
   echo "usage: $0 ID... | all" >&2
@@ -31,6 +31,7 @@ for id in "${ids[@]}"; do
     echo "checker bug $id: not in $TABLE" >&2
     exit 2
   fi
+  file=$(cut -f2 <<<"$row")
   run=$(cut -f6 <<<"$row")
   expect=$(cut -f7 <<<"$row")
   dir=$OUT/b$id
@@ -38,8 +39,9 @@ for id in "${ids[@]}"; do
   mkdir -p "$dir"
   cp -r rtl "$dir/rtl"
 
-  # Apply the row only if its line still reads as recorded
-  verdict=$(python3 - "$TABLE" "$id" "$dir" <<'PY'
+  # Apply the row at its recorded line, or else at the one line that reads as
+  # the old text, because unrelated edits above it move the line
+  applied=$(python3 - "$TABLE" "$id" "$dir" <<'PY'
 import sys
 table, wanted, directory = sys.argv[1:4]
 for text in open(table):
@@ -50,14 +52,20 @@ for text in open(table):
     target = f"{directory}/{path}"
     lines = open(target).read().split("\n")
     index = int(number) - 1
-    if index >= len(lines) or lines[index] != old:
-        print("line-gone")
+    if not (0 <= index < len(lines) and lines[index] == old):
+        found = [i for i, line in enumerate(lines) if line == old]
+        index = found[0] if len(found) == 1 else -1
+    if index < 0:
+        print("line-gone", number)
     else:
         lines[index] = new
         open(target, "w").write("\n".join(lines))
-        print("applied")
+        print("applied", index + 1)
 PY
 )
+  read -r verdict line <<<"$applied"
+  verdict=${verdict:-line-gone}
+  echo "${line:-?}" > "$dir/line"
 
   # Build the run's bench with its sources redirected to the copy
   if [ "$verdict" = applied ]; then
@@ -68,7 +76,7 @@ PY
       verdict=build-error
     elif ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
            -I"$dir/rtl" -Idv -Idv/tb --x-assign unique --x-initial unique \
-           -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" -j 2 --top-module "$top" $params \
+           -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" -j "${BUG_BUILD_JOBS:-2}" --top-module "$top" $params \
            -Mdir "$dir/obj" -o "V$run" $sources > "$dir/build.log" 2>&1; then
       verdict=build-error
     fi
@@ -85,7 +93,7 @@ PY
       verdict=caught
     elif grep -q "^TEST FAILED" "$dir/run.log"; then
       verdict=other-failure
-    elif grep -q "Assertion failed" "$dir/run.log"; then
+    elif grep -qE "Assertion failed|^%(Error|Fatal): [^ ]+:[0-9]+:" "$dir/run.log"; then
       verdict=assertion
     elif grep -q "^TEST PASSED" "$dir/run.log"; then
       verdict=missed
@@ -94,8 +102,10 @@ PY
     fi
   fi
 
+  # The object folder of a four-hart model is large
+  rm -rf "$dir/obj"
   [ "$verdict" = caught ] || status_all=1
   echo "$verdict" > "$dir/verdict"
-  printf '%s\t%s\t%s\n' "$id" "$run" "$verdict"
+  printf '%s\t%s:%s\t%s\t%s\n' "$id" "$file" "${line:-?}" "$run" "$verdict"
 done
 exit $status_all

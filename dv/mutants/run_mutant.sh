@@ -30,7 +30,6 @@ for id in "${ids[@]}"; do
     exit 2
   fi
   file=$(cut -f2 <<<"$row")
-  line=$(cut -f3 <<<"$row")
   test=$(cut -f6 <<<"$row")
   waiver=$(cut -s -f7 <<<"$row")
   dir=$OUT/m$id
@@ -38,8 +37,9 @@ for id in "${ids[@]}"; do
   mkdir -p "$dir"
   cp -r rtl "$dir/rtl"
 
-  # Apply the row only if the line still reads as recorded
-  verdict=$(python3 - "$TABLE" "$id" "$dir" <<'PY'
+  # Apply the row at its recorded line, or else at the one line that reads as
+  # the old text, because unrelated edits above it move the line
+  applied=$(python3 - "$TABLE" "$id" "$dir" <<'PY'
 import sys
 table, wanted, directory = sys.argv[1:4]
 for text in open(table):
@@ -50,14 +50,20 @@ for text in open(table):
     target = f"{directory}/{path}"
     lines = open(target).read().split("\n")
     index = int(number) - 1
-    if index >= len(lines) or lines[index] != old:
-        print("line-gone")
+    if not (0 <= index < len(lines) and lines[index] == old):
+        found = [i for i, line in enumerate(lines) if line == old]
+        index = found[0] if len(found) == 1 else -1
+    if index < 0:
+        print("line-gone", number)
     else:
         lines[index] = new
         open(target, "w").write("\n".join(lines))
-        print("applied")
+        print("applied", index + 1)
 PY
 )
+  read -r verdict line <<<"$applied"
+  verdict=${verdict:-line-gone}
+  echo "$line" > "$dir/line"
 
   # Build description of the unit run, sources redirected to the copy
   if [ "$verdict" = applied ]; then
