@@ -454,31 +454,26 @@ $(foreach test,mp mp_fence mp_rlaq sb sb_fence sb_amo lb lb_fence lb_rl iriw iri
   $(eval $(call mp_litmus_run,$(test))))
 
 # Deliberate test bugs for the four-hart runs and the RVWMO checker, outside CI.
-# A catch only counts if the run passes on the unchanged design, so rows of a
-# failing run are not run. Two rows are built at once, each on one job.
+# Every row goes into one copy of rtl/ and is chosen at run time, so a single
+# build serves the table. A catch only counts if the same run passes on that
+# copy with no row chosen.
 BUG_TABLE := dv/mp/checker_bugs.tsv
 BUG_ROW   := !/^\#/ && $$1 != "id" && NF >= 8
-BUG_RUNS  := $(sort $(shell awk -F'\t' '$(BUG_ROW) {print $$6}' $(BUG_TABLE) 2>/dev/null))
 
 .PHONY: mp-checker-bugs
 mp-checker-bugs:
 	@test -s $(BUG_TABLE) || { echo "mp-checker-bugs: $(BUG_TABLE) missing"; exit 1; }
-	@$(MAKE) --no-print-directory -k -j2 $(foreach run,$(BUG_RUNS),$(BUILD)/test/$(run).result) || true
 	@rm -rf $(BUILD)/checker_bugs
-	@mkdir -p $(BUILD)/checker_bugs
-	@awk -F'\t' '$(BUG_ROW) {print $$1, $$6}' $(BUG_TABLE) | while read -r id run; do \
-	  if grep -qx PASS $(BUILD)/test/$$run.result 2>/dev/null; then echo $$id; \
-	  else mkdir -p $(BUILD)/checker_bugs/b$$id; echo unchanged-fail > $(BUILD)/checker_bugs/b$$id/verdict; fi; \
-	done | BUILD=$(BUILD) BUG_BUILD_JOBS=1 xargs -r -n 1 -P 2 dv/mp/run_checker_bug.sh > /dev/null || true
+	@BUILD=$(BUILD) dv/mp/run_checker_bug.sh --together all > /dev/null
 	@caught=0; uncaught=0; unapplied=0; \
 	while IFS=$$'\t' read -r id file line old new run expect fault; do \
 	  verdict=$$(cat $(BUILD)/checker_bugs/b$$id/verdict 2>/dev/null || echo no-verdict); \
 	  line=$$(cat $(BUILD)/checker_bugs/b$$id/line 2>/dev/null || echo $$line); \
 	  printf 'b%-3s %-28s %-20s %s\n' "$$id" "$$file:$$line" "$$run" "$$verdict"; \
 	  case $$verdict in \
-	    caught)                  caught=$$((caught + 1)) ;; \
-	    line-gone | build-error) unapplied=$$((unapplied + 1)) ;; \
-	    *)                       uncaught=$$((uncaught + 1)) ;; \
+	    caught)                                caught=$$((caught + 1)) ;; \
+	    line-gone | build-error | guard-error) unapplied=$$((unapplied + 1)) ;; \
+	    *)                                     uncaught=$$((uncaught + 1)) ;; \
 	  esac; \
 	done < <(awk -F'\t' '$(BUG_ROW)' $(BUG_TABLE)); \
 	echo "mp-checker-bugs: $$caught caught, $$uncaught not caught, $$unapplied not applied"; \

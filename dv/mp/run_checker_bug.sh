@@ -1,111 +1,304 @@
 #!/usr/bin/env bash
 # =============================================================================
-# run_checker_bug.sh : apply a deliberate test bug to a copy of rtl/ and run
+# run_checker_bug.sh : apply deliberate test bugs to a copy of rtl/ and run
 # =============================================================================
-# Usage: dv/mp/run_checker_bug.sh ID... | all
+# Usage: dv/mp/run_checker_bug.sh [--together] ID... | all
 # Verdicts: caught (the run failed and its log holds the expected text), missed
 # (the run passed), other-failure (it failed without that text), assertion (an
 # assertion of the design stopped the run first), and the ones that give no
-# verdict: build-error, timeout, line-gone, no-verdict.
+# verdict: build-error, timeout, line-gone, guard-error, no-verdict, and
+# unchanged-fail when the run fails on the copy with no row chosen.
 set -u
 cd "$(dirname "$0")/../.."
 
 TABLE=${BUG_TABLE:-dv/mp/checker_bugs.tsv}
 OUT=${BUILD:-build}/checker_bugs
 TIMEOUT=${BUG_TIMEOUT:-900}
+RUN_JOBS=${BUG_RUN_JOBS:-2}
 mkdir -p "$OUT"
 
+together=0
+if [ "${1:-}" = --together ]; then
+  together=1
+  shift
+fi
 ids=("$@")
 if [ "${ids[0]:-}" = all ]; then
   mapfile -t ids < <(awk -F'\t' '!/^#/ && $1 != "id" && NF >= 8 {print $1}' "$TABLE")
 fi
 if [ ${#ids[@]} -eq 0 ]; then
-  echo "usage: $0 ID... | all" >&2
+  echo "usage: $0 [--together] ID... | all" >&2
   exit 2
 fi
 
-status_all=0
+# =============================================================================
+# Row application
+# =============================================================================
+# A row is applied at its recorded line, or else at the one line that reads as
+# its old text, because unrelated edits above it move the line. Together, each
+# row's changed operand is chosen at run time by +checker_bug=ID, so one build
+# serves every row and the copy behaves as rtl/ when no row is chosen.
+apply_rows() {
+  python3 - "$@" <<'PY'
+import re
+import sys
+
+mode, table, directory = sys.argv[1:4]
+wanted = sys.argv[4:]
+TOKEN = re.compile(r"\d*'[sS]?[bBoOdDhH][0-9a-fA-FxXzZ_?]+|'[01xXzZ]|[A-Za-z_$][\w$]*|\d+"
+                   r"|<=|>=|==|!=|&&|\|\||<<|>>|::|\S")
+LEFT = {"(", ",", "=", "<=", "return"}
+RIGHT = {")", ",", ";"}
+
+
+def tokens(text):
+    return [(m.group(), m.start(), m.end()) for m in TOKEN.finditer(text)]
+
+
+def balanced(items):
+    depth = 0
+    for text, _, _ in items:
+        depth += {"(": 1, ")": -1}.get(text, 0)
+        if depth < 0:
+            return False
+    return depth == 0
+
+
+# Widen the differing tokens until they form a whole operand on both sides
+def guard(old, new, number):
+    a, b = tokens(old), tokens(new)
+    head = 0
+    while head < min(len(a), len(b)) and a[head][0] == b[head][0]:
+        head += 1
+    tail = 0
+    while tail < min(len(a), len(b)) - head and a[-1 - tail][0] == b[-1 - tail][0]:
+        tail += 1
+    best = None
+    for left in range(head, 0, -1):
+        for right in range(tail, 0, -1):
+            if a[left - 1][0] not in LEFT or a[len(a) - right][0] not in RIGHT:
+                continue
+            span_a = a[left:len(a) - right]
+            span_b = b[left:len(b) - right]
+            if span_a and span_b and balanced(span_a) and balanced(span_b):
+                if best is None or len(span_a) + len(span_b) < best[0]:
+                    best = (len(span_a) + len(span_b), span_a, span_b)
+    if best is not None:
+        span_a, span_b = best[1:]
+        start, end = span_a[0][1], span_a[-1][2]
+        choice = f"tnl_pkg::checker_bug_q[{number}]"
+        faulty = new[span_b[0][1]:span_b[-1][2]]
+        return f"{old[:start]}({choice} ? ({faulty}) : ({old[start:end]})){old[end:]}"
+    return None
+
+
+rows = {}
+for text in open(table):
+    fields = text.rstrip("\n").split("\t")
+    if not text.startswith("#") and fields[0] in wanted:
+        rows[fields[0]] = fields
+
+files = {}
+for number in wanted:
+    path, line, old, new = rows[number][1:5]
+    target = f"{directory}/{path}"
+    lines = files.setdefault(target, open(target).read().split("\n"))
+    index = int(line) - 1
+    if not (0 <= index < len(lines) and lines[index] == old):
+        found = [i for i, text in enumerate(lines) if text == old]
+        index = found[0] if len(found) == 1 else -1
+    if index < 0:
+        print(number, "line-gone", line)
+        continue
+    text = guard(old, new, number) if mode == "together" else new
+    if text is None:
+        print(number, "guard-error", index + 1)
+        continue
+    lines[index] = text
+    print(number, "applied", index + 1)
+
+for target, lines in files.items():
+    open(target, "w").write("\n".join(lines))
+PY
+}
+
+# Run-time choice of a row, added to the package of the copy
+add_choice() {
+  python3 - "$1/rtl/tnl_pkg.sv" <<'PY'
+import sys
+
+path = sys.argv[1]
+text = open(path).read()
+choice = """
+  function automatic logic [255:0] checker_bug_choice();
+    int unsigned  number;
+    logic [255:0] chosen;
+    chosen = '0;
+    if ($value$plusargs("checker_bug=%d", number)) chosen[number[7:0]] = 1'b1;
+    return chosen;
+  endfunction
+
+  logic [255:0] checker_bug_q = checker_bug_choice();
+
+endpackage"""
+head, _, tail = text.rpartition("endpackage")
+open(path, "w").write(head + choice.lstrip("\n") + tail)
+PY
+}
+
+# =============================================================================
+# Build and judge
+# =============================================================================
+# Build the bench of a run with its sources redirected to a copy
+build_run() {
+  local copy=$1 run=$2 obj=$3 log=$4
+  local top sources params args
+  IFS='|' read -r top sources params args < <(make -s --no-print-directory "print-run-$run")
+  sources=$(sed -E "s#(^| )rtl/#\1$copy/rtl/#g" <<<"$sources")
+  if [ -z "${top:-}" ]; then
+    echo "no run $run in dv/tests.mk" > "$log"
+    return 1
+  fi
+  # shellcheck disable=SC2086
+  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
+    -I"$copy/rtl" -Idv -Idv/tb --x-assign unique --x-initial unique \
+    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" -j "${BUG_BUILD_JOBS:-2}" --top-module "$top" $params \
+    -Mdir "$obj" -o Vbench $sources > "$log" 2>&1
+}
+
+# Only a failure that names the expected rule counts
+run_and_judge() {
+  local binary=$1 run=$2 expect=$3 log=$4
+  shift 4
+  local top sources params args status
+  IFS='|' read -r top sources params args < <(make -s --no-print-directory "print-run-$run")
+  # shellcheck disable=SC2086
+  timeout "$TIMEOUT" "$binary" $args "$@" +verilator+rand+reset+2 +verilator+seed+1 > "$log" 2>&1
+  status=$?
+  if [ $status -eq 124 ]; then
+    echo timeout
+  elif grep -q "^TEST FAILED" "$log" && grep -qF "$expect" "$log"; then
+    echo caught
+  elif grep -q "^TEST FAILED" "$log"; then
+    echo other-failure
+  elif grep -qE "Assertion failed|^%(Error|Fatal): [^ ]+:[0-9]+:" "$log"; then
+    echo assertion
+  elif grep -q "^TEST PASSED" "$log"; then
+    echo missed
+  else
+    echo no-verdict
+  fi
+}
+
+field() {
+  awk -F'\t' -v id="$1" -v column="$2" '!/^#/ && $1 == id {print $column}' "$TABLE"
+}
+
+report() {
+  local id=$1 verdict=$2 line=$3
+  echo "$verdict" > "$OUT/b$id/verdict"
+  echo "$line" > "$OUT/b$id/line"
+  printf '%s\t%s:%s\t%s\t%s\n' "$id" "$(field "$id" 2)" "$line" "$(field "$id" 6)" "$verdict"
+}
+
 for id in "${ids[@]}"; do
-  row=$(awk -F'\t' -v id="$id" '!/^#/ && $1 == id' "$TABLE")
-  if [ -z "$row" ]; then
+  if [ -z "$(field "$id" 1)" ]; then
     echo "checker bug $id: not in $TABLE" >&2
     exit 2
   fi
-  file=$(cut -f2 <<<"$row")
-  run=$(cut -f6 <<<"$row")
-  expect=$(cut -f7 <<<"$row")
-  dir=$OUT/b$id
-  rm -rf "$dir"
-  mkdir -p "$dir"
-  cp -r rtl "$dir/rtl"
-
-  # Apply the row at its recorded line, or else at the one line that reads as
-  # the old text, because unrelated edits above it move the line
-  applied=$(python3 - "$TABLE" "$id" "$dir" <<'PY'
-import sys
-table, wanted, directory = sys.argv[1:4]
-for text in open(table):
-    fields = text.rstrip("\n").split("\t")
-    if text.startswith("#") or fields[0] != wanted:
-        continue
-    path, number, old, new = fields[1:5]
-    target = f"{directory}/{path}"
-    lines = open(target).read().split("\n")
-    index = int(number) - 1
-    if not (0 <= index < len(lines) and lines[index] == old):
-        found = [i for i, line in enumerate(lines) if line == old]
-        index = found[0] if len(found) == 1 else -1
-    if index < 0:
-        print("line-gone", number)
-    else:
-        lines[index] = new
-        open(target, "w").write("\n".join(lines))
-        print("applied", index + 1)
-PY
-)
-  read -r verdict line <<<"$applied"
-  verdict=${verdict:-line-gone}
-  echo "${line:-?}" > "$dir/line"
-
-  # Build the run's bench with its sources redirected to the copy
-  if [ "$verdict" = applied ]; then
-    IFS='|' read -r top sources params args < <(make -s --no-print-directory "print-run-$run")
-    sources=$(sed -E "s#(^| )rtl/#\1$dir/rtl/#g" <<<"$sources")
-    if [ -z "${top:-}" ]; then
-      echo "checker bug $id: no run $run in dv/tests.mk" > "$dir/build.log"
-      verdict=build-error
-    elif ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
-           -I"$dir/rtl" -Idv -Idv/tb --x-assign unique --x-initial unique \
-           -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" -j "${BUG_BUILD_JOBS:-2}" --top-module "$top" $params \
-           -Mdir "$dir/obj" -o "V$run" $sources > "$dir/build.log" 2>&1; then
-      verdict=build-error
-    fi
-  fi
-
-  # Run and judge: only a failure that names the expected rule counts
-  if [ "$verdict" = applied ]; then
-    # shellcheck disable=SC2086
-    timeout "$TIMEOUT" "$dir/obj/V$run" $args +verilator+rand+reset+2 +verilator+seed+1 > "$dir/run.log" 2>&1
-    status=$?
-    if [ $status -eq 124 ]; then
-      verdict=timeout
-    elif grep -q "^TEST FAILED" "$dir/run.log" && grep -qF "$expect" "$dir/run.log"; then
-      verdict=caught
-    elif grep -q "^TEST FAILED" "$dir/run.log"; then
-      verdict=other-failure
-    elif grep -qE "Assertion failed|^%(Error|Fatal): [^ ]+:[0-9]+:" "$dir/run.log"; then
-      verdict=assertion
-    elif grep -q "^TEST PASSED" "$dir/run.log"; then
-      verdict=missed
-    else
-      verdict=no-verdict
-    fi
-  fi
-
-  # The object folder of a four-hart model is large
-  rm -rf "$dir/obj"
-  [ "$verdict" = caught ] || status_all=1
-  echo "$verdict" > "$dir/verdict"
-  printf '%s\t%s:%s\t%s\t%s\n' "$id" "$file" "${line:-?}" "$run" "$verdict"
+  rm -rf "$OUT/b$id"
+  mkdir -p "$OUT/b$id"
 done
-exit $status_all
+
+# =============================================================================
+# One copy and one build per row
+# =============================================================================
+if [ $together -eq 0 ]; then
+  for id in "${ids[@]}"; do
+    dir=$OUT/b$id
+    run=$(field "$id" 6)
+    cp -r rtl "$dir/rtl"
+    read -r _ verdict line < <(apply_rows single "$TABLE" "$dir" "$id")
+    if [ "$verdict" = applied ]; then
+      if build_run "$dir" "$run" "$dir/obj" "$dir/build.log"; then
+        verdict=$(run_and_judge "$dir/obj/Vbench" "$run" "$(field "$id" 7)" "$dir/run.log")
+      else
+        verdict=build-error
+      fi
+    fi
+    # The object folder of a four-hart model is large
+    rm -rf "$dir/obj"
+    report "$id" "$verdict" "$line"
+  done
+  exit 0
+fi
+
+# =============================================================================
+# Every row in one copy, chosen at run time
+# =============================================================================
+copy=$OUT/together
+rm -rf "$copy"
+mkdir -p "$copy"
+cp -r rtl "$copy/rtl"
+add_choice "$copy"
+declare -A verdicts lines binaries
+while read -r id verdict line; do
+  verdicts[$id]=$verdict
+  lines[$id]=$line
+done < <(apply_rows together "$TABLE" "$copy" "${ids[@]}")
+
+# One build per bench that the rows' runs use
+declare -A unchosen
+for id in "${ids[@]}"; do
+  [ "${verdicts[$id]}" = applied ] || continue
+  run=$(field "$id" 6)
+  key=$(make -s --no-print-directory "print-run-$run" | cut -d'|' -f1-3 | md5sum | cut -c1-8)
+  if [ -z "${binaries[$key]:-}" ]; then
+    binaries[$key]=build-error
+    if build_run "$copy" "$run" "$copy/obj_$key" "$copy/build_$key.log"; then
+      binaries[$key]=$copy/obj_$key/Vbench
+    fi
+  fi
+  if [ "${binaries[$key]}" = build-error ]; then
+    verdicts[$id]=build-error
+  else
+    verdicts[$id]="binary ${binaries[$key]}"
+    unchosen[$run]=${binaries[$key]}
+  fi
+done
+
+judge_into() {
+  local verdict_file=$1
+  shift
+  run_and_judge "$@" > "$verdict_file"
+}
+
+launch() {
+  while [ "$(jobs -rp | wc -l)" -ge "$RUN_JOBS" ]; do
+    wait -n
+  done
+  "$@" &
+}
+
+# With no row chosen the copy must pass each run, as rtl/ does
+for run in "${!unchosen[@]}"; do
+  launch judge_into "$copy/unchosen_$run.verdict" \
+    "${unchosen[$run]}" "$run" "" "$copy/unchosen_$run.log"
+done
+for id in "${ids[@]}"; do
+  [[ ${verdicts[$id]} == binary\ * ]] || continue
+  launch judge_into "$OUT/b$id/chosen.verdict" \
+    "${verdicts[$id]#binary }" "$(field "$id" 6)" "$(field "$id" 7)" "$OUT/b$id/run.log" "+checker_bug=$id"
+done
+wait
+
+for id in "${ids[@]}"; do
+  verdict=${verdicts[$id]}
+  if [[ $verdict == binary\ * ]]; then
+    verdict=$(cat "$OUT/b$id/chosen.verdict" 2>/dev/null || echo no-verdict)
+    if [ "$(cat "$copy/unchosen_$(field "$id" 6).verdict" 2>/dev/null)" != missed ]; then
+      verdict=unchanged-fail
+    fi
+  fi
+  report "$id" "$verdict" "${lines[$id]}"
+done

@@ -308,6 +308,26 @@ class tnl_rvwmo_checker;
   endfunction
 
   // ===========================================================================
+  // Uncached loads
+  // ===========================================================================
+  // An I/O load is sent only once it is the oldest uncommitted op, so its data
+  // cannot come back in or before the cycle in which the op ahead of it
+  // committed. Only committed ops are events, so the one ahead is k - 1.
+  function void check_io_loads();
+    foreach (hart_events[h]) begin
+      for (int k = 1; k < hart_events[h].size(); k++) begin
+        tnl_mp_event ev = hart_events[h][k];
+        tnl_mp_event ahead = hart_events[h][k-1];
+        if (!ev.io || !ev.reads) continue;
+        if (ev.read_cycle <= ahead.commit_cycle) begin
+          violation("I/O load at the ROB head", $sformatf("%s returned its data in cycle %0d, %s ahead of it committed in cycle %0d",
+                                                          ev.describe(), ev.read_cycle, ahead.describe(), ahead.commit_cycle));
+        end
+      end
+    end
+  endfunction
+
+  // ===========================================================================
   // LR and SC
   // ===========================================================================
   function void check_reservations();
@@ -563,6 +583,7 @@ class tnl_rvwmo_checker;
   // All axioms
   // ===========================================================================
   function int unsigned check();
+    check_io_loads();
     build_coherence();
     build_reads_from();
     check_reservations();

@@ -10,8 +10,9 @@ class tnl_rvwmo_selftest;
   int unsigned      passed;
   int unsigned      failed_cases;
 
-  localparam logic [PA_BITS-1:0] X = 44'h0_8000_1000;
-  localparam logic [PA_BITS-1:0] Y = 44'h0_8000_2000;
+  localparam logic [PA_BITS-1:0] X         = 44'h0_8000_1000;
+  localparam logic [PA_BITS-1:0] Y         = 44'h0_8000_2000;
+  localparam logic [PA_BITS-1:0] PA_DEVICE = 44'h0_1000_0040;
 
   // ===========================================================================
   // Builders
@@ -259,6 +260,19 @@ class tnl_rvwmo_selftest;
     publish(w);
     publish(v);
     expect_rule("corr_two_writers", "coherence (read after access)");
+
+    // An I/O load whose data came back before the op ahead of it committed,
+    // and the same load one cycle after that commit
+    for (int late = 0; late < 2; late++) begin
+      start();
+      w = store(0, X, value(X, 1));
+      w.commit_cycle = 50;
+      v = load(0, PA_DEVICE, 8'h00);
+      v.io         = 1'b1;
+      v.read_cycle = late ? 51 : 50;
+      publish(w);
+      expect_rule(late ? "io_load_late" : "io_load_early", late ? "" : "I/O load at the ROB head");
+    end
 
     $display("MEASURE rvwmo self-test: %0d of %0d known executions judged as expected", passed, passed + failed_cases);
   endfunction
