@@ -162,7 +162,7 @@ build_run() {
   # shellcheck disable=SC2086
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
     -I"$copy/rtl" -Idv -Idv/tb --x-assign unique --x-initial unique \
-    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" -j "${BUG_BUILD_JOBS:-2}" --top-module "$top" $params \
+    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" -j "${BUG_BUILD_JOBS:-2}" --top-module "$top" $params \
     -Mdir "$obj" -o Vbench $sources > "$log" 2>&1
 }
 
