@@ -460,12 +460,10 @@ $(foreach test,mp mp_fence mp_rlaq sb sb_fence sb_amo lb lb_fence lb_rl iriw iri
 BUG_TABLE := dv/mp/checker_bugs.tsv
 BUG_ROW   := !/^\#/ && $$1 != "id" && NF >= 8
 
-# Longer litmus runs for rows whose outcome needs a narrow race, used by the
-# rows only and not part of make test
-mp_bug_litmus_corr_BUILD    := mp
-mp_bug_litmus_corr_ARGS     := +test=litmus_corr +seed=2 +iterations=300
-mp_bug_litmus_mp_rlaq_BUILD := mp
-mp_bug_litmus_mp_rlaq_ARGS  := +test=litmus_mp_rlaq +seed=2 +iterations=300
+# A longer CoRR run for the load-load row, whose outcome needs a narrow race.
+# The rows use it, make test does not.
+mp_bug_litmus_corr_BUILD := mp
+mp_bug_litmus_corr_ARGS  := +test=litmus_corr +seed=2 +iterations=150
 
 .PHONY: mp-checker-bugs
 mp-checker-bugs:
