@@ -14,6 +14,9 @@ cd "$(dirname "$0")/../.."
 TABLE=${BUG_TABLE:-dv/mp/checker_bugs.tsv}
 OUT=${BUILD:-build}/checker_bugs
 TIMEOUT=${BUG_TIMEOUT:-900}
+
+# BUG_RUN_ARGS=+verilator+error+limit+1000000 lets a run go on past the
+# assertions of the design, to see whether the checker finds the fault as well
 RUN_JOBS=${BUG_RUN_JOBS:-2}
 mkdir -p "$OUT"
 
@@ -173,7 +176,7 @@ run_and_judge() {
   local top sources params args status
   IFS='|' read -r top sources params args < <(make -s --no-print-directory "print-run-$run")
   # shellcheck disable=SC2086
-  timeout "$TIMEOUT" "$binary" $args "$@" +verilator+rand+reset+2 +verilator+seed+1 > "$log" 2>&1
+  timeout "$TIMEOUT" "$binary" $args "$@" ${BUG_RUN_ARGS:-} +verilator+rand+reset+2 +verilator+seed+1 > "$log" 2>&1
   status=$?
   if [ $status -eq 124 ]; then
     echo timeout
