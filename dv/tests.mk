@@ -462,10 +462,36 @@ $(foreach test,mp mp_fence mp_rlaq sb sb_fence sb_amo lb lb_fence lb_rl iriw iri
   2+2w 2+2w_fence 2+2w_rl corr corr_amo, \
   $(eval $(call mp_litmus_run,$(test))))
 
-# Deliberate test bugs for the RVWMO checker, outside CI
+# Deliberate test bugs for the four-hart runs and the RVWMO checker, outside CI.
+# Every row goes into one copy of rtl/ and is chosen at run time, so a single
+# build serves the table. A catch only counts if the same run passes on that
+# copy with no row chosen.
+BUG_TABLE := dv/mp/checker_bugs.tsv
+BUG_ROW   := !/^\#/ && $$1 != "id" && NF >= 8
+
+# A longer CoRR run for the load-load row, whose outcome needs a narrow race.
+# The rows use it, make test does not.
+mp_bug_litmus_corr_BUILD := mp
+mp_bug_litmus_corr_ARGS  := +test=litmus_corr +seed=2 +iterations=150
+
 .PHONY: mp-checker-bugs
 mp-checker-bugs:
-	@BUILD=$(BUILD) dv/mp/run_checker_bug.sh all
+	@test -s $(BUG_TABLE) || { echo "mp-checker-bugs: $(BUG_TABLE) missing"; exit 1; }
+	@rm -rf $(BUILD)/checker_bugs
+	@BUILD=$(BUILD) dv/mp/run_checker_bug.sh --together all > /dev/null
+	@caught=0; uncaught=0; unapplied=0; \
+	while IFS=$$'\t' read -r id file line old new run expect fault; do \
+	  verdict=$$(cat $(BUILD)/checker_bugs/b$$id/verdict 2>/dev/null || echo no-verdict); \
+	  line=$$(cat $(BUILD)/checker_bugs/b$$id/line 2>/dev/null || echo $$line); \
+	  printf 'b%-3s %-28s %-20s %s\n' "$$id" "$$file:$$line" "$$run" "$$verdict"; \
+	  case $$verdict in \
+	    caught)                                caught=$$((caught + 1)) ;; \
+	    line-gone | build-error | guard-error) unapplied=$$((unapplied + 1)) ;; \
+	    *)                                     uncaught=$$((uncaught + 1)) ;; \
+	  esac; \
+	done < <(awk -F'\t' '$(BUG_ROW)' $(BUG_TABLE)); \
+	echo "mp-checker-bugs: $$caught caught, $$uncaught not caught, $$unapplied not applied"; \
+	[ $$uncaught -eq 0 ] && [ $$unapplied -eq 0 ]
 
 # -----------------------------------------------------------------------------
 # Trace replay
