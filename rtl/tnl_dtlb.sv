@@ -481,7 +481,9 @@ module tnl_dtlb
   sfence_t                walk_sfence_q;
   logic    [VPN_BITS-1:0] sfence_vpn;
 
-  assign sfence_exec = sfence_valid_i && !sfence_ready_q && sb_empty_i && sq_committed_empty_i;
+  // The SQ marks a store committed one cycle after the commit pointer passes
+  // it, so drained is only read from the second cycle of a request on.
+  assign sfence_exec = sfence_valid_i && sfence_wait_q && sb_empty_i && sq_committed_empty_i;
   assign sfence_vpn  = sfence_i.vaddr[VA_BITS-1:PAGE_BITS];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
