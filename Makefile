@@ -12,48 +12,93 @@ YOSYS      ?= yosys
 RTL_FILES   := $(shell grep -v '^\#' rtl/tnl.f)
 MACRO_FILES := $(shell grep -v '^\#' dv/macros/macros.f)
 
+# make TIMES=1 keeps wall, user and system seconds of each job in a .time file
+timed = $(if $(TIMES),/usr/bin/time -f '%e %U %S' -o $(1).time)
+
 # Smallest shipped build, also the one taken through layout
 PNR_PARAMS := -GLQ_ENTRIES=16 -GSQ_ENTRIES=12 -GLOAD_PIPES=1 -GDCACHE_WAYS=4
 
 .PHONY: all ci lint lint-verilator lint-slang elab test model synth pnr clean
 
 all: ci
-ci: lint test elab mutants
 
 # =============================================================================
 # Lint
 # =============================================================================
-LINT_CONFIGS := default pnr min max odd
+# Largest first, because they take longest
+LINT_CONFIGS := max default odd pnr min
 LINT_default :=
 LINT_pnr     := $(PNR_PARAMS)
 LINT_min     := -GLQ_ENTRIES=16 -GSQ_ENTRIES=12 -GLOAD_PIPES=1 -GDCACHE_WAYS=4 -GMSHR_ENTRIES=2 -GDTLB_ENTRIES=16
 LINT_max     := -GLQ_ENTRIES=128 -GSQ_ENTRIES=96 -GLOAD_PIPES=3 -GDCACHE_WAYS=16 -GMSHR_ENTRIES=32 -GDTLB_ENTRIES=64
 LINT_odd     := -GLQ_ENTRIES=48 -GSQ_ENTRIES=20 -GDCACHE_WAYS=12
 
-lint: lint-verilator lint-slang
+# Each tool and build is its own job, so that make -j runs them side by side
+LINT_VERILATOR := $(foreach config,$(LINT_CONFIGS),$(BUILD)/lint/verilator_$(config).ok)
+LINT_SLANG     := $(foreach config,$(LINT_CONFIGS),$(BUILD)/lint/slang_$(config).ok)
+LINT_JOBS      := $(LINT_VERILATOR) $(LINT_SLANG)
+
+lint:
+	@rm -rf $(BUILD)/lint
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(LINT_JOBS) || true
+	@$(call report,lint,$(LINT_JOBS),every build clean)
 
 lint-verilator:
-	@set -e; $(foreach config,$(LINT_CONFIGS), \
-	  echo "verilator lint: $(config)"; \
-	  $(VERILATOR) --lint-only -Wall -Irtl rtl/lint.vlt $(LINT_$(config)) \
-	    $(RTL_FILES) $(MACRO_FILES) --top-module tnl_top;)
+	@rm -f $(LINT_VERILATOR)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(LINT_VERILATOR) || true
+	@$(call report,lint,$(LINT_VERILATOR),every build clean)
 
 lint-slang:
-	@set -e; $(foreach config,$(LINT_CONFIGS), \
-	  echo "slang lint: $(config)"; \
-	  $(SLANG) -Irtl --top tnl_top $(LINT_$(config)) $(RTL_FILES) $(MACRO_FILES);)
+	@rm -f $(LINT_SLANG)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(LINT_SLANG) || true
+	@$(call report,lint,$(LINT_SLANG),every build clean)
+
+$(BUILD)/lint/verilator_%.ok: $(RTL_FILES) $(MACRO_FILES) rtl/lint.vlt
+	@mkdir -p $(@D)
+	@rm -f $@
+	@echo "lint: verilator $*"
+	@$(call timed,$(@:.ok=)) $(VERILATOR) --lint-only -Wall -Irtl rtl/lint.vlt $(LINT_$*) $(RTL_FILES) $(MACRO_FILES) \
+	  --top-module tnl_top > $(@:.ok=.log) 2>&1 || { cat $(@:.ok=.log); exit 1; }
+	@touch $@
+
+$(BUILD)/lint/slang_%.ok: $(RTL_FILES) $(MACRO_FILES)
+	@mkdir -p $(@D)
+	@rm -f $@
+	@echo "lint: slang $*"
+	@$(call timed,$(@:.ok=)) $(SLANG) -Irtl --top tnl_top $(LINT_$*) $(RTL_FILES) $(MACRO_FILES) > $(@:.ok=.log) 2>&1 || \
+	  { cat $(@:.ok=.log); exit 1; }
+	@touch $@
+
+# One line per failed job, then the outcome of the step
+define report
+failed=0; \
+for stamp in $(2); do \
+  if [ ! -f $$stamp ]; then echo "$(1): $$(basename $$stamp .ok) FAILED, see $${stamp%.ok}.log"; \
+    failed=$$((failed + 1)); fi; \
+done; \
+if [ $$failed -eq 0 ]; then echo "$(1): $(3)"; else echo "$(1): $$failed failed"; false; fi
+endef
 
 # =============================================================================
 # Elaboration
 # =============================================================================
 # Every lint build, with the same top-level parameters
+ELAB_JOBS  := $(foreach config,$(LINT_CONFIGS),$(BUILD)/elab/elab_$(config).ok)
+ELAB_CLEAN := no latch, loop, undriven or multiply driven net
+
 elab:
-	@mkdir -p $(BUILD)/elab
-	@set -e; $(foreach config,$(LINT_CONFIGS), \
-	  echo "elab: $(config)"; \
-	  $(YOSYS) -q -l $(BUILD)/elab/elab_$(config).log \
-	    -p "read_slang -D SYNTHESIS -Irtl --top tnl_top $(subst -G,-G ,$(LINT_$(config))) $(RTL_FILES) syn/macros_bb.v; script syn/elab.ys";)
-	@echo "elab: no latch, loop, undriven or multiply driven net"
+	@rm -rf $(BUILD)/elab
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(ELAB_JOBS) || true
+	@$(call report,elab,$(ELAB_JOBS),$(ELAB_CLEAN))
+
+$(BUILD)/elab/elab_%.ok: $(RTL_FILES) syn/macros_bb.v syn/elab.ys
+	@mkdir -p $(@D)
+	@rm -f $@
+	@echo "elab: $*"
+	@$(call timed,$(@:.ok=)) $(YOSYS) -q -l $(@:.ok=.log) \
+	  -p "read_slang -D SYNTHESIS -Irtl --top tnl_top $(subst -G,-G ,$(LINT_$*)) $(RTL_FILES) syn/macros_bb.v; script syn/elab.ys" \
+	  > /dev/null 2>&1 || { tail -n 20 $(@:.ok=.log); exit 1; }
+	@touch $@
 
 # =============================================================================
 # Tests
@@ -63,19 +108,36 @@ include dv/tests.mk
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
           -Irtl -Idv -Idv/tb --x-assign unique --x-initial unique
 
-TEST_RESULTS := $(foreach run,$(RUNS),$(BUILD)/test/$(run).result)
+# Runs of LONG_RUNS start first, the rest follow in file order
+LONG_RESULTS := $(foreach run,$(filter $(RUNS),$(LONG_RUNS)),$(BUILD)/test/$(run).result)
+TEST_RESULTS := $(LONG_RESULTS) \
+                $(foreach run,$(filter-out $(LONG_RUNS),$(RUNS)),$(BUILD)/test/$(run).result)
 
 test:
 	@rm -f $(TEST_RESULTS)
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_RESULTS) || true
 	@dv/summarize.sh $(BUILD)/test dv/known_failures.txt $(RUNS)
 
+# Verilator runtime, compiled once from a one-line module and linked into every build
+RUNTIME_DIR  := $(BUILD)/test/runtime
+RUNTIME_OBJS := $(foreach name,verilated verilated_timing verilated_threads,$(abspath $(RUNTIME_DIR))/$(name).o)
+
+$(RUNTIME_DIR)/Vruntime:
+	@mkdir -p $(RUNTIME_DIR)
+	@echo "build runtime"
+	@printf 'module tnl_runtime;\n  initial #1 $$finish;\nendmodule\n' > $(RUNTIME_DIR)/tnl_runtime.sv
+	@$(call timed,$(BUILD)/test/runtime.build) $(VERILATOR) $(VFLAGS) --top-module tnl_runtime \
+	  -Mdir $(RUNTIME_DIR) -o Vruntime $(RUNTIME_DIR)/tnl_runtime.sv > $(BUILD)/test/runtime.build.log 2>&1 || \
+	  { echo "build runtime FAILED, see $(BUILD)/test/runtime.build.log"; rm -f $@; exit 1; }
+
+# An empty VM_GLOBAL_FAST keeps each build from compiling its own copy of the runtime
 define build_rule
-$(BUILD)/test/$(1)/V$(1): $$($(1)_SRC) $$($(1)_DEPS) $(RTL_FILES) $(MACRO_FILES)
+$(BUILD)/test/$(1)/V$(1): $$($(1)_SRC) $$($(1)_DEPS) $(RTL_FILES) $(MACRO_FILES) $(RUNTIME_DIR)/Vruntime
 	@mkdir -p $(BUILD)/test/$(1)
 	@echo "build $(1)"
-	@$(VERILATOR) $(VFLAGS) -j 2 --top-module $$($(1)_TOP) $$($(1)_PARAMS) \
-	  -MAKEFLAGS "OPT_FAST=$$(or $$($(1)_OPT),-O0) OPT_SLOW=-O0" \
+	@$(call timed,$(BUILD)/test/$(1).build) $(VERILATOR) $(VFLAGS) -j 2 --top-module $$($(1)_TOP) $$($(1)_PARAMS) \
+	  -MAKEFLAGS "OPT_FAST=$$(or $$($(1)_OPT),-O0) OPT_SLOW=-O0 VM_GLOBAL_FAST=" \
+	  $(foreach object,$(RUNTIME_OBJS),-LDFLAGS $(object)) \
 	  -Mdir $(BUILD)/test/$(1) -o V$(1) $$($(1)_SRC) \
 	  > $(BUILD)/test/$(1).build.log 2>&1 || \
 	  { echo "build $(1) FAILED, see $(BUILD)/test/$(1).build.log"; rm -f $$@; exit 1; }
@@ -83,7 +145,7 @@ endef
 
 define run_rule
 $(BUILD)/test/$(1).result: $(BUILD)/test/$$($(1)_BUILD)/V$$($(1)_BUILD)
-	@timeout $$(or $$($(1)_TIMEOUT),300) $$< +verilator+rand+reset+2 +verilator+seed+$$(or $$($(1)_SEED),1) \
+	@$(call timed,$(BUILD)/test/$(1).run) timeout $$(or $$($(1)_TIMEOUT),300) $$< +verilator+rand+reset+2 +verilator+seed+$$(or $$($(1)_SEED),1) \
 	  $$($(1)_ARGS) > $(BUILD)/test/$(1).log 2>&1; \
 	if grep -q "^TEST PASSED" $(BUILD)/test/$(1).log && ! grep -q "TEST FAILED" $(BUILD)/test/$(1).log; \
 	then echo PASS > $$@; else echo FAIL > $$@; fi
@@ -107,35 +169,62 @@ include syn/syn.mk
 # =============================================================================
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_ROW   := !/^\#/ && $$1 != "id" && NF >= 6
-MUTANT_RUNS  := $(sort $(shell awk -F'\t' '$(MUTANT_ROW) {print $$6}' $(MUTANT_TABLE) 2>/dev/null))
 
 .PHONY: mutants
 
-# A kill only counts if the unmutated run passes, so rows of a failing run are not run
+# One job per row, behind the result of its unmutated run
+MUTANT_PAIRS    := $(shell awk -F'\t' '$(MUTANT_ROW) {print $$1 ":" $$6}' $(MUTANT_TABLE) 2>/dev/null)
+MUTANT_VERDICTS := $(foreach pair,$(MUTANT_PAIRS),$(BUILD)/mutants/m$(firstword $(subst :, ,$(pair)))/verdict)
+$(foreach pair,$(MUTANT_PAIRS),$(eval \
+  $(BUILD)/mutants/m$(firstword $(subst :, ,$(pair)))/verdict: $(BUILD)/test/$(lastword $(subst :, ,$(pair))).result))
+
 mutants:
 	@test -s $(MUTANT_TABLE) || { echo "mutants: $(MUTANT_TABLE) missing"; exit 1; }
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(foreach run,$(MUTANT_RUNS),$(BUILD)/test/$(run).result) || true
 	@rm -rf $(BUILD)/mutants
-	@mkdir -p $(BUILD)/mutants
-	@awk -F'\t' '$(MUTANT_ROW) {print $$1, $$6}' $(MUTANT_TABLE) | while read -r id run; do \
-	  if grep -qx PASS $(BUILD)/test/$$run.result; then echo $$id; \
-	  else mkdir -p $(BUILD)/mutants/m$$id; echo unmutated-fail > $(BUILD)/mutants/m$$id/verdict; fi; \
-	done | BUILD=$(BUILD) xargs -r -n 1 -P $(JOBS) dv/mutants/run_mutant.sh > /dev/null
-	@killed=0; survived=0; waived=0; missing=0; \
-	while IFS=$$'\t' read -r id file line old new test waiver; do \
-	  verdict=$$(cat $(BUILD)/mutants/m$$id/verdict 2>/dev/null || echo no-verdict); \
-	  printf 'm%-3s %-32s %-15s %s\n' "$$id" "$$file:$$line" "$$test" "$$verdict"; \
-	  case $$verdict in \
-	    killed)   killed=$$((killed + 1)) ;; \
-	    survived) survived=$$((survived + 1)) ;; \
-	    waived)   waived=$$((waived + 1)) ;; \
-	    *)        missing=$$((missing + 1)) ;; \
-	  esac; \
-	done < <(awk -F'\t' '$(MUTANT_ROW)' $(MUTANT_TABLE)); \
-	echo "mutants: $$killed killed, $$survived survived, $$waived waived, $$missing not run"; \
-	waivers=$$(awk -F'\t' '$(MUTANT_ROW) && $$7 ~ /^waived:/' $(MUTANT_TABLE) | wc -l); \
-	if [ $$waivers -gt 2 ]; then echo "mutants: $$waivers waivers, at most 2 allowed"; exit 1; fi; \
-	[ $$survived -eq 0 ] && [ $$missing -eq 0 ]
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(MUTANT_VERDICTS) || true
+	@$(mutant_report)
+
+# A kill only counts if the unmutated run passes, so rows of a failing run are not run
+$(BUILD)/mutants/m%/verdict:
+	@if grep -qx PASS $<; then BUILD=$(BUILD) $(call timed,$(@D)) dv/mutants/run_mutant.sh $* > /dev/null; \
+	else mkdir -p $(@D); echo unmutated-fail > $@; fi
+
+define mutant_report
+killed=0; survived=0; waived=0; missing=0; \
+while IFS=$$'\t' read -r id file line old new test waiver; do \
+  verdict=$$(cat $(BUILD)/mutants/m$$id/verdict 2>/dev/null || echo no-verdict); \
+  printf 'm%-3s %-32s %-15s %s\n' "$$id" "$$file:$$line" "$$test" "$$verdict"; \
+  case $$verdict in \
+    killed)   killed=$$((killed + 1)) ;; \
+    survived) survived=$$((survived + 1)) ;; \
+    waived)   waived=$$((waived + 1)) ;; \
+    *)        missing=$$((missing + 1)) ;; \
+  esac; \
+done < <(awk -F'\t' '$(MUTANT_ROW)' $(MUTANT_TABLE)); \
+echo "mutants: $$killed killed, $$survived survived, $$waived waived, $$missing not run"; \
+waivers=$$(awk -F'\t' '$(MUTANT_ROW) && $$7 ~ /^waived:/' $(MUTANT_TABLE) | wc -l); \
+if [ $$waivers -gt 2 ]; then echo "mutants: $$waivers waivers, at most 2 allowed"; exit 1; fi; \
+[ $$survived -eq 0 ] && [ $$missing -eq 0 ]
+endef
+
+# =============================================================================
+# Continuous integration
+# =============================================================================
+# Every step shares one job pool, and the longest build and run chains go first
+.PHONY: ci-jobs
+ci-jobs: $(LONG_RESULTS) $(ELAB_JOBS) $(LINT_JOBS) $(MUTANT_VERDICTS) $(TEST_RESULTS)
+
+ci:
+	@test -s $(MUTANT_TABLE) || { echo "mutants: $(MUTANT_TABLE) missing"; exit 1; }
+	@rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/mutants
+	@rm -f $(TEST_RESULTS)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target ci-jobs || true
+	@status=0; \
+	( $(call report,lint,$(LINT_JOBS),every build clean) ) || status=1; \
+	dv/summarize.sh $(BUILD)/test dv/known_failures.txt $(RUNS) || status=1; \
+	( $(call report,elab,$(ELAB_JOBS),$(ELAB_CLEAN)) ) || status=1; \
+	( $(mutant_report) ) || status=1; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)

@@ -516,3 +516,12 @@ traces:
 	  python3 dv/trace/gen_trace.py $(BUILD)/programs/$$program.elf $(TRACE_DIR)/$$program.trace \
 	    --built-with "make traces, $(RISCV_CC) $$($(RISCV_CC) -dumpfullversion) $(PROGRAM_FLAGS) crt.S $$program.c"; \
 	done
+
+# -----------------------------------------------------------------------------
+# Start order
+# -----------------------------------------------------------------------------
+# The longest runs, with their builds, start ahead of every other run. Keep this
+# list in order of build plus run CPU time, longest first.
+LONG_RUNS := trace_max_evict mp_random mp_random_plain mp_max_random top_random top_reset \
+             top_tput_miss top_random_seed2 top_random_seed3 top_max_random mp_min_random \
+             mp_random_io trace_evict trace_max_list top_fence_sets top_tput_dense
