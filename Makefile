@@ -176,7 +176,8 @@ MUTANT_ROW   := !/^\#/ && $$1 != "id" && NF >= 6
 MUTANT_PAIRS    := $(shell awk -F'\t' '$(MUTANT_ROW) {print $$1 ":" $$6}' $(MUTANT_TABLE) 2>/dev/null)
 MUTANT_VERDICTS := $(foreach pair,$(MUTANT_PAIRS),$(BUILD)/mutants/m$(firstword $(subst :, ,$(pair)))/verdict)
 $(foreach pair,$(MUTANT_PAIRS),$(eval \
-  $(BUILD)/mutants/m$(firstword $(subst :, ,$(pair)))/verdict: $(BUILD)/test/$(lastword $(subst :, ,$(pair))).result))
+  $(BUILD)/mutants/m$(firstword $(subst :, ,$(pair)))/verdict: $(BUILD)/test/$(lastword $(subst :, ,$(pair))).result \
+  | $(RUNTIME_DIR)/Vruntime))
 
 mutants:
 	@test -s $(MUTANT_TABLE) || { echo "mutants: $(MUTANT_TABLE) missing"; exit 1; }
@@ -186,7 +187,8 @@ mutants:
 
 # A kill only counts if the unmutated run passes, so rows of a failing run are not run
 $(BUILD)/mutants/m%/verdict:
-	@if grep -qx PASS $<; then BUILD=$(BUILD) $(call timed,$(@D)) dv/mutants/run_mutant.sh $* > /dev/null; \
+	@if grep -qx PASS $<; then BUILD=$(BUILD) MUTANT_RUNTIME="$(RUNTIME_OBJS)" $(call timed,$(@D)) \
+	  dv/mutants/run_mutant.sh $* > /dev/null; \
 	else mkdir -p $(@D); echo unmutated-fail > $@; fi
 
 define mutant_report

@@ -309,11 +309,13 @@ TB_SRC := $(RTL_FILES) $(MACRO_FILES) dv/tb/tnl_tb_if.sv dv/tb/tnl_tb_pkg.sv dv/
 # Class files included by tnl_tb_pkg.sv, for a build rule that takes <build>_DEPS
 TB_DEPS := $(wildcard dv/tb/*.svh)
 
+# Top-level and trace builds compile at -O1, because the class-based testbench
+# runs about seven times faster than at -O0 for half again the build time
 BUILDS += top
 top_TOP    := tb_top
 top_SRC    := $(TB_SRC)
 top_PARAMS :=
-top_OPT    := -O0
+top_OPT    := -O1
 top_DEPS   := $(TB_DEPS)
 
 # Rule checks of the L2 home model against scripted caches, no design
@@ -342,7 +344,7 @@ top_min_TOP    := tb_top
 top_min_SRC    := $(TB_SRC)
 top_min_PARAMS := -GLQ_ENTRIES=16 -GSQ_ENTRIES=12 -GLOAD_PIPES=1 -GDCACHE_WAYS=4 -GMSHR_ENTRIES=2 \
                   -GDTLB_ENTRIES=16
-top_min_OPT    := -O0
+top_min_OPT    := -O1
 top_min_DEPS   := $(TB_DEPS)
 
 BUILDS += top_max
@@ -350,7 +352,7 @@ top_max_TOP    := tb_top
 top_max_SRC    := $(TB_SRC)
 top_max_PARAMS := -GLQ_ENTRIES=128 -GSQ_ENTRIES=96 -GLOAD_PIPES=3 -GDCACHE_WAYS=16 -GMSHR_ENTRIES=32 \
                   -GDTLB_ENTRIES=64
-top_max_OPT    := -O0
+top_max_OPT    := -O1
 top_max_DEPS   := $(TB_DEPS)
 
 # Sizes that are not powers of two
@@ -358,7 +360,7 @@ BUILDS += top_odd
 top_odd_TOP    := tb_top
 top_odd_SRC    := $(TB_SRC)
 top_odd_PARAMS := -GLQ_ENTRIES=48 -GSQ_ENTRIES=20 -GDCACHE_WAYS=12
-top_odd_OPT    := -O0
+top_odd_OPT    := -O1
 top_odd_DEPS   := $(TB_DEPS)
 
 define top_run
@@ -474,7 +476,7 @@ trace_TOP    := tb_trace
 trace_SRC    := $(RTL_FILES) $(MACRO_FILES) dv/tb/tnl_tb_if.sv dv/tb/tnl_tb_pkg.sv dv/tb/tnl_tb_sva.sv \
                 dv/trace/tnl_trace_pkg.sv dv/trace/tb_trace.sv
 trace_PARAMS :=
-trace_OPT    := -O0
+trace_OPT    := -O1
 
 # Smallest shipped sizes
 BUILDS += trace_min
@@ -482,7 +484,7 @@ trace_min_TOP    := tb_trace
 trace_min_SRC    := $(trace_SRC)
 trace_min_PARAMS := -GLQ_ENTRIES=16 -GSQ_ENTRIES=12 -GLOAD_PIPES=1 -GDCACHE_WAYS=4 -GMSHR_ENTRIES=2 \
                     -GDTLB_ENTRIES=16
-trace_min_OPT    := -O0
+trace_min_OPT    := -O1
 
 # Largest sizes
 BUILDS += trace_max
@@ -490,7 +492,7 @@ trace_max_TOP    := tb_trace
 trace_max_SRC    := $(trace_SRC)
 trace_max_PARAMS := -GLQ_ENTRIES=128 -GSQ_ENTRIES=96 -GLOAD_PIPES=3 -GDCACHE_WAYS=16 -GMSHR_ENTRIES=32 \
                     -GDTLB_ENTRIES=64
-trace_max_OPT    := -O0
+trace_max_OPT    := -O1
 
 # Run name, build, program, seed
 define trace_run
