@@ -212,9 +212,10 @@ endef
 # =============================================================================
 # Continuous integration
 # =============================================================================
-# Every step shares one job pool, and the longest build and run chains go first
+# Every step shares one job pool. Elaboration, the longest serial job, starts
+# first, then the longest build and run chains.
 .PHONY: ci-jobs
-ci-jobs: $(LONG_RESULTS) $(ELAB_JOBS) $(LINT_JOBS) $(MUTANT_VERDICTS) $(TEST_RESULTS)
+ci-jobs: $(ELAB_JOBS) $(LONG_RESULTS) $(LINT_JOBS) $(MUTANT_VERDICTS) $(TEST_RESULTS)
 
 ci:
 	@test -s $(MUTANT_TABLE) || { echo "mutants: $(MUTANT_TABLE) missing"; exit 1; }

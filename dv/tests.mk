@@ -522,8 +522,10 @@ traces:
 # -----------------------------------------------------------------------------
 # Start order
 # -----------------------------------------------------------------------------
-# The longest runs, with their builds, start ahead of every other run. Keep this
-# list in order of build plus run CPU time, longest first.
-LONG_RUNS := trace_max_evict mp_random mp_random_plain mp_max_random top_random top_reset \
-             top_tput_miss top_random_seed2 top_random_seed3 top_max_random mp_min_random \
-             mp_random_io trace_evict trace_max_list top_fence_sets top_tput_dense
+# The longest runs, with their builds, start ahead of every other run, longest
+# build plus run first. The four-hart runs come first because they all wait on
+# the mp build, which takes longest.
+LONG_RUNS := mp_random mp_random_plain mp_random_io $(filter mp_litmus_%,$(RUNS)) mp_max_random \
+             mp_min_random top_max_random top_random top_reset top_tput_miss top_random_seed2 \
+             top_random_seed3 top_random_atomic trace_max_evict trace_max_list trace_evict \
+             top_fence_sets
