@@ -118,7 +118,9 @@ test:
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_RESULTS) || true
 	@dv/summarize.sh $(BUILD)/test dv/known_failures.txt $(RUNS)
 
-# Verilator runtime, compiled once from a one-line module and linked into every build
+# Verilator runtime, compiled once and linked into every build. The delay in the
+# module pulls in the timing runtime. A build option that needs another runtime
+# file, such as tracing or coverage, will fail to link until it is added here.
 RUNTIME_DIR  := $(BUILD)/test/runtime
 RUNTIME_OBJS := $(foreach name,verilated verilated_timing verilated_threads,$(abspath $(RUNTIME_DIR))/$(name).o)
 
@@ -194,7 +196,8 @@ $(BUILD)/mutants/m%/verdict:
 define mutant_report
 killed=0; survived=0; waived=0; missing=0; \
 while IFS=$$'\t' read -r id file line old new test waiver; do \
-  verdict=$$(cat $(BUILD)/mutants/m$$id/verdict 2>/dev/null || echo no-verdict); \
+  verdict=$$(cat $(BUILD)/mutants/m$$id/verdict 2>/dev/null || \
+    { grep -qsx PASS $(BUILD)/test/$$test.result && echo no-verdict || echo unmutated-fail; }); \
   printf 'm%-3s %-32s %-15s %s\n' "$$id" "$$file:$$line" "$$test" "$$verdict"; \
   case $$verdict in \
     killed)   killed=$$((killed + 1)) ;; \
