@@ -520,8 +520,12 @@ traces:
 	done
 
 # -----------------------------------------------------------------------------
-# Start order
+# Build options and start order
 # -----------------------------------------------------------------------------
+# Unit runs that take over a minute of CPU at -O0
+lq_128_96_3_OPT := -O1
+sq_96_3_OPT     := -O1
+
 # The longest runs, with their builds, start ahead of every other run, longest
 # build plus run first. The four-hart runs come first because they all wait on
 # the mp build, which takes longest.
