@@ -309,8 +309,9 @@ TB_SRC := $(RTL_FILES) $(MACRO_FILES) dv/tb/tnl_tb_if.sv dv/tb/tnl_tb_pkg.sv dv/
 # Class files included by tnl_tb_pkg.sv, for a build rule that takes <build>_DEPS
 TB_DEPS := $(wildcard dv/tb/*.svh)
 
-# Top-level and trace builds compile at -O1, because the class-based testbench
-# runs about seven times faster than at -O0 for half again the build time
+# Top-level builds and the trace builds with long runs compile at -O1, because
+# the class-based testbench runs about seven times faster than at -O0 for half
+# again the build time
 BUILDS += top
 top_TOP    := tb_top
 top_SRC    := $(TB_SRC)
@@ -484,7 +485,7 @@ trace_min_TOP    := tb_trace
 trace_min_SRC    := $(trace_SRC)
 trace_min_PARAMS := -GLQ_ENTRIES=16 -GSQ_ENTRIES=12 -GLOAD_PIPES=1 -GDCACHE_WAYS=4 -GMSHR_ENTRIES=2 \
                     -GDTLB_ENTRIES=16
-trace_min_OPT    := -O1
+trace_min_OPT    := -O0
 
 # Largest sizes
 BUILDS += trace_max
