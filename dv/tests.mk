@@ -1,8 +1,10 @@
 # =============================================================================
 # tests.mk : simulation builds and test runs for make test
 # =============================================================================
-# A build is one Verilator binary: <build>_TOP, <build>_SRC, <build>_PARAMS.
+# A build is one Verilator binary: <build>_TOP, <build>_SRC, <build>_PARAMS,
+# optional <build>_OPT (C++ optimization, -O0 by default) and <build>_DEPS.
 # A run executes a build: <run>_BUILD, <run>_ARGS, optional <run>_TIMEOUT.
+# A run that takes over a minute of CPU belongs in LONG_RUNS at the end.
 
 PKG    := rtl/tnl_pkg.sv
 MACROS := dv/macros/fakeram7_64x256.sv dv/macros/fakeregfile_64x64.sv
