@@ -1,8 +1,10 @@
 # =============================================================================
 # tests.mk : simulation builds and test runs for make test
 # =============================================================================
-# A build is one Verilator binary: <build>_TOP, <build>_SRC, <build>_PARAMS.
+# A build is one Verilator binary: <build>_TOP, <build>_SRC, <build>_PARAMS,
+# optional <build>_OPT (C++ optimization, -O0 by default) and <build>_DEPS.
 # A run executes a build: <run>_BUILD, <run>_ARGS, optional <run>_TIMEOUT.
+# A run that takes over a minute of CPU belongs in LONG_RUNS at the end.
 
 PKG    := rtl/tnl_pkg.sv
 MACROS := dv/macros/fakeram7_64x256.sv dv/macros/fakeregfile_64x64.sv
@@ -309,11 +311,14 @@ TB_SRC := $(RTL_FILES) $(MACRO_FILES) dv/tb/tnl_tb_if.sv dv/tb/tnl_tb_pkg.sv dv/
 # Class files included by tnl_tb_pkg.sv, for a build rule that takes <build>_DEPS
 TB_DEPS := $(wildcard dv/tb/*.svh)
 
+# Top-level builds and the trace builds with long runs compile at -O1, because
+# the class-based testbench runs about seven times faster than at -O0 for half
+# again the build time
 BUILDS += top
 top_TOP    := tb_top
 top_SRC    := $(TB_SRC)
 top_PARAMS :=
-top_OPT    := -O0
+top_OPT    := -O1
 top_DEPS   := $(TB_DEPS)
 
 # Rule checks of the L2 home model against scripted caches, no design
@@ -342,7 +347,7 @@ top_min_TOP    := tb_top
 top_min_SRC    := $(TB_SRC)
 top_min_PARAMS := -GLQ_ENTRIES=16 -GSQ_ENTRIES=12 -GLOAD_PIPES=1 -GDCACHE_WAYS=4 -GMSHR_ENTRIES=2 \
                   -GDTLB_ENTRIES=16
-top_min_OPT    := -O0
+top_min_OPT    := -O1
 top_min_DEPS   := $(TB_DEPS)
 
 BUILDS += top_max
@@ -350,7 +355,7 @@ top_max_TOP    := tb_top
 top_max_SRC    := $(TB_SRC)
 top_max_PARAMS := -GLQ_ENTRIES=128 -GSQ_ENTRIES=96 -GLOAD_PIPES=3 -GDCACHE_WAYS=16 -GMSHR_ENTRIES=32 \
                   -GDTLB_ENTRIES=64
-top_max_OPT    := -O0
+top_max_OPT    := -O1
 top_max_DEPS   := $(TB_DEPS)
 
 # Sizes that are not powers of two
@@ -358,7 +363,7 @@ BUILDS += top_odd
 top_odd_TOP    := tb_top
 top_odd_SRC    := $(TB_SRC)
 top_odd_PARAMS := -GLQ_ENTRIES=48 -GSQ_ENTRIES=20 -GDCACHE_WAYS=12
-top_odd_OPT    := -O0
+top_odd_OPT    := -O1
 top_odd_DEPS   := $(TB_DEPS)
 
 define top_run
@@ -509,7 +514,7 @@ trace_TOP    := tb_trace
 trace_SRC    := $(RTL_FILES) $(MACRO_FILES) dv/tb/tnl_tb_if.sv dv/tb/tnl_tb_pkg.sv dv/tb/tnl_tb_sva.sv \
                 dv/trace/tnl_trace_pkg.sv dv/trace/tb_trace.sv
 trace_PARAMS :=
-trace_OPT    := -O0
+trace_OPT    := -O1
 
 # Smallest shipped sizes
 BUILDS += trace_min
@@ -525,7 +530,7 @@ trace_max_TOP    := tb_trace
 trace_max_SRC    := $(trace_SRC)
 trace_max_PARAMS := -GLQ_ENTRIES=128 -GSQ_ENTRIES=96 -GLOAD_PIPES=3 -GDCACHE_WAYS=16 -GMSHR_ENTRIES=32 \
                     -GDTLB_ENTRIES=64
-trace_max_OPT    := -O0
+trace_max_OPT    := -O1
 
 # Run name, build, program, seed
 define trace_run
@@ -570,3 +575,18 @@ traces:
 	  python3 dv/trace/gen_trace.py $(BUILD)/programs/$$program.elf $(TRACE_DIR)/$$program.trace \
 	    --built-with "make traces, $(RISCV_CC) $$($(RISCV_CC) -dumpfullversion) $(PROGRAM_FLAGS) crt.S $$program.c"; \
 	done
+
+# -----------------------------------------------------------------------------
+# Build options and start order
+# -----------------------------------------------------------------------------
+# Unit runs that take over a minute of CPU at -O0
+lq_128_96_3_OPT := -O1
+sq_96_3_OPT     := -O1
+
+# The longest runs, with their builds, start ahead of every other run, longest
+# build plus run first. The four-hart runs come first because they all wait on
+# the mp build, which takes longest.
+LONG_RUNS := mp_random mp_random_plain mp_random_io $(filter mp_litmus_%,$(RUNS)) mp_max_random \
+             mp_min_random top_max_random top_random top_reset top_tput_miss top_random_seed2 \
+             top_random_seed3 top_random_atomic trace_max_evict trace_max_list trace_evict \
+             top_fence_sets
