@@ -116,7 +116,13 @@ TEST_RESULTS := $(LONG_RESULTS) \
 test:
 	@rm -f $(TEST_RESULTS)
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_RESULTS) || true
+	@$(test_tables)
 	@dv/summarize.sh $(BUILD)/test dv/known_failures.txt $(RUNS)
+
+# Trace replay totals, printed ahead of the pass and fail summary
+define test_tables
+python3 dv/trace/trace_summary.py $(BUILD)/test $(filter trace_%,$(RUNS)) || true
+endef
 
 # Verilator runtime, compiled once and linked into every build. The delay in the
 # module pulls in the timing runtime. A build option that needs another runtime
@@ -225,6 +231,7 @@ ci:
 	@rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/mutants
 	@rm -f $(TEST_RESULTS)
 	@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target ci-jobs || true
+	@$(test_tables)
 	@status=0; \
 	( $(call report,lint,$(LINT_JOBS),every build clean) ) || status=1; \
 	dv/summarize.sh $(BUILD)/test dv/known_failures.txt $(RUNS) || status=1; \

@@ -65,6 +65,10 @@ PY
   verdict=${verdict:-line-gone}
   echo "$line" > "$dir/line"
 
+  # Runtime objects that make compiled once, linked in place of a new copy
+  runtime=()
+  for object in ${MUTANT_RUNTIME:-}; do runtime+=(-LDFLAGS "$object"); done
+
   # Build description of the unit run, sources redirected to the copy
   if [ "$verdict" = applied ]; then
     IFS='|' read -r top sources params args < <(make -s --no-print-directory "print-run-$test")
@@ -74,7 +78,8 @@ PY
       verdict=build-error
     elif ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
            -I"$dir/rtl" -Idv -Idv/tb --x-assign unique --x-initial unique \
-           -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" -j 2 --top-module "$top" $params \
+           -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0${MUTANT_RUNTIME:+ VM_GLOBAL_FAST=}" "${runtime[@]}" \
+           -j 2 --top-module "$top" $params \
            -Mdir "$dir/obj" -o "V$test" $sources > "$dir/build.log" 2>&1; then
       verdict=build-error
     fi
