@@ -559,7 +559,7 @@ SSIT entries         4 replicas of 256 x 32 bits               4 x fakeram7_256x
 SSIT live bits       256, one per row                          flops
 LFST                 64 x (valid, SQ tag, ROB tag)             1,216 flops
 PC hashes            10 bits per LQ and per SQ entry           1,120 flops
-Training queue       TRAIN_DEPTH x two 10-bit hashes           80 flops
+Training queue       TRAIN_DEPTH x two 10-bit hashes, intake   357 flops
 Clear counter        20 bits                                   flops
 ===================  ========================================  ===================
 
@@ -597,22 +597,30 @@ same group have not reached the LFST and are taken from the group itself.
 ~~~~~~~~~~~~~~
 
 Every ordering violation sends ``mdp_train_i`` with the LQ tag of the load and
-the SQ tag of the store. The PC hashes of both are read from the flops and put
-into a queue of ``TRAIN_DEPTH`` entries (4 by default). A training that finds
-the queue full and not moving is dropped, which costs the prediction but never
-correctness. The training engine takes one entry at a time through the cycles
-listed below.
+the SQ tag of the store. The PC hashes of both are read from the flops into an
+intake register. In the next cycle the pair is compared with every queued pair
+and with the pair in the training engine. A pair that is already there is
+dropped, because training it again writes the same rows. Any other pair is
+put into a queue of ``TRAIN_DEPTH`` entries (16 by default). The queue is
+sized for a burst of violations from the store-address pipe, which can raise
+one per cycle while the engine takes two or three cycles per pair. A pair
+that finds the queue full and not moving is lost. This costs a prediction,
+never correctness, and is flagged by an assertion (``a_train_kept``). The
+training engine takes one entry at a time through the cycles listed below.
 
 ======  ==========================================================================
 Cycle   Step
 ======  ==========================================================================
 read    Replica 0 reads the row of the load and replica 1 the row of the store.
         Dispatch slots 0 and 1 get no lookup.
-merge   The new ID is chosen and merged into the row of the load, and into the
-        same row for the store when both share it. The row is written into all
-        four replicas and made live. No slot gets a lookup.
-write   Taken only when the rows differ. The row of the store is written into all
-        four replicas and made live. No slot gets a lookup.
+merge   When both entries are valid and hold the same ID, nothing is written
+        and every slot gets its lookup. Otherwise the new ID is chosen and merged
+        into the row of the load, and into the same row for the store when both
+        share it. The row is written into all four replicas and made live. No
+        slot gets a lookup.
+write   Taken only when the rows differ and the merge wrote. The row of the
+        store is written into all four replicas and made live. No slot gets a
+        lookup.
 ======  ==========================================================================
 
 The ID is chosen by the rules below. A load and a store that already share a
@@ -652,7 +660,8 @@ the tables are cleared at a period long enough for a trained pair to pay off
 many times and short enough to shed stale sets soon after a program phase
 changes. The RAM contents are not cleared. A training whose merge cycle meets
 the clear still leaves its load and store valid, and one whose second write
-meets it leaves nothing. Reset clears the live bits, the LFST, the queue and
+meets it leaves nothing. A training of a pair already in one set writes
+nothing, so a clear in its merge cycle removes the pair. Reset clears the live bits, the LFST, the queue and
 the counters, so the random contents of the RAM after power-up are never
 used.
 
@@ -675,7 +684,7 @@ mdp_pred_o          out  mdp_pred_t [3:0]      prediction for the load of slot k
 ==================  ===  ====================  =================================================
 
 The parameters are ``LQ_ENTRIES``, ``SQ_ENTRIES``, ``CLEAR_INTERVAL`` (from 16)
-and ``TRAIN_DEPTH`` (a power of two from 2).
+and ``TRAIN_DEPTH`` (a power of two from 2, 16 by default).
 
 5.4 Uncached accesses
 --------------------------------------------------------------------------------
