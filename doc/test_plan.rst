@@ -498,8 +498,6 @@ The items below are not covered by any test or model yet.
 * Starvation under every schedule, which the models bound only through the
   two limits of the pipeline model.
 * The SymbiYosys proofs and coverage measurement.
-* The atomics path in trace replay, which replays an AMO as a load and a
-  store.
 
 6 Four harts
 ================================================================================
@@ -712,25 +710,33 @@ mode and M mode.
 writes one trace file with a header naming itself and the commands used. It
 decodes each memory instruction for its size, extension and kind, and takes a
 load's value from the destination register after the instruction, so the
-simulator's own sign extension and NaN-boxing are compared. A memory access
-made by an instruction that it did not decode stops the run with an error.
-The records are listed below. Addresses and values are hexadecimal.
+simulator's own sign extension and NaN-boxing are compared. Each AMO, LR and SC
+is one record with its ordering bits, and each FENCE, FENCE.TSO and FENCE.I is
+one record. The generator checks the memory word each AMO leaves against its
+own RV64A arithmetic, and each SC's status against whether it wrote, and stops
+with an error on a difference. A memory access made by an instruction that it
+did not decode also stops the run. The records are listed below. Addresses and
+values are hexadecimal.
 
-======  ================================================  ==============================================
-Record  Fields                                            Meaning
-======  ================================================  ==============================================
-I       line address, 64 bytes                            line contents before the program starts
-L       index, pc, mnemonic, address, size, ext, value    load result in the register (ext ``z``, ``s``
-                                                          or ``f`` for zero, sign or NaN-box)
-S       index, pc, mnemonic, address, size, ``-``, value  bytes written, in the low ``size`` bytes
-F       line address, 64 bytes                            line contents when the program ends
-E       instructions, loads, stores                       end of file, with the counts for a check
-======  ================================================  ==============================================
+======  ====================================================  ==================================================
+Record  Fields                                                Meaning
+======  ====================================================  ==================================================
+I       line address, 64 bytes                                line contents before the program starts
+L       index, pc, mnemonic, address, size, ext, value        load result in the register (ext ``z``, ``s``
+                                                              or ``f`` for zero, sign or NaN-box)
+S       index, pc, mnemonic, address, size, ``-``, value      bytes written, in the low ``size`` bytes
+A       index, pc, mnemonic, address, size, order, data,      AMO, LR or SC. Order is ``-``, ``aq``, ``rl`` or
+        old, result                                           ``aqrl``. Data is the AMO operand or the SC data,
+                                                              old is the memory before the instruction, and
+                                                              result is the register value (for SC 0 on
+                                                              success, 1 on failure).
+B       index, pc, mnemonic, predecessor set, successor set   FENCE, FENCE.TSO or FENCE.I, with each set written
+                                                              as letters of ``iorw`` (``-`` when empty)
+F       line address, 64 bytes                                line contents when the program ends
+E       instructions, loads, stores, atomics, fences          end of file, with the counts for a check
+======  ====================================================  ==================================================
 
-An AMO becomes an L record with the old value and an S record with the new
-one. LR becomes an L record, and an SC that succeeds becomes an S record. An SC
-that fails leaves no record. I and F records are written for every line that
-the program accesses.
+I and F records are written for every line that the program accesses.
 
 7.2 Replay testbench
 --------------------------------------------------------------------------------
@@ -747,10 +753,29 @@ channels and sends spurious snoops. It makes no other-hart writes and no grant
 errors, and the block is not reset during the run, because each of these would
 change what the program reads.
 
+L and S records become loads and stores. A records become AMO, LR and SC ops
+with their aq and rl bits, which the core model issues on a load port and the
+block performs at the ROB head, and B records become FENCE ops. The interface
+has no op for FENCE.I, so replay issues it as FENCE W,I. At commit the
+writeback of every load, AMO and LR is compared with the simulator's result,
+and the status of every SC with the simulator's.
+
+The interface specification lets an SC fail where the simulator's passed,
+after the reservation window, after a trap or interrupt kill, or after a snoop
+to the held line. The program would branch back to its LR, and replay does the
+same. When an SC writes back a failure against a passing record, dispatch is
+held and the ops younger than the SC are flushed as after a mispredicted
+branch. Once the SC commits, the records from the preceding LR up to the SC are
+issued again ahead of the flushed ops, and the repeated LR must return the
+recorded value. A run fails when one SC fails 16 times in a row. An SC that
+passes where the simulator's failed is a mismatch.
+
 A run fails on any of the following:
 
-* a committed load whose 64-bit writeback differs from the simulator's value,
-  reported with its mnemonic, trace index, pc, address and size,
+* a committed load, AMO or LR whose 64-bit writeback differs from the
+  simulator's result, or an SC whose status differs (other than a failure
+  that is retried as above), reported with its mnemonic, trace index, pc,
+  address and size,
 * any failure of the reference model or the top-level checks,
 * a trace access that never commits, or commits twice,
 * a line that differs from its F record after the end-of-test sweep has taken
@@ -758,8 +783,12 @@ A run fails on any of the following:
 * a trace file without its E record or with counts that disagree with it.
 
 Every run prints one line ``MEASURE trace replay <program> (<seed and sizes>)``
-with the number of accesses, the loads compared, the mismatches and the final
-lines that differ, and ``make test`` repeats these lines in its summary.
+with the records, the loads and atomics compared, the fences committed, the SC
+retries, the mismatches and the final lines that differ. ``make test`` repeats
+these lines and adds one ``TRACE replay`` line with their totals, written by
+``dv/trace/trace_summary.py``. ``make trace-checks`` (outside CI) replays three
+copies of the atomics trace, each with one wrong AMO, LR or SC result, and
+fails unless every one is reported as a mismatch.
 
 7.3 Programs
 --------------------------------------------------------------------------------
@@ -787,8 +816,12 @@ misaligned  misaligned loads and stores across 8-byte, line and page       228  
             boundaries, and loads covered by several partial stores
 evict       three passes over 96 KiB, with lines 32 KiB apart in one      2560    3073   1537
             set, so dirty lines are evicted
-atomics     nine AMO kinds in both widths with aq and rl, LR/SC loops,    1257    1098      6
-            and an SC without a reservation
+atomics     all nine AMOs at both widths with aq, rl and both, LR/SC      141     143     12
+            add, maximum and increment loops, an LR/SC lock and an
+            amoswap lock around plain accesses, every FENCE kind with
+            FENCE.TSO and FENCE.I, and three SCs that must fail (no
+            reservation, another word, a second SC). 174 atomics and
+            21 fences.
 ==========  ===========================================================  =====  ======  =====
 
 7.4 Runs
@@ -803,17 +836,23 @@ Build      Sizes                                                         Program
 =========  ============================================================  ==========================  =====
 trace      default                                                       all                         1
 trace      default                                                       misaligned, list            2
-trace_min  LQ 16, SQ 12, one load pipe, 4 ways, 2 MSHRs, DTLB 16         misaligned, sort, memcpy    1
+trace_min  LQ 16, SQ 12, one load pipe, 4 ways, 2 MSHRs, DTLB 16         misaligned, sort, memcpy,   1
+                                                                         atomics
 trace_max  LQ 128, SQ 96, three load pipes, 16 ways, 32 MSHRs, DTLB 64   misaligned, list, evict     1
 =========  ============================================================  ==========================  =====
+
+The atomics runs raise the core model's kill rate to 8 per thousand cycles, so
+that kills between an LR and its SC make the retry of section 7.2 happen.
 
 7.5 Limits
 --------------------------------------------------------------------------------
 
-The core model has no AMO, LR or SC issue yet, so the replay issues each AMO as
-a plain load and a plain store, LR as a plain load and a successful SC as a
-plain store. The values are checked, but the atomic path of the block is not
-exercised by replay. The simulator has no Zfh, so half-precision loads and
-stores are not traced. Misaligned AMOs trap in the simulator and are not in
-the programs. A trace holds a single hart, so replay does not check ordering
-as other harts observe it.
+The CPU of unicorn 2.1.4 raises an illegal-instruction exception on flh and
+fsh, so half-precision loads and stores cannot be traced, and gen_trace.py
+stops with that message when a program holds one. FENCE.I is issued as
+FENCE W,I, which is the replay's choice and not a rule of the interface.
+Misaligned AMOs trap in the simulator and are not in the programs. A trace
+holds a single hart, so replay does not check ordering as other harts observe
+it, and an LR/SC retry is caused only by kills and by the home's spurious
+snoops. The expiry of the reservation window is reached only with a slower
+commit rate than the runs use.
