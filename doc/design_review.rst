@@ -108,13 +108,16 @@ DR-16  A hart spinning on LR renewed the hold    hang           Built. An LR nev
        lock waited forever.                                     before any LR may lock it again.
 DR-17  AMO and SC addresses were never compared  data           Built. The AMO or SC address is written   tb_top amo_load (amoadd.d of A = 5
        with younger loads that had already       corruption     to its SQ entry through the               followed by a load of A that executes
-       executed, so such a load could keep data                 store-address pipe and makes the same LQ  first returns 6).
+       executed, so such a load could keep data                 store-address pipe and makes the same LQ  first returns 6) and amo_sc_search.
        older than the atomic write.                             search as a store before the op
                                                                 completes.
-DR-18  An empty SB was taken to mean that every  ordering       Built. Drained means the SB is empty and  Directed test sfence_after_stores, not
-       older store had drained, while committed  violation      no committed store is left in the SQ.     yet written.
-       stores could still be waiting in the SQ.                 sfence.vma, FENCE, AMO, LR, SC and I/O
-                                                                loads wait for it.
+DR-18  An empty SB was taken to mean that every  ordering       Built. Drained means the SB is empty and  tb_top sfence_after_stores. It found
+       older store had drained, while committed  violation      no committed store is left in the SQ.     sfence.vma done in the cycle after its
+       stores could still be waiting in the SQ.                 sfence.vma, FENCE, AMO, LR, SC and I/O    stores committed, before the SQ had
+                                                                loads wait for it. sfence.vma reads       marked them. Fixed as shown.
+                                                                drained from the second cycle of its
+                                                                request, after the SQ has marked the
+                                                                stores that committed with it.
 DR-19  With dirty victims, each line needed a    missed target  Upheld and fixed. The data array keeps 4  tb_top tput_miss.
        victim read, fill writes, drain writes                   banks by PA[4:3], each split by PA[5]
        and load reads on the same one-port                      into halves of one-read one-write
@@ -140,10 +143,10 @@ ID     Failing case                              Severity       Fix             
 DR-21  A load reads a row in the cycle a drain   data           The SB entry stays visible to forwarding  Pipeline model (make model): drain write
        writes it and receives the old word. A    corruption     through the cycle after its last write,   never lost to a snoop or victim read.
        victim or snoop read in the cycle of a                   so the load takes the new bytes from the  tb_sb (entry visible for a cycle after
-       drain write would do the same, and a                     SB. The line lock covers every drain      its last write). Directed test
-       fill beat and a drain word can meet on                   write, so a victim or snoop read never    draining_line_loads and a tb_dcache
-       one bank.                                                meets one. A fill beat outranks the       cover of a same-row read and write, not
-                                                                drain, whose word waits.                  yet written.
+       drain write would do the same, and a                     SB. The line lock covers every drain      its last write). tb_top
+       fill beat and a drain word can meet on                   write, so a victim or snoop read never    draining_line_loads. A tb_dcache cover
+       one bank.                                                meets one. A fill beat outranks the       of a same-row read and write is not
+                                                                drain, whose word waits.                  written.
 =====  ========================================  =============  ========================================  ========================================
 
 4 Integration findings

@@ -367,12 +367,21 @@ top_odd  LQ 48, SQ 20, 12 ways (48 KiB)
 4 Planned tests
 ================================================================================
 
-None of the tests in this section has been written yet. Each is named by the
-counterexample or review finding it comes from, and each has a cover point
-that must be hit for the test to pass. Unless a row says otherwise, a test is
-a directed test of the top-level testbench, in which other harts are played by
-the L2 home. A test of a feature that is not built will fail until the feature
-is built, and is listed in dv/known_failures.txt until then.
+The tests of this section are named by the counterexample or review finding
+they come from. Unless a row says otherwise, each is a directed test of the
+top-level testbench, run as ``tb_top +test=<name>`` (run ``top_<name>``), in
+which other harts are played by the L2 home. Where the cycle of the case
+cannot be set from the ports, a test sweeps the delay of its trigger in steps
+of one cycle and passes only if at least one step reaches the cover point. The
+cover point is judged from the L2 channels and the load results, for example a
+snoop answered later than a baseline snoop of the same line, or a change of
+outcome between two adjacent steps. drain_from_s also runs with a refused
+Grant (``top_drain_from_s_refused``).
+
+Every test of sections 4.1 and 4.2 is written except the SymbiYosys proofs,
+the make synth rows and dcache_same_row. The runs that fail are listed in
+dv/known_failures.txt with their reasons and in the known issues of the
+README.
 
 4.1 Tests from the protocol models
 --------------------------------------------------------------------------------
