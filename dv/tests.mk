@@ -442,16 +442,18 @@ mp_counter_lrsc_ARGS  := +test=counter_lrsc +seed=1 +iterations=25
 mp_counter_amo_BUILD  := mp
 mp_counter_amo_ARGS   := +test=counter_amo +seed=1 +iterations=25
 
-# A '+' in a litmus name becomes 'p' in the run name
+# One run per file of dv/tests/cases/litmus, a '+' in the file name becoming 'p'
+MP_LITMUS_DIR        := dv/tests/cases/litmus
+MP_LITMUS_TESTS      := $(sort $(basename $(notdir $(wildcard $(MP_LITMUS_DIR)/*.litmus))))
 MP_LITMUS_ITERATIONS := 60
+MP_LITMUS_INSTANCES  := 4
 define mp_litmus_run
 RUNS += mp_litmus_$(subst +,p,$(1))
 mp_litmus_$(subst +,p,$(1))_BUILD := mp
-mp_litmus_$(subst +,p,$(1))_ARGS  := +test=litmus_$(1) +seed=1 +iterations=$(MP_LITMUS_ITERATIONS)
+mp_litmus_$(subst +,p,$(1))_ARGS  := +litmus=$(MP_LITMUS_DIR)/$(1).litmus +seed=1 \
+  +iterations=$(MP_LITMUS_ITERATIONS) +instances=$(MP_LITMUS_INSTANCES)
 endef
-$(foreach test,mp mp_fence mp_rlaq sb sb_fence sb_amo lb lb_fence lb_rl iriw iriw_fence iriw_aq \
-  2+2w 2+2w_fence 2+2w_rl corr corr_amo, \
-  $(eval $(call mp_litmus_run,$(test))))
+$(foreach test,$(MP_LITMUS_TESTS),$(eval $(call mp_litmus_run,$(test))))
 
 # Deliberate test bugs for the RVWMO checker, outside CI
 .PHONY: mp-checker-bugs

@@ -173,6 +173,7 @@ module tb_mp
     tnl_tb_cfg   cfg;
     tnl_mp_env   env;
     string       name;
+    string       path;
     int unsigned value;
     int unsigned iterations = 200;
 
@@ -194,13 +195,17 @@ module tb_mp
     if ($value$plusargs("iterations=%d", value)) iterations = value;
     if ($value$plusargs("max_cycles=%d", value)) cfg.max_cycles = value;
     trace = $test$plusargs("trace");
+    if ($value$plusargs("litmus=%s", path)) name = "litmus";
     value = cfg.seed;
     foreach (name[i]) value = value * 31 + name[i];
+    foreach (path[i]) value = value * 31 + path[i];
     rng_seed(value);
     $display("tb_mp: test %s seed %0d, %0d harts, LQ %0d SQ %0d pipes %0d MSHR %0d ways %0d",
              name, cfg.seed, MP_HARTS, LQ_ENTRIES, SQ_ENTRIES, LOAD_PIPES, MSHR_ENTRIES, DCACHE_WAYS);
 
     env = new(hart_vif, cfg);
+    env.litmus_path = path;
+    if ($value$plusargs("instances=%d", value)) env.litmus_instances = value;
     env.run(name, iterations);
   end
 

@@ -35,6 +35,11 @@ class tnl_mp_env;
 
   bit               io_ops;
 
+  // Litmus file and instances run side by side
+  localparam string LITMUS_DIR = "dv/tests/cases/litmus";
+  string            litmus_path;
+  int unsigned      litmus_instances = 4;
+
   function new(virtual tnl_tb_if vif[MP_HARTS], tnl_tb_cfg cfg);
     this.vif  = vif;
     this.cfg  = cfg;
@@ -430,11 +435,68 @@ class tnl_mp_env;
   // ===========================================================================
   // Litmus runs
   // ===========================================================================
-  function string classify(logic [31:0] value, logic [PA_BITS-1:0] addr, logic [31:0] stored[int unsigned]);
-    logic [31:0] initial_value;
-    foreach (stored[v]) if (stored[v] == value) return $sformatf("%0d", v);
-    for (int b = 0; b < 4; b++) initial_value[8*b+:8] = init_byte(addr + PA_BITS'(b));
-    return (value == initial_value) ? "0" : $sformatf("?%h", value);
+  function logic [PA_BITS-1:0] new_line_in_set(logic [PA_BITS-1:0] base, logic [PA_BITS-1:0] neighbour);
+    logic [PA_BITS-1:0] line;
+    do line = base + 44'(rand_below(1024)) * 44'h1_0000 + {28'b0, neighbour[15:6], 6'b0};
+    while (used_lines.exists(longint'(line)));
+    used_lines[longint'(line)] = 1'b1;
+    return line;
+  endfunction
+
+  // Each location is one word at the bottom of its own 8-byte slot, so the
+  // upper half of the slot is free for warm-up stores
+  function tnl_litmus_run place_litmus(tnl_litmus_test test);
+    tnl_litmus_run run = new();
+    foreach (test.location_name[l]) begin
+      int unsigned        pick = rand_below(100);
+      logic [PA_BITS-1:0] address;
+      if (l != 0 && pick < 20) begin
+        logic [PA_BITS-1:0] line = run.location[rand_below(l)] & ~44'h3f;
+        bit                 taken;
+        do begin
+          address = line + 44'(8 * rand_below(8));
+          taken   = 1'b0;
+          foreach (run.location[k]) if (run.location[k] == address) taken = 1'b1;
+        end while (taken);
+      end else if (l != 0 && pick < 35) begin
+        address = new_line_in_set(PA_LITMUS, run.location[rand_below(l)]) + 44'(8 * rand_below(8));
+      end else begin
+        address = new_line(PA_LITMUS) + 44'(8 * rand_below(8));
+      end
+      run.location.push_back(address);
+    end
+
+    // Lines start shared, modified elsewhere, pushed to other ways or evicted.
+    // The order is drawn before the ops are made, because an op takes its
+    // program index when it is made.
+    for (int h = 0; h < MP_HARTS; h++) begin
+      logic [PA_BITS-1:0] address[$];
+      bit                 store[$];
+      int unsigned        order[$];
+      foreach (run.location[l]) begin
+        if (chance(400)) begin
+          address.push_back(run.location[l]);
+          store.push_back(1'b0);
+        end
+        if (chance(150)) begin
+          address.push_back(run.location[l] + 4);
+          store.push_back(1'b1);
+        end
+        if (chance(100)) begin
+          repeat (rand_range(1, 10)) begin
+            address.push_back(new_line_in_set(PA_LITMUS, run.location[l]));
+            store.push_back(1'b0);
+          end
+        end
+      end
+      foreach (address[i]) order.insert(rand_below(order.size() + 1), i);
+      foreach (order[i]) begin
+        tnl_mp_op op = hart[h].new_op(store[order[i]] ? UOP_STORE : UOP_LOAD, 64'(address[order[i]]), SIZE_4);
+        if (store[order[i]]) hart[h].fresh_data(op);
+        hart[h].push(op);
+      end
+    end
+    return run;
   endfunction
 
   function logic [31:0] final_word(logic [PA_BITS-1:0] addr);
@@ -446,77 +508,118 @@ class tnl_mp_env;
     return value;
   endfunction
 
-  task test_litmus(string name, int unsigned iterations);
-    tnl_litmus_test test = litmus_by_name(name);
+  function string litmus_value(tnl_litmus_run run, int unsigned location, logic [31:0] value);
+    logic [31:0] initial_value;
+    string       names[$];
+    for (int b = 0; b < 4; b++) initial_value[8*b+:8] = init_byte(run.location[location] + PA_BITS'(b));
+    if (value == initial_value) names.push_back("0");
+    if (run.written.exists(location)) begin
+      foreach (run.written[location][v]) if (run.written[location][v] == value) names.push_back($sformatf("%0d", v));
+    end
+    if (names.size() == 0) return $sformatf("?%h", value);
+    if (names.size() == 1) return names[0];
+    begin
+      string text = "{";
+      foreach (names[i]) text = {text, (i == 0) ? "" : ",", names[i]};
+      return {text, "}"};
+    end
+  endfunction
+
+  // Registers are read once the instance has committed, and the value each
+  // write left is known only then, as an AMO writes a function of what it read
+  function void collect_litmus(tnl_litmus_test test, tnl_litmus_run run, int unsigned position);
+    logic [31:0] raw[int unsigned];
+    foreach (test.steps[i]) begin
+      tnl_litmus_op step = test.steps[i];
+      int unsigned  slot = position * test.slots + step.slot;
+      if (step.slot < 0) continue;
+      if (!hart[step.hart].results.exists(slot)) begin
+        tb_fail($sformatf("litmus %s: the op of line %0d left no result", test.name, step.source_line));
+        return;
+      end
+      raw[i] = hart[step.hart].results[slot][31:0];
+    end
+    foreach (test.steps[i]) begin
+      tnl_litmus_op step = test.steps[i];
+      case (step.kind)
+        UOP_STORE: run.written[step.location][step.value] = run.operand[i];
+        UOP_AMO:   run.written[step.location][step.value] = amo_apply(step.amo_op, 4, 64'(raw[i]), 64'(run.operand[i]))[31:0];
+        UOP_SC:    if (raw[i] == 0) run.written[step.location][step.value] = run.operand[i];
+        default:   ;
+      endcase
+    end
+    foreach (test.register_step[name]) begin
+      int unsigned  i    = test.register_step[name];
+      tnl_litmus_op step = test.steps[i];
+      if (!(name inside {test.observed})) continue;
+      if (step.kind == UOP_SC) run.value[name] = (raw[i] == 0) ? "0" : "1";
+      else run.value[name] = litmus_value(run, step.location, raw[i]);
+    end
+  endfunction
+
+  task test_litmus(string path, int unsigned iterations, int unsigned instances);
+    tnl_litmus_test test = new(path);
     tnl_litmus_run  runs[$];
-    if (test == null) begin
-      tb_fail($sformatf("unknown litmus test '%s'", name));
+    int unsigned    done = 0;
+    if (!test.load(MP_HARTS)) begin
+      tb_fail(test.error);
       return;
     end
+    test_name = {"litmus_", test.name};
+    if (instances == 0) instances = 1;
     set_traffic();
     cfg.flush_rate = 3;
-    $display("mp: litmus %s, %0d iterations", name, iterations);
+    $display("mp: litmus %s from %s, %0d iterations, up to %0d instances at once", test.name, path, iterations, instances);
     tick(10);
-    for (int iteration = 0; iteration < int'(iterations) && !failed; iteration++) begin
-      tnl_litmus_run run = new();
+    while (done < iterations && !failed) begin
+      tnl_litmus_run batch[$];
+      int unsigned   count   = (iterations - done < instances) ? iterations - done : instances;
       int unsigned   latency = rand_range(3, 60);
       cfg.l2_latency_min = latency;
       cfg.l2_latency_max = latency + rand_below(20);
       cfg.req_stall      = chance(500) ? 0 : 200;
 
-      // Locations: own lines in random sets, or two words of one line
-      run.location.push_back(new_line(PA_LITMUS) + 44'(8 * rand_below(8)));
-      if (test.locations > 1) begin
-        if (chance(200)) run.location.push_back({run.location[0][PA_BITS-1:6], 6'(8 * ((run.location[0][5:3] + rand_range(1, 7)) % 8))});
-        else run.location.push_back(new_line(PA_LITMUS) + 44'(8 * rand_below(8)));
-      end
-
-      // Random placement: some harts read a location or write the upper half of its word first
-      for (int h = 0; h < MP_HARTS; h++) begin
-        foreach (run.location[l]) begin
-          if (chance(400)) hart[h].push(hart[h].new_op(UOP_LOAD, 64'(run.location[l]), SIZE_4));
-          if (chance(150)) begin
-            tnl_mp_op op = hart[h].new_op(UOP_STORE, 64'(run.location[l] + 4), SIZE_4);
-            hart[h].fresh_data(op);
-            hart[h].push(op);
-          end
-        end
-      end
+      for (int k = 0; k < int'(count); k++) batch.push_back(place_litmus(test));
       wait_idle("litmus warm-up");
 
-      // The test itself, each hart starting after its own delay
+      // Each hart runs its part of every instance, interleaved at random, after its own delay
       for (int h = 0; h < MP_HARTS; h++) begin
+        int unsigned next[$];
+        int unsigned own[$];
         hart[h].hold_dispatch = 1'b1;
         start_cycle[h]        = cycle + 1 + rand_below(40);
         hart[h].results.delete();
-      end
-      foreach (test.steps[i]) begin
-        tnl_litmus_op step = test.steps[i];
-        tnl_mp_op     op;
-        if (step.kind == UOP_FENCE) op = hart[step.hart].new_fence(step.pred, step.succ);
-        else op = hart[step.hart].new_op(step.kind, 64'(run.location[step.location]), SIZE_4, $sformatf("it%0d", iteration));
-        op.amo_op      = step.amo_op;
-        op.aq          = step.aq;
-        op.rl          = step.rl;
-        op.result_slot = step.register_index;
-        if (step.kind inside {UOP_STORE, UOP_AMO}) begin
-          hart[step.hart].fresh_data(op);
-          run.stored[step.location][step.value] = op.data[31:0];
+        foreach (test.steps[i]) if (test.steps[i].hart == h) own.push_back(i);
+        for (int k = 0; k < int'(count); k++) next.push_back(0);
+        repeat (own.size() * count) begin
+          int unsigned  k;
+          tnl_litmus_op step;
+          tnl_mp_op     op;
+          do k = rand_below(count);
+          while (next[k] == own.size());
+          step = test.steps[own[next[k]]];
+          if (step.kind == UOP_FENCE) op = hart[h].new_fence(step.pred, step.succ, step.tso);
+          else op = hart[h].new_op(step.kind, 64'(batch[k].location[step.location]), SIZE_4, $sformatf("it%0d", done + k));
+          op.amo_op      = step.amo_op;
+          op.aq          = step.aq;
+          op.rl          = step.rl;
+          op.result_slot = (step.slot < 0) ? -1 : int'(k * test.slots) + step.slot;
+          if (step.kind inside {UOP_STORE, UOP_AMO, UOP_SC}) begin
+            hart[h].fresh_data(op);
+            batch[k].operand[own[next[k]]] = op.data[31:0];
+          end
+          hart[h].push(op);
+          next[k]++;
         end
-        hart[step.hart].push(op);
       end
       wait_idle("litmus iteration");
       if (failed) break;
 
-      for (int r = 0; r < int'(test.registers); r++) begin
-        foreach (test.steps[i]) begin
-          tnl_litmus_op step = test.steps[i];
-          if (step.register_index != r) continue;
-          run.outcome = {run.outcome, (r == 0) ? "" : " ",
-                         $sformatf("r%0d=%s", r, classify(hart[step.hart].results[r][31:0], run.location[step.location], run.stored[step.location]))};
-        end
+      foreach (batch[k]) begin
+        collect_litmus(test, batch[k], k);
+        runs.push_back(batch[k]);
       end
-      runs.push_back(run);
+      done += count;
     end
     if (failed) return;
 
@@ -525,21 +628,25 @@ class tnl_mp_env;
     if (failed) return;
     final_checks();
     foreach (runs[i]) begin
-      string outcome = runs[i].outcome;
-      if (test.final_values) begin
-        foreach (runs[i].location[l]) begin
-          outcome = {outcome, (outcome == "") ? "" : " ", (l == 0) ? "x=" : "y=",
-                     classify(final_word(runs[i].location[l]), runs[i].location[l], runs[i].stored[l])};
-        end
+      tnl_litmus_run run = runs[i];
+      string         kind;
+      bit            first;
+      foreach (test.observed[o]) begin
+        int unsigned l;
+        if (!test.location_index.exists(test.observed[o])) continue;
+        l = test.location_index[test.observed[o]];
+        run.value[test.observed[o]] = litmus_value(run, l, final_word(run.location[l]));
       end
-      if (!test.counts.exists(outcome) && (test.is_relaxed(outcome) || test.is_forbidden(outcome))) begin
+      kind = test.classify(run);
+      first = !test.counts.exists(test.outcome_of(run));
+      void'(test.record(run));
+      if (first && kind != "allowed") begin
         string where = "";
-        foreach (runs[i].location[l]) where = {where, $sformatf(" %s=%h", (l == 0) ? "x" : "y", runs[i].location[l])};
-        $display("mp: litmus %s outcome %s first in iteration %0d,%s", name, outcome, i, where);
+        foreach (run.location[l]) where = {where, $sformatf(" %s=%h", test.location_name[l], run.location[l])};
+        $display("mp: litmus %s %s outcome %s first in iteration %0d,%s", test.name, kind, run.outcome, i, where);
       end
-      test.record(outcome);
     end
-    if (test.report() != 0) tb_fail($sformatf("litmus %s: a forbidden outcome was observed", name));
+    if (test.report() != 0) tb_fail($sformatf("litmus %s: a forbidden or unclassified outcome was observed", test.name));
   endtask
 
   // ===========================================================================
@@ -632,8 +739,10 @@ class tnl_mp_env;
       finish();
       return;
     end
-    if (name.len() > 7 && name.substr(0, 6) == "litmus_") begin
-      test_litmus(name.substr(7, name.len() - 1), iterations);
+    if (name == "litmus" || (name.len() > 7 && name.substr(0, 6) == "litmus_")) begin
+      string path = litmus_path;
+      if (name != "litmus") path = {LITMUS_DIR, "/", name.substr(7, name.len() - 1), ".litmus"};
+      test_litmus(path, iterations, litmus_instances);
       finish();
       return;
     end
