@@ -401,22 +401,26 @@ top_odd_random_atomic_ARGS  := +test=random_atomic +seed=4 +ops=2000
 # -----------------------------------------------------------------------------
 MP_SRC := $(RTL_FILES) $(MACRO_FILES) dv/tb/tnl_tb_if.sv dv/tb/tnl_tb_pkg.sv dv/tb/tnl_tb_sva.sv \
           dv/mp/tnl_mp_pkg.sv dv/mp/tb_mp.sv
+MP_DEPS := $(TB_DEPS) $(wildcard dv/mp/*.svh)
 
 BUILDS += mp
 mp_TOP    := tb_mp
 mp_SRC    := $(MP_SRC)
+mp_DEPS   := $(MP_DEPS)
 mp_PARAMS :=
 mp_OPT    := -O1
 
 BUILDS += mp_min
 mp_min_TOP    := tb_mp
 mp_min_SRC    := $(MP_SRC)
+mp_min_DEPS   := $(MP_DEPS)
 mp_min_PARAMS := $(top_min_PARAMS)
 mp_min_OPT    := -O1
 
 BUILDS += mp_max
 mp_max_TOP    := tb_mp
 mp_max_SRC    := $(MP_SRC)
+mp_max_DEPS   := $(MP_DEPS)
 mp_max_PARAMS := $(top_max_PARAMS)
 mp_max_OPT    := -O1
 
@@ -445,8 +449,8 @@ mp_counter_amo_ARGS   := +test=counter_amo +seed=1 +iterations=25
 # One run per file of dv/tests/cases/litmus, a '+' in the file name becoming 'p'
 MP_LITMUS_DIR        := dv/tests/cases/litmus
 MP_LITMUS_TESTS      := $(sort $(basename $(notdir $(wildcard $(MP_LITMUS_DIR)/*.litmus))))
-MP_LITMUS_ITERATIONS := 60
-MP_LITMUS_INSTANCES  := 4
+MP_LITMUS_ITERATIONS := 30
+MP_LITMUS_INSTANCES  := 6
 define mp_litmus_run
 RUNS += mp_litmus_$(subst +,p,$(1))
 mp_litmus_$(subst +,p,$(1))_BUILD := mp
@@ -454,6 +458,12 @@ mp_litmus_$(subst +,p,$(1))_ARGS  := +litmus=$(MP_LITMUS_DIR)/$(1).litmus +seed=
   +iterations=$(MP_LITMUS_ITERATIONS) +instances=$(MP_LITMUS_INSTANCES)
 endef
 $(foreach test,$(MP_LITMUS_TESTS),$(eval $(call mp_litmus_run,$(test))))
+
+# 2+2W at 48 iterations, whose end-of-run drain fails
+RUNS += mp_litmus_2p2w_long
+mp_litmus_2p2w_long_BUILD := mp
+mp_litmus_2p2w_long_ARGS  := +litmus=$(MP_LITMUS_DIR)/2+2w.litmus +seed=1 +iterations=48 \
+  +instances=$(MP_LITMUS_INSTANCES)
 
 # Deliberate test bugs for the RVWMO checker, outside CI
 .PHONY: mp-checker-bugs

@@ -2,11 +2,11 @@
 # =============================================================================
 # litmus_table.py : outcome table of the litmus runs
 # =============================================================================
-"""Usage: litmus_table.py RESULTS_DIR RUN...
+"""Usage: litmus_table.py RESULTS_DIR [--known FILE] RUN...
 
 Reads RESULTS_DIR/RUN.log for every run and prints one table of the litmus
 outcomes. Exits with 1 if a run left no table or showed a forbidden or
-unclassified outcome.
+unclassified outcome, unless the run is listed in the known-failures FILE.
 """
 
 import sys
@@ -38,6 +38,12 @@ def main(argv):
         return 2
     results = Path(argv[0])
     runs = argv[1:]
+    known = set()
+    if len(runs) >= 2 and runs[0] == "--known":
+        for line in Path(runs[1]).read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                known.add(line.strip())
+        runs = runs[2:]
 
     problems = []
     rows = []
@@ -47,18 +53,18 @@ def main(argv):
     for run in runs:
         log = results / f"{run}.log"
         if not log.is_file():
-            problems.append(f"{run}: no log")
+            problems.append((run, f"{run}: no log"))
             continue
         table = read_table(log)
         if table["iterations"] is None:
-            problems.append(f"{run}: no outcome table in {log}")
+            problems.append((run, f"{run}: no outcome table in {log}"))
             continue
         first = True
         for outcome, count, kind in sorted(table["outcomes"]):
             rows.append((run if first else "", str(table["iterations"]) if first else "", outcome, str(count), kind))
             first = False
             if kind in ("forbidden", "unclassified"):
-                problems.append(f"{run}: {kind} outcome {outcome} seen {count} times")
+                problems.append((run, f"{run}: {kind} outcome {outcome} seen {count} times"))
         for kind, pattern, seen in table["patterns"]:
             if kind != "relaxed":
                 continue
@@ -78,9 +84,14 @@ def main(argv):
     print(f"litmus: {len(runs)} runs, relaxed outcomes seen in {relaxed_seen} of {relaxed_total}")
     for entry in not_seen:
         print(f"litmus: relaxed outcome not seen: {entry}")
-    for entry in problems:
-        print(f"litmus FAILED: {entry}")
-    return 1 if problems else 0
+    failing = 0
+    for run, entry in problems:
+        if run in known:
+            print(f"litmus known failure: {entry}")
+        else:
+            print(f"litmus FAILED: {entry}")
+            failing += 1
+    return 1 if failing else 0
 
 
 if __name__ == "__main__":

@@ -367,7 +367,9 @@ class tnl_litmus_test;
       $display("LITMUS | %s | outcome | %s | %0d | %s", name, outcome, counts[outcome], kind);
     end
     foreach (patterns[i]) begin
-      $display("LITMUS | %s | %s | %s | %0d", name, patterns[i].forbidden ? "forbidden" : "relaxed", patterns[i].text, patterns[i].seen);
+      string kind = "relaxed";
+      if (patterns[i].forbidden) kind = "forbidden";
+      $display("LITMUS | %s | %s | %s | %0d", name, kind, patterns[i].text, patterns[i].seen);
     end
     return bad;
   endfunction

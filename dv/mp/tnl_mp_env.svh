@@ -582,12 +582,14 @@ class tnl_mp_env;
       for (int k = 0; k < int'(count); k++) batch.push_back(place_litmus(test));
       wait_idle("litmus warm-up");
 
-      // Each hart runs its part of every instance, interleaved at random, after its own delay
+      // Each hart runs its part of every instance, interleaved at random, after
+      // its own delay. The delays spread with the latency so that loads do not
+      // always run ahead of the ownership requests of the stores.
       for (int h = 0; h < MP_HARTS; h++) begin
         int unsigned next[$];
         int unsigned own[$];
         hart[h].hold_dispatch = 1'b1;
-        start_cycle[h]        = cycle + 1 + rand_below(40);
+        start_cycle[h]        = cycle + 1 + rand_below(40 + 3 * latency);
         hart[h].results.delete();
         foreach (test.steps[i]) if (test.steps[i].hart == h) own.push_back(i);
         for (int k = 0; k < int'(count); k++) next.push_back(0);

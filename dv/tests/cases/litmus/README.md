@@ -17,7 +17,7 @@ so the lines start invalid, shared or modified in any hart and in any way, or
 evicted. Locations take new lines in random sets, and one in five shares a
 line with an earlier location and about one in seven shares its set. The L2
 latency of each batch is drawn from 3 to 60 cycles, and each hart starts after
-its own delay of up to 40 cycles.
+its own delay of up to 40 cycles plus three times that latency.
 
 ## 2 File format
 
