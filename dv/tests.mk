@@ -459,7 +459,7 @@ mp_litmus_$(subst +,p,$(1))_ARGS  := +litmus=$(MP_LITMUS_DIR)/$(1).litmus +seed=
 endef
 $(foreach test,$(MP_LITMUS_TESTS),$(eval $(call mp_litmus_run,$(test))))
 
-# 2+2W at 48 iterations, whose end-of-run drain fails
+# 2+2W at 48 iterations, which ends with a long store drain in one hart
 RUNS += mp_litmus_2p2w_long
 mp_litmus_2p2w_long_BUILD := mp
 mp_litmus_2p2w_long_ARGS  := +litmus=$(MP_LITMUS_DIR)/2+2w.litmus +seed=1 +iterations=48 \

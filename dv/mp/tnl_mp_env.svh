@@ -625,6 +625,24 @@ class tnl_mp_env;
     end
     if (failed) return;
 
+    // A hart can still be draining dozens of committed stores one line at a
+    // time, which outlasts the sweep rounds of drain_all. Wait until the home
+    // has seen no request for 400 cycles first.
+    begin
+      longint      started     = cycle;
+      longint      last_change = cycle;
+      int unsigned last_count  = home.requests;
+      while (cycle - last_change < 400 && !failed) begin
+        tick();
+        if (home.requests != last_count) begin
+          last_count  = home.requests;
+          last_change = cycle;
+        end
+        if (cycle - started > cfg.hang_cycles) tb_fail($sformatf("litmus %s: L2 requests still arriving %0d cycles after the last instance", test.name, cfg.hang_cycles));
+      end
+    end
+    if (failed) return;
+
     // Final values come from the coherence order once everything has drained
     drain_all();
     if (failed) return;
