@@ -415,22 +415,26 @@ $(foreach test,snoop_sent_evict upgrade_way_kept corr_s2_invalidate drain_spin_s
 # -----------------------------------------------------------------------------
 MP_SRC := $(RTL_FILES) $(MACRO_FILES) dv/tb/tnl_tb_if.sv dv/tb/tnl_tb_pkg.sv dv/tb/tnl_tb_sva.sv \
           dv/mp/tnl_mp_pkg.sv dv/mp/tb_mp.sv
+MP_DEPS := $(TB_DEPS) $(wildcard dv/mp/*.svh)
 
 BUILDS += mp
 mp_TOP    := tb_mp
 mp_SRC    := $(MP_SRC)
+mp_DEPS   := $(MP_DEPS)
 mp_PARAMS :=
 mp_OPT    := -O1
 
 BUILDS += mp_min
 mp_min_TOP    := tb_mp
 mp_min_SRC    := $(MP_SRC)
+mp_min_DEPS   := $(MP_DEPS)
 mp_min_PARAMS := $(top_min_PARAMS)
 mp_min_OPT    := -O1
 
 BUILDS += mp_max
 mp_max_TOP    := tb_mp
 mp_max_SRC    := $(MP_SRC)
+mp_max_DEPS   := $(MP_DEPS)
 mp_max_PARAMS := $(top_max_PARAMS)
 mp_max_OPT    := -O1
 
@@ -456,16 +460,24 @@ mp_counter_lrsc_ARGS  := +test=counter_lrsc +seed=1 +iterations=25
 mp_counter_amo_BUILD  := mp
 mp_counter_amo_ARGS   := +test=counter_amo +seed=1 +iterations=25
 
-# A '+' in a litmus name becomes 'p' in the run name
-MP_LITMUS_ITERATIONS := 60
+# One run per file of dv/tests/cases/litmus, a '+' in the file name becoming 'p'
+MP_LITMUS_DIR        := dv/tests/cases/litmus
+MP_LITMUS_TESTS      := $(sort $(basename $(notdir $(wildcard $(MP_LITMUS_DIR)/*.litmus))))
+MP_LITMUS_ITERATIONS := 30
+MP_LITMUS_INSTANCES  := 6
 define mp_litmus_run
 RUNS += mp_litmus_$(subst +,p,$(1))
 mp_litmus_$(subst +,p,$(1))_BUILD := mp
-mp_litmus_$(subst +,p,$(1))_ARGS  := +test=litmus_$(1) +seed=1 +iterations=$(MP_LITMUS_ITERATIONS)
+mp_litmus_$(subst +,p,$(1))_ARGS  := +litmus=$(MP_LITMUS_DIR)/$(1).litmus +seed=1 \
+  +iterations=$(MP_LITMUS_ITERATIONS) +instances=$(MP_LITMUS_INSTANCES)
 endef
-$(foreach test,mp mp_fence mp_rlaq sb sb_fence sb_amo lb lb_fence lb_rl iriw iriw_fence iriw_aq \
-  2+2w 2+2w_fence 2+2w_rl corr corr_amo, \
-  $(eval $(call mp_litmus_run,$(test))))
+$(foreach test,$(MP_LITMUS_TESTS),$(eval $(call mp_litmus_run,$(test))))
+
+# 2+2W at 48 iterations, which ends with a long store drain in one hart
+RUNS += mp_litmus_2p2w_long
+mp_litmus_2p2w_long_BUILD := mp
+mp_litmus_2p2w_long_ARGS  := +litmus=$(MP_LITMUS_DIR)/2+2w.litmus +seed=1 +iterations=48 \
+  +instances=$(MP_LITMUS_INSTANCES)
 
 # Deliberate test bugs for the four-hart runs and the RVWMO checker, outside CI.
 # Every row goes into one copy of rtl/ and is chosen at run time, so a single
