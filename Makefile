@@ -116,12 +116,15 @@ TEST_RESULTS := $(LONG_RESULTS) \
 test:
 	@rm -f $(TEST_RESULTS)
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_RESULTS) || true
-	@$(test_tables)
-	@dv/summarize.sh $(BUILD)/test dv/known_failures.txt $(RUNS)
+	@status=0; $(test_tables) \
+	dv/summarize.sh $(BUILD)/test dv/known_failures.txt $(RUNS) || status=1; \
+	exit $$status
 
-# Trace replay totals, printed ahead of the pass and fail summary
+# Trace replay totals and the litmus outcome table, ahead of the summary
 define test_tables
-python3 dv/trace/trace_summary.py $(BUILD)/test $(filter trace_%,$(RUNS)) || true
+python3 dv/trace/trace_summary.py $(BUILD)/test $(filter trace_%,$(RUNS)) || status=1; \
+python3 dv/mp/litmus_table.py $(BUILD)/test --known dv/known_failures.txt \
+  $(filter mp_litmus_%,$(RUNS)) || status=1;
 endef
 
 # Verilator runtime, compiled once and linked into every build. The delay in the
@@ -231,9 +234,9 @@ ci:
 	@rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/mutants
 	@rm -f $(TEST_RESULTS)
 	@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target ci-jobs || true
-	@$(test_tables)
 	@status=0; \
 	( $(call report,lint,$(LINT_JOBS),every build clean) ) || status=1; \
+	$(test_tables) \
 	dv/summarize.sh $(BUILD)/test dv/known_failures.txt $(RUNS) || status=1; \
 	( $(call report,elab,$(ELAB_JOBS),$(ELAB_CLEAN)) ) || status=1; \
 	( $(mutant_report) ) || status=1; \
