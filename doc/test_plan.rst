@@ -638,8 +638,10 @@ mp_counter_lrsc        default      +test=counter_lrsc              each hart ad
                                                                     row.
 mp_counter_amo         default      +test=counter_amo               the same with amoadd.d and random aq and rl, mixed with
                                     +iterations=25                  loads of the counter
-mp_litmus_<name>       default      +test=litmus_<name>             the litmus test of section 6.5, 60 iterations
-                                    +iterations=60
+mp_litmus_<name>       default      +litmus=<file>                  the litmus test of dv/tests/cases/litmus/<name>.litmus
+                                    +iterations=30 +instances=6     (section 6.5), 30 instances, six at a time
+mp_litmus_2p2w_long    default      +litmus=<file> +iterations=48   2+2W with 48 instances, which makes the drain after the
+                                    +instances=6                    last batch long
 =====================  ===========  ==============================  ==========================================================
 
 The four-hart builds are compiled with C++ -O1. A random run of 300 ops per
@@ -652,54 +654,83 @@ assertions of each hart.
 6.5 Litmus tests
 --------------------------------------------------------------------------------
 
-Each iteration takes new lines in random sets, with one location in five
-sharing its line with the other. Before an iteration, harts at random read
-each location or write the other half of its word, so the lines start in random
-states and caches. The harts then start the test after random delays of up to
-40 cycles, with a new L2 latency of 3 to 60 cycles. A register reads 0 for the
-initial value and n for the store of value n. The 2+2W outcome is the final
-value of each location in coherence order. The tests are listed below.
+The litmus tests are files in dv/tests/cases/litmus, read by the four-hart
+testbench at run time and described, with their format, in the README of that
+folder. Their expected outcomes come from the RVWMO memory model and its
+litmus tests, never from the design. There are 40 files: MP, SB, LB, IRIW, 2+2W
+and CoRR, each plain, with the fences that forbid the relaxed outcome (also
+fence.tso) and with AMOs or aq and rl where the pattern allows, and WRC, ISA2,
+R, S, CoWW, CoRW, CoWR, CoRR with two writers, and an LR/SC atomicity test.
 
-==========  ========================================  ====================================  ================
-Test        Harts                                     Outcome not sequentially consistent   Variants
-==========  ========================================  ====================================  ================
-mp          h0: x=1, y=1. h1: r0=y, r1=x              r0=1 r1=0                             fence, rlaq
-sb          h0: x=1, r0=y. h1: y=1, r1=x              r0=0 r1=0                             fence, amo
-lb          h0: r0=x, y=1. h1: r1=y, x=1              r0=1 r1=1                             fence, rl
-iriw        h0: x=1. h1: y=1. h2: r0=x, r1=y.         r0=1 r1=0 r2=1 r3=0                   fence, aq
-            h3: r2=y, r3=x
-2+2w        h0: x=1, y=2. h1: y=1, x=2                x=1 y=1                               fence, rl
-corr        h0: x=1. h1: r0=x, r1=x                   r0=1 r1=0                             amo
-==========  ========================================  ====================================  ================
-
-In the plain variant the outcome of the table is allowed under RVWMO, except
-for corr, where it is forbidden. The fence variant adds fence w,w between the
-stores of mp and 2+2w, fence r,r between the loads of mp and iriw, fence rw,rw
-in sb and fence r,w in lb. The rlaq variant of mp writes y with amoswap.w.rl and
-reads it with lr.w.aq. The amo variants write x (and y in sb) with
-amoswap.w.aqrl, or with a plain amoswap.w in corr. The rl variants write the
-second location with amoswap.w.rl, and the aq variant reads the first location
-with lr.w.aq. In every variant the outcome is forbidden. A forbidden outcome
-fails the run, and the log prints one ``MEASURE litmus`` line for each outcome
-seen and for each relaxed or forbidden outcome that was not seen.
+A run takes 30 instances of its test, six at a time on disjoint locations, and
+each hart interleaves its part of every instance at random. Each location is a
+word on a new line in a random set, and one location in five shares its line
+with another. Before each batch the harts read the locations, write the other
+half of their doubleword or load up to ten lines of the same set, so lines
+start shared, modified, in other ways or evicted. The L2 latency of a batch is
+drawn from 3 to 60 cycles, and each hart starts after up to 40 cycles plus
+three times that latency. A register reads 0 for the initial value and n for
+the write named n. After the last batch the run waits until the home has seen
+no request for 400 cycles, then drains, and final values are taken from the
+coherence order. A forbidden outcome, a value that matches no write and an
+unreadable file each fail the run.
 
 6.6 Deliberate test bugs
 --------------------------------------------------------------------------------
 
-dv/mp/checker_bugs.tsv holds faults that are applied only to copies of rtl/,
-each with the run that must catch it and the text its failing log must hold.
-``make mp-checker-bugs`` (outside CI) applies each one with
-dv/mp/run_checker_bug.sh and prints caught, missed or a reason for no verdict.
+dv/mp/checker_bugs.tsv holds deliberate test bugs, each a one-line change that
+is applied only to a copy of rtl/, with the run that must catch it and the
+text its failing log must hold. ``make mp-checker-bugs`` (outside CI) places
+every row in one copy of rtl/ and chooses one per run with
+``+checker_bug=<id>``, so the four-hart model is built once. A row is applied at
+its line, or at the one line that reads as its old text. A catch counts only
+when the same run passes on that copy with no row chosen. The rows and the
+result of the last full run of the target are listed below.
+
+======  =====================================================  ======================  ==================================
+Row     Fault                                                  Run                     Result
+======  =====================================================  ======================  ==================================
+b1      the store buffer never sees line events                mp_litmus_2p2w          stopped by a design assertion
+                                                                                       first; past it the checker reports
+                                                                                       a lost store
+b2      the load queue never sees line events                  mp_random_plain         caught (coherence)
+b3      the load-load search disabled                          mp_bug_litmus_corr      missed: in 150 CoRR iterations the
+                                                                                       loads raced an invalidation once
+b4      FENCE does not wait for its predecessor set            mp_litmus_sb_fence      caught (forbidden outcome)
+b5      SC passes without its reservation                      mp_random               stopped by a design assertion
+                                                                                       first; past it the home's line
+                                                                                       check fails
+b6      an AMO never raises nonint_o                           mp_random               caught by the home's line check
+                                                                                       in a single run after the full run
+b7      an atomic drops its line lock between read and write   mp_counter_amo          missed, not explained
+b8      aq ignored on AMO and LR                               mp_litmus_iriw_aq       caught in a single run after the
+                                                                                       full run (ppo acquire)
+b9      an AMO or SC with rl skips the drain                   mp_litmus_mp_rlaq       missed: the store buffer takes an
+                                                                                       atomic only when it is empty, so
+                                                                                       the change has no effect
+b10     drained ignores the store buffer                       mp_litmus_sb_fence      caught (forbidden outcome)
+b11     a load takes data from a younger store                 mp_random_plain         caught (coherence)
+b12     an I/O load performed in the pipe                      mp_random_io            caught (I/O order)
+b13     an I/O entry left open for merging                     mp_random_io            missed: an I/O store never merges,
+                                                                                       so the change has no effect
+======  =====================================================  ======================  ==================================
+
+The full run (``make mp-checker-bugs``) reported 5 caught, 8 not caught and
+none that could not be applied, so the target fails. Rows b6 and b8 were
+caught afterwards by single runs with their table entries corrected, and the
+full target has not been run again.
 
 6.7 Results
 --------------------------------------------------------------------------------
 
 ``make test`` prints the outcome table of every litmus run (lines starting
-``MEASURE litmus``), with each outcome marked allowed or forbidden and each
-relaxed outcome marked seen or not seen, and the event counts of the checker
-for every random run. Runs that fail are listed in dv/known_failures.txt with
-their reason. ``make mp-checker-bugs`` has not been run on the design with
-atomics, FENCE, the uncached path and the load-load search in it.
+``LITMUS``) and, after the summary, one table of all of them written by
+dv/mp/litmus_table.py, with each outcome marked allowed, relaxed or forbidden
+and each relaxed outcome marked seen or not seen. No forbidden outcome was
+seen. Relaxed outcomes were seen in sb, r and s, and not in mp, lb, iriw, isa2,
+wrc, 2+2w and sb with fence.tso. The block never performs a store before an
+older load, so the relaxed outcome of lb cannot occur. The event counts of the
+checker are printed for every random run.
 
 7 Trace replay
 ================================================================================
