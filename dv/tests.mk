@@ -223,7 +223,7 @@ $(eval $(call dcache_build,4,2,2))
 # -----------------------------------------------------------------------------
 MSHR_SRC := $(PKG) rtl/tnl_mshr_pkg.sv rtl/tnl_rr_arb.sv rtl/tnl_wbb.sv rtl/tnl_mshr_victim.sv \
             rtl/tnl_mshr_snoop.sv rtl/tnl_mshr_intake.sv rtl/tnl_mshr_entry.sv rtl/tnl_mshr_l2.sv \
-            rtl/tnl_mshr.sv dv/unit/mshr/tb_mshr.sv
+            rtl/tnl_mshr_coh.sv rtl/tnl_mshr_wake.sv rtl/tnl_mshr.sv dv/unit/mshr/tb_mshr.sv
 
 # Run name, then sizes: MSHRs, WBB lines, load pipes, sets, ways
 define mshr_build

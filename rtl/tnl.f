@@ -37,5 +37,7 @@ rtl/tnl_mshr_intake.sv
 rtl/tnl_mshr_entry.sv
 rtl/tnl_mshr_victim.sv
 rtl/tnl_mshr_l2.sv
+rtl/tnl_mshr_coh.sv
+rtl/tnl_mshr_wake.sv
 rtl/tnl_mshr.sv
 rtl/tnl_top.sv

@@ -73,11 +73,9 @@ module tnl_mshr
   localparam int unsigned ID_W = $clog2(MSHR_ENTRIES);
   localparam int unsigned WBB_W = (WBB_ENTRIES > 1) ? $clog2(WBB_ENTRIES) : 1;
   localparam int unsigned SET_W = $clog2(DCACHE_SETS);
-  localparam int unsigned SB_W = $clog2(SB_ENTRIES);
   localparam int unsigned REQUESTERS = LOAD_PIPES + 1;
   localparam int unsigned SNOOP_DEPTH = 2;
   localparam int unsigned LINE_BITS = LINE_BYTES * 8;
-  localparam int unsigned HIGH_BITS = SET_BITS - SET_W;
   localparam int unsigned EARLY_SLOTS = (MSHR_ENTRIES < MAX_SLOTS) ? MSHR_ENTRIES : MAX_SLOTS;
   localparam logic [TXN_ID_BITS-1:0] IO_ID = '1;
 
@@ -121,7 +119,6 @@ module tnl_mshr
   logic          [   HOLD_CYCLES-1:0]                     hold_valid_q;
   logic          [   HOLD_CYCLES-1:0][LINE_ADDR_BITS-1:0] hold_line_q;
   logic          [   HOLD_CYCLES-1:0][      WAY_BITS-1:0] hold_way_q;
-  logic                                                   hold_push;
 
   // ===========================================================================
   // Coherence responses
@@ -131,10 +128,8 @@ module tnl_mshr
   logic                                                   victim_now;
   logic          [VICTIM_ID_BITS-1:0]                     victim_now_id;
   logic          [LINE_ADDR_BITS-1:0]                     victim_now_line;
-  logic          [      SET_BITS-1:0]                     victim_index;
   logic                                                   install_done;
   logic          [          ID_W-1:0]                     install_id;
-  coh_req_t                                               coh_q;
   victim_entry_t [VICTIM_ENTRIES-1:0]                     victim_table;
 
   // Installs and Upgrade state changes never retry, so their responses are
@@ -143,35 +138,6 @@ module tnl_mshr
   assign rsp_id = coh_rsp_i.id[ID_W-1:0];
   assign victim_now      = rsp_mshr && (coh_rsp_i.op == COH_VICTIM) && !coh_rsp_i.retry &&
                            (coh_rsp_i.state != MESI_I);
-  assign victim_now_line = {coh_rsp_i.tag, victim_index};
-
-
-  // ===========================================================================
-  // Victim line address
-  // ===========================================================================
-  // A victim response names the tag PA[43:12] and nothing of the index above
-  // the set. With fewer than 64 sets those bits are kept here per way, written
-  // by every install as the dcache writes its own copy, because the victim
-  // need not share them with the line that chose it.
-  if (HIGH_BITS > 0) begin : g_high
-    logic [DCACHE_SETS-1:0][DCACHE_WAYS-1:0][HIGH_BITS-1:0] high_q;
-    logic [      SET_W-1:0]                                 rsp_set;
-    logic                                                   install_line;
-
-    assign rsp_set      = set_of(entry_q[rsp_id].line);
-    assign install_line = install_done && (coh_req_o.op == COH_INSTALL);
-    assign victim_index = {high_q[rsp_set][coh_rsp_i.way], rsp_set};
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        high_q <= '0;
-      end else if (install_line) begin
-        high_q[set_of(coh_req_o.line)][coh_req_o.way] <= coh_req_o.line[SET_BITS-1:SET_W];
-      end
-    end
-  end else begin : g_no_high
-    assign victim_index = entry_q[rsp_id].line[SET_BITS-1:0];
-  end
 
   // ===========================================================================
   // L2 grant and acknowledgment decode
@@ -197,6 +163,14 @@ module tnl_mshr
   assign grant_now      = l2_ack_in_valid_i && (l2_ack_in_i.op == ACK_GRANT);
   assign wback_now      = l2_ack_in_valid_i && (l2_ack_in_i.op == ACK_WB_ACK);
   assign write_ack_now  = l2_ack_in_valid_i && (l2_ack_in_i.op == ACK_WRITE_ACK);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gnt_ready_q <= 1'b0;
+    end else begin
+      gnt_ready_q <= 1'b1;
+    end
+  end
 
   // ===========================================================================
   // Uncached accesses
@@ -353,19 +327,6 @@ module tnl_mshr
       .rsp_take_i         (snoop_rsp_take)
   );
 
-  // Installs wait until every snoop queued or offered for their line has been
-  // answered, because those snoops were ordered before the grant.
-  logic [MSHR_ENTRIES-1:0] snoop_pending;
-
-  always_comb begin
-    for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
-      snoop_pending[i] = l2_snp_valid_i && (l2_snp_i.line == entry_q[i].line);
-      for (int unsigned k = 0; k < SNOOP_DEPTH; k++) begin
-        snoop_pending[i] |= snoop_queue_valid[k] && (snoop_queue_line[k] == entry_q[i].line);
-      end
-    end
-  end
-
   // ===========================================================================
   // Write-back buffer
   // ===========================================================================
@@ -445,152 +406,49 @@ module tnl_mshr
   );
 
   // ===========================================================================
-  // Tag rows
-  // ===========================================================================
-  // Each MSHR keeps the tag row of its set from its probe or victim read, and
-  // every install taken since is merged into it, so its own install needs no
-  // second read of the coherence tag copy.
-  typedef logic [MAX_WAYS-1:0][TAG_BITS-1:0] tag_row_t;
-
-  tag_row_t [MSHR_ENTRIES-1:0] row_q;
-  logic                        install_write;
-
-  assign install_write = install_done && (coh_q.op == COH_INSTALL);
-
-  function automatic tag_row_t forward_row(tag_row_t row, logic [SET_W-1:0] set);
-    tag_row_t merged;
-    merged = row;
-    if (install_write && (set_of(coh_q.line) == set)) begin
-      merged[coh_q.way] = coh_q.line[LINE_ADDR_BITS-1:SET_BITS];
-    end
-    return merged;
-  endfunction
-
-  // Rows are data, valid only while their MSHR holds a way
-  always_ff @(posedge clk_i) begin
-    for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
-      if (rsp_mshr && !coh_rsp_i.retry && rsp_id == ID_W'(i)) begin
-        row_q[i] <= forward_row(coh_rsp_i.row, set_of(entry_q[i].line));
-      end else begin
-        row_q[i] <= forward_row(row_q[i], set_of(entry_q[i].line));
-      end
-    end
-  end
-
-  // ===========================================================================
   // Coherence operation port
   // ===========================================================================
-  logic                    coh_load;
-  logic [MSHR_ENTRIES-1:0] coh_want;
-  logic                    coh_arb_valid;
-  logic [        ID_W-1:0] coh_arb_index;
-  logic [MSHR_ENTRIES-1:0] coh_arb_grant;
-  logic                    coh_mshr_take;
   logic [MSHR_ENTRIES-1:0] coh_take;
-  logic [    MAX_WAYS-1:0] coh_exclude;
 
-  assign coh_load = !coh_q.valid || coh_ready_i;
-
-  // Installs go ahead of probes and victim choices, because each one frees
-  // an MSHR
-  logic [MSHR_ENTRIES-1:0] install_want;
-  logic [MSHR_ENTRIES-1:0] coh_arb_want;
-
-  always_comb begin
-    for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
-      install_want[i] = entry_q[i].valid && (entry_q[i].phase == PHASE_INSTALL) && !snoop_pending[i];
-      case (entry_q[i].phase)
-        PHASE_PROBE: coh_want[i] = entry_q[i].valid;
-        PHASE_VICTIM:
-        coh_want[i] = entry_q[i].valid && !set_busy[set_of(entry_q[i].line)] && wbb_free &&
-            victim_free;
-        PHASE_INSTALL: coh_want[i] = entry_q[i].valid && !snoop_pending[i];
-        default: coh_want[i] = 1'b0;
-      endcase
-    end
-    coh_arb_want = (install_want != '0) ? install_want : coh_want;
-  end
-
-  tnl_rr_arb #(
-      .N(MSHR_ENTRIES)
-  ) u_coh_arb (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (coh_arb_want),
-      .take_i (coh_mshr_take),
-      .valid_o(coh_arb_valid),
-      .index_o(coh_arb_index),
-      .grant_o(coh_arb_grant)
+  tnl_mshr_coh #(
+      .MSHR_ENTRIES(MSHR_ENTRIES),
+      .DCACHE_WAYS (DCACHE_WAYS),
+      .DCACHE_SETS (DCACHE_SETS),
+      .SNOOP_DEPTH (SNOOP_DEPTH)
+  ) u_coh (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .entry_i         (entry_q),
+      .set_busy_i      (set_busy),
+      .wbb_free_i      (wbb_free),
+      .victim_free_i   (victim_free),
+      .take_o          (coh_take),
+      .victim_reserve_o(wbb_reserve),
+      .hold_valid_i    (hold_valid_q),
+      .hold_line_i     (hold_line_q),
+      .hold_way_i      (hold_way_q),
+      .snp_valid_i     (l2_snp_valid_i),
+      .snp_line_i      (l2_snp_i.line),
+      .queue_valid_i   (snoop_queue_valid),
+      .queue_line_i    (snoop_queue_line),
+      .snoop_valid_i   (snoop_issue_valid),
+      .snoop_op_i      (snoop_issue_op),
+      .snoop_line_i    (snoop_issue_line),
+      .snoop_take_o    (snoop_take),
+      .coh_req_o       (coh_req_o),
+      .coh_ready_i     (coh_ready_i),
+      .rsp_retry_i     (coh_rsp_i.retry),
+      .rsp_way_i       (coh_rsp_i.way),
+      .rsp_tag_i       (coh_rsp_i.tag),
+      .rsp_row_i       (coh_rsp_i.row),
+      .rsp_mshr_i      (rsp_mshr),
+      .rsp_id_i        (rsp_id),
+      .victim_line_o   (victim_now_line),
+      .install_done_o  (install_done),
+      .install_id_o    (install_id)
   );
 
-  // Snoops go first
-  assign snoop_take     = coh_load && snoop_issue_valid;
-  assign coh_mshr_take  = coh_load && !snoop_issue_valid && coh_arb_valid;
-  assign coh_take       = coh_mshr_take ? coh_arb_grant : '0;
-  assign wbb_reserve    = coh_mshr_take && (entry_q[coh_arb_index].phase == PHASE_VICTIM);
   assign victim_reserve = wbb_reserve;
-
-  // Victim choice skips ways reserved in the set and ways still on hold
-  always_comb begin
-    logic [SET_W-1:0] set;
-    set         = set_of(entry_q[coh_arb_index].line);
-    coh_exclude = '0;
-    for (int unsigned w = DCACHE_WAYS; w < MAX_WAYS; w++) begin
-      coh_exclude[w] = 1'b1;
-    end
-    for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
-      if (entry_q[i].valid && entry_q[i].way_valid && set_of(entry_q[i].line) == set) begin
-        coh_exclude[entry_q[i].way] = 1'b1;
-      end
-    end
-    for (int unsigned k = 0; k < HOLD_CYCLES; k++) begin
-      if (hold_valid_q[k] && set_of(hold_line_q[k]) == set) begin
-        coh_exclude[hold_way_q[k]] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      coh_q <= '0;
-    end else if (coh_load) begin
-      coh_q <= '0;
-      if (snoop_take) begin
-        coh_q.valid <= 1'b1;
-        coh_q.op    <= snoop_issue_op;
-        coh_q.line  <= snoop_issue_line;
-      end else if (coh_mshr_take) begin
-        coh_q.valid <= 1'b1;
-        coh_q.id    <= MSHR_ID_BITS'(coh_arb_index);
-        coh_q.line  <= entry_q[coh_arb_index].line;
-        coh_q.way   <= entry_q[coh_arb_index].way;
-        case (entry_q[coh_arb_index].phase)
-          PHASE_PROBE: begin
-            coh_q.op <= COH_PROBE;
-          end
-          PHASE_VICTIM: begin
-            coh_q.op      <= COH_VICTIM;
-            coh_q.exclude <= coh_exclude;
-          end
-          default: begin
-            coh_q.op    <= entry_q[coh_arb_index].no_data ? COH_SET_STATE : COH_INSTALL;
-            coh_q.state <= entry_q[coh_arb_index].no_data ? MESI_M : entry_q[coh_arb_index].state;
-            coh_q.row   <= forward_row(row_q[coh_arb_index], set_of(entry_q[coh_arb_index].line));
-          end
-        endcase
-      end
-    end
-  end
-
-  assign coh_req_o = coh_q;
-
-  // An install is complete once the dcache takes it: its loads are woken and
-  // GrantAck leaves from the same cycle, and the MSHR is free the next. Every
-  // later snoop or load sees the line, because the coherence pipe is in order
-  // and the tag and state are written before a woken load can reach S2.
-  assign install_done = coh_q.valid && coh_ready_i &&
-                        (coh_q.op == COH_INSTALL || coh_q.op == COH_SET_STATE);
-  assign install_id = coh_q.id[ID_W-1:0];
 
   // ===========================================================================
   // L2 channels
@@ -671,148 +529,43 @@ module tnl_mshr
   // ===========================================================================
   // Wake, ownership response, release, bus error
   // ===========================================================================
-  logic       [MSHR_ENTRIES-1:0] wake_want;
-  logic                          wake_arb_valid;
-  logic       [        ID_W-1:0] wake_arb_index;
-  logic       [MSHR_ENTRIES-1:0] wake_arb_grant;
-  logic       [MSHR_ENTRIES-1:0] wake_take;
-  mshr_wake_t                    wake_q;
+  logic [MSHR_ENTRIES-1:0] wake_take;
+  logic [MSHR_ENTRIES-1:0] own_take;
+  logic [  SB_ENTRIES-1:0] own_bit;
 
-  logic       [MSHR_ENTRIES-1:0] own_want;
-  logic                          own_arb_valid;
-  logic       [        ID_W-1:0] own_arb_index;
-  logic       [MSHR_ENTRIES-1:0] own_arb_grant;
-  logic       [  SB_ENTRIES-1:0] own_bit;
-  logic       [        SB_W-1:0] own_entry;
-  own_rsp_t                      own_rsp_q;
-
-  logic                          release_q;
-  bus_error_t                    bus_error_q;
-  logic                          store_error;
-
-  assign store_error = gnt_data && l2_gnt_i.last && (l2_gnt_i.error || entry_q[gnt_id].error) &&
-                       (entry_q[gnt_id].op != REQ_READ_SHARED);
-
-  always_comb begin
-    for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
-      wake_want[i] = entry_q[i].valid && entry_q[i].wake_pending;
-      own_want[i]  = entry_q[i].valid && entry_q[i].own_ready;
-    end
-  end
-
-  tnl_rr_arb #(
-      .N(MSHR_ENTRIES)
-  ) u_wake_arb (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (wake_want),
-      .take_i (!install_done),
-      .valid_o(wake_arb_valid),
-      .index_o(wake_arb_index),
-      .grant_o(wake_arb_grant)
+  tnl_mshr_wake #(
+      .MSHR_ENTRIES(MSHR_ENTRIES),
+      .SB_ENTRIES  (SB_ENTRIES)
+  ) u_wake (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .entry_i        (entry_q),
+      .free_i         (free_now),
+      .install_next_i (install_next),
+      .install_done_i (install_done),
+      .install_id_i   (install_id),
+      .wake_take_o    (wake_take),
+      .own_take_o     (own_take),
+      .own_bit_o      (own_bit),
+      .gnt_data_i     (gnt_data),
+      .gnt_last_i     (l2_gnt_i.last),
+      .gnt_error_i    (l2_gnt_i.error),
+      .gnt_id_i       (gnt_id),
+      .io_error_i     (io_error_now),
+      .io_addr_i      (io_q.addr),
+      .io_error_held_o(io_error_held_q),
+      .hold_valid_o   (hold_valid_q),
+      .hold_line_o    (hold_line_q),
+      .hold_way_o     (hold_way_q),
+      .wake_o         (wake_o),
+      .own_rsp_o      (own_rsp_o),
+      .release_o      (release_o),
+      .bus_error_o    (bus_error_o)
   );
-
-  tnl_rr_arb #(
-      .N(MSHR_ENTRIES)
-  ) u_own_arb (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (own_want),
-      .take_i (1'b1),
-      .valid_o(own_arb_valid),
-      .index_o(own_arb_index),
-      .grant_o(own_arb_grant)
-  );
-
-  logic [ID_W-1:0] wake_index;
-
-  assign wake_take  = (wake_arb_valid && !install_done) ? wake_arb_grant : '0;
-  assign wake_index = install_done ? install_id : wake_arb_index;
-  assign hold_push  = install_done || (wake_arb_valid && !entry_q[wake_arb_index].error);
-
-  // Lowest waiting store-buffer entry of the chosen MSHR
-  always_comb begin
-    logic found;
-    found     = 1'b0;
-    own_bit   = '0;
-    own_entry = '0;
-    for (int unsigned s = 0; s < SB_ENTRIES; s++) begin
-      if (entry_q[own_arb_index].owners[s] && !found) begin
-        found      = 1'b1;
-        own_bit[s] = 1'b1;
-        own_entry  = SB_W'(s);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wake_q          <= '0;
-      own_rsp_q       <= '0;
-      release_q       <= 1'b0;
-      bus_error_q     <= '0;
-      io_error_held_q <= 1'b0;
-      gnt_ready_q     <= 1'b0;
-      hold_valid_q    <= '0;
-      hold_line_q     <= '0;
-      hold_way_q      <= '0;
-    end else begin
-      gnt_ready_q <= 1'b1;
-      // Release is announced when a fill takes its last beat, about three
-      // cycles before the MSHR frees, so that a replayed miss reaches S3 as it
-      // frees. The free pulses again for a miss that came too early.
-      release_q <= |free_now || |install_next;
-
-      wake_q <= '0;
-      if (install_done || wake_arb_valid) begin
-        wake_q.valid <= 1'b1;
-        wake_q.id    <= MSHR_ID_BITS'(wake_index);
-        wake_q.error <= entry_q[wake_index].error;
-        wake_q.line  <= entry_q[wake_index].line;
-        wake_q.state <= entry_q[wake_index].error ? MESI_I : entry_q[wake_index].state;
-        wake_q.way   <= entry_q[wake_index].way;
-      end
-
-      own_rsp_q <= '0;
-      if (own_arb_valid) begin
-        own_rsp_q.valid <= 1'b1;
-        own_rsp_q.entry <= SB_IDX_BITS'(own_entry);
-        own_rsp_q.line  <= entry_q[own_arb_index].line;
-        own_rsp_q.owned <= !entry_q[own_arb_index].own_error;
-        own_rsp_q.way   <= entry_q[own_arb_index].way;
-        own_rsp_q.error <= entry_q[own_arb_index].own_error;
-      end
-
-      // A refused uncached write that meets a refused store grant waits a cycle
-      bus_error_q     <= '0;
-      io_error_held_q <= 1'b0;
-      if (store_error) begin
-        bus_error_q.valid <= 1'b1;
-        bus_error_q.addr  <= {entry_q[gnt_id].line, {LINE_OFF_BITS{1'b0}}};
-        io_error_held_q   <= io_error_now || io_error_held_q;
-      end else if (io_error_now || io_error_held_q) begin
-        bus_error_q.valid <= 1'b1;
-        bus_error_q.addr  <= io_q.addr;
-      end
-
-      hold_valid_q <= {hold_valid_q[HOLD_CYCLES-2:0], hold_push};
-      hold_line_q  <= {hold_line_q[HOLD_CYCLES-2:0], entry_q[wake_index].line};
-      hold_way_q   <= {hold_way_q[HOLD_CYCLES-2:0], entry_q[wake_index].way};
-    end
-  end
-
-  assign wake_o      = wake_q;
-  assign own_rsp_o   = own_rsp_q;
-  assign release_o   = release_q;
-  assign bus_error_o = bus_error_q;
 
   // ===========================================================================
   // Entry table
   // ===========================================================================
-  logic [MSHR_ENTRIES-1:0] own_take;
-
-  assign own_take = own_arb_valid ? own_arb_grant : '0;
-
   tnl_mshr_entry #(
       .MSHR_ENTRIES(MSHR_ENTRIES),
       .WBB_ENTRIES (WBB_ENTRIES),
@@ -890,7 +643,5 @@ module tnl_mshr
   `TNL_ASSERT(a_io_id_unused, MSHR_ENTRIES <= int'(IO_ID))
   `TNL_ASSERT_HANDSHAKE(a_io_req_stable, io_req_i.valid, io_req_ready_o, io_req_i)
   `TNL_ASSERT(a_gnt_id_range, gnt_data |-> ({{(TXN_ID_BITS - ID_W) {1'b0}}, gnt_id} == l2_gnt_i.id))
-  `TNL_ASSERT_HANDSHAKE(a_coh_stable, coh_req_o.valid, coh_ready_i, coh_req_o)
-  `TNL_ASSERT(a_own_rsp_owner, own_arb_valid |-> (own_bit != '0))
 
 endmodule

@@ -1,0 +1,196 @@
+// =============================================================================
+// tnl_mshr_wake.sv : MSHR wake, ownership response and bus error
+// =============================================================================
+
+module tnl_mshr_wake
+  import tnl_pkg::*;
+  import tnl_mshr_pkg::*;
+#(
+    parameter  int unsigned MSHR_ENTRIES = DEF_MSHR_ENTRIES,
+    parameter  int unsigned SB_ENTRIES   = DEF_SB_ENTRIES,
+    localparam int unsigned ID_W         = $clog2(MSHR_ENTRIES)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Entries
+    input  mshr_entry_t [MSHR_ENTRIES-1:0] entry_i,
+    input  logic        [MSHR_ENTRIES-1:0] free_i,
+    input  logic        [MSHR_ENTRIES-1:0] install_next_i,
+    input  logic                           install_done_i,
+    input  logic        [        ID_W-1:0] install_id_i,
+    output logic        [MSHR_ENTRIES-1:0] wake_take_o,
+    output logic        [MSHR_ENTRIES-1:0] own_take_o,
+    output logic        [  SB_ENTRIES-1:0] own_bit_o,
+
+    // Store grant and uncached write errors
+    input  logic               gnt_data_i,
+    input  logic               gnt_last_i,
+    input  logic               gnt_error_i,
+    input  logic [   ID_W-1:0] gnt_id_i,
+    input  logic               io_error_i,
+    input  logic [PA_BITS-1:0] io_addr_i,
+    output logic               io_error_held_o,
+
+    // Lines held after a fill
+    output logic [HOLD_CYCLES-1:0]                     hold_valid_o,
+    output logic [HOLD_CYCLES-1:0][LINE_ADDR_BITS-1:0] hold_line_o,
+    output logic [HOLD_CYCLES-1:0][      WAY_BITS-1:0] hold_way_o,
+
+    output mshr_wake_t wake_o,
+    output own_rsp_t   own_rsp_o,
+    output logic       release_o,
+    output bus_error_t bus_error_o
+);
+
+  `include "tnl_assert.svh"
+
+  localparam int unsigned SB_W = $clog2(SB_ENTRIES);
+
+  // ===========================================================================
+  // Arbiters
+  // ===========================================================================
+  logic [MSHR_ENTRIES-1:0] wake_want;
+  logic                    wake_arb_valid;
+  logic [        ID_W-1:0] wake_arb_index;
+  logic [MSHR_ENTRIES-1:0] wake_arb_grant;
+  logic [        ID_W-1:0] wake_index;
+  logic                    hold_push;
+
+  logic [MSHR_ENTRIES-1:0] own_want;
+  logic                    own_arb_valid;
+  logic [        ID_W-1:0] own_arb_index;
+  logic [MSHR_ENTRIES-1:0] own_arb_grant;
+  logic [        SB_W-1:0] own_entry;
+
+  always_comb begin
+    for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
+      wake_want[i] = entry_i[i].valid && entry_i[i].wake_pending;
+      own_want[i]  = entry_i[i].valid && entry_i[i].own_ready;
+    end
+  end
+
+  tnl_rr_arb #(
+      .N(MSHR_ENTRIES)
+  ) u_wake_arb (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (wake_want),
+      .take_i (!install_done_i),
+      .valid_o(wake_arb_valid),
+      .index_o(wake_arb_index),
+      .grant_o(wake_arb_grant)
+  );
+
+  tnl_rr_arb #(
+      .N(MSHR_ENTRIES)
+  ) u_own_arb (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (own_want),
+      .take_i (1'b1),
+      .valid_o(own_arb_valid),
+      .index_o(own_arb_index),
+      .grant_o(own_arb_grant)
+  );
+
+  // An install wakes its own loads, and other wakes wait for a free cycle
+  assign wake_take_o = (wake_arb_valid && !install_done_i) ? wake_arb_grant : '0;
+  assign wake_index  = install_done_i ? install_id_i : wake_arb_index;
+  assign hold_push   = install_done_i || (wake_arb_valid && !entry_i[wake_arb_index].error);
+  assign own_take_o  = own_arb_valid ? own_arb_grant : '0;
+
+  // Lowest waiting store-buffer entry of the chosen MSHR
+  always_comb begin
+    logic found;
+    found     = 1'b0;
+    own_bit_o = '0;
+    own_entry = '0;
+    for (int unsigned s = 0; s < SB_ENTRIES; s++) begin
+      if (entry_i[own_arb_index].owners[s] && !found) begin
+        found        = 1'b1;
+        own_bit_o[s] = 1'b1;
+        own_entry    = SB_W'(s);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Output registers
+  // ===========================================================================
+  mshr_wake_t wake_q;
+  own_rsp_t   own_rsp_q;
+  logic       release_q;
+  bus_error_t bus_error_q;
+  logic       io_error_held_q;
+  logic       store_error;
+
+  assign store_error = gnt_data_i && gnt_last_i && (gnt_error_i || entry_i[gnt_id_i].error) &&
+                       (entry_i[gnt_id_i].op != REQ_READ_SHARED);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wake_q          <= '0;
+      own_rsp_q       <= '0;
+      release_q       <= 1'b0;
+      bus_error_q     <= '0;
+      io_error_held_q <= 1'b0;
+      hold_valid_o    <= '0;
+      hold_line_o     <= '0;
+      hold_way_o      <= '0;
+    end else begin
+      // Release is announced when a fill takes its last beat, about three
+      // cycles before the MSHR frees, so that a replayed miss reaches S3 as it
+      // frees. The free pulses again for a miss that came too early.
+      release_q <= |free_i || |install_next_i;
+
+      wake_q <= '0;
+      if (install_done_i || wake_arb_valid) begin
+        wake_q.valid <= 1'b1;
+        wake_q.id    <= MSHR_ID_BITS'(wake_index);
+        wake_q.error <= entry_i[wake_index].error;
+        wake_q.line  <= entry_i[wake_index].line;
+        wake_q.state <= entry_i[wake_index].error ? MESI_I : entry_i[wake_index].state;
+        wake_q.way   <= entry_i[wake_index].way;
+      end
+
+      own_rsp_q <= '0;
+      if (own_arb_valid) begin
+        own_rsp_q.valid <= 1'b1;
+        own_rsp_q.entry <= SB_IDX_BITS'(own_entry);
+        own_rsp_q.line  <= entry_i[own_arb_index].line;
+        own_rsp_q.owned <= !entry_i[own_arb_index].own_error;
+        own_rsp_q.way   <= entry_i[own_arb_index].way;
+        own_rsp_q.error <= entry_i[own_arb_index].own_error;
+      end
+
+      // A refused uncached write that meets a refused store grant waits a cycle
+      bus_error_q     <= '0;
+      io_error_held_q <= 1'b0;
+      if (store_error) begin
+        bus_error_q.valid <= 1'b1;
+        bus_error_q.addr  <= {entry_i[gnt_id_i].line, {LINE_OFF_BITS{1'b0}}};
+        io_error_held_q   <= io_error_i || io_error_held_q;
+      end else if (io_error_i || io_error_held_q) begin
+        bus_error_q.valid <= 1'b1;
+        bus_error_q.addr  <= io_addr_i;
+      end
+
+      hold_valid_o <= {hold_valid_o[HOLD_CYCLES-2:0], hold_push};
+      hold_line_o  <= {hold_line_o[HOLD_CYCLES-2:0], entry_i[wake_index].line};
+      hold_way_o   <= {hold_way_o[HOLD_CYCLES-2:0], entry_i[wake_index].way};
+    end
+  end
+
+  assign wake_o          = wake_q;
+  assign own_rsp_o       = own_rsp_q;
+  assign release_o       = release_q;
+  assign bus_error_o     = bus_error_q;
+  assign io_error_held_o = io_error_held_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `TNL_ASSERT(a_own_rsp_owner, own_arb_valid |-> (own_bit_o != '0))
+
+endmodule
