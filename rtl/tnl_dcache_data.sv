@@ -28,6 +28,15 @@ module tnl_dcache_data
 
   for (genvar bank = 0; bank < DC_BANKS; bank++) begin : g_bank
     for (genvar way = 0; way < DCACHE_WAYS; way++) begin : g_way
+      logic            way_write;
+      logic [XLEN-1:0] way_mask;
+
+      // Gate the mask per way, so that each mask gate drives one macro.
+      // Synthesis does not see the macro pin load, and one shared mask byte
+      // of a bank drove 64 pins.
+      assign way_write = write_i[bank] && (write_way_i[bank] == WAY_W'(way));
+      assign way_mask  = way_write ? write_mask_i[bank] : '0;
+
       tnl_ram_1r1w #(
           .DEPTH(DCACHE_SETS),
           .WIDTH(XLEN)
@@ -36,9 +45,9 @@ module tnl_dcache_data
           .read_i (read_i[bank]),
           .raddr_i(read_row_i[bank]),
           .rdata_o(read_data_o[bank][way]),
-          .write_i(write_i[bank] && (write_way_i[bank] == WAY_W'(way))),
+          .write_i(way_write),
           .waddr_i(write_row_i[bank]),
-          .wmask_i(write_mask_i[bank]),
+          .wmask_i(way_mask),
           .wdata_i(write_data_i[bank])
       );
     end
