@@ -137,14 +137,17 @@ module tnl_mshr_coh
   // Snoops ahead of installs
   // ===========================================================================
   // Installs wait until every snoop queued or offered for their line has been
-  // answered, because those snoops were ordered before the grant.
-  logic [MSHR_ENTRIES-1:0] snoop_pending;
+  // answered, because those snoops were ordered before the grant. Only the
+  // queued snoops take part in the arbitration. The offered snoop is compared
+  // with the chosen install alone, so that the SNP input stays off the
+  // arbiter. A match gives up the port for that cycle.
+  logic [MSHR_ENTRIES-1:0] snoop_queued;
 
   always_comb begin
     for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
-      snoop_pending[i] = snp_valid_i && (snp_line_i == entry_i[i].line);
+      snoop_queued[i] = 1'b0;
       for (int unsigned k = 0; k < SNOOP_DEPTH; k++) begin
-        snoop_pending[i] |= queue_valid_i[k] && (queue_line_i[k] == entry_i[i].line);
+        snoop_queued[i] |= queue_valid_i[k] && (queue_line_i[k] == entry_i[i].line);
       end
     end
   end
@@ -160,6 +163,7 @@ module tnl_mshr_coh
   logic [        ID_W-1:0] arb_index;
   logic [MSHR_ENTRIES-1:0] arb_grant;
   logic                    mshr_take;
+  logic                    offer_hit;
   logic [    MAX_WAYS-1:0] exclude;
 
   assign coh_load = !coh_q.valid || coh_ready_i;
@@ -168,13 +172,13 @@ module tnl_mshr_coh
   // an MSHR
   always_comb begin
     for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
-      install_want[i] = entry_i[i].valid && (entry_i[i].phase == PHASE_INSTALL) && !snoop_pending[i];
+      install_want[i] = entry_i[i].valid && (entry_i[i].phase == PHASE_INSTALL) && !snoop_queued[i];
       case (entry_i[i].phase)
         PHASE_PROBE: coh_want[i] = entry_i[i].valid;
         PHASE_VICTIM:
         coh_want[i] = entry_i[i].valid && !set_busy_i[set_of(entry_i[i].line)] && wbb_free_i &&
             victim_free_i;
-        PHASE_INSTALL: coh_want[i] = entry_i[i].valid && !snoop_pending[i];
+        PHASE_INSTALL: coh_want[i] = entry_i[i].valid && !snoop_queued[i];
         default: coh_want[i] = 1'b0;
       endcase
     end
@@ -193,9 +197,20 @@ module tnl_mshr_coh
       .grant_o(arb_grant)
   );
 
+  // The offered line is compared with every entry and picked by the one-hot
+  // grant, so that neither the SNP input nor the arbiter waits on the other
+  always_comb begin
+    offer_hit = 1'b0;
+    for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
+      offer_hit |= arb_grant[i] && (entry_i[i].phase == PHASE_INSTALL) &&
+                   (snp_line_i == entry_i[i].line);
+    end
+    offer_hit = offer_hit && snp_valid_i;
+  end
+
   // Snoops go first
   assign snoop_take_o = coh_load && snoop_valid_i;
-  assign mshr_take = coh_load && !snoop_valid_i && arb_valid;
+  assign mshr_take = coh_load && !snoop_valid_i && arb_valid && !offer_hit;
   assign take_o = mshr_take ? arb_grant : '0;
   assign victim_reserve_o = mshr_take && (entry_i[arb_index].phase == PHASE_VICTIM);
 
