@@ -818,6 +818,11 @@ read-merge-write that partial-word drains needed before. In the RTL and in the
 rest of this document each half-bank is called a bank, numbered by PA[5:3], so
 bank *k* of the requirements is made of banks *k* and *k*\ +4.
 
+Each macro's write mask is gated by its own way select. One shared gate per
+mask byte would drive the mask pins of every way of the bank, a load that
+synthesis does not see because the macro pins carry no capacitance in its
+model.
+
 6.2 Port arbitration
 --------------------------------------------------------------------------------
 
@@ -923,6 +928,13 @@ lock_wait_o names the line when a lock was the cause. Locks and holds are
 bounded, so the snoop queue always drains. GNT, RSP and both acknowledgment
 channels never wait on REQ. No RSP message for a line leaves before the
 GrantAck of its latest grant.
+
+An install is never issued while a snoop for its line is queued or offered on
+SNP. Queued snoops are excluded in the arbitration of the coherence port. An
+offered snoop is compared with the chosen install only, and a match leaves the
+port idle for that cycle, which keeps the SNP input off the arbiter. A home
+that keeps the rules of the interface specification never makes the two meet,
+so the check guards against a home that breaks them.
 
 7 Translation
 ================================================================================
