@@ -110,6 +110,8 @@ module tnl_lq_cam
   rob_tag_t                           pick_rob;
   logic             [LQ_PTR_BITS-1:0] pick_index;
   logic                               pick_wrap;
+  logic                               pick_killed;
+  logic             [ LOAD_PIPES-1:0] probe_killed;
   flush_request_t                     flush_request_q;
   mdp_train_t                         train_q;
   logic             [LQ_PTR_BITS-1:0] flush_index_q;
@@ -124,10 +126,16 @@ module tnl_lq_cam
     for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
       passed_back[i] = !in_pipe_i[i] && !done_i[i];
     end
+    for (int unsigned pipe = 0; pipe < LOAD_PIPES; pipe++) begin
+      probe_killed[pipe] = killed(flush_i, probe_i[pipe].rob);
+    end
   end
 
+  // The flush is left out of the search and applied to its winner. A flush
+  // kills every op from its ROB index on, so when the oldest candidate dies
+  // every other one dies too, and the late flush input skips the search.
   assign store_alive = store_valid_q && !killed(flush_i, store_rob_q);
-  assign candidates  = hit_q & valid_i & ~kill_i & ~passed_back;
+  assign candidates  = hit_q & valid_i & ~passed_back;
 
   tnl_lq_oldest #(
       .ENTRIES(LQ_ENTRIES)
@@ -139,27 +147,27 @@ module tnl_lq_cam
   );
 
   always_comb begin
-    pick_valid = entry_found;
-    pick_rob   = rob_i[entry_index];
-    pick_index = entry_index;
-    pick_wrap  = wrap_i[entry_index];
+    pick_valid  = entry_found;
+    pick_rob    = rob_i[entry_index];
+    pick_index  = entry_index;
+    pick_wrap   = wrap_i[entry_index];
+    pick_killed = kill_i[entry_index];
     for (int unsigned pipe = 0; pipe < LOAD_PIPES; pipe++) begin
       if (store_search_q && probe_i[pipe].valid && store_overlap(
               store_part0_q, store_part1_q, probe_i[pipe].addr
           ) && rob_older(
               store_rob_q, probe_i[pipe].rob
-          ) && !killed(
-              flush_i, probe_i[pipe].rob
           ) && (!pick_valid || rob_older(
               probe_i[pipe].rob, pick_rob
           ))) begin
-        pick_valid = 1'b1;
-        pick_rob   = probe_i[pipe].rob;
-        pick_index = probe_i[pipe].lq.idx[LQ_PTR_BITS-1:0];
-        pick_wrap  = probe_i[pipe].lq.wrap;
+        pick_valid  = 1'b1;
+        pick_rob    = probe_i[pipe].rob;
+        pick_index  = probe_i[pipe].lq.idx[LQ_PTR_BITS-1:0];
+        pick_wrap   = probe_i[pipe].lq.wrap;
+        pick_killed = probe_killed[pipe];
       end
     end
-    pick_valid = pick_valid && store_alive;
+    pick_valid = pick_valid && !pick_killed && store_alive;
   end
 
   // ===========================================================================
@@ -214,5 +222,7 @@ module tnl_lq_cam
   // Assertions
   // ===========================================================================
   `TNL_ASSERT(a_hit_needs_store, |hit_q |-> store_search_q)
+  `TNL_ASSERT(a_killed_oldest_hit,
+              (entry_found && kill_i[entry_index]) |-> ((candidates & ~kill_i) == '0))
 
 endmodule

@@ -94,10 +94,12 @@ module tnl_lq_head
   logic        [LQ_PTR_BITS-1:0] barrier_index;
   lq_barrier_t                   barrier_q;
 
+  // A flush kills a run of the youngest entries, so checking the winner alone
+  // keeps the flush input off the search.
   tnl_lq_oldest #(
       .ENTRIES(LQ_ENTRIES)
   ) u_barrier (
-      .request_i(barrier_i & valid_i & ~kill_i),
+      .request_i(barrier_i & valid_i),
       .head_i   (head_i),
       .valid_o  (barrier_found),
       .index_o  (barrier_index)
@@ -107,7 +109,7 @@ module tnl_lq_head
     if (!rst_ni) begin
       barrier_q <= '0;
     end else begin
-      barrier_q.valid <= barrier_found;
+      barrier_q.valid <= barrier_found && !kill_i[barrier_index];
       barrier_q.lq    <= '{wrap: wrap_i[barrier_index], idx: LQ_IDX_BITS'(barrier_index)};
     end
   end
@@ -173,6 +175,8 @@ module tnl_lq_head
   // Assertions
   // ===========================================================================
   `TNL_ASSERT(a_claim_free_slot, claim_o |-> !sched_claim_i)
+  `TNL_ASSERT(a_killed_oldest_barrier,
+              (barrier_found && kill_i[barrier_index]) |-> ((barrier_i & valid_i & ~kill_i) == '0))
   `TNL_ASSERT(
       a_result_for_head_op,
       head_result_i.valid |-> (head_op_o.valid && head_result_i.lq == head_op_o.lq || kill_i[head_result_i.lq.idx[LQ_PTR_BITS-1:0]]))

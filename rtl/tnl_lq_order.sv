@@ -179,17 +179,19 @@ module tnl_lq_order
   candidate_t                   load_load_d;
   candidate_t                   load_load_q;
 
+  // Killed entries are the youngest, so the flush is applied to the winner
+  // only and stays off the search.
   tnl_lq_oldest #(
       .ENTRIES(LQ_ENTRIES)
   ) u_oldest (
-      .request_i(hit_q & valid_i & ~kill_i),
+      .request_i(hit_q & valid_i),
       .head_i   (head_i),
       .valid_o  (found),
       .index_o  (found_index)
   );
 
   assign load_load_d = '{
-          valid: found,
+          valid: found && !kill_i[found_index],
           cause: FLUSH_LOAD_LOAD,
           rob: rob_i[found_index],
           index: found_index
@@ -272,6 +274,8 @@ module tnl_lq_order
   // Assertions
   // ===========================================================================
   `TNL_ASSERT(a_hit_marked, (hit_q & ~mark_q & valid_i) == '0)
+  `TNL_ASSERT(a_killed_oldest_hit,
+              (found && kill_i[found_index]) |-> ((hit_q & valid_i & ~kill_i) == '0))
   `TNL_ASSERT(a_kept_younger, (winner.valid && loser.valid) |-> !rob_older(loser.rob, winner.rob))
   `TNL_ASSERT(a_load_load_done,
               (load_load_q.valid && valid_i[load_load_q.index]) |-> done_i[load_load_q.index])

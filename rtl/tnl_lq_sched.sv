@@ -51,7 +51,7 @@ module tnl_lq_sched
   // state changed only at the end of the select cycle. A load refused for a
   // full MSHR file skips the ready register, so that its replay reaches S3
   // one cycle sooner after the release warning.
-  assign eligible = (ready_q | urgent_i) & valid_i & ~kill_i & ~selected_q;
+  assign eligible = (ready_q | urgent_i) & valid_i & ~selected_q;
 
   // ===========================================================================
   // Oldest ready entry per pipe
@@ -76,8 +76,11 @@ module tnl_lq_sched
         .index_o  (found_index[pipe])
     );
 
-    // The slot after a two-pass replay belongs to its second pass
-    assign select_o[pipe] = found[pipe] && !hold_i[pipe] && !(claim_q[pipe] && claim_split_i[pipe]);
+    // The slot after a two-pass replay belongs to its second pass. A flush
+    // kills the youngest entries, so the winner alone is checked against it,
+    // which keeps the flush input off the search.
+    assign select_o[pipe] = found[pipe] && !kill_i[found_index[pipe]] && !hold_i[pipe]
+                         && !(claim_q[pipe] && claim_split_i[pipe]);
     assign select_index_o[pipe] = found_index[pipe];
   end
 
@@ -117,7 +120,11 @@ module tnl_lq_sched
     `TNL_ASSERT(a_select_own_pipe,
                 select_o[pipe] |-> (int'(select_index_o[pipe]) % LOAD_PIPES == pipe))
     `TNL_ASSERT(a_select_in_range, select_o[pipe] |-> (int'(select_index_o[pipe]) < LQ_ENTRIES))
-    `TNL_ASSERT(a_select_eligible, select_o[pipe] |-> eligible[select_index_o[pipe]])
+    `TNL_ASSERT(a_killed_oldest_ready,
+                (found[pipe] && kill_i[found_index[pipe]]) |-> ((g_pipe[pipe].pipe_request & ~kill_i) == '0))
+    `TNL_ASSERT(
+        a_select_eligible,
+        select_o[pipe] |-> (eligible[select_index_o[pipe]] && !kill_i[select_index_o[pipe]]))
   end
 
 endmodule

@@ -230,7 +230,7 @@ module tnl_sq
 
     assign complete_ready[e]  = valid_q[e] && !atomic_q[e] && !completed_q[e] && !exc_q[e]
                              && !dirty_q[e] && addr_valid_q[e] && data_valid_q[e]
-                             && (searched_q[e] || entry_done[e]) && !entry_kill[e];
+                             && (searched_q[e] || entry_done[e]);
     assign fwd_eligible[e] = valid_q[e] && addr_valid_q[e] && !exc_q[e];
     assign reissue_ready[e]   = valid_q[e] && dirty_q[e] && !reissued_q[e] && !entry_sta[e]
                              && !entry_kill[e] && (rob_q[e] == commit_ptr_i);
@@ -375,7 +375,8 @@ module tnl_sq
   // ===========================================================================
   logic        sta_exc_fire;
   vec_t        from_head;
-  vec_t        complete_pick;
+  vec_t        complete_oldest;
+  logic        complete_killed;
   completion_t completion_d;
 
   assign sta_exc_fire = |(entry_sta & ~atomic_q & ~entry_kill) && sta_i.exc;
@@ -383,13 +384,17 @@ module tnl_sq
   assign from_head = ~((vec_t'(1) << head_q.idx) - vec_t'(1));
 
   // Oldest first: entries from the head to the top of the array come before
-  // those that wrapped to the bottom.
-  assign complete_pick = (|(complete_ready & from_head)) ? lowest_one(
+  // those that wrapped to the bottom. Only the winner is checked against a
+  // flush, which keeps the flush input off the search. Ready entries are all
+  // uncommitted and a flush kills the youngest of them, so a killed winner
+  // means every ready entry is killed.
+  assign complete_oldest = (|(complete_ready & from_head)) ? lowest_one(
       complete_ready & from_head
   ) : lowest_one(
       complete_ready
   );
-  assign entry_complete = sta_exc_fire ? (entry_sta & ~atomic_q) : complete_pick;
+  assign complete_killed = |(complete_oldest & entry_kill);
+  assign entry_complete = sta_exc_fire ? (entry_sta & ~atomic_q) : complete_oldest;
 
   always_comb begin
     completion_d       = '0;
@@ -400,9 +405,9 @@ module tnl_sq
       completion_d.exc   = 1'b1;
       completion_d.cause = sta_i.cause;
       completion_d.tval  = sta_i.tval;
-    end else if (|complete_pick) begin
-      completion_d.valid = 1'b1;
-      completion_d.rob   = rob_q[encode(complete_pick)];
+    end else if (|complete_oldest) begin
+      completion_d.valid = !complete_killed;
+      completion_d.rob   = rob_q[encode(complete_oldest)];
     end
   end
 
@@ -531,6 +536,7 @@ module tnl_sq
   `TNL_ASSERT(a_sta_target, (sta_i.valid && !flush_i.valid) |-> (|entry_sta))
   `TNL_ASSERT(a_sta_once, (entry_sta & addr_valid_q & ~dirty_q) == '0)
   `TNL_ASSERT(a_complete_once, (entry_complete & completed_q) == '0)
+  `TNL_ASSERT(a_killed_oldest_ready, complete_killed |-> ((complete_ready & ~entry_kill) == '0))
   `TNL_ASSERT(
       a_amo_pass_target,
       amo_fire |-> (valid_q[amo_sta_req_i.sq.idx[IDX_BITS-1:0]] && atomic_q[amo_sta_req_i.sq.idx[IDX_BITS-1:0]]))
