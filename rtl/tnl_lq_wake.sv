@@ -202,11 +202,15 @@ module tnl_lq_wake
     end
   end
 
-  // A result in flight this cycle rewrites the entry, so it is not ready
+  // A result in flight this cycle rewrites the entry, so it is not ready.
+  // Urgent entries go straight into the replay select, which checks its
+  // winner against the kill vector, so the flush is left out here.
   always_comb begin
+    logic live;
     for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
-      ready[i]  = valid_i[i] && !kill_now[i] && wake_now[i] && !result_now[i] && replayable_i[i];
-      urgent[i] = ready[i] && reason_i[i] == WAIT_MSHR_FULL;
+      live      = valid_i[i] && wake_now[i] && !result_now[i] && replayable_i[i];
+      ready[i]  = live && !kill_now[i];
+      urgent[i] = live && reason_i[i] == WAIT_MSHR_FULL;
     end
   end
 
@@ -270,6 +274,6 @@ module tnl_lq_wake
   // Assertions
   // ===========================================================================
   `TNL_ASSERT(a_ready_waiting, (ready_o & ~waiting_i) == '0)
-  `TNL_ASSERT(a_urgent_ready, (urgent_o & ~ready_o) == '0)
+  `TNL_ASSERT(a_urgent_ready, (urgent_o & ~ready_o & ~kill_o) == '0)
 
 endmodule
