@@ -581,7 +581,7 @@ l2_gnt_t      beat, last        2     beat number and last beat
 l2_gnt_t      data              256   half line of the beat, ReadData in bits 63 to 0
 l2_ack_in_t   op                2     l2_ack_op_e: 0 Grant, 1 WbAck, 2 WriteAck
 l2_ack_in_t   id                6     MSHR ID (Grant), victim ID (WbAck) or 63 (WriteAck)
-l2_ack_in_t   error             1     WriteAck only: the home refused the write
+l2_ack_in_t   error             1     the home refused the write (WriteAck) or the Upgrade (Grant)
 ============  ================  ====  ===============================================================
 
 MSHR IDs run from 0 to MSHR_ENTRIES-1 and victim IDs from 0 to 2 x
@@ -783,7 +783,8 @@ Snoop or eviction between two loads of one line    An invalidation or eviction m
                                                    whose result is taken at the ROB head, looks for younger loads of its
                                                    line that have completed and are marked, and the oldest one is named
                                                    in a flush request with cause 1. The request comes two cycles after
-                                                   that S2 cycle, which is the cycle of the older load's completion. A
+                                                   that S2 pass, which for a hit is the cycle of the older load's
+                                                   completion and for a miss precedes it. A
                                                    mark set in the cycle of the search is not seen by it. A split load
                                                    counts both of its lines, and the request may name a load whose value
                                                    was right.

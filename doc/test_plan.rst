@@ -477,9 +477,8 @@ Name                  Source  Stimulus and expected outcome                     
 forwarding_proof      DR-1    SymbiYosys proof at the proof configuration that per-byte          load taking bytes from two stores
                               forwarding is correct, with its depth stated.                      while a third older store is
                                                                                                  unresolved
-mp_fence              DR-3    MP litmus test with fence r,r on the reader under random           reader's older load still missing
-                              latencies. The outcome y=1, x=0 fails. Needs FENCE.                when the fence reaches the ROB
-                                                                                                 head
+mp_fence              DR-3    MP litmus test with fence r,r on the reader under random           reader's younger load issued while
+                              latencies. The outcome y=1, x=0 fails.                             its older load is still missing
 alloc_proof           DR-9    SymbiYosys allocation proof at LQ 4 and SQ 4, with its depth       dispatch into a partly full queue
                               stated.
 synth_pmp             DR-11   make synth at PMP_ENTRIES 16 and 64. No negative slack on the S2   timing report of both PMP paths

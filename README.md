@@ -57,15 +57,18 @@ No register is visible to software, so the block has no register header.
 ## Build and test
 
 The test command is `make ci`, which runs the targets below that are marked
-CI. `.ci/run` installs the packages it needs and calls it.
+CI as one pool of parallel make jobs and then prints the result of each.
+`.ci/run` installs the packages it needs and calls it. `make TIMES=1` keeps
+the wall and CPU seconds of every job.
 
 | Target | What it runs |
 |---|---|
 | `make lint` (CI) | Verilator `-Wall` and slang on the default, layout (`make pnr`), smallest, largest and non-power-of-two builds, waivers with reasons in `rtl/lint.vlt` |
-| `make test` (CI) | Unit testbenches at the ends of their ranges, the top-level tests on the default, smallest, largest and non-power-of-two builds, the four-hart runs with the RVWMO checker and the litmus tests, and trace replay, all with assertions on. Prints `N passed, N failed` |
+| `make test` (CI) | Unit testbenches at the ends of their ranges, the top-level tests on the default, smallest, largest and non-power-of-two builds, the four-hart runs with the RVWMO checker and the litmus tests of `dv/tests/cases/litmus`, and trace replay, all with assertions on. Prints the trace replay totals, the litmus outcome table and `N passed, N failed` |
 | `make elab` (CI) | Yosys `read_slang` of the whole design on the same five builds: no latch, combinational loop, undriven or multiply driven net |
 | `make mutants` (CI) | The planted faults of `dv/mutants/mutants.tsv` against their unit tests |
 | `make mp-checker-bugs` | Deliberate test bugs of `dv/mp/checker_bugs.tsv` against the four-hart runs (outside CI) |
+| `make trace-checks` | Replays copies of the atomics trace with one wrong AMO, LR or SC result each, which must all be reported (outside CI) |
 | `make traces` | Rebuilds the committed traces of `dv/tests/cases/traces` (outside CI; needs `gcc-riscv64-unknown-elf` and the PyPI package `unicorn`) |
 | `make model` | rumur on the two Murphi models in `model/` (outside CI; needs the Debian package `rumur`) |
 | `make synth` | OpenROAD flow synthesis and pre-placement timing of the default build (outside CI); `make synth-small` the same for the layout build |
@@ -90,30 +93,54 @@ requirements.
 | Dense streaming kernel (8-byte accesses to every word), L2 at 40 cycles | none (bound in the architecture specification) | 0.139 line fills per cycle | `make test` (`top_tput_dense`) |
 | The MSHRs alone on a streaming miss pattern, L2 at 40 cycles | | 0.319 line fills per cycle | `make test` (`mshr_stream`) |
 | RVWMO axiom checker over four harts, random runs on the default, smallest and largest builds, and shared counters by AMO and by LR/SC | no violation | no violation; counters reach 100 of 100 | `make test` (`mp_random*`, `mp_counter_*`) |
-| Litmus tests, four harts, random latencies | no forbidden outcome | none seen in 17 tests of 60 iterations each | `make test` (`mp_litmus_*`) |
-| Trace replay against the instruction-set simulator | no mismatch | 0 mismatches over 9 programs | `make test` (`trace_*`) |
+| Litmus tests, four harts, random latencies and line placement | no forbidden outcome | none seen in 40 tests of 30 instances each; relaxed outcomes seen in SB, R and S | `make test` (`mp_litmus_*`) |
+| Trace replay against the instruction-set simulator, with AMO, LR, SC and FENCE | no mismatch | 0 mismatches in 18 runs of 9 programs (29,664 loads and 360 atomics compared) | `make test` (`trace_*`) |
+| Deliberate test bugs against the four-hart runs | every row caught | 5 of 13 caught in the last full run, 2 more in single runs | `make mp-checker-bugs` |
 | L1-L2 message model with split acknowledgment channels, 3 caches, 1 line | no error | 120,836 states, no error | `make model` |
 | Load, store-buffer and snoop pipeline model | no error | 166,032 states, no error | `make model` |
 | Planted faults caught (deliberate test bugs of `dv/mutants/mutants.tsv`) | every row, at most 2 waived | 37 of 39 caught, 2 waived with reasons | `make mutants` |
 
 `make synth` and `make synth-small` synthesize with the OpenROAD flow and time
 the netlist before placement at the slow and fast corners (`syn/timing.tcl`,
-ideal clocks, no wires). The layout build (LQ 16, SQ 12, one load pipe,
-16 KiB) of this revision synthesized to 457,770 cells, of which tnl_mshr takes
-146,535, tnl_sb 99,762, tnl_lq 51,618, tnl_dtlb 44,456, tnl_dcache 31,247,
-tnl_sq 27,489 and tnl_mdp 24,615. The default build has only been synthesized
-on an earlier revision, from before tnl_amo, tnl_io, tnl_mdp and the fill-path
-revision, to 618,930 cells. The worst setup slack per path group at the slow
-corner is listed below.
+ideal clocks, no wires). The default build, synthesized at the revision just
+before the timing fixes listed further below, came to 877,125 cells, shared
+among the units as listed below.
 
-| Build | Revision | Path group | Worst setup slack | Worst path |
-|---|---|---|---|---|
-| layout | this one | in to register | -220 ps | `commit_ptr_i` through the LQ store-address search to its flush request and training registers |
-| layout | this one | register to register | +62 ps | into the write-back buffer claim |
-| default | earlier | in to register | -767 ps | `commit_ptr_i` through the LQ store-address search to its flush request register |
-| default | earlier | register to register | -53 ps | to the write mask of a data-bank register file |
+| Unit | Cells |
+|---|---|
+| `tnl_lq` | 260,545 |
+| `tnl_mshr` (with the WBB) | 158,315 |
+| `tnl_sq` | 126,161 |
+| `tnl_sb` | 120,393 |
+| `tnl_dcache` | 68,684 |
+| `tnl_dtlb` | 53,852 |
+| `tnl_mdp` | 33,802 |
+| `tnl_alloc` | 23,999 |
+| `tnl_pipe`, three instances | 22,211 |
+| `tnl_amo` | 6,946 |
+| `tnl_io` | 2,229 |
 
-Hold is not judged before clock-tree synthesis. Every other group met.
+The worst setup slack per path group of that netlist at the slow corner is
+listed below. Every setup group met at the fast corner. Hold is not judged
+before clock-tree synthesis.
+
+| Path group | Worst setup slack | Worst path |
+|---|---|---|
+| in to register | -1,100 ps | `kill_i` (and `commit_ptr_i`) through the flush merge of `tnl_alloc` and the LQ store-address search to its flush-request and training registers |
+| register to register | -0.8 ps | into the write mask of a data-bank register file |
+| register to out | +1,073 ps | `flush_request_o` |
+| in to out | +358 ps | `dispatch_uop_i` to `dispatch_sq_o` |
+
+The layout build (LQ 16, SQ 12, one load pipe, 16 KiB) synthesized to 457,770
+cells on an earlier revision (`make synth-small`). The fixes below were
+measured with `make synth-unit` on the unit alone, with 30 % of the period on
+each of its ports. The default build has not been synthesized again since.
+
+| Unit | Path | Before | After |
+|---|---|---|---|
+| `tnl_lq` | flush through the oldest-entry searches (each search now checks only its winner against the flush) | -251.9 ps | -17.8 ps (a flush term of the urgent replay path, then taken out of the logic and not timed again) |
+| `tnl_dcache` | one gate per mask byte driving the write mask of every way (now one gate per way) | -52.6 ps | +707.7 ps |
+| `tnl_mshr` | SNP input through the coherence-port arbiter (now compared with the chosen install only) | -91.1 ps | +94.8 ps (first version; the final version is not timed) |
 
 ## Known issues
 
@@ -128,41 +155,48 @@ reason. Work may land with these; a release may not.
   and the probe of a store line before its ReadUnique leaves. The MSHRs alone
   reach 0.319 (`mshr_stream`). The dense kernel (`top_tput_dense`, 0.139) is
   bound by LQ and SQ occupancy, as the architecture specification explains.
-- Timing misses 400 MHz before placement: the layout build of this revision
-  fails by 220 ps from `commit_ptr_i` into the LQ store-address search, and the
-  default build was only timed on an earlier revision (-767 ps on the same
-  path, -53 ps register to register). No failing path has been fixed yet. A
-  change that took the SNP input off the MSHR compare made one unit test fail
-  and was taken out again. tnl_mshr synthesized alone, with 30 % of the period
-  on each of its ports, misses by 162 ps from a miss request to its response in
-  the same cycle.
+- Timing misses 400 MHz before placement on the default build: -1,100 ps in
+  to register from `kill_i` and `commit_ptr_i` through the LQ store-address
+  search, and -0.8 ps into a data-bank write mask. Both are fixed in the RTL
+  and measured on the unit alone (`make synth-unit`), but the default build
+  has not been synthesized again, and its path from `kill_i` also crosses the
+  flush merge of `tnl_alloc` and the fan-out of the flush to every unit, which
+  the unit runs do not time. One LQ path (-17.8 ps, unit alone) was taken out
+  of the logic and not timed again, and the final form of the MSHR snoop fix
+  was not timed. Unit runs at the largest sizes were made only for tnl_dcache.
+  Paths that cross units are timed only by the full synthesis: the SQ
+  forwarding response into the pipe's S2 logic (1.41 ns inside tnl_sq) and the
+  DTLB walk ID into the pipe are the longest known.
 - `make pnr` has not been run. The layout build synthesizes to 457,770 cells,
-  far above the 40,000 cells one layout run takes, so layout must go unit by unit or at smaller sizes, and neither
-  configuration exists yet.
-- Not built in verification: SymbiYosys proofs, coverage measurement and cover
-  points, and the directed tests that the test plan derives from the two
-  Murphi models. The directed test of an sfence.vma after stores (DR-18) is not
-  written.
-- `make mp-checker-bugs` (deliberate test bugs for the RVWMO checker) has not
-  been run on the design with atomics, FENCE, the uncached path and the
-  load-load search in it.
-- Two planted faults survive and are waived in `dv/mutants/mutants.tsv`: the
-  LR block cleared by a line event of another line (no test orders an LR retake
-  against the waiting snoop), and an extra RAM enable in the predictor (no
-  function change). Neither was checked with eqy.
-- Trace replay replays an AMO as a load and a store and an LR or SC as a load
-  or a store, so the atomics path is not reached by replay, and the simulator
-  has no Zfh, so half-precision accesses are not traced.
-- The litmus tests are written as testbench code in `dv/mp/tnl_litmus.svh`, not
-  as input files under `dv/tests/cases`.
+  far above the 40,000 cells one layout run takes, so layout must go unit by
+  unit or at smaller sizes, and neither configuration exists yet.
+- Not built in verification: SymbiYosys proofs and coverage measurement. The
+  tb_dcache phase of a same-row read and write (DR-21) is not written.
+- Four directed tests fail (`dv/known_failures.txt`). `top_drain_spin_snoop`
+  and `top_drain_snoop_wait`: a snoop of a line whose store-buffer entries are
+  draining, with loads spinning on one bank, is answered up to 13 cycles later
+  than the bound of the interface specification (section 5.5) and holds stores
+  that committed after it was taken. `top_drain_from_s_refused`: a Grant with
+  its error bit set, answering the Upgrade of a store-buffer line, stops on the
+  design's assertion that ACK in carries an error only with WriteAck, while
+  the interface specification (sections 3.8 and 7) allows a refused Upgrade:
+  GrantAck, the store-buffer entry dropped and a `bus_error_o` pulse.
+- `make mp-checker-bugs` caught 5 of its 13 deliberate test bugs in its last
+  full run, and 2 more in single runs afterwards. The load-load search turned
+  off is not caught (the CoRR stimulus rarely races an invalidation), nor an
+  atomic that drops its line lock between read and write. Two rows have no
+  effect because a second mechanism enforces the same rule, and two are
+  stopped by design assertions before the checker sees them.
+- One planted fault is waived in `dv/mutants/mutants.tsv`: an extra RAM enable
+  in the predictor. eqy proved 1,293 of its partitions equivalent and stopped at
+  its 30-minute limit with the replica enables unproved.
+- The CPU of unicorn 2.1.4 has no Zfh, so half-precision loads and stores are
+  not traced.
 - Many store-load flush requests on aliasing mixes name loads that were blocked
   in the pipe when the store's search arrived, because the search does not see
-  how their pass ends. `top_storeset_mix` shows the count falling by about 15 %
-  after training.
-- The predictor's training queue holds four violations, and a burst of more
-  than four drops the newest (3 to 11 times in a random unit run).
-- `rtl/tnl_mshr.sv` holds about 710 lines of logic, above the 600-line split
-  guide.
+  how their pass ends.
+- After the last batch of a long 2+2W litmus run, one hart sent 54 ReadUnique
+  requests for 39 lines one at a time, about 85 cycles apart, so its committed
+  stores took about 2,700 cycles to drain. This is legal and not yet analysed.
 - Snoops are handled one at a time by the MSHR snoop queue.
-- `make ci` takes longer than the 10-minute aim: `bash .ci/run` took 34
-  minutes on 8 cores, of which `make test` about 21.
+MAKE_CI_LINE
