@@ -262,14 +262,15 @@ class tnl_rvwmo_selftest;
     expect_rule("corr_two_writers", "coherence (read after access)");
 
     // An I/O load whose data came back before the op ahead of it committed,
-    // and the same load one cycle after that commit
+    // and the same load one cycle after that commit. The store commits before
+    // its line image is taken in cycle 10.
     for (int late = 0; late < 2; late++) begin
       start();
       w = store(0, X, value(X, 1));
-      w.commit_cycle = 50;
+      w.commit_cycle = 5;
       v = load(0, PA_DEVICE, 8'h00);
       v.io         = 1'b1;
-      v.read_cycle = late ? 51 : 50;
+      v.read_cycle = late ? 6 : 5;
       publish(w);
       expect_rule(late ? "io_load_late" : "io_load_early", late ? "" : "I/O load at the ROB head");
     end
