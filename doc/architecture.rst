@@ -983,37 +983,55 @@ that no state expects fails an assertion.
 10 Timing budget
 ================================================================================
 
-The stage loads below are estimates for the slow corner at 2.5 ns, where a
-64-bit add takes about 1.3 ns. Where a figure has been measured, it comes from
-synthesizing the unit alone with the flow and SDC of make synth, which give
-every unit port 30 % of the period, and timing the netlist at the slow corner
-before placement. Those figures are the logic between the unit's ports or
-registers only.
+The stage loads below were first estimated for the slow corner at 2.5 ns,
+where a 64-bit add takes about 1.3 ns. The measured figures come from the
+OpenROAD flow's synthesis and a timing of the netlist at the slow corner
+before placement, with ideal clocks and no wires. ``make synth-unit`` times one
+unit alone and gives each of its ports 30 % of the period, so its figures are
+the logic between the unit's ports or registers only. ``make synth`` times the
+whole default build.
 
-==========================================================================================================  ===============  ====================================
-Path                                                                                                        Estimate         Measured
-==========================================================================================================  ===============  ====================================
-S0 add and bank select                                                                                      1.4 ns           0.58 ns, issue port to register
-S0 LQ tag to the store-set lookup                                                                           none             0.27 ns, issue port to ``pred_lq_o``
-S1 DTLB CAM (48 entries, 27-bit VPN and ASID), PPN mux, RAM address setup                                   1.6 ns           0.97 ns, request to response
+==========================================================================================================  ===============  ======================================  ====================
+Path                                                                                                        Estimate         Measured                                Make target
+==========================================================================================================  ===============  ======================================  ====================
+S0 add and bank select                                                                                      1.4 ns           0.58 ns, issue port to register         synth-unit tnl_pipe
+S0 LQ tag to the store-set lookup                                                                           none             0.27 ns, issue port to ``pred_lq_o``    synth-unit tnl_pipe
+S1 DTLB CAM (48 entries, 27-bit VPN and ASID), hit, walk need and walk-slot choice to ``walk_id``           1.6 ns           0.96 ns, request to response            synth-unit tnl_dtlb
 S1 bank read arbitration (loads by age, victim read) to register-file address                               1.0 ns
 S2 tag macro clock to output (0.22 ns), 32-bit tag compare, 8:1 way mux of the data word                    1.3 ns
-S2 PMP compares (16 TOR entries, 42 bits) and PMA compares, registered, then priority and permission in S3  1.4 ns + 0.9 ns  0.54 ns + under 1.0 ns
-S2 SQ PPN confirm and per-byte youngest-older select over 48 entries                                        1.6 ns
+S2 PMP compares (16 TOR entries, 42 bits) and PMA compares, registered, then priority and permission in S3  1.4 ns + 0.9 ns  0.54 ns + under 1.0 ns; met at 64       synth-unit tnl_pmp
+                                                                                                                             entries with 0.48 ns to spare
+S2 SQ PPN confirm and per-byte youngest-older select over 48 entries                                        1.6 ns           1.41 ns, PPN in to response out         synth-unit tnl_sq
 S3 byte merge from SQ, SB and cache, align and extend                                                       1.2 ns
-STA search over 64 LQ entries, then oldest select in the next cycle                                         1.0 ns + 1.0 ns
-==========================================================================================================  ===============  ====================================
+STA search over 64 LQ entries, then oldest select in the next cycle                                         1.0 ns + 1.0 ns  met with 0.63 ns to spare, register     synth-unit tnl_lq
+                                                                                                                             to register
+Flush (trap kill) from the ROB through the flush merge into the LQ searches                                 none             -1.10 ns slack before the fix below     synth
+Data-bank write mask, fill register to the macro pins of every way                                          none             -0.8 ps slack before the fix below,     synth, synth-unit
+                                                                                                                             +0.71 ns after, unit alone              tnl_dcache
+MSHR response to a miss, from the coherence response register to the pipe's S3 register                     none             0.33 ns to spare with the arrival       synth-unit tnl_mshr
+                                                                                                                             times of the top level
+==========================================================================================================  ===============  ======================================  ====================
 
-The slowest DTLB output is the walk ID or ``no_slot`` of the last port, which
-passes the CAM, the permission check and the walk-slot choice of every port
-before it. At 64 entries and four ports that path takes 1.07 ns. It exceeds the
-0.95 ns that the port budgets leave a unit on its own. Chained with the logic of
-the pipe between its S1 register and the DTLB (0.39 ns) and from the DTLB back
-to a register (up to 0.44 ns, in the store-address pipe), it still leaves about
-0.5 ns of the cycle. In the load pipe alone the longest path runs from a flush
-to the miss request and meets the port budgets with 0.62 ns to spare. The
-clock-to-output time of fakeregfile_64x64 has not been read from its Liberty
-model yet, so the S2 data path is the least certain of these.
+The flush of a trap kill arrives late in the cycle (``kill_i`` with 30 % of the
+period as input delay) and reaches every queue. Each oldest-entry search in the
+LQ and the SQ is therefore made on the set without the flush, and only its
+winner is checked against the flush. A flush always removes the youngest ops
+from its ROB index on, so a killed winner means that every candidate is
+killed. Measured on ``tnl_lq`` alone, this took the flush path from -251.9 ps
+to -17.8 ps, and the last of it (a flush term in the urgent replay path) was
+then taken out of the logic. The default build has not been synthesized again
+with these fixes, so the flush merge of ``tnl_alloc`` and the fan-out of the
+flush to every unit are not yet timed together with them.
+
+The data-bank write mask was driven by one gate per byte for every way of a
+bank, which loads the gate with about 320 fF of macro pins. Each way now gets
+its own gated mask. The SQ forwarding path takes 1.41 ns of the pipe's S2
+cycle inside ``tnl_sq`` and is not yet timed together with the pipe logic
+around it. The slowest DTLB output, the walk ID of the last port, passes the
+CAM, the permission check and the walk-slot choice of every port before it.
+It exceeds the 0.95 ns that the port budgets leave a unit by 13 ps, and it only
+feeds a mux into the pipe's S2 register, so the whole path has about 1.4 ns to
+spare.
 
 11 Performance budget
 ================================================================================
