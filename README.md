@@ -140,7 +140,7 @@ each of its ports. The default build has not been synthesized again since.
 |---|---|---|---|
 | `tnl_lq` | flush through the oldest-entry searches (each search now checks only its winner against the flush) | -251.9 ps | -17.8 ps (a flush term of the urgent replay path, then taken out of the logic and not timed again) |
 | `tnl_dcache` | one gate per mask byte driving the write mask of every way (now one gate per way) | -52.6 ps | +707.7 ps |
-| `tnl_mshr` | SNP input through the coherence-port arbiter (now compared with the chosen install only) | -91.1 ps | +94.8 ps (first version; the final version is not timed) |
+| `tnl_mshr` | SNP input through the coherence-port arbiter (now compared with the chosen install only) | -91.1 ps | +30.8 ps (in to register), register to register +108.9 ps |
 
 ## Known issues
 
@@ -162,11 +162,12 @@ reason. Work may land with these; a release may not.
   has not been synthesized again, and its path from `kill_i` also crosses the
   flush merge of `tnl_alloc` and the fan-out of the flush to every unit, which
   the unit runs do not time. One LQ path (-17.8 ps, unit alone) was taken out
-  of the logic and not timed again, and the final form of the MSHR snoop fix
-  was not timed. Unit runs at the largest sizes were made only for tnl_dcache.
+  of the logic and not timed again. Unit runs at the largest sizes were made only for tnl_dcache.
   Paths that cross units are timed only by the full synthesis: the SQ
-  forwarding response into the pipe's S2 logic (1.41 ns inside tnl_sq) and the
-  DTLB walk ID into the pipe are the longest known.
+  forwarding response into the pipe's S2 logic (1.41 ns inside tnl_sq), the
+  MSHR miss response into the pipe's S3 register (-133.6 ps on tnl_mshr alone
+  with 30 % port budgets at both ends, +329 ps with the arrival times of the
+  top level) and the DTLB walk ID into the pipe are the longest known.
 - `make pnr` has not been run. The layout build synthesizes to 457,770 cells,
   far above the 40,000 cells one layout run takes, so layout must go unit by
   unit or at smaller sizes, and neither configuration exists yet.
