@@ -166,8 +166,9 @@ reason. Work may land with these; a release may not.
   Paths that cross units are timed only by the full synthesis: the SQ
   forwarding response into the pipe's S2 logic (1.41 ns inside tnl_sq), the
   MSHR miss response into the pipe's S3 register (-133.6 ps on tnl_mshr alone
-  with 30 % port budgets at both ends, +329 ps with the arrival times of the
-  top level) and the DTLB walk ID into the pipe are the longest known.
+  with 30 % port budgets at both ends, about +329 ps when re-timed with
+  arrival times assumed from the driving registers) and the DTLB walk ID into
+  the pipe are the longest known.
 - `make pnr` has not been run. The layout build synthesizes to 457,770 cells,
   far above the 40,000 cells one layout run takes, so layout must go unit by
   unit or at smaller sizes, and neither configuration exists yet.
