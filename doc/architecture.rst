@@ -1008,8 +1008,9 @@ STA search over 64 LQ entries, then oldest select in the next cycle             
 Flush (trap kill) from the ROB through the flush merge into the LQ searches                                 none             -1.10 ns slack before the fix below     synth
 Data-bank write mask, fill register to the macro pins of every way                                          none             -0.8 ps slack before the fix below,     synth, synth-unit
                                                                                                                              +0.71 ns after, unit alone              tnl_dcache
-MSHR response to a miss, from the coherence response register to the pipe's S3 register                     none             0.33 ns to spare with the arrival       synth-unit tnl_mshr
-                                                                                                                             times of the top level
+MSHR response to a miss, from the coherence response register to the pipe's S3 register                     none             about 0.33 ns to spare, with arrival    synth-unit tnl_mshr
+                                                                                                                             times assumed from the driving
+                                                                                                                             registers
 ==========================================================================================================  ===============  ======================================  ====================
 
 The flush of a trap kill arrives late in the cycle (``kill_i`` with 30 % of the
