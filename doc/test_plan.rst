@@ -122,29 +122,17 @@ listed in dv/known_failures.txt with its reason.
 2.1 Results
 --------------------------------------------------------------------------------
 
-The top-level runs were made on the integrated design with the split L2
-channels, before the atomics unit, the uncached path, the store-set predictor
-and the load-load search were integrated. The outcome of each group of runs
-is listed below.
+On the integrated design every run of ``make test`` passes except the three
+listed below, which are in dv/known_failures.txt with their reasons.
 
-==================================================  =======  =======================================================
-Runs                                                Result   Reason for a failure
-==================================================  =======  =======================================================
-home_check, core_check                              pass
-smoke, latency, reset, dr1, split_fault,            pass
-fill_flush, sta_violation, dbit, store_error,
-dr2, dr4, dr5, dr7, dr10, dreissue, fr1, fr2,
-ack_victim, tput_hit, tput_miss, tput_dense
-random (seeds 1 to 3, and at top_min, top_max,      fail     an access to the uncached page completes with an
-top_odd), io_basic, io_error, io_random,                     access fault
-io_reset, reset_first
-amo_ops, lrsc, lrsc_snoop, lrsc_window,             fail     AMO, LR, SC and FENCE are handled as loads or never
-lrsc_flush, aq_rl, fence_sets, spinlock,                     complete
-amo_load, atomic_kill, random_atomic (all
-builds)
-storeset, storeset_mix                              fail     no prediction, so the pair keeps violating
-snoop_loadload                                      fail     no load-load flush request
-==================================================  =======  =======================================================
+==========================  ================================================================
+Run                         Reason for the failure
+==========================  ================================================================
+top_drain_spin_snoop,       a snoop of a line whose store-buffer entries drain while loads
+top_drain_snoop_wait        spin on one bank waits longer than the bound of the interface
+                            specification, section 5.5
+top_drain_from_s_refused    a Grant with its error bit set is not handled by the block
+==========================  ================================================================
 
 The measured figures are listed below.
 
@@ -154,11 +142,11 @@ Run         Measured                                              Target
 latency     4 cycles load-to-use on both pipes, plain and         4
             forwarded
 tput_hit    2.00 loads and 1.00 stores per cycle                  1.9 and 0.95
-tput_miss   0.263 line fills per cycle (missed). REQ to first     0.3
-            beat 40.4 cycles, last beat to GrantAck 7.4,
-            GrantAck to the next REQ of the same MSHR ID 12.7,
+tput_miss   0.297 line fills per cycle (missed). REQ to first     0.3
+            beat 40.5 cycles, last beat to GrantAck 3.0,
+            GrantAck to the next REQ of the same MSHR ID 9.4,
             on average
-tput_dense  0.136 line fills per cycle                            none
+tput_dense  0.139 line fills per cycle                            none
 ==========  ====================================================  ===============
 
 3 Tests
