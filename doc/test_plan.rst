@@ -681,17 +681,19 @@ b1      the store buffer never sees line events                mp_litmus_2p2w   
                                                                                        first; past it the checker reports
                                                                                        a lost store
 b2      the load queue never sees line events                  mp_random_plain         caught (coherence)
-b3      the load-load search disabled                          mp_bug_litmus_corr      missed: in 150 CoRR iterations the
-                                                                                       loads raced an invalidation once
-b4      FENCE does not wait for its predecessor set            mp_litmus_sb_fence      caught (forbidden outcome)
+b3      the load-load search disabled                          mp_random_plain         caught (coherence)
+b4      FENCE does not wait for its predecessor set            mp_litmus_sb_fence      missed in 30 iterations; caught
+                                                                                       with the 60 iterations of the
+                                                                                       earlier litmus runs
 b5      SC passes without its reservation                      mp_random               stopped by a design assertion
                                                                                        first; past it the home's line
                                                                                        check fails
 b6      an AMO never raises nonint_o                           mp_random               caught by the home's line check
-                                                                                       in a single run after the full run
 b7      an atomic drops its line lock between read and write   mp_counter_amo          missed, not explained
-b8      aq ignored on AMO and LR                               mp_litmus_iriw_aq       caught in a single run after the
-                                                                                       full run (ppo acquire)
+b8      aq ignored on AMO and LR                               mp_litmus_iriw_aq       caught (ppo acquire cycle); listed
+                                                                                       as other-failure because the row
+                                                                                       expected the litmus text, now
+                                                                                       corrected
 b9      an AMO or SC with rl skips the drain                   mp_litmus_mp_rlaq       missed: the store buffer takes an
                                                                                        atomic only when it is empty, so
                                                                                        the change has no effect
@@ -702,10 +704,9 @@ b13     an I/O entry left open for merging                     mp_random_io     
                                                                                        so the change has no effect
 ======  =====================================================  ======================  ==================================
 
-The full run (``make mp-checker-bugs``) reported 5 caught, 8 not caught and
-none that could not be applied, so the target fails. Rows b6 and b8 were
-caught afterwards by single runs with their table entries corrected, and the
-full target has not been run again.
+The last full run (``make mp-checker-bugs``) reported 6 caught, 7 not caught
+and none that could not be applied, so the target fails. With the row b8
+corrected, 7 of the 13 rows are caught by the checker or the home's checks.
 
 6.7 Results
 --------------------------------------------------------------------------------

@@ -95,7 +95,7 @@ requirements.
 | RVWMO axiom checker over four harts, random runs on the default, smallest and largest builds, and shared counters by AMO and by LR/SC | no violation | no violation; counters reach 100 of 100 | `make test` (`mp_random*`, `mp_counter_*`) |
 | Litmus tests, four harts, random latencies and line placement | no forbidden outcome | none seen in 40 tests of 30 instances each; relaxed outcomes seen in SB, R and S | `make test` (`mp_litmus_*`) |
 | Trace replay against the instruction-set simulator, with AMO, LR, SC and FENCE | no mismatch | 0 mismatches in 18 runs of 9 programs (29,664 loads and 360 atomics compared) | `make test` (`trace_*`) |
-| Deliberate test bugs against the four-hart runs | every row caught | 5 of 13 caught in the last full run, 2 more in single runs | `make mp-checker-bugs` |
+| Deliberate test bugs against the four-hart runs | every row caught | 6 of 13 caught in the last full run, and a seventh whose expected text was then corrected | `make mp-checker-bugs` |
 | L1-L2 message model with split acknowledgment channels, 3 caches, 1 line | no error | 120,836 states, no error | `make model` |
 | Load, store-buffer and snoop pipeline model | no error | 166,032 states, no error | `make model` |
 | Planted faults caught (deliberate test bugs of `dv/mutants/mutants.tsv`) | every row, at most 2 waived | 37 of 39 caught, 2 waived with reasons | `make mutants` |
@@ -183,10 +183,11 @@ reason. Work may land with these; a release may not.
   design's assertion that ACK in carries an error only with WriteAck, while
   the interface specification (sections 3.8 and 7) allows a refused Upgrade:
   GrantAck, the store-buffer entry dropped and a `bus_error_o` pulse.
-- `make mp-checker-bugs` caught 5 of its 13 deliberate test bugs in its last
-  full run, and 2 more in single runs afterwards. The load-load search turned
-  off is not caught (the CoRR stimulus rarely races an invalidation), nor an
-  atomic that drops its line lock between read and write. Two rows have no
+- `make mp-checker-bugs` caught 6 of its 13 deliberate test bugs in its last
+  full run, and a seventh failed with a checker violation under a row that
+  expected other text. A FENCE that does not wait is missed by the 30
+  iterations of the SB litmus run (it was caught with 60), and an atomic that
+  drops its line lock between read and write is missed. Two rows have no
   effect because a second mechanism enforces the same rule, and two are
   stopped by design assertions before the checker sees them.
 - One planted fault is waived in `dv/mutants/mutants.tsv`: an extra RAM enable
