@@ -98,7 +98,7 @@ requirements.
 | Deliberate test bugs against the four-hart runs | every row caught | 6 of 13 caught in the last full run, and a seventh whose expected text was then corrected | `make mp-checker-bugs` |
 | L1-L2 message model with split acknowledgment channels, 3 caches, 1 line | no error | 120,836 states, no error | `make model` |
 | Load, store-buffer and snoop pipeline model | no error | 166,032 states, no error | `make model` |
-| Planted faults caught (deliberate test bugs of `dv/mutants/mutants.tsv`) | every row, at most 2 waived | 37 of 39 caught, 2 waived with reasons | `make mutants` |
+| Planted faults caught (deliberate test bugs of `dv/mutants/mutants.tsv`) | every row, at most 2 waived | 38 of 39 caught, 1 waived with its reason | `make mutants` |
 
 `make synth` and `make synth-small` synthesize with the OpenROAD flow and time
 the netlist before placement at the slow and fast corners (`syn/timing.tcl`,
@@ -202,4 +202,9 @@ reason. Work may land with these; a release may not.
   requests for 39 lines one at a time, about 85 cycles apart, so its committed
   stores took about 2,700 cycles to drain. This is legal and not yet analysed.
 - Snoops are handled one at a time by the MSHR snoop queue.
-MAKE_CI_LINE
+- `make ci` takes longer than its aim: `bash .ci/run` on a clean clone took
+  27.5 minutes on 8 cores (34 before the parallel job pool), with a four-hart
+  build and its runs of `make mp-checker-bugs` sharing the machine for its
+  first 20 minutes. The jobs add up to an estimated 8,700 CPU-seconds, about
+  18 minutes on 8 idle cores. The requirements aim at 10 minutes for lint,
+  test and elab, and at half an hour once coverage, formal and mutants join.
