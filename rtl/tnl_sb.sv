@@ -143,6 +143,11 @@ module tnl_sb
   logic                              yield_q;
   logic         [LINE_ADDR_BITS-1:0] yield_line_q;
 
+  // Line of the last drained entry, still held
+  logic                              known_q;
+  logic         [LINE_ADDR_BITS-1:0] known_line_q;
+  logic         [      WAY_BITS-1:0] known_way_q;
+
   // ===========================================================================
   // Head and drain
   // ===========================================================================
@@ -357,6 +362,47 @@ module tnl_sb
   end
 
   // ===========================================================================
+  // Ownership at allocation
+  // ===========================================================================
+  // A new entry for a line the buffer still holds takes ownership from an
+  // older entry or from the last drained entry instead of asking the MSHRs.
+  // An ownership probe blocks snoops of the line and starts the post-fill
+  // hold, so a snoop would wait for stores committed after it.
+  vec_t                holder;
+  vec_t                held0;
+  vec_t                held1;
+  logic                own0;
+  logic                own1;
+  logic [WAY_BITS-1:0] way0;
+  logic [WAY_BITS-1:0] way1;
+
+  assign holder = valid_q & ~linger_q & owned_q & ~io_q & ~atomic_q;
+
+  for (genvar e = 0; e < SB_ENTRIES; e++) begin : g_held
+    assign held0[e] = holder[e] && (line_q[e] == line0);
+    assign held1[e] = holder[e] && (line_q[e] == line1);
+  end
+
+  always_comb begin
+    way0 = (known_q && (known_line_q == line0)) ? known_way_q : '0;
+    way1 = (known_q && (known_line_q == line1)) ? known_way_q : '0;
+    for (int e = 0; e < SB_ENTRIES; e++) begin
+      if (held0[e]) begin
+        way0 = way0 | way_q[e];
+      end
+      if (held1[e]) begin
+        way1 = way1 | way_q[e];
+      end
+    end
+  end
+
+  // A line event in the allocation cycle is not yet in owned_q or known_q
+  assign own0 = ((held0 != '0) || (known_q && (known_line_q == line0)))
+             && !(line_event_i.valid && (line_event_i.line == line0));
+  assign own1 = ((held1 != '0) || (known_q && (known_line_q == line1)))
+             && !(line_event_i.valid && (line_event_i.line == line1));
+
+  // ===========================================================================
   // Ownership requests
   // ===========================================================================
   vec_t     from_head;
@@ -424,11 +470,13 @@ module tnl_sb
     logic [LINE_BYTES-1:0] write_bytes;
     logic                  atomic_new;
     logic                  new_word;
+    logic                  first_slot;
 
     assign event_hit[e] = line_event_i.valid && valid_q[e] && (line_q[e] == line_event_i.line);
     assign rsp_hit[e] = own_rsp_i.valid && (own_rsp_i.entry[IDX_BITS-1:0] == idx_t'(e));
     assign write_bytes = (target0[e] ? bytes0 : '0) | (target1[e] ? bytes1 : '0);
     assign atomic_new = atomic_fire && (tail_q == idx_t'(e));
+    assign first_slot = new0 && (slot0 == idx_t'(e));
     assign new_word     = head_atomic && head_vec[e] && (phase_q == PHASE_DATA_WAIT)
                        && atomic_write_i.valid;
 
@@ -448,7 +496,7 @@ module tnl_sb
         valid_q[e]   <= 1'b1;
         linger_q[e]  <= 1'b0;
         closed_q[e]  <= (commit_i.attr == PMA_IO);
-        owned_q[e]   <= 1'b0;
+        owned_q[e]   <= (commit_i.attr != PMA_IO) && (first_slot ? own0 : own1);
         busy_q[e]    <= 1'b0;
         asked_q[e]   <= 1'b0;
         io_q[e]      <= (commit_i.attr == PMA_IO);
@@ -510,11 +558,13 @@ module tnl_sb
 
     always_ff @(posedge clk_i) begin
       if (fresh[e]) begin
-        line_q[e] <= (new0 && (slot0 == idx_t'(e))) ? line0 : line1;
+        line_q[e] <= first_slot ? line0 : line1;
       end else if (atomic_new) begin
         line_q[e] <= atomic_line;
       end
-      if (rsp_hit[e] && own_rsp_i.owned) begin
+      if (fresh[e]) begin
+        way_q[e] <= first_slot ? way0 : way1;
+      end else if (rsp_hit[e] && own_rsp_i.owned) begin
         way_q[e] <= own_rsp_i.way;
       end else if (atomic_new) begin
         way_q[e] <= atomic_req_i.way;
@@ -533,6 +583,7 @@ module tnl_sb
   // Queue pointers, urgency and lock
   // ===========================================================================
   logic                   any_grant;
+  logic                   keep_known;
   logic                   waited_d;
   logic                   freeing;
   logic [   CNT_BITS-1:0] count_d;
@@ -540,6 +591,10 @@ module tnl_sb
   idx_t                   tail_d;
 
   assign any_grant = |grant;
+
+  // A plain entry that leaves holding its line passes it on
+  assign keep_known = head_done && owned_q[head_q] && !head_io && !head_atomic
+                   && !(line_event_i.valid && (line_event_i.line == line_q[head_q]));
 
   // A snoop is waiting on the line of the head entry
   assign waited_d = head_live && (waited_q || (lock_wait_i.valid && (lock_wait_i.line == line_q[head_q])));
@@ -562,20 +617,31 @@ module tnl_sb
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q    <= '0;
-      tail_q    <= '0;
-      count_q    <= '0;
-      room_one_q <= 1'b0;
-      room_two_q <= 1'b0;
-      refused_q <= '0;
-      urgent_q  <= 1'b0;
-      started_q <= 1'b0;
-      lock_q    <= '0;
-      own_req_q <= '0;
-      waited_q  <= 1'b0;
-      yield_q   <= 1'b0;
+      head_q       <= '0;
+      tail_q       <= '0;
+      count_q      <= '0;
+      room_one_q   <= 1'b0;
+      room_two_q   <= 1'b0;
+      refused_q    <= '0;
+      urgent_q     <= 1'b0;
+      started_q    <= 1'b0;
+      lock_q       <= '0;
+      own_req_q    <= '0;
+      waited_q     <= 1'b0;
+      yield_q      <= 1'b0;
       yield_line_q <= '0;
+      known_q      <= 1'b0;
+      known_line_q <= '0;
+      known_way_q  <= '0;
     end else begin
+      if (keep_known) begin
+        known_q      <= 1'b1;
+        known_line_q <= line_q[head_q];
+        known_way_q  <= way_q[head_q];
+      end else if (line_event_i.valid && (line_event_i.line == known_line_q)) begin
+        known_q <= 1'b0;
+      end
+
       waited_q <= waited_d && !head_done;
       if (head_done && waited_d && !(line_event_i.valid && (line_event_i.line == line_q[head_q]))) begin
         yield_q      <= 1'b1;
@@ -667,5 +733,10 @@ module tnl_sb
       a_owned_while_draining,
       (line_event_i.valid && head_live && (line_event_i.line == line_q[head_q])) |-> !(started_q || any_grant))
   `TNL_ASSERT(a_empty_count, empty_o == (valid_q == '0))
+  `TNL_ASSERT(a_known_way,
+              (commit_i.valid && known_q && (known_line_q == line0)) |-> (way0 == known_way_q))
+  for (genvar e = 0; e < SB_ENTRIES; e++) begin : g_held_way
+    `TNL_ASSERT(a_held_way, (commit_i.valid && held0[e]) |-> (way_q[e] == way0))
+  end
 
 endmodule

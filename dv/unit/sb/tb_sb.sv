@@ -173,6 +173,12 @@ module tb_sb;
   logic [37:0]    yield_line;
   int             serve_due [logic [37:0]];
 
+  // Line of the last drained entry, still held, and the way of each held line
+  bit             known;
+  logic [37:0]    known_line;
+  logic [3:0]     known_way;
+  logic [3:0]     line_way  [logic [37:0]];
+
   // Outputs sampled before the edge
   logic        seen_commit_ready;
   logic        seen_atomic_ready;
@@ -189,6 +195,7 @@ module tb_sb;
   int          p_io;
   int          p_atomic;
   int          p_lock_wait;
+  int          hot_line;
 
   // Counters
   int n_stores;
@@ -210,6 +217,7 @@ module tb_sb;
   int n_yields;
   int n_yield_holds;
   int n_lock_waits;
+  int n_inherited;
   bit first_after_reset;
 
   function automatic void fail(string what);
@@ -521,6 +529,7 @@ module tb_sb;
         if (ent[id].line !== seen_own_req.line) fail("ownership request line");
         if (ent[id].io) fail("ownership request for an uncached store");
         if (ent[id].outstanding) fail("second outstanding ownership request");
+        if (ent[id].owned) fail("ownership request for an entry that holds its line");
         if (seen_own_req.head && id != h) fail("head request not for the head");
         if (!seen_own_req.head && ent[id].asked) fail("second early request");
         if (ent[id].asked) n_rerequests++;
@@ -539,6 +548,16 @@ module tb_sb;
     // Atomic request into the empty buffer
     atomic_take = atomic_req.valid && seen_atomic_ready;
     if (atomic_take) model_atomic(atomic_req);
+
+    // A plain entry that leaves holding its line passes it to later entries
+    if (h >= 0 && head_done && ent[h].owned && !ent[h].io && !ent[h].atomic
+        && !(line_event.valid && line_event.line == ent[h].line)) begin
+      known = 1;
+      known_line = ent[h].line;
+      known_way = ent[h].way;
+    end else if (line_event.valid && line_event.line == known_line) begin
+      known = 0;
+    end
 
     // Retire: the head lingers for one cycle
     linger_id = -1;
@@ -601,10 +620,20 @@ module tb_sb;
       e.slot = tail_slot;
       e.closed = 0;
       e.dropped = 0;
-      e.owned = 0;
+      e.owned = known && known_line == line;
       e.asked = 0;
       e.outstanding = 0;
-      e.way = '0;
+      e.way = e.owned ? known_way : '0;
+      foreach (active[i]) begin
+        int id;
+        id = active[i];
+        if (!ent[id].io && !ent[id].atomic && ent[id].owned && ent[id].line == line) begin
+          e.owned = 1;
+          e.way = ent[id].way;
+        end
+      end
+      if (line_event.valid && line_event.line == line) e.owned = 0;
+      if (e.owned) n_inherited++;
       e.has = '0;
       e.written = '0;
       e.retired = 0;
@@ -751,7 +780,7 @@ module tb_sb;
     int          sizes [4] = '{1, 2, 4, 8};
     logic [40:0] word0;
 
-    line  = store_lines[$urandom_range(4)];
+    line  = (hot_line >= 0) ? store_lines[hot_line] : store_lines[$urandom_range(4)];
     first = $urandom_range(63);
     size  = sizes[$urandom_range(3)];
     s.nbytes = size;
@@ -910,7 +939,8 @@ module tb_sb;
       own_rsp.error = ($urandom_range(999) < p_error)
                    || (atomic_active && pend[0].slot == ent[atomic_id].slot && $urandom_range(99) < 8);
       own_rsp.owned = !own_rsp.error;
-      own_rsp.way   = 4'($urandom);
+      if (!line_way.exists(pend[0].line)) line_way[pend[0].line] = 4'($urandom);
+      own_rsp.way   = line_way[pend[0].line];
       if (own_rsp.error) n_errors++;
       void'(pend.pop_front());
     end
@@ -929,6 +959,7 @@ module tb_sb;
         line_event.valid = 1'b1;
         line_event.kind  = ($urandom_range(1) != 0) ? LINE_EVENT_INVAL : LINE_EVENT_DOWNGRADE;
         line_event.line  = line;
+        line_way.delete(line);
         n_events++;
       end
     end
@@ -944,6 +975,7 @@ module tb_sb;
           line_event.valid = 1'b1;
           line_event.kind  = LINE_EVENT_INVAL;
           line_event.line  = line;
+          line_way.delete(line);
           serve_due.delete(line);
           n_events++;
           break;
@@ -1062,6 +1094,7 @@ module tb_sb;
     lock_wait = '0;
     waited = 0;
     yield = 0;
+    known = 0;
     serve_due.delete();
     refused = 0;
     started = 0;
@@ -1113,6 +1146,8 @@ module tb_sb;
     io_done_due = -1;
     waited = 0;
     yield = 0;
+    known = 0;
+    hot_line = -1;
     p_io = 8;
     p_atomic = 25;
     p_lock_wait = 4;
@@ -1166,6 +1201,36 @@ module tb_sb;
       end
     end
 
+    // One line stored to in almost every cycle with every word granted, so
+    // later entries take ownership from older ones, and snoops of that line
+    // wait on the lock of one entry while the next one is ready
+    begin
+      int holds_before;
+      int inherited_before;
+      holds_before     = n_yield_holds;
+      inherited_before = n_inherited;
+      hot_line    = 0;
+      p_commit    = 95;
+      p_gnt       = 100;
+      p_event     = 5;
+      p_io        = 0;
+      p_atomic    = 0;
+      p_lock_wait = 15;
+      for (int i = 0; i < CYCLES / 4; i++) begin
+        drive_cycle(1'b1);
+        tick();
+      end
+      $display("one line: %0d entries took ownership at allocation, %0d held back after a snoop waited",
+               n_inherited - inherited_before, n_yield_holds - holds_before);
+      if (n_inherited == inherited_before || n_yield_holds == holds_before) begin
+        fail("one-line phase: no entry took ownership at allocation or none was held back");
+      end
+      hot_line    = -1;
+      p_io        = 8;
+      p_atomic    = 25;
+      p_lock_wait = 4;
+    end
+
     // Drain what is left
     hot_bank = -1;
     p_gnt = 70;
@@ -1206,7 +1271,7 @@ module tb_sb;
       fail("an atomic, uncached or lock-bound case never occurred");
     end
     if (n_merges == 0 || n_splits == 0 || n_events == 0 || n_rerequests == 0 || n_errors == 0
-        || n_urgent == 0 || n_linger_fwd == 0 || n_fwd_bytes == 0) begin
+        || n_urgent == 0 || n_linger_fwd == 0 || n_fwd_bytes == 0 || n_inherited == 0) begin
       fail("a stimulus class never occurred");
     end
     if (errors == 0) $display("TEST PASSED tb_sb");
