@@ -182,9 +182,8 @@ module tnl_mshr
   logic    io_take;
   io_rsp_t io_rsp_q;
   logic    io_error_now;
-  logic    io_error_held_q;
 
-  assign io_req_ready_o = gnt_ready_q && !io_q.valid && !io_busy_q && !io_error_held_q;
+  assign io_req_ready_o = gnt_ready_q && !io_q.valid && !io_busy_q;
   assign io_error_now   = write_ack_now && l2_ack_in_i.error;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -532,35 +531,32 @@ module tnl_mshr
   logic [MSHR_ENTRIES-1:0] wake_take;
   logic [MSHR_ENTRIES-1:0] own_take;
   logic [  SB_ENTRIES-1:0] own_bit;
+  logic [MSHR_ENTRIES-1:0] bus_take;
 
   tnl_mshr_wake #(
       .MSHR_ENTRIES(MSHR_ENTRIES),
       .SB_ENTRIES  (SB_ENTRIES)
   ) u_wake (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .entry_i        (entry_q),
-      .free_i         (free_now),
-      .install_next_i (install_next),
-      .install_done_i (install_done),
-      .install_id_i   (install_id),
-      .wake_take_o    (wake_take),
-      .own_take_o     (own_take),
-      .own_bit_o      (own_bit),
-      .gnt_data_i     (gnt_data),
-      .gnt_last_i     (l2_gnt_i.last),
-      .gnt_error_i    (l2_gnt_i.error),
-      .gnt_id_i       (gnt_id),
-      .io_error_i     (io_error_now),
-      .io_addr_i      (io_q.addr),
-      .io_error_held_o(io_error_held_q),
-      .hold_valid_o   (hold_valid_q),
-      .hold_line_o    (hold_line_q),
-      .hold_way_o     (hold_way_q),
-      .wake_o         (wake_o),
-      .own_rsp_o      (own_rsp_o),
-      .release_o      (release_o),
-      .bus_error_o    (bus_error_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .entry_i       (entry_q),
+      .free_i        (free_now),
+      .install_next_i(install_next),
+      .install_done_i(install_done),
+      .install_id_i  (install_id),
+      .wake_take_o   (wake_take),
+      .own_take_o    (own_take),
+      .own_bit_o     (own_bit),
+      .bus_take_o    (bus_take),
+      .io_error_i    (io_error_now),
+      .io_addr_i     (io_q.addr),
+      .hold_valid_o  (hold_valid_q),
+      .hold_line_o   (hold_line_q),
+      .hold_way_o    (hold_way_q),
+      .wake_o        (wake_o),
+      .own_rsp_o     (own_rsp_o),
+      .release_o     (release_o),
+      .bus_error_o   (bus_error_o)
   );
 
   // ===========================================================================
@@ -613,6 +609,7 @@ module tnl_mshr
       .gnt_beat_i         (l2_gnt_i.beat),
       .gnt_last_i         (l2_gnt_i.last),
       .grant_i            (grant_now),
+      .grant_error_i      (l2_ack_in_i.error),
       .wback_i            (wback_now),
       .ack_in_id_i        (ack_in_id),
       .wback_id_i         (wback_id),
@@ -624,15 +621,16 @@ module tnl_mshr
       .ack_take_i         (ack_take),
       .wake_take_i        (wake_take),
       .own_take_i         (own_take),
-      .own_bit_i          (own_bit)
+      .own_bit_i          (own_bit),
+      .bus_take_i         (bus_take)
   );
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
   `TNL_ASSERT(a_gnt_ready_out_of_reset, $past(rst_ni) |-> l2_gnt_ready_o)
-  `TNL_ASSERT(a_ack_in_error_write_only,
-              (l2_ack_in_valid_i && l2_ack_in_i.error) |-> (l2_ack_in_i.op == ACK_WRITE_ACK))
+  `TNL_ASSERT(a_ack_in_op_known,
+              l2_ack_in_valid_i |-> (l2_ack_in_i.op inside {ACK_GRANT, ACK_WB_ACK, ACK_WRITE_ACK}))
   `TNL_ASSERT(a_grant_id_range,
               grant_now |-> ({{(TXN_ID_BITS - ID_W) {1'b0}}, ack_in_id} == l2_ack_in_i.id))
   `TNL_ASSERT(a_wback_id_range, wback_now |-> (int'(l2_ack_in_i.id) < VICTIM_ENTRIES))

@@ -64,6 +64,7 @@ module tnl_mshr_entry
     input logic                       gnt_beat_i,
     input logic                       gnt_last_i,
     input logic                       grant_i,
+    input logic                       grant_error_i,
     input logic                       wback_i,
     input logic  [          ID_W-1:0] ack_in_id_i,
     input logic  [VICTIM_ID_BITS-1:0] wback_id_i,
@@ -77,7 +78,8 @@ module tnl_mshr_entry
     // Wake and ownership responses sent
     input logic [MSHR_ENTRIES-1:0] wake_take_i,
     input logic [MSHR_ENTRIES-1:0] own_take_i,
-    input logic [  SB_ENTRIES-1:0] own_bit_i
+    input logic [  SB_ENTRIES-1:0] own_bit_i,
+    input logic [MSHR_ENTRIES-1:0] bus_take_i
 );
 
   `include "tnl_assert.svh"
@@ -202,12 +204,13 @@ module tnl_mshr_entry
         end
       end
 
-      // Grant without data
+      // Grant without data. A refused Upgrade leaves the line in S.
       if (grant_i && ack_in_id_i == ID_W'(i)) begin
         entry_d[i].sent    = 1'b0;
         entry_d[i].granted = 1'b1;
         entry_d[i].no_data = 1'b1;
-        entry_d[i].state   = MESI_M;
+        entry_d[i].error   = grant_error_i;
+        entry_d[i].state   = grant_error_i ? MESI_S : MESI_M;
       end
 
       // Coherence response
@@ -284,6 +287,9 @@ module tnl_mshr_entry
       if (wake_take_i[i]) begin
         entry_d[i].wake_pending = 1'b0;
       end
+      if (bus_take_i[i]) begin
+        entry_d[i].bus_due = 1'b0;
+      end
       if (own_take_i[i]) begin
         entry_d[i].owners = entry_q[i].owners & ~MAX_OWNERS'(own_bit_i);
         if ((entry_q[i].owners & ~MAX_OWNERS'(own_bit_i)) == '0) begin
@@ -323,6 +329,7 @@ module tnl_mshr_entry
           end else begin
             entry_d[i].own_ready = entry_d[i].owners != '0;
             entry_d[i].own_error = 1'b1;
+            entry_d[i].bus_due   = 1'b1;
           end
         end else begin
           entry_d[i].phase  = PHASE_INSTALL;
@@ -332,7 +339,8 @@ module tnl_mshr_entry
 
       // Free as soon as the last message is out
       if (entry_d[i].valid && entry_d[i].phase == PHASE_DONE && !entry_d[i].ack_pending &&
-          !entry_d[i].wake_pending && !entry_d[i].follow && !entry_d[i].own_ready) begin
+          !entry_d[i].wake_pending && !entry_d[i].follow && !entry_d[i].own_ready &&
+          !entry_d[i].bus_due) begin
         free_o[i]  = 1'b1;
         entry_d[i] = '0;
       end

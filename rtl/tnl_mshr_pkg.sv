@@ -62,6 +62,7 @@ package tnl_mshr_pkg;
     logic                      follow;        // request again with op after ack and wake
     logic                      own_ready;
     logic                      own_error;
+    logic                      bus_due;       // refused store grant owed to bus_error_o
     logic [MAX_OWNERS-1:0]     owners;
     logic [WBB_ID_BITS-1:0]    victim_wbb;    // reserved for the victim choice in flight
     logic [VICTIM_ID_BITS-1:0] victim_id;

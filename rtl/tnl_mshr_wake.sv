@@ -22,15 +22,11 @@ module tnl_mshr_wake
     output logic        [MSHR_ENTRIES-1:0] wake_take_o,
     output logic        [MSHR_ENTRIES-1:0] own_take_o,
     output logic        [  SB_ENTRIES-1:0] own_bit_o,
+    output logic        [MSHR_ENTRIES-1:0] bus_take_o,
 
-    // Store grant and uncached write errors
-    input  logic               gnt_data_i,
-    input  logic               gnt_last_i,
-    input  logic               gnt_error_i,
-    input  logic [   ID_W-1:0] gnt_id_i,
-    input  logic               io_error_i,
-    input  logic [PA_BITS-1:0] io_addr_i,
-    output logic               io_error_held_o,
+    // Uncached write errors
+    input logic               io_error_i,
+    input logic [PA_BITS-1:0] io_addr_i,
 
     // Lines held after a fill
     output logic [HOLD_CYCLES-1:0]                     hold_valid_o,
@@ -63,10 +59,16 @@ module tnl_mshr_wake
   logic [MSHR_ENTRIES-1:0] own_arb_grant;
   logic [        SB_W-1:0] own_entry;
 
+  logic [MSHR_ENTRIES-1:0] bus_want;
+  logic                    bus_arb_valid;
+  logic [        ID_W-1:0] bus_arb_index;
+  logic [MSHR_ENTRIES-1:0] bus_arb_grant;
+
   always_comb begin
     for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
       wake_want[i] = entry_i[i].valid && entry_i[i].wake_pending;
       own_want[i]  = entry_i[i].valid && entry_i[i].own_ready;
+      bus_want[i]  = entry_i[i].valid && entry_i[i].bus_due;
     end
   end
 
@@ -93,6 +95,22 @@ module tnl_mshr_wake
       .index_o(own_arb_index),
       .grant_o(own_arb_grant)
   );
+
+  // A refused uncached write is reported in its own cycle, so a refused store
+  // grant waits in its entry while one is shown
+  tnl_rr_arb #(
+      .N(MSHR_ENTRIES)
+  ) u_bus_arb (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (bus_want),
+      .take_i (!io_error_i),
+      .valid_o(bus_arb_valid),
+      .index_o(bus_arb_index),
+      .grant_o(bus_arb_grant)
+  );
+
+  assign bus_take_o  = (bus_arb_valid && !io_error_i) ? bus_arb_grant : '0;
 
   // An install wakes its own loads, and other wakes wait for a free cycle
   assign wake_take_o = (wake_arb_valid && !install_done_i) ? wake_arb_grant : '0;
@@ -122,22 +140,20 @@ module tnl_mshr_wake
   own_rsp_t   own_rsp_q;
   logic       release_q;
   bus_error_t bus_error_q;
-  logic       io_error_held_q;
-  logic       store_error;
+  logic       wake_fault;
 
-  assign store_error = gnt_data_i && gnt_last_i && (gnt_error_i || entry_i[gnt_id_i].error) &&
-                       (entry_i[gnt_id_i].op != REQ_READ_SHARED);
+  // Loads waiting on a refused Upgrade replay and hit the S copy
+  assign wake_fault = entry_i[wake_index].error && !entry_i[wake_index].no_data;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wake_q          <= '0;
-      own_rsp_q       <= '0;
-      release_q       <= 1'b0;
-      bus_error_q     <= '0;
-      io_error_held_q <= 1'b0;
-      hold_valid_o    <= '0;
-      hold_line_o     <= '0;
-      hold_way_o      <= '0;
+      wake_q       <= '0;
+      own_rsp_q    <= '0;
+      release_q    <= 1'b0;
+      bus_error_q  <= '0;
+      hold_valid_o <= '0;
+      hold_line_o  <= '0;
+      hold_way_o   <= '0;
     end else begin
       // Release is announced when a fill takes its last beat, about three
       // cycles before the MSHR frees, so that a replayed miss reaches S3 as it
@@ -148,9 +164,9 @@ module tnl_mshr_wake
       if (install_done_i || wake_arb_valid) begin
         wake_q.valid <= 1'b1;
         wake_q.id    <= MSHR_ID_BITS'(wake_index);
-        wake_q.error <= entry_i[wake_index].error;
+        wake_q.error <= wake_fault;
         wake_q.line  <= entry_i[wake_index].line;
-        wake_q.state <= entry_i[wake_index].error ? MESI_I : entry_i[wake_index].state;
+        wake_q.state <= wake_fault ? MESI_I : entry_i[wake_index].state;
         wake_q.way   <= entry_i[wake_index].way;
       end
 
@@ -164,16 +180,13 @@ module tnl_mshr_wake
         own_rsp_q.error <= entry_i[own_arb_index].own_error;
       end
 
-      // A refused uncached write that meets a refused store grant waits a cycle
-      bus_error_q     <= '0;
-      io_error_held_q <= 1'b0;
-      if (store_error) begin
-        bus_error_q.valid <= 1'b1;
-        bus_error_q.addr  <= {entry_i[gnt_id_i].line, {LINE_OFF_BITS{1'b0}}};
-        io_error_held_q   <= io_error_i || io_error_held_q;
-      end else if (io_error_i || io_error_held_q) begin
+      bus_error_q <= '0;
+      if (io_error_i) begin
         bus_error_q.valid <= 1'b1;
         bus_error_q.addr  <= io_addr_i;
+      end else if (bus_arb_valid) begin
+        bus_error_q.valid <= 1'b1;
+        bus_error_q.addr  <= {entry_i[bus_arb_index].line, {LINE_OFF_BITS{1'b0}}};
       end
 
       hold_valid_o <= {hold_valid_o[HOLD_CYCLES-2:0], hold_push};
@@ -182,15 +195,15 @@ module tnl_mshr_wake
     end
   end
 
-  assign wake_o          = wake_q;
-  assign own_rsp_o       = own_rsp_q;
-  assign release_o       = release_q;
-  assign bus_error_o     = bus_error_q;
-  assign io_error_held_o = io_error_held_q;
+  assign wake_o      = wake_q;
+  assign own_rsp_o   = own_rsp_q;
+  assign release_o   = release_q;
+  assign bus_error_o = bus_error_q;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
   `TNL_ASSERT(a_own_rsp_owner, own_arb_valid |-> (own_bit_o != '0))
+  `TNL_ASSERT(a_bus_due_store, bus_arb_valid |-> (entry_i[bus_arb_index].op != REQ_READ_SHARED))
 
 endmodule

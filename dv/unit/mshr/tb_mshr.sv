@@ -202,6 +202,7 @@ module tb_mshr;
   int unsigned grant_pending_id[line_t];
   line_t granted_line[int unsigned];
   logic grant_error[int unsigned];
+  logic refused_upgrade[int unsigned];  // Grant with error, the S copy stays
   int unsigned bus_errors_expected[line_t];
 
   // Interface rules on IDs and lines, tracked from the messages
@@ -376,17 +377,17 @@ module tb_mshr;
     int unsigned since;
   } waiter_t;
 
-  waiter_t     waiters       [         $];
-  line_t       pipe_line     [LOAD_PIPES];
-  logic        pipe_pending  [LOAD_PIPES];
-  logic        pipe_full     [LOAD_PIPES];
-  int unsigned pipe_since    [LOAD_PIPES];
-  int unsigned pipe_ready    [LOAD_PIPES];
+  waiter_t     waiters          [         $];
+  line_t       pipe_line        [LOAD_PIPES];
+  logic        pipe_pending     [LOAD_PIPES];
+  logic        pipe_full        [LOAD_PIPES];
+  int unsigned pipe_since       [LOAD_PIPES];
+  int unsigned pipe_ready       [LOAD_PIPES];
   line_t       stream_next;
 
-  logic        sb_busy       [SB_ENTRIES];
-  line_t       sb_line       [SB_ENTRIES];
-  int unsigned sb_since      [SB_ENTRIES];
+  logic        sb_busy          [SB_ENTRIES];
+  line_t       sb_line          [SB_ENTRIES];
+  int unsigned sb_since         [SB_ENTRIES];
 
   int unsigned loads_sent;
   int unsigned loads_woken;
@@ -399,6 +400,7 @@ module tb_mshr;
   int unsigned writebacks;
   int unsigned evicts;
   int unsigned error_grants;
+  int unsigned refused_upgrades;
   int unsigned upgrades;
   int unsigned grants_nodata;
 
@@ -553,7 +555,9 @@ module tb_mshr;
             loads_woken++;
           end
         end
-        if (!wake.error) begin
+        if (refused_upgrade.exists(int'(wake.id)) && refused_upgrade[int'(wake.id)]) begin
+          if (wake.error) fail($sformatf("error wake for id %0d after a refused Upgrade", wake.id));
+        end else if (!wake.error) begin
           if (find_way(wake.line) != int'(wake.way)) begin
             fail($sformatf("wake of %h but the line is not in way %0d", wake.line, wake.way));
           end else if (cache_data[set_of(wake.line)][wake.way] != ref_of(wake.line)) begin
@@ -780,15 +784,25 @@ module tb_mshr;
           l2_gnt_t   msg;
           logic      error;
           hr    = home_reqs[k];
-          error = (STREAM == 0) && (chance(4) != 0);
+          // Upgrades are fewer than fills, so they are refused more often
+          error = (STREAM == 0) && (chance((hr.op == REQ_UPGRADE) ? 12 : 4) != 0);
           home_reqs.delete(k);
           line_busy[hr.line]        = 1;
           grant_pending_id[hr.line] = hr.id;
           granted_line[hr.id]       = hr.line;
           grant_error[hr.id]        = error;
+          refused_upgrade[hr.id]    = 1'b0;
           msg                       = '0;
           msg.id                    = TXN_ID_BITS'(hr.id);
-          if (error) begin
+          if (error && hr.op == REQ_UPGRADE && home_us[hr.line] == HOME_S) begin
+            error_grants++;
+            refused_upgrades++;
+            refused_upgrade[hr.id] = 1'b1;
+            if (!bus_errors_expected.exists(hr.line)) bus_errors_expected[hr.line] = 0;
+            bus_errors_expected[hr.line]++;
+            ack_queue.push_back('{op: ACK_GRANT, id: TXN_ID_BITS'(hr.id), error: 1'b1});
+            break;
+          end else if (error) begin
             error_grants++;
             msg.op    = GNT_DATA;
             msg.state = MESI_E;
@@ -874,11 +888,6 @@ module tb_mshr;
         end
         if (gnt.op == GNT_DATA && gnt.last) begin
           ack_owed[int'(gnt.id)] = 1'b1;
-          // a refused grant installs nothing, and its victim read is not a fill's
-          if (gnt.error) begin
-            port_uses[int'(gnt.id)]  = 0;
-            port_extra[int'(gnt.id)] = 0;
-          end
           last_beat_at[int'(gnt.id)] = cycle;
           reuse_add(1, cycle - first_beat_at[int'(gnt.id)]);
         end
@@ -924,6 +933,20 @@ module tb_mshr;
           line = granted_line[id];
           if (line_busy[line] != 1 || grant_pending_id[line] != id) begin
             fail($sformatf("GrantAck for id %0d matches no granted line", id));
+          end
+          if (refused_upgrade.exists(id) && refused_upgrade[id]) begin
+            int way;
+            way = find_way(line);
+            if (way < 0 || cache_st[set_of(line)][way] != MESI_S) begin
+              fail($sformatf("line %h is not in S at the GrantAck of its refused Upgrade", line));
+            end
+          end
+          // A refused grant installs nothing, so the tag port accesses of its
+          // allocation are not a fill's. An early grant can come before the
+          // victim read, so they are dropped only at the GrantAck.
+          if (grant_error.exists(id) && grant_error[id]) begin
+            port_uses[id]  = 0;
+            port_extra[id] = 0;
           end
           line_busy[line] = 0;
           ack_cycle[line] = cycle;
@@ -1261,6 +1284,10 @@ module tb_mshr;
     if (sb_any_busy()) fail("ownership request never answered");
     if (io_open) fail("uncached access never completed");
     if (io_errors_expected.size() != 0) fail("refused uncached write without a bus error");
+    foreach (bus_errors_expected[line]) begin
+      if (bus_errors_expected[line] != 0)
+        fail($sformatf("refused grant of %h without a bus error", line));
+    end
     if (home_reqs.size() != 0 || gnt_queue.size() != 0 || wbacks.size() != 0 ||
         ack_queue.size() != 0 ||
         snp_queue.size() != 0) begin
@@ -1293,8 +1320,8 @@ module tb_mshr;
     $display("loads %0d woken %0d stores %0d own errors %0d snoops %0d (data %0d)", loads_sent,
              loads_woken, stores_done, own_errors, snoops_sent, snoop_data);
     $display(
-        "fills %0d writebacks %0d evicts %0d error grants %0d upgrades-with-data %0d grants %0d",
-        fills, writebacks, evicts, error_grants, upgrades, grants_nodata);
+        "fills %0d writebacks %0d evicts %0d error grants %0d (refused Upgrades %0d) upgrades-with-data %0d grants %0d",
+        fills, writebacks, evicts, error_grants, refused_upgrades, upgrades, grants_nodata);
     $display(
         "cover: snoop took WBB data %0d, snoop to MSHR line %0d, snoop retry %0d, blocked %0d, FULL %0d",
         cover_wbb_claim, cover_snoop_on_mshr, cover_snoop_retry, cover_blocked, cover_full);
@@ -1309,6 +1336,7 @@ module tb_mshr;
         port_fills, (port_fills != 0) ? real'(port_total) / real'(port_fills) : 0.0, port_max);
     $display("uncached reads %0d writes %0d errors %0d", io_reads, io_writes, io_errors);
     if (STREAM == 0 && io_reads + io_writes == 0) fail("no uncached access completed");
+    if (STREAM == 0 && refused_upgrades == 0) fail("no Upgrade was refused");
     if (STREAM != 0) begin
       real part[4];
       for (int k = 0; k < 4; k++) begin
