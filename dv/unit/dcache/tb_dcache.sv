@@ -267,8 +267,8 @@ module tb_dcache;
     int unsigned due;
     logic [63:0] data;
   } read_expect_t;
-  read_expect_t  read_expect     [$];
-  event_expect_t lock_wait_expect[$];
+  read_expect_t  read_expect        [         $];
+  event_expect_t lock_wait_expect   [         $];
   int unsigned   n_drain_reads;
   int unsigned   n_row_forward_b;
   int unsigned   n_row_forward_c;
@@ -276,6 +276,19 @@ module tb_dcache;
   int unsigned   c_read_set;
   int unsigned   n_lock_waits;
   int unsigned   n_amo_locks;
+
+  // Same-row reads: loads aimed at the row and bank of a drain word landing
+  // in the cycle of their bank read, then at the same word one cycle later
+  bit            same_row;
+  int            row_way            [LOAD_PIPES];
+  int unsigned   w_index;
+  bit            row_next;
+  int unsigned   row_next_index;
+  int unsigned   row_next_bank;
+  int unsigned   row_next_way;
+  int unsigned   n_same_row;
+  int unsigned   n_same_row_changed;
+  int unsigned   n_same_row_after;
 
   // Plain line lock, on the SB or the AMO lock port
   bit            l_amo;
@@ -741,6 +754,31 @@ module tb_dcache;
       end
     end
 
+    // Same-row reads
+    foreach (row_way[pipe]) row_way[pipe] = -1;
+    if (same_row && w_valid != 0) begin
+      int unsigned bank;
+      do bank = $urandom_range(DC_BANKS - 1); while (!w_valid[bank]);
+      for (int pipe = 0; pipe < LOAD_PIPES; pipe++) begin
+        load_req[pipe]       = '0;
+        load_req[pipe].valid = 1'b1;
+        load_req[pipe].bank  = 3'(bank);
+        load_req[pipe].set   = 6'(w_index);
+        row_way[pipe]        = (pipe == 0 || $urandom_range(1) == 0) ? int'(w_way) : -1;
+      end
+      row_next       = 1'b1;
+      row_next_index = w_index;
+      row_next_bank  = bank;
+      row_next_way   = w_way;
+    end else if (same_row && row_next) begin
+      load_req[0]       = '0;
+      load_req[0].valid = 1'b1;
+      load_req[0].bank  = 3'(row_next_bank);
+      load_req[0].set   = 6'(row_next_index);
+      row_way[0]        = int'(row_next_way);
+      row_next          = 1'b0;
+    end
+
     // Fill beats
     fill = '0;
     if (fill_queue.size() != 0 && $urandom_range(2) != 0) begin
@@ -1030,7 +1068,11 @@ module tb_dcache;
         load.pipe  = pipe;
         load.index = load_req[pipe].set;
         load.ppn   = pool_tag($urandom_range(TAG_POOL - 1));
-        if ($urandom_range(3) != 0) begin
+        if (row_way[pipe] >= 0) begin
+          way = row_way[pipe];
+          load.ppn = m_line[set][way][37:6];
+          count_same_row(load_req[pipe].bank, set, way);
+        end else if ($urandom_range(3) != 0) begin
           way = $urandom_range(DCACHE_WAYS - 1);
           load.ppn = m_line[set][way][37:6];
         end
@@ -1086,6 +1128,25 @@ module tb_dcache;
     end
   endfunction
 
+  // A read of a row in the cycle its write lands must see the old word, and a
+  // read one cycle later the new one. Both come from m_data, which takes the
+  // write only after the loads of this cycle have captured their words.
+  function automatic void count_same_row(int unsigned bank, int unsigned set, int unsigned way);
+    if (m_state[set][way] == MESI_I) return;
+    if (w_valid[bank] && w_set == set && w_way == way) begin
+      n_same_row++;
+      for (int byte_index = 0; byte_index < 8; byte_index++) begin
+        if (w_mask[bank][byte_index] &&
+            w_word[bank][byte_index*8+:8] != m_data[set][way][bank][byte_index*8+:8]) begin
+          n_same_row_changed++;
+          break;
+        end
+      end
+    end else if (!w_valid[bank]) begin
+      n_same_row_after++;
+    end
+  endfunction
+
   // Fill beat driven now lands at the next edge, so it is applied one cycle
   // later than the checks above
   dc_fill_t fill_pending;
@@ -1111,6 +1172,7 @@ module tb_dcache;
 
     // Words granted now are written at the next edge
     w_valid = drain.read ? '0 : drain_gnt_expect & {8{active}};
+    w_index = int'(drain.set[5:0]);
     w_set   = int'(drain.set[SET_W-1:0]);
     w_way   = int'(drain.way);
     for (int bank = 0; bank < DC_BANKS; bank++) begin
@@ -1158,6 +1220,7 @@ module tb_dcache;
     l_cycles      = 0;
     r_active      = 0;
     r_hold        = 0;
+    row_next      = 0;
     read_expect.delete();
     lock_wait_expect.delete();
     fill_pending = '0;
@@ -1285,6 +1348,19 @@ module tb_dcache;
     hot_sets = 0;
     run(cycles / 4, 1'b0);
 
+    // Loads on the row and bank of each drain word as it is written
+    p_load   = 20;
+    p_snoop  = 4;
+    p_mshr   = 30;
+    p_drain  = 60;
+    p_lock   = 0;
+    hot_sets = 2;
+    same_row = 1;
+    run(cycles / 8, 1'b0);
+    settle();
+    same_row = 0;
+    sweep();
+
     // Reset in mid-traffic, then traffic again from the first cycle
     reset_all(2);
     p_load   = 70;
@@ -1308,10 +1384,13 @@ module tb_dcache;
              n_amo_locks);
     $display("installs meeting a same-set read in stage B %0d, in stage C %0d", n_row_forward_b,
              n_row_forward_c);
+    $display("loads reading a row as a drain writes it %0d (changed bytes %0d), a cycle later %0d",
+             n_same_row, n_same_row_changed, n_same_row_after);
     if (errors == 0 && n_load_hit != 0 && n_victim_dirty != 0 && n_snoop_data != 0
         && n_snoop_retry != 0 && n_drain_words != 0 && n_install_pairs != 0
         && n_drain_reads != 0 && n_lock_waits != 0 && n_amo_locks != 0
-        && n_row_forward_b != 0 && n_row_forward_c != 0) begin
+        && n_row_forward_b != 0 && n_row_forward_c != 0 && n_same_row_changed != 0
+        && n_same_row_after != 0) begin
       $display("TEST PASSED tb_dcache");
     end else if (errors == 0) begin
       $display("TEST FAILED tb_dcache: a traffic class was never seen");
