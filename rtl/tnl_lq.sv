@@ -87,12 +87,14 @@ module tnl_lq
     return tso ? 4'b0011 : sets;
   endfunction
 
-  // A FENCE with successor R or I, or an AMO or LR with aq, holds back younger loads
+  // A FENCE with successor R or I, or an AMO, LR or SC with aq, holds back younger loads
   function automatic logic is_barrier(uop_type_e uop_type, logic aq, logic succ_input,
                                       logic succ_read);
     case (uop_type)
       UOP_FENCE: return succ_input || succ_read;
       UOP_AMO, UOP_LR: return aq;
+      // Only SC.aqrl carries an acquire, but SC.aq is held back the same way
+      UOP_SC: return aq;
       default: return 1'b0;
     endcase
   endfunction
