@@ -984,7 +984,7 @@ module tb_lq;
           // successor bits {I, O, R, W}: R or I holds younger loads back
           case (ent[i].uop)
             UOP_FENCE: ent[i].barrier = (ent[i].fence_succ & 4'b1010) != 0;
-            UOP_AMO, UOP_LR: ent[i].barrier = ent[i].aq;
+            UOP_AMO, UOP_LR, UOP_SC: ent[i].barrier = ent[i].aq;
             default: ent[i].barrier = 1'b0;
           endcase
           if (ent[i].barrier) count_barrier(ent[i]);
