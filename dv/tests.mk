@@ -481,9 +481,10 @@ mp_litmus_2p2w_long_ARGS  := +litmus=$(MP_LITMUS_DIR)/2+2w.litmus +seed=1 +itera
 
 # Deliberate test bugs for the four-hart runs and the RVWMO checker, outside CI.
 # Every row goes into one copy of rtl/ and is chosen at run time, so a single
-# build serves the table. A catch only counts if the same run passes on that
-# copy with no row chosen.
-BUG_TABLE := dv/mp/checker_bugs.tsv
+# build serves the table. The copy's assertion macros are empty, so only the
+# testbench can catch a row. A catch only counts if the same run, with the
+# row's own arguments, passes on that copy with no row chosen.
+BUG_TABLE ?= dv/mp/checker_bugs.tsv
 BUG_ROW   := !/^\#/ && $$1 != "id" && NF >= 8
 
 # A longer CoRR run for the load-load row, whose outcome needs a narrow race.
@@ -495,12 +496,12 @@ mp_bug_litmus_corr_ARGS  := +test=litmus_corr +seed=2 +iterations=150
 mp-checker-bugs:
 	@test -s $(BUG_TABLE) || { echo "mp-checker-bugs: $(BUG_TABLE) missing"; exit 1; }
 	@rm -rf $(BUILD)/checker_bugs
-	@BUILD=$(BUILD) dv/mp/run_checker_bug.sh --together all > /dev/null
+	@BUILD=$(BUILD) BUG_TABLE=$(BUG_TABLE) dv/mp/run_checker_bug.sh --together all > /dev/null
 	@caught=0; uncaught=0; unapplied=0; \
-	while IFS=$$'\t' read -r id file line old new run expect fault; do \
+	while IFS=$$'\t' read -r id file line old new run expect fault args; do \
 	  verdict=$$(cat $(BUILD)/checker_bugs/b$$id/verdict 2>/dev/null || echo no-verdict); \
 	  line=$$(cat $(BUILD)/checker_bugs/b$$id/line 2>/dev/null || echo $$line); \
-	  printf 'b%-3s %-28s %-20s %s\n' "$$id" "$$file:$$line" "$$run" "$$verdict"; \
+	  printf 'b%-3s %-28s %-20s %-14s %s\n' "$$id" "$$file:$$line" "$$run" "$$verdict" "$$args"; \
 	  case $$verdict in \
 	    caught)                                caught=$$((caught + 1)) ;; \
 	    line-gone | build-error | guard-error) unapplied=$$((unapplied + 1)) ;; \

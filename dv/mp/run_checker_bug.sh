@@ -5,7 +5,7 @@
 # Usage: dv/mp/run_checker_bug.sh [--together] ID... | all
 # Verdicts: caught (the run failed and its log holds the expected text), missed
 # (the run passed), other-failure (it failed without that text), assertion (an
-# assertion of the design stopped the run first), and the ones that give no
+# assertion left in the copy stopped the run first), and the ones that give no
 # verdict: build-error, timeout, line-gone, guard-error, no-verdict, and
 # unchanged-fail when the run fails on the copy with no row chosen.
 set -u
@@ -15,8 +15,6 @@ TABLE=${BUG_TABLE:-dv/mp/checker_bugs.tsv}
 OUT=${BUILD:-build}/checker_bugs
 TIMEOUT=${BUG_TIMEOUT:-900}
 
-# BUG_RUN_ARGS=+verilator+error+limit+1000000 lets a run go on past the
-# assertions of the design, to see whether the checker finds the fault as well
 RUN_JOBS=${BUG_RUN_JOBS:-2}
 mkdir -p "$OUT"
 
@@ -33,6 +31,26 @@ if [ ${#ids[@]} -eq 0 ]; then
   echo "usage: $0 [--together] ID... | all" >&2
   exit 2
 fi
+
+# =============================================================================
+# Copy of rtl/
+# =============================================================================
+# The copy's assertion macros are emptied, so that a row is caught by the
+# testbench, the reference models and the checker, never by the design.
+copy_rtl() {
+  cp -r rtl "$1/rtl"
+  cat > "$1/rtl/tnl_assert.svh" <<'SVH'
+`ifndef TNL_ASSERT_SVH
+`define TNL_ASSERT_SVH
+`define TNL_ASSERT(name, prop)
+`define TNL_ASSERT_KNOWN(name, sig)
+`define TNL_ASSERT_ONEHOT0(name, sig)
+`define TNL_ASSUME(name, prop)
+`define TNL_COVER(name, prop)
+`define TNL_ASSERT_HANDSHAKE(name, valid, ready, payload)
+`endif
+SVH
+}
 
 # =============================================================================
 # Row application
@@ -169,22 +187,43 @@ build_run() {
     -Mdir "$obj" -o Vbench $sources > "$log" 2>&1
 }
 
-# Only a failure that names the expected rule counts
+# A row's own arguments replace the run's plusargs of the same name
+merge_args() {
+  local run_args=$1 row_args=$2 word name kept=()
+  local -A replaced
+  for word in $row_args; do
+    name=${word%%=*}
+    replaced[$name]=1
+  done
+  for word in $run_args; do
+    name=${word%%=*}
+    [ -n "${replaced[$name]:-}" ] || kept+=("$word")
+  done
+  echo "${kept[*]} $row_args"
+}
+
+# Only a failure that names the expected rule counts. An assertion of the
+# testbench fails the run like its own checks do, one left in the copy of
+# rtl/ does not.
 run_and_judge() {
-  local binary=$1 run=$2 expect=$3 log=$4
-  shift 4
-  local top sources params args status
+  local binary=$1 run=$2 expect=$3 log=$4 row_args=$5
+  shift 5
+  local top sources params args status failed=0
   IFS='|' read -r top sources params args < <(make -s --no-print-directory "print-run-$run")
+  args=$(merge_args "$args" "$row_args")
   # shellcheck disable=SC2086
   timeout "$TIMEOUT" "$binary" $args "$@" ${BUG_RUN_ARGS:-} +verilator+rand+reset+2 +verilator+seed+1 > "$log" 2>&1
   status=$?
+  if grep -q "^TEST FAILED" "$log" || grep -qE "^(\[[0-9]+\] )?%(Error|Fatal): dv/[^ ]+:[0-9]+: Assertion failed" "$log"; then
+    failed=1
+  fi
   if [ $status -eq 124 ]; then
     echo timeout
-  elif grep -q "^TEST FAILED" "$log" && grep -qF "$expect" "$log"; then
+  elif [ $failed -eq 1 ] && grep -qF "$expect" "$log"; then
     echo caught
-  elif grep -q "^TEST FAILED" "$log"; then
+  elif [ $failed -eq 1 ]; then
     echo other-failure
-  elif grep -qE "Assertion failed|^%(Error|Fatal): [^ ]+:[0-9]+:" "$log"; then
+  elif grep -qE "Assertion failed|^(\[[0-9]+\] )?%(Error|Fatal): [^ ]+:[0-9]+:" "$log"; then
     echo assertion
   elif grep -q "^TEST PASSED" "$log"; then
     echo missed
@@ -220,11 +259,11 @@ if [ $together -eq 0 ]; then
   for id in "${ids[@]}"; do
     dir=$OUT/b$id
     run=$(field "$id" 6)
-    cp -r rtl "$dir/rtl"
+    copy_rtl "$dir"
     read -r _ verdict line < <(apply_rows single "$TABLE" "$dir" "$id")
     if [ "$verdict" = applied ]; then
       if build_run "$dir" "$run" "$dir/obj" "$dir/build.log"; then
-        verdict=$(run_and_judge "$dir/obj/Vbench" "$run" "$(field "$id" 7)" "$dir/run.log")
+        verdict=$(run_and_judge "$dir/obj/Vbench" "$run" "$(field "$id" 7)" "$dir/run.log" "$(field "$id" 9)")
       else
         verdict=build-error
       fi
@@ -242,7 +281,7 @@ fi
 copy=$OUT/together
 rm -rf "$copy"
 mkdir -p "$copy"
-cp -r rtl "$copy/rtl"
+copy_rtl "$copy"
 add_choice "$copy"
 declare -A verdicts lines binaries
 while read -r id verdict line; do
@@ -251,10 +290,11 @@ while read -r id verdict line; do
 done < <(apply_rows together "$TABLE" "$copy" "${ids[@]}")
 
 # One build per bench that the rows' runs use
-declare -A unchosen
+declare -A unchosen row_args
 for id in "${ids[@]}"; do
   [ "${verdicts[$id]}" = applied ] || continue
   run=$(field "$id" 6)
+  row_args[$id]=$(field "$id" 9)
   key=$(make -s --no-print-directory "print-run-$run" | cut -d'|' -f1-3 | md5sum | cut -c1-8)
   if [ -z "${binaries[$key]:-}" ]; then
     binaries[$key]=build-error
@@ -266,7 +306,7 @@ for id in "${ids[@]}"; do
     verdicts[$id]=build-error
   else
     verdicts[$id]="binary ${binaries[$key]}"
-    unchosen[$run]=${binaries[$key]}
+    unchosen[$run ${row_args[$id]}]=${binaries[$key]}
   fi
 done
 
@@ -283,15 +323,22 @@ launch() {
   "$@" &
 }
 
-# With no row chosen the copy must pass each run, as rtl/ does
-for run in "${!unchosen[@]}"; do
-  launch judge_into "$copy/unchosen_$run.verdict" \
-    "${unchosen[$run]}" "$run" "" "$copy/unchosen_$run.log"
+# A run and its row arguments as a file name
+run_key() {
+  echo "$1 $2" | tr -c 'A-Za-z0-9_\n' '_'
+}
+
+# With no row chosen the copy must pass each run, with the same arguments, as
+# rtl/ does
+for pair in "${!unchosen[@]}"; do
+  run=${pair%% *}
+  launch judge_into "$copy/unchosen_$(run_key "$run" "${pair#* }").verdict" \
+    "${unchosen[$pair]}" "$run" "" "$copy/unchosen_$(run_key "$run" "${pair#* }").log" "${pair#* }"
 done
 for id in "${ids[@]}"; do
   [[ ${verdicts[$id]} == binary\ * ]] || continue
   launch judge_into "$OUT/b$id/chosen.verdict" \
-    "${verdicts[$id]#binary }" "$(field "$id" 6)" "$(field "$id" 7)" "$OUT/b$id/run.log" "+checker_bug=$id"
+    "${verdicts[$id]#binary }" "$(field "$id" 6)" "$(field "$id" 7)" "$OUT/b$id/run.log" "${row_args[$id]}" "+checker_bug=$id"
 done
 wait
 
@@ -299,7 +346,7 @@ for id in "${ids[@]}"; do
   verdict=${verdicts[$id]}
   if [[ $verdict == binary\ * ]]; then
     verdict=$(cat "$OUT/b$id/chosen.verdict" 2>/dev/null || echo no-verdict)
-    if [ "$(cat "$copy/unchosen_$(field "$id" 6).verdict" 2>/dev/null)" != missed ]; then
+    if [ "$(cat "$copy/unchosen_$(run_key "$(field "$id" 6)" "${row_args[$id]}").verdict" 2>/dev/null)" != missed ]; then
       verdict=unchanged-fail
     fi
   fi

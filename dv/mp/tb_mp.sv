@@ -174,6 +174,7 @@ module tb_mp
     tnl_mp_env   env;
     string       name;
     string       path;
+    string       choice;
     int unsigned value;
     int unsigned iterations = 200;
 
@@ -206,6 +207,10 @@ module tb_mp
     env = new(hart_vif, cfg);
     env.litmus_path = path;
     if ($value$plusargs("instances=%d", value)) env.litmus_instances = value;
+    if ($value$plusargs("warm=%s", choice)) env.warm_choice = choice;
+    if ($value$plusargs("start=%s", choice)) env.start_choice = choice;
+    if ($value$plusargs("hold=%d", value)) env.hold_rate = value;
+    if ($value$plusargs("prestore=%d", value)) env.prestore_rate = value;
     env.run(name, iterations);
   end
 

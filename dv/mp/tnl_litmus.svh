@@ -38,6 +38,7 @@ class tnl_litmus_run;
   bit                 has_written[int unsigned][int unsigned];
   string              value[string];
   string              outcome;
+  string              setup;
 endclass
 
 class tnl_litmus_test;

@@ -34,11 +34,27 @@ class tnl_mp_env;
   localparam logic [PA_BITS-1:0] PA_IO      = 44'h0_1000_0000;
 
   bit               io_ops;
+  bit               checked;
 
   // Litmus file and instances run side by side
   localparam string LITMUS_DIR = "dv/tests/cases/litmus";
   string            litmus_path;
   int unsigned      litmus_instances = 4;
+
+  // Litmus placement: warm-up per location, start spread and request holds
+  // per batch, each a fixed choice or mixed
+  string              warm_choice   = "mixed";
+  string              start_choice  = "mixed";
+  int unsigned        hold_rate     = 400;
+  int unsigned        prestore_rate = 300;
+  longint             hold_until[MP_HARTS];
+  int unsigned        warm_hart[$];
+  int unsigned        warm_group[$];
+  logic [PA_BITS-1:0] warm_address[$];
+  bit                 warm_store[$];
+
+  // Two more lines than the ways of the default build
+  localparam int unsigned EVICT_LINES = 10;
 
   function new(virtual tnl_tb_if vif[MP_HARTS], tnl_tb_cfg cfg);
     this.vif  = vif;
@@ -69,6 +85,7 @@ class tnl_mp_env;
           hart[h].hold_dispatch = 1'b0;
           start_cycle[h]        = -1;
         end
+        home.port[h].hold_requests = (cycle < hold_until[h]);
         hart[h].drive();
       end
       home.drive();
@@ -279,6 +296,7 @@ class tnl_mp_env;
   function void final_checks();
     logic [7:0] final_byte[longint unsigned];
     string      error;
+    checked = 1'b1;
     check_io();
     void'(rvwmo.check());
     foreach (rvwmo.co_list[key]) final_byte[key] = home.memory.read_byte(key[PA_BITS-1:0]);
@@ -290,7 +308,17 @@ class tnl_mp_env;
     if (error != "") tb_fail(error);
   endfunction
 
+  // A run stopped by an error is still given to the checker, which may name
+  // the axiom behind it
   function void finish();
+    if (failed && !checked && test_name != "rvwmo_selftest" && rvwmo.events.size() != 0) begin
+      checked        = 1'b1;
+      rvwmo.partial  = 1'b1;
+      rvwmo.reported = 0;
+      $display("rvwmo: run stopped in cycle %0d, checking the %0d events committed so far without the lost-store and final-memory rules",
+               cycle, rvwmo.events.size());
+      void'(rvwmo.check());
+    end
     for (int h = 0; h < MP_HARTS; h++) begin
       $display("summary: hart %0d dispatched %0d, committed %0d, %0d flushes, %0d kills, %0d ordering and %0d load-load flush requests, SC %0d passed %0d failed",
                h, hart[h].dispatched, hart[h].committed_ops, hart[h].flushes, hart[h].kills, hart[h].order_requests,
@@ -465,38 +493,93 @@ class tnl_mp_env;
       end
       run.location.push_back(address);
     end
+    warm_up(test, run);
+    return run;
+  endfunction
 
-    // Lines start shared, modified elsewhere, pushed to other ways or evicted.
-    // The order is drawn before the ops are made, because an op takes its
-    // program index when it is made.
-    for (int h = 0; h < MP_HARTS; h++) begin
-      logic [PA_BITS-1:0] address[$];
-      bit                 store[$];
-      int unsigned        order[$];
-      foreach (run.location[l]) begin
-        if (chance(400)) begin
-          address.push_back(run.location[l]);
-          store.push_back(1'b0);
-        end
-        if (chance(150)) begin
-          address.push_back(run.location[l] + 4);
-          store.push_back(1'b1);
-        end
-        if (chance(100)) begin
-          repeat (rand_range(1, 10)) begin
-            address.push_back(new_line_in_set(PA_LITMUS, run.location[l]));
-            store.push_back(1'b0);
-          end
+  function string warm_mode();
+    int unsigned pick = rand_below(100);
+    if (warm_choice != "mixed") return warm_choice;
+    if (pick < 45) return "random";
+    if (pick < 65) return "shared";
+    if (pick < 80) return "owned";
+    if (pick < 90) return "untouched";
+    return "evicted";
+  endfunction
+
+  // Each location starts in one of these states: random reads and stores of
+  // every hart, shared by all, owned by one hart that writes it in the test,
+  // untouched, or written by such a hart and pushed out by lines of its set.
+  // A hart's
+  // groups run in random order and the ops of a group in order. The order is
+  // drawn before the ops are made, because an op takes its program index when
+  // it is made.
+  function void warm_up(tnl_litmus_test test, tnl_litmus_run run);
+    int unsigned groups[MP_HARTS];
+    warm_hart.delete();
+    warm_group.delete();
+    warm_address.delete();
+    warm_store.delete();
+    foreach (run.location[l]) begin
+      string       mode = warm_mode();
+      bit          writes[MP_HARTS];
+      int unsigned writers[$];
+      int unsigned owner;
+      foreach (test.steps[i]) begin
+        tnl_litmus_op step = test.steps[i];
+        if (step.location == l && step.kind inside {UOP_STORE, UOP_AMO, UOP_SC} && !writes[step.hart]) begin
+          writes[step.hart] = 1'b1;
+          writers.push_back(step.hart);
         end
       end
-      foreach (address[i]) order.insert(rand_below(order.size() + 1), i);
-      foreach (order[i]) begin
-        tnl_mp_op op = hart[h].new_op(store[order[i]] ? UOP_STORE : UOP_LOAD, 64'(address[order[i]]), SIZE_4);
-        if (store[order[i]]) hart[h].fresh_data(op);
-        hart[h].push(op);
+      owner = (writers.size() != 0) ? writers[rand_below(writers.size())] : rand_below(MP_HARTS);
+      run.setup = {run.setup, $sformatf(" %s:%s", test.location_name[l], mode)};
+      if (mode inside {"owned", "evicted"}) run.setup = {run.setup, $sformatf("@%0d", owner)};
+
+      for (int h = 0; h < MP_HARTS; h++) begin
+        case (mode)
+          "random": begin
+            if (chance(500)) warm_op(h, groups[h]++, run.location[l], 1'b0);
+            if (chance(150)) warm_op(h, groups[h]++, run.location[l] + 4, 1'b1);
+            if (chance(100)) begin
+              repeat (rand_range(1, 10)) warm_op(h, groups[h], new_line_in_set(PA_LITMUS, run.location[l]), 1'b0);
+              groups[h]++;
+            end
+          end
+          "shared": warm_op(h, groups[h]++, run.location[l], 1'b0);
+          "owned": if (h == int'(owner)) warm_op(h, groups[h]++, run.location[l] + 4, 1'b1);
+          "evicted": begin
+            if (h == int'(owner)) begin
+              warm_op(h, groups[h], run.location[l] + 4, 1'b1);
+              repeat (EVICT_LINES) warm_op(h, groups[h], new_line_in_set(PA_LITMUS, run.location[l]), 1'b0);
+              groups[h]++;
+            end
+          end
+          default: ;
+        endcase
       end
     end
-    return run;
+
+    for (int h = 0; h < MP_HARTS; h++) begin
+      int unsigned order[$];
+      for (int g = 0; g < int'(groups[h]); g++) order.insert(rand_below(order.size() + 1), g);
+      foreach (order[i]) begin
+        foreach (warm_address[j]) begin
+          tnl_mp_op op;
+          if (warm_hart[j] != h || warm_group[j] != order[i]) continue;
+          op = hart[h].new_op(warm_store[j] ? UOP_STORE : UOP_LOAD, 64'(warm_address[j]), SIZE_4);
+          if (warm_store[j]) hart[h].fresh_data(op);
+          hart[h].push(op);
+        end
+      end
+    end
+  endfunction
+
+  function void warm_op(int unsigned h, int unsigned group, logic [PA_BITS-1:0] address, bit store);
+    warm_hart.push_back(h);
+    warm_group.push_back(group);
+    warm_address.push_back(address);
+    warm_store.push_back(store);
   endfunction
 
   function logic [31:0] final_word(logic [PA_BITS-1:0] addr);
@@ -567,14 +650,23 @@ class tnl_mp_env;
     end
     test_name = {"litmus_", test.name};
     if (instances == 0) instances = 1;
+    if (!(warm_choice inside {"mixed", "random", "shared", "owned", "untouched", "evicted"}) ||
+        !(start_choice inside {"mixed", "tight", "wide"})) begin
+      tb_fail($sformatf("litmus: unknown placement +warm=%s +start=%s", warm_choice, start_choice));
+      return;
+    end
     set_traffic();
     cfg.flush_rate = 3;
-    $display("mp: litmus %s from %s, %0d iterations, up to %0d instances at once", test.name, path, iterations, instances);
+    $display("mp: litmus %s from %s, %0d iterations, up to %0d instances at once, warm-up %s, start %s, hold %0d, prestore %0d",
+             test.name, path, iterations, instances, warm_choice, start_choice, hold_rate, prestore_rate);
     tick(10);
     while (done < iterations && !failed) begin
       tnl_litmus_run batch[$];
       int unsigned   count   = (iterations - done < instances) ? iterations - done : instances;
       int unsigned   latency = rand_range(3, 60);
+      bit            tight;
+      longint        base;
+      string         setup;
       cfg.l2_latency_min = latency;
       cfg.l2_latency_max = latency + rand_below(20);
       cfg.req_stall      = chance(500) ? 0 : 200;
@@ -583,16 +675,47 @@ class tnl_mp_env;
       wait_idle("litmus warm-up");
 
       // Each hart runs its part of every instance, interleaved at random, after
-      // its own delay. The delays spread with the latency so that loads do not
-      // always run ahead of the ownership requests of the stores.
+      // its own delay. Wide delays spread with the latency so that loads do not
+      // always run ahead of the ownership requests of the stores, and tight
+      // ones start every hart within four cycles. A held hart sends no request
+      // for a while after its start, so its misses are served after the
+      // requests of the others.
+      tight = (start_choice == "tight") || (start_choice == "mixed" && chance(500));
+      base  = cycle + 1 + rand_below(20);
+      setup = $sformatf("latency %0d, %s start", latency, tight ? "tight" : "wide");
       for (int h = 0; h < MP_HARTS; h++) begin
         int unsigned next[$];
         int unsigned own[$];
         hart[h].hold_dispatch = 1'b1;
-        start_cycle[h]        = cycle + 1 + rand_below(40 + 3 * latency);
+        start_cycle[h]        = tight ? base + rand_below(4) : cycle + 1 + rand_below(40 + 3 * latency);
+        hold_until[h]         = chance(hold_rate) ? start_cycle[h] + rand_range(latency, 4 * latency + 20) : 0;
+        if (hold_until[h] != 0) setup = {setup, $sformatf(", hart %0d held %0d", h, hold_until[h] - start_cycle[h])};
         hart[h].results.delete();
         foreach (test.steps[i]) if (test.steps[i].hart == h) own.push_back(i);
         for (int k = 0; k < int'(count); k++) next.push_back(0);
+
+        // Stores to the free half of locations that the hart writes after its
+        // first store, so that a later store of the test can merge into their
+        // entries past an older store to another line
+        if (chance(prestore_rate)) begin
+          bit first = 1'b1;
+          setup = {setup, $sformatf(", hart %0d prestores", h)};
+          foreach (own[j]) begin
+            tnl_litmus_op step = test.steps[own[j]];
+            if (step.kind != UOP_STORE) continue;
+            if (first) begin
+              first = 1'b0;
+              continue;
+            end
+            for (int k = 0; k < int'(count); k++) begin
+              if (chance(500)) begin
+                tnl_mp_op op = hart[h].new_op(UOP_STORE, 64'(batch[k].location[step.location] + 4), SIZE_4);
+                hart[h].fresh_data(op);
+                hart[h].push(op);
+              end
+            end
+          end
+        end
         repeat (own.size() * count) begin
           int unsigned  k;
           tnl_litmus_op step;
@@ -618,6 +741,7 @@ class tnl_mp_env;
       if (failed) break;
 
       foreach (batch[k]) begin
+        batch[k].setup = {setup, ";", batch[k].setup};
         collect_litmus(test, batch[k], k);
         runs.push_back(batch[k]);
       end
@@ -663,7 +787,7 @@ class tnl_mp_env;
       if (first && kind != "allowed") begin
         string where = "";
         foreach (run.location[l]) where = {where, $sformatf(" %s=%h", test.location_name[l], run.location[l])};
-        $display("mp: litmus %s %s outcome %s first in iteration %0d,%s", test.name, kind, run.outcome, i, where);
+        $display("mp: litmus %s %s outcome %s first in iteration %0d,%s (%s)", test.name, kind, run.outcome, i, where, run.setup);
       end
     end
     if (test.report() != 0) tb_fail($sformatf("litmus %s: a forbidden or unclassified outcome was observed", test.name));

@@ -61,6 +61,11 @@ class tnl_rvwmo_checker;
   int unsigned    failed_sc;
   string          drain_note;
 
+  // A run that stopped early is checked without the rules that need every
+  // store to have left its hart
+  bit             partial;
+  bit             unplaced[][longint unsigned];
+
   function new(int unsigned harts);
     this.harts = harts;
     hart_events = new[harts];
@@ -195,9 +200,12 @@ class tnl_rvwmo_checker;
       end
     end
 
+    unplaced = new[harts];
     foreach (pending[h]) begin
       foreach (pending[h][key]) begin
         if (pending[h][key].size() == 0) continue;
+        unplaced[h][key] = 1'b1;
+        if (partial) continue;
         lost_stores += pending[h][key].size();
         violation("lost store", $sformatf("%s never reached memory at PA %h (%0d stores of hart %0d to that byte unplaced)",
                                           events[pending[h][key][0]].describe(), key[PA_BITS-1:0], pending[h][key].size(), h));
@@ -252,6 +260,7 @@ class tnl_rvwmo_checker;
                 break;
               end
             end
+            if (chosen < 0 && partial && unplaced[h].exists(key)) continue;
             if (chosen < 0) explain_read(ev, i, key, low, high, floor_by.exists(key) ? floor_by[key] : null);
             else begin
               ev.rf_pos[i] = chosen;
@@ -330,6 +339,29 @@ class tnl_rvwmo_checker;
   // ===========================================================================
   // LR and SC
   // ===========================================================================
+  // An SC starts only at the ROB head, after the op ahead of it committed. A
+  // store of another hart that left its writer before then, and after the
+  // store the LR read, lies between the pair in coherence order wherever the
+  // SC itself was placed. This holds even when the SC's write never reached
+  // memory, which the placement check alone cannot judge.
+  function bit sc_overtaken(tnl_mp_event sc, tnl_mp_event lr);
+    longint start = hart_events[sc.hart][sc.po-1].commit_cycle;
+    for (int i = 0; i < int'(sc.bytes); i++) begin
+      longint unsigned key = longint'(sc.byte_addr(i));
+      int              j = int'(key - longint'(lr.addr));
+      if (j < 0 || j >= int'(lr.bytes) || lr.rf_pos[j] < 0) continue;
+      for (int p = lr.rf_pos[j] + 1; p <= int'(co_size(key)); p++) begin
+        tnl_mp_event writer = writer_at(key, p);
+        if (writer.hart == sc.hart || co_time[key][p-1] >= start) continue;
+        violation("LR/SC atomicity", $sformatf("%s left hart %0d in cycle %0d, after the store that %s read and before %s could start in cycle %0d (PA %h)",
+                                               writer.describe(), writer.hart, co_time[key][p-1], lr.describe(),
+                                               sc.describe(), start, key[PA_BITS-1:0]));
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function void check_reservations();
     foreach (events[e]) begin
       tnl_mp_event sc = events[e];
@@ -351,6 +383,7 @@ class tnl_rvwmo_checker;
         violation("SC reservation", $sformatf("%s succeeded on another word or size than %s", sc.describe(), lr.describe()));
         continue;
       end
+      if (sc_overtaken(sc, lr)) continue;
       for (int i = 0; i < int'(sc.bytes); i++) begin
         longint unsigned key = longint'(sc.byte_addr(i));
         int              j = int'(key - longint'(lr.addr));

@@ -232,6 +232,37 @@ class tnl_rvwmo_selftest;
     end
     expect_rule("lrsc_atomicity", "LR/SC atomicity");
 
+    // An SC that starts after another hart's store to its word left that
+    // hart, and whose own write is never seen
+    start();
+    begin
+      tnl_mp_event lr = access(0, UOP_LR, X, initial_value(X), 8'h00);
+      tnl_mp_event sc;
+      lr.commit_cycle = 20;
+      v  = store(1, X, value(X, 2));
+      sc = access(0, UOP_SC, X, 8'h00, value(X, 1));
+      sc.pair = lr.id;
+      lr.pair = sc.id;
+      publish(v);
+    end
+    expect_rule("sc_overtaken", "LR/SC atomicity");
+
+    // The same store ahead of the LR's read, so the pair may succeed
+    start();
+    begin
+      tnl_mp_event lr;
+      tnl_mp_event sc;
+      v  = store(1, X, value(X, 2));
+      lr = access(0, UOP_LR, X, value(X, 2), 8'h00);
+      lr.commit_cycle = 20;
+      sc = access(0, UOP_SC, X, 8'h00, value(X, 1));
+      sc.pair = lr.id;
+      lr.pair = sc.id;
+      publish(v);
+      publish(sc);
+    end
+    expect_rule("lrsc_after_store", "");
+
     // An SC that passes after a kill
     start();
     begin
