@@ -11,13 +11,33 @@ unprivileged specification and its litmus tests, never from the design.
 
 A run repeats the test for `+iterations` instances, `+instances` of them side
 by side on disjoint locations, with each hart interleaving its part of every
-instance at random. Before each batch the harts read the locations, write the
-other half of their doubleword, or load up to ten other lines of the same set,
-so the lines start invalid, shared or modified in any hart and in any way, or
-evicted. Locations take new lines in random sets, and one in five shares a
-line with an earlier location and about one in seven shares its set. The L2
-latency of each batch is drawn from 3 to 60 cycles, and each hart starts after
-its own delay of up to 40 cycles plus three times that latency.
+instance at random. Locations take new lines in random sets, and one in five
+shares a line with an earlier location and about one in seven shares its set.
+The L2 latency of each batch is drawn from 3 to 60 cycles.
+
+Before each batch every location is given one of the starting states listed
+below, drawn per location unless `+warm=<state>` fixes it (`+warm=mixed` is
+the default).
+
+| State | Weight | Warm-up |
+|---|---|---|
+| `random` | 45 % | each hart reads the location with probability 1/2, writes the other half of its doubleword with 15 % and reads up to ten lines of its set with 10 % |
+| `shared` | 20 % | every hart reads it, so the line is in S everywhere |
+| `owned` | 15 % | one hart that writes the location in the test writes the other half, so it holds the line in M |
+| `untouched` | 10 % | nobody touches it |
+| `evicted` | 10 % | as owned, then that hart reads ten other lines of the set |
+
+The start of the batch is drawn as listed below. Each choice can be fixed by
+its plusarg.
+
+| Plusarg | Default | Effect |
+|---|---|---|
+| `+start=tight\|wide\|mixed` | mixed, 1/2 each | tight starts every hart within four cycles, wide after its own delay of up to 40 cycles plus three times the latency |
+| `+hold=<per mille>` | 400 | chance that a hart sends no L2 request for one latency to four latencies plus 20 cycles after its start, so that its misses are served after the requests of the others |
+| `+prestore=<per mille>` | 300 | chance that a hart first stores to the free half of about half of the locations that it writes after its first store, so that a later store of the test can merge into an older store buffer entry and reach memory ahead of an earlier store |
+
+The first time a relaxed or forbidden outcome is seen, the log names the
+locations of that instance with the state of each and the start of its batch.
 
 ## 2 File format
 
