@@ -510,18 +510,32 @@ class tnl_mp_env;
   // Each location starts in one of these states: random reads and stores of
   // every hart, shared by all, owned by one hart that writes it in the test,
   // untouched, or written by such a hart and pushed out by lines of its set.
-  // A hart's
-  // groups run in random order and the ops of a group in order. The order is
-  // drawn before the ops are made, because an op takes its program index when
-  // it is made.
+  // In one instance in four every location is ordered instead: a hart holds
+  // the lines of the loads after its first load in S, so that its first load
+  // misses and the later ones can pass it. A hart's groups run in random
+  // order and the ops of a group in order. The order is drawn before the ops
+  // are made, because an op takes its program index when it is made.
   function void warm_up(tnl_litmus_test test, tnl_litmus_run run);
     int unsigned groups[MP_HARTS];
+    bit          ordered = (warm_choice == "ordered") || (warm_choice == "mixed" && chance(250));
+    bit          later_load[MP_HARTS][int unsigned];
     warm_hart.delete();
     warm_group.delete();
     warm_address.delete();
     warm_store.delete();
+
+    // Locations that a hart loads after its first load of the test
+    for (int h = 0; h < MP_HARTS; h++) begin
+      bit first = 1'b1;
+      foreach (test.steps[i]) begin
+        if (test.steps[i].hart != h || test.steps[i].kind != UOP_LOAD) continue;
+        if (!first) later_load[h][test.steps[i].location] = 1'b1;
+        first = 1'b0;
+      end
+    end
+
     foreach (run.location[l]) begin
-      string       mode = warm_mode();
+      string       mode = ordered ? "ordered" : warm_mode();
       bit          writes[MP_HARTS];
       int unsigned writers[$];
       int unsigned owner;
@@ -547,6 +561,7 @@ class tnl_mp_env;
             end
           end
           "shared": warm_op(h, groups[h]++, run.location[l], 1'b0);
+          "ordered": if (later_load[h].exists(l)) warm_op(h, groups[h]++, run.location[l], 1'b0);
           "owned": if (h == int'(owner)) warm_op(h, groups[h]++, run.location[l] + 4, 1'b1);
           "evicted": begin
             if (h == int'(owner)) begin
@@ -650,7 +665,7 @@ class tnl_mp_env;
     end
     test_name = {"litmus_", test.name};
     if (instances == 0) instances = 1;
-    if (!(warm_choice inside {"mixed", "random", "shared", "owned", "untouched", "evicted"}) ||
+    if (!(warm_choice inside {"mixed", "random", "shared", "owned", "untouched", "evicted", "ordered"}) ||
         !(start_choice inside {"mixed", "tight", "wide"})) begin
       tb_fail($sformatf("litmus: unknown placement +warm=%s +start=%s", warm_choice, start_choice));
       return;
