@@ -511,8 +511,8 @@ class tnl_mp_env;
   // every hart, shared by all, owned by one hart that writes it in the test,
   // untouched, or written by such a hart and pushed out by lines of its set.
   // In one instance in four every location is ordered instead: a hart holds
-  // the lines of the loads after its first load in S, so that its first load
-  // misses and the later ones can pass it. A hart's groups run in random
+  // the lines of the loads after its first read in S, so that its first read
+  // misses and the later loads can pass it. A hart's groups run in random
   // order and the ops of a group in order. The order is drawn before the ops
   // are made, because an op takes its program index when it is made.
   function void warm_up(tnl_litmus_test test, tnl_litmus_run run);
@@ -524,12 +524,12 @@ class tnl_mp_env;
     warm_address.delete();
     warm_store.delete();
 
-    // Locations that a hart loads after its first load of the test
+    // Locations that a hart loads after its first read of the test
     for (int h = 0; h < MP_HARTS; h++) begin
       bit first = 1'b1;
       foreach (test.steps[i]) begin
-        if (test.steps[i].hart != h || test.steps[i].kind != UOP_LOAD) continue;
-        if (!first) later_load[h][test.steps[i].location] = 1'b1;
+        if (test.steps[i].hart != h || !(test.steps[i].kind inside {UOP_LOAD, UOP_LR, UOP_AMO})) continue;
+        if (!first && test.steps[i].kind == UOP_LOAD) later_load[h][test.steps[i].location] = 1'b1;
         first = 1'b0;
       end
     end

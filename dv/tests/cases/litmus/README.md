@@ -28,9 +28,10 @@ the default).
 | `evicted` | 10 % | as owned, then that hart reads ten other lines of the set |
 
 In one instance in four every location is `ordered` instead. A hart then reads
-the locations that it loads after its first load of the test, so its first
-load misses while the later ones hit and can complete ahead of it. This is the
-load-load reordering that the relaxed outcomes of MP, IRIW, WRC and ISA2 need.
+the locations that it loads after its first read (load, LR or AMO) of the
+test, so that read misses while the later loads hit and can complete ahead of
+it. This is the load-load reordering that the relaxed outcomes of MP, IRIW, WRC
+and ISA2 need, and that an aq bit must prevent.
 
 The start of the batch is drawn as listed below. Each choice can be fixed by
 its plusarg.
