@@ -15,6 +15,7 @@ TABLE=${BUG_TABLE:-dv/mp/checker_bugs.tsv}
 OUT=${BUILD:-build}/checker_bugs
 TIMEOUT=${BUG_TIMEOUT:-900}
 
+# BUG_RUN_ARGS adds plusargs to every run, chosen or not
 RUN_JOBS=${BUG_RUN_JOBS:-2}
 mkdir -p "$OUT"
 
