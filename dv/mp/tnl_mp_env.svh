@@ -41,8 +41,7 @@ class tnl_mp_env;
   string            litmus_path;
   int unsigned      litmus_instances = 4;
 
-  // Litmus placement: warm-up per location, start spread and request holds
-  // per batch, each a fixed choice or mixed
+  // Litmus placement choices
   string              warm_choice   = "mixed";
   string              start_choice  = "mixed";
   int unsigned        hold_rate     = 400;
@@ -507,14 +506,10 @@ class tnl_mp_env;
     return "evicted";
   endfunction
 
-  // Each location starts in one of these states: random reads and stores of
-  // every hart, shared by all, owned by one hart that writes it in the test,
-  // untouched, or written by such a hart and pushed out by lines of its set.
-  // In one instance in four every location is ordered instead: a hart holds
-  // the lines of the loads after its first read in S, so that its first read
-  // misses and the later loads can pass it. A hart's groups run in random
-  // order and the ops of a group in order. The order is drawn before the ops
-  // are made, because an op takes its program index when it is made.
+  // In an ordered instance a hart holds the lines of the loads after its
+  // first read in S, so that the first read misses and the later loads can
+  // pass it. The order of a hart's warm-up groups is drawn before the ops are
+  // made, because an op takes its program index when it is made.
   function void warm_up(tnl_litmus_test test, tnl_litmus_run run);
     int unsigned groups[MP_HARTS];
     bit          ordered = (warm_choice == "ordered") || (warm_choice == "mixed" && chance(250));
