@@ -497,18 +497,20 @@ mp-checker-bugs:
 	@test -s $(BUG_TABLE) || { echo "mp-checker-bugs: $(BUG_TABLE) missing"; exit 1; }
 	@rm -rf $(BUILD)/checker_bugs
 	@BUILD=$(BUILD) BUG_TABLE=$(BUG_TABLE) dv/mp/run_checker_bug.sh --together all > /dev/null
-	@caught=0; uncaught=0; unapplied=0; \
+	@caught=0; uncaught=0; unapplied=0; noeffect=0; \
 	while IFS=$$'\t' read -r id file line old new run expect fault args; do \
 	  verdict=$$(cat $(BUILD)/checker_bugs/b$$id/verdict 2>/dev/null || echo no-verdict); \
+	  [ "$$expect" = "no effect" ] && [ "$$verdict" = missed ] && verdict=no-effect; \
 	  line=$$(cat $(BUILD)/checker_bugs/b$$id/line 2>/dev/null || echo $$line); \
 	  printf 'b%-3s %-28s %-20s %-14s %s\n' "$$id" "$$file:$$line" "$$run" "$$verdict" "$$args"; \
 	  case $$verdict in \
 	    caught)                                caught=$$((caught + 1)) ;; \
+	    no-effect)                             noeffect=$$((noeffect + 1)) ;; \
 	    line-gone | build-error | guard-error) unapplied=$$((unapplied + 1)) ;; \
 	    *)                                     uncaught=$$((uncaught + 1)) ;; \
 	  esac; \
 	done < <(awk -F'\t' '$(BUG_ROW)' $(BUG_TABLE)); \
-	echo "mp-checker-bugs: $$caught caught, $$uncaught not caught, $$unapplied not applied"; \
+	echo "mp-checker-bugs: $$caught caught, $$uncaught not caught, $$unapplied not applied, $$noeffect with no effect"; \
 	[ $$uncaught -eq 0 ] && [ $$unapplied -eq 0 ]
 
 # -----------------------------------------------------------------------------
