@@ -117,6 +117,19 @@ $(eval $(call sq_build,48,2))
 $(eval $(call sq_build,96,1))
 $(eval $(call sq_build,96,3))
 
+# The formal properties as concurrent SVA, bound into the unit benches
+define sq_fv_sva_build
+BUILDS += sq_fv_sva_$(1)_$(2)
+sq_fv_sva_$(1)_$(2)_TOP    := tb_sq
+sq_fv_sva_$(1)_$(2)_SRC    := $(SQ_SRC) formal/fv_sq_fwd_ref.sv formal/fv_sq_fwd_sva.sv
+sq_fv_sva_$(1)_$(2)_PARAMS := -GSQ_ENTRIES=$(1) -GLOAD_PIPES=$(2)
+RUNS += sq_fv_sva_$(1)_$(2)
+sq_fv_sva_$(1)_$(2)_BUILD  := sq_fv_sva_$(1)_$(2)
+sq_fv_sva_$(1)_$(2)_ARGS   := +seed=1
+endef
+$(eval $(call sq_fv_sva_build,4,1))
+$(eval $(call sq_fv_sva_build,12,2))
+
 SB_SRC := $(PKG) rtl/tnl_sb_fwd.sv rtl/tnl_sb.sv dv/unit/sb/tb_sb.sv
 define sb_build
 BUILDS += sb_$(1)_$(2)

@@ -1,0 +1,45 @@
+# =============================================================================
+# formal/formal.mk : SymbiYosys proofs
+# =============================================================================
+
+SBY ?= sby
+
+.PHONY: formal
+
+# Every formal/*.sby is one proof, named after its file
+FORMAL_PROOFS  := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
+FORMAL_RESULTS := $(foreach proof,$(FORMAL_PROOFS),$(BUILD)/formal/$(proof).result)
+FORMAL_LIMIT   ?= 900
+
+formal:
+	@test -n "$(FORMAL_PROOFS)" || { echo "formal: no proofs in formal/"; exit 1; }
+	@rm -f $(FORMAL_RESULTS)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(FORMAL_RESULTS) || true
+	@failed=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  line=$$(cat $(BUILD)/formal/$$proof.result 2>/dev/null || echo "$$proof ERROR - - -"); \
+	  echo "formal: $$line"; \
+	  set -- $$line; [ "$$2" = PASS ] || failed=$$((failed + 1)); \
+	done; \
+	if [ $$failed -eq 0 ]; then echo "formal: every proof passed"; \
+	else echo "formal: $$failed failed"; exit 1; fi
+
+# Result line: name, status, engine, depth and seconds. A missing DONE line
+# (crash, time-out) counts as ERROR. Proofs run from formal/, so the file
+# lists of the .sby files are relative to it.
+$(BUILD)/formal/%.result: formal/%.sby $(wildcard formal/*.sv) $(RTL_FILES)
+	@mkdir -p $(@D)
+	@rm -f $@
+	@start=$$(date +%s); \
+	( cd formal && timeout $(FORMAL_LIMIT) $(SBY) -f -d $(abspath $(BUILD))/formal/$* $*.sby ) > $(BUILD)/formal/$*.log 2>&1; \
+	seconds=$$(( $$(date +%s) - start )); \
+	status=$$(sed -n 's/.*DONE (\([A-Z]*\),.*/\1/p' $(BUILD)/formal/$*.log | tail -n 1); \
+	engine=$$(awk '/^\[engines\]/ {getline; print; exit}' $<); \
+	mode=$$(awk '$$1 == "mode" {print $$2; exit}' $<); \
+	depth=$$(awk '$$1 == "depth" {print $$2; exit}' $<); \
+	case "$$mode:$$engine" in \
+	  prove:abc*pdr*) bound=unbounded ;; \
+	  prove:*)        bound="unbounded(k=$${depth:-20})" ;; \
+	  *)              bound="depth=$${depth:-20}" ;; \
+	esac; \
+	echo "$* $${status:-ERROR} $$(echo $$engine | tr ' ' '_') $$bound $${seconds}s" > $@
