@@ -28,6 +28,19 @@ endef
 $(eval $(call alloc_build,4,4))
 $(eval $(call alloc_build,16,12))
 $(eval $(call alloc_build,48,20))
+
+# The free properties as concurrent SVA, bound into the allocation bench
+define alloc_fv_sva_build
+BUILDS += alloc_fv_sva_$(1)_$(2)
+alloc_fv_sva_$(1)_$(2)_TOP    := tb_alloc
+alloc_fv_sva_$(1)_$(2)_SRC    := $(ALLOC_SRC) formal/fv_free_ref.sv formal/fv_free_sva.sv
+alloc_fv_sva_$(1)_$(2)_PARAMS := -GLQ_ENTRIES=$(1) -GSQ_ENTRIES=$(2)
+RUNS += alloc_fv_sva_$(1)_$(2)
+alloc_fv_sva_$(1)_$(2)_BUILD  := alloc_fv_sva_$(1)_$(2)
+alloc_fv_sva_$(1)_$(2)_ARGS   := +seed=1
+endef
+$(eval $(call alloc_fv_sva_build,4,4))
+$(eval $(call alloc_fv_sva_build,48,20))
 $(eval $(call alloc_build,64,48))
 $(eval $(call alloc_build,128,96))
 
@@ -146,6 +159,19 @@ $(eval $(call sb_build,4,3))
 $(eval $(call sb_build,16,1))
 $(eval $(call sb_build,16,2))
 $(eval $(call sb_build,16,3))
+
+# The drain order properties as concurrent SVA, bound into the store buffer bench
+define sb_fv_sva_build
+BUILDS += sb_fv_sva_$(1)_$(2)
+sb_fv_sva_$(1)_$(2)_TOP    := tb_sb
+sb_fv_sva_$(1)_$(2)_SRC    := $(SB_SRC) formal/fv_sb_order_sva.sv
+sb_fv_sva_$(1)_$(2)_PARAMS := -GSB_ENTRIES=$(1) -GLOAD_PIPES=$(2)
+RUNS += sb_fv_sva_$(1)_$(2)
+sb_fv_sva_$(1)_$(2)_BUILD  := sb_fv_sva_$(1)_$(2)
+sb_fv_sva_$(1)_$(2)_ARGS   := +seed=1
+endef
+$(eval $(call sb_fv_sva_build,4,1))
+$(eval $(call sb_fv_sva_build,16,2))
 
 # -----------------------------------------------------------------------------
 # Unit: atomics

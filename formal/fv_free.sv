@@ -1,0 +1,281 @@
+// =============================================================================
+// fv_free.sv : LQ and SQ entries freed exactly once
+// =============================================================================
+
+module fv_free
+  import tnl_pkg::*;
+#(
+    parameter int unsigned LQ_ENTRIES = 4,
+    parameter int unsigned SQ_ENTRIES = 4
+) (
+    input logic clk_i,
+
+    // Core
+    input logic      [DISPATCH_WIDTH-1:0] dispatch_valid_i,
+    input uop_type_e [DISPATCH_WIDTH-1:0] dispatch_type_i,
+    input logic                           dispatch_skip_i,
+    input logic      [               2:0] commit_step_i,
+    input logic                           flush_valid_i,
+    input rob_tag_t                       flush_rob_i,
+    input logic                           kill_i,
+
+    // Store pipes and SB
+    input sta_update_t      sta_i,
+    input sta_search_done_t sta_done_i,
+    input logic             std_valid_i,
+    input issue_std_t       std_i,
+    input logic             commit_ready_i
+);
+
+  function automatic rob_tag_t rob_plus(rob_tag_t tag, int unsigned count);
+    return rob_tag_t'(($bits(rob_tag_t))'(tag) + ($bits(rob_tag_t))'(count));
+  endfunction
+
+  function automatic logic takes_lq(uop_type_e uop_type);
+    return uop_type inside {UOP_LOAD, UOP_LR, UOP_FENCE, UOP_AMO, UOP_SC};
+  endfunction
+
+  function automatic logic takes_sq(uop_type_e uop_type);
+    return uop_type inside {UOP_STORE, UOP_AMO, UOP_SC};
+  endfunction
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+  logic first_q = 1'b1;
+  logic rst_n;
+
+  assign rst_n = !first_q;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+  end
+
+  // ===========================================================================
+  // ROB model
+  // ===========================================================================
+  // A 512-entry ring, so tags count straight through. Every dispatch cycle
+  // uses four tags, and slots left empty stand for ops outside the LSU.
+  rob_tag_t                           rob_tail_q;
+  rob_tag_t                           commit_q;
+  rob_tag_t                           flush_rob;
+  logic                               flush;
+  dispatch_uop_t [DISPATCH_WIDTH-1:0] dispatch_uop;
+  logic                               dispatching;
+
+  assign flush       = rst_n && (flush_valid_i || kill_i);
+  assign flush_rob   = kill_i ? commit_q : flush_rob_i;
+  assign dispatching = rst_n && (dispatch_valid_i != '0);
+
+  always_comb begin
+    for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+      dispatch_uop[k]          = '0;
+      dispatch_uop[k].uop_type = dispatch_type_i[k];
+      dispatch_uop[k].rob      = rob_plus(rob_tail_q, k);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      rob_tail_q <= '0;
+      commit_q   <= '0;
+    end else begin
+      commit_q <= rob_plus(commit_q, commit_step_i);
+      if (flush) begin
+        rob_tail_q <= flush_rob;
+      end else if (dispatching) begin
+        rob_tail_q <= rob_plus(rob_tail_q, DISPATCH_WIDTH);
+      end else if (dispatch_skip_i) begin
+        rob_tail_q <= rob_plus(rob_tail_q, 1);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Unit
+  // ===========================================================================
+  lq_tag_t     [DISPATCH_WIDTH-1:0] dispatch_lq;
+  sq_tag_t     [DISPATCH_WIDTH-1:0] dispatch_sq;
+  logic        [   LQ_CNT_BITS-1:0] lq_free;
+  logic        [   SQ_CNT_BITS-1:0] sq_free;
+  flush_t                           flush_out;
+  lq_alloc_t   [DISPATCH_WIDTH-1:0] lq_alloc;
+  sq_alloc_t   [DISPATCH_WIDTH-1:0] sq_alloc;
+  lq_tag_t                          lq_head;
+  lq_tag_t                          lq_tail;
+  sq_tag_t                          sq_head;
+  sq_tag_t                          sq_tail;
+  sq_tag_t                          sq_commit;
+  logic                             release_entry;
+  logic                             std_ready;
+  completion_t                      completion;
+  logic                             reissue_claim;
+  lq_replay_t                       reissue;
+  logic                             amo_sta_ready;
+  sq_head_t                         head;
+  sq_fwd_rsp_t [               0:0] fwd_rsp;
+  sq_commit_t                       commit;
+  logic                             committed_empty;
+
+  tnl_alloc #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) u_alloc (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .dispatch_valid_i(rst_n ? dispatch_valid_i : '0),
+      .dispatch_uop_i  (dispatch_uop),
+      .dispatch_lq_o   (dispatch_lq),
+      .dispatch_sq_o   (dispatch_sq),
+      .lq_free_o       (lq_free),
+      .sq_free_o       (sq_free),
+      .commit_ptr_i    (commit_q),
+      .flush_valid_i   (rst_n && flush_valid_i),
+      .flush_rob_i     (flush_rob_i),
+      .kill_i          (rst_n && kill_i),
+      .sq_release_i    (release_entry),
+      .flush_o         (flush_out),
+      .lq_alloc_o      (lq_alloc),
+      .sq_alloc_o      (sq_alloc),
+      .lq_head_o       (lq_head),
+      .lq_tail_o       (lq_tail),
+      .sq_head_o       (sq_head),
+      .sq_tail_o       (sq_tail),
+      .sq_commit_o     (sq_commit)
+  );
+
+  tnl_sq #(
+      .SQ_ENTRIES(SQ_ENTRIES),
+      .LOAD_PIPES(1)
+  ) u_sq (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .flush_i          (flush_out),
+      .sq_alloc_i       (sq_alloc),
+      .sq_head_i        (sq_head),
+      .sq_tail_i        (sq_tail),
+      .sq_commit_i      (sq_commit),
+      .std_valid_i      (std_valid_i),
+      .std_i            (std_i),
+      .std_ready_o      (std_ready),
+      .sta_i            (sta_i),
+      .sta_done_i       (sta_done_i),
+      .completion_o     (completion),
+      .commit_ptr_i     (commit_q),
+      .reissue_claim_o  (reissue_claim),
+      .reissue_o        (reissue),
+      .amo_sta_req_i    ('0),
+      .amo_sta_ready_o  (amo_sta_ready),
+      .head_o           (head),
+      .fwd_req_i        ('0),
+      .fwd_ppn_i        ('0),
+      .fwd_rsp_o        (fwd_rsp),
+      .commit_o         (commit),
+      .commit_ready_i   (commit_ready_i),
+      .release_o        (release_entry),
+      .committed_empty_o(committed_empty)
+  );
+
+  // ===========================================================================
+  // Core rules
+  // ===========================================================================
+  // The pointer moves by at most 4 and never past the tail. A flush names an
+  // uncommitted op, and no group arrives with a flush or beyond the free counts.
+  // The pointer may also pass ops that have not completed, which allows more
+  // than a real core does and keeps the store pipes free.
+  int unsigned lq_wanted;
+  int unsigned sq_wanted;
+  rob_tag_t    commit_next;
+  logic [9:0]  rob_distance;
+
+  always_comb begin
+    lq_wanted = 0;
+    sq_wanted = 0;
+    for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+      if (dispatch_valid_i[k] && takes_lq(dispatch_type_i[k])) lq_wanted++;
+      if (dispatch_valid_i[k] && takes_sq(dispatch_type_i[k])) sq_wanted++;
+    end
+  end
+
+  assign commit_next  = rob_plus(commit_q, commit_step_i);
+  assign rob_distance = 10'(rob_tail_q) - 10'(commit_q);
+
+  always_comb begin
+    assume (commit_step_i <= 3'd4);
+    assume (!rob_older(rob_tail_q, commit_next));
+    assume (rob_distance <= 10'd256);
+    if (dispatching) begin
+      assume (rob_distance <= 10'd252);
+    end else if (dispatch_skip_i) begin
+      assume (rob_distance <= 10'd255);
+    end
+    for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+      assume (dispatch_type_i[k] inside {UOP_LOAD, UOP_STORE, UOP_AMO, UOP_LR, UOP_SC, UOP_FENCE});
+    end
+    if (rst_n) begin
+      assume (lq_wanted <= 32'(lq_free));
+      assume (sq_wanted <= 32'(sq_free));
+      if (flush_valid_i) begin
+        assume (!rob_older(flush_rob_i, commit_q) && rob_older(flush_rob_i, rob_tail_q));
+      end
+      if (flush_valid_i || kill_i) begin
+        assume (dispatch_valid_i == '0);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Shadow entries
+  // ===========================================================================
+  logic [SQ_ENTRIES-1:0] sq_live;
+  logic [SQ_ENTRIES-1:0] sq_new;
+  logic                  tag_in_range;
+  logic                  lq_alloc_free;
+  logic                  sq_alloc_free;
+  logic                  release_ok;
+  logic                  lq_free_ok;
+  logic                  sq_free_ok;
+
+  fv_free_ref #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) u_ref (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .dispatch_valid_i(rst_n ? dispatch_valid_i : '0),
+      .dispatch_uop_i  (dispatch_uop),
+      .dispatch_lq_i   (dispatch_lq),
+      .dispatch_sq_i   (dispatch_sq),
+      .lq_free_i       (lq_free),
+      .sq_free_i       (sq_free),
+      .commit_ptr_i    (commit_q),
+      .flush_valid_i   (rst_n && flush_valid_i),
+      .flush_rob_i     (flush_rob_i),
+      .kill_i          (rst_n && kill_i),
+      .sq_release_i    (release_entry),
+      .sq_live_o       (sq_live),
+      .sq_new_o        (sq_new),
+      .tag_in_range_o  (tag_in_range),
+      .lq_alloc_free_o (lq_alloc_free),
+      .sq_alloc_free_o (sq_alloc_free),
+      .release_ok_o    (release_ok),
+      .lq_free_ok_o    (lq_free_ok),
+      .sq_free_ok_o    (sq_free_ok)
+  );
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+  always_ff @(posedge clk_i) begin
+    if (rst_n) begin
+      a_tag_in_range : assert (tag_in_range);
+      a_lq_alloc_free : assert (lq_alloc_free);
+      a_sq_alloc_free : assert (sq_alloc_free);
+      a_release_oldest : assert (release_ok);
+      a_lq_free : assert (lq_free_ok);
+      a_sq_free : assert (sq_free_ok);
+      a_sq_entries : assert (u_sq.valid_q == (sq_live & ~sq_new));
+    end
+  end
+
+endmodule
