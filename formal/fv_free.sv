@@ -278,4 +278,24 @@ module fv_free
     end
   end
 
+  // ===========================================================================
+  // Reachability
+  // ===========================================================================
+  logic flush_1_q;
+  logic flush_2_q;
+
+  always_ff @(posedge clk_i) begin
+    flush_1_q <= flush;
+    flush_2_q <= flush_1_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_n) begin
+      c_partly_full : cover (dispatching && (sq_live != '0) && (sq_live != '1));
+      c_lq_wrap :
+      cover (dispatching && dispatch_valid_i[0] && (dispatch_type_i[0] == UOP_LOAD) && dispatch_lq[0].wrap);
+      c_release_after_kill : cover (release_entry && flush_2_q);
+    end
+  end
+
 endmodule

@@ -336,4 +336,16 @@ module fv_sb_order
     end
   end
 
+  // ===========================================================================
+  // Reachability
+  // ===========================================================================
+  always_ff @(posedge clk_i) begin
+    if (rst_n) begin
+      c_mark_then_after :
+      cover (lands && (landed_value == VALUE_AFTER) && landed_any_q
+                                 && (landed_value_q == VALUE_MARK));
+      c_full : cover (u_sb.count_q == 3'(SB_ENTRIES));
+    end
+  end
+
 endmodule

@@ -119,4 +119,30 @@ module fv_sq_fwd
     end
   end
 
+  // ===========================================================================
+  // Reachability
+  // ===========================================================================
+  // A load that takes bytes from two stores while an older store has no
+  // address yet, the case of the first design review finding
+  logic [SQ_ENTRIES-1:0] unresolved_older;
+  logic [SQ_ENTRIES-1:0] unresolved_older_q;
+
+  for (genvar e = 0; e < SQ_ENTRIES; e++) begin : g_unresolved
+    assign unresolved_older[e] = unresolved_i[e] && ((wrap_i[e] == fwd_req_i.sq.wrap)
+                               ? (e < 32'(fwd_req_i.sq.idx)) : (e >= 32'(fwd_req_i.sq.idx)));
+  end
+
+  always_ff @(posedge clk_i) begin
+    unresolved_older_q <= unresolved_older;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_n) begin
+      c_two_sources_unresolved :
+      cover ((rsp.block == FWD_BLOCK_NONE)
+                                        && ((u_ref.sources & (u_ref.sources - 1'b1)) != '0)
+                                        && (unresolved_older_q != '0));
+    end
+  end
+
 endmodule
