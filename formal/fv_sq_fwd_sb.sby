@@ -1,0 +1,25 @@
+# =============================================================================
+# fv_sq_fwd_sb.sby : per-byte SB forwarding, SB 4
+# =============================================================================
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D SYNTHESIS -I . --top fv_sq_fwd_sb tnl_pkg.sv tnl_sb_fwd.sv fv_sq_fwd_sb_ref.sv fv_sq_fwd_sb.sv
+prep -top fv_sq_fwd_sb
+# Part-selects out of range give x, which is left free
+flatten
+techmap
+opt -fast
+setundef -anyseq
+
+[files]
+../rtl/tnl_assert.svh
+../rtl/tnl_pkg.sv
+../rtl/tnl_sb_fwd.sv
+fv_sq_fwd_sb_ref.sv
+fv_sq_fwd_sb.sv
