@@ -28,6 +28,8 @@ endef
 $(eval $(call alloc_build,4,4))
 $(eval $(call alloc_build,16,12))
 $(eval $(call alloc_build,48,20))
+$(eval $(call alloc_build,64,48))
+$(eval $(call alloc_build,128,96))
 
 # The free properties as concurrent SVA, bound into the allocation bench
 define alloc_fv_sva_build
@@ -41,8 +43,6 @@ alloc_fv_sva_$(1)_$(2)_ARGS   := +seed=1
 endef
 $(eval $(call alloc_fv_sva_build,4,4))
 $(eval $(call alloc_fv_sva_build,48,20))
-$(eval $(call alloc_build,64,48))
-$(eval $(call alloc_build,128,96))
 
 # -----------------------------------------------------------------------------
 # Unit: load queue
@@ -130,7 +130,7 @@ $(eval $(call sq_build,48,2))
 $(eval $(call sq_build,96,1))
 $(eval $(call sq_build,96,3))
 
-# The formal properties as concurrent SVA, bound into the unit benches
+# The forwarding properties as concurrent SVA, bound into the store queue bench
 define sq_fv_sva_build
 BUILDS += sq_fv_sva_$(1)_$(2)
 sq_fv_sva_$(1)_$(2)_TOP    := tb_sq
