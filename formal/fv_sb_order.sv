@@ -38,7 +38,9 @@ module fv_sb_order
   localparam logic [WORD_OFF_BITS-1:0] PICK_WORD = 3'd5;
   localparam logic [2:0] PICK_BYTE = 3'd3;
 
-  // Byte values of the chosen byte: before, at and after the marked store
+  // The chosen byte carries one value before a freely chosen store, another
+  // in that store and a third after it, so that any two of its stores can be
+  // told apart in order.
   localparam logic [7:0] VALUE_BEFORE = 8'h5a;
   localparam logic [7:0] VALUE_MARK = 8'ha5;
   localparam logic [7:0] VALUE_AFTER = 8'h3c;
