@@ -304,6 +304,24 @@ io_seed2_BUILD := io
 io_seed2_ARGS  := +seed=2
 
 # -----------------------------------------------------------------------------
+# Formal properties in simulation: load order on a snoop, LR/SC, MSHR snoops
+# -----------------------------------------------------------------------------
+# Each bind file of formal/ is compiled into an existing unit bench.
+BUILDS += lq_fv_sva amo_fv_sva
+lq_fv_sva_TOP     := tb_lq
+lq_fv_sva_SRC     := $(LQ_SRC) formal/fv_ll_snoop_model.sv formal/fv_ll_snoop_sva.sv
+lq_fv_sva_PARAMS  := -GLQ_ENTRIES=16 -GSQ_ENTRIES=12 -GLOAD_PIPES=1
+amo_fv_sva_TOP    := tb_amo
+amo_fv_sva_SRC    := $(AMO_SRC) formal/fv_lrsc_model.sv formal/fv_lrsc_sva.sv
+amo_fv_sva_PARAMS := -GLRSC_WINDOW=32
+
+RUNS += lq_fv_sva amo_fv_sva
+lq_fv_sva_BUILD   := lq_fv_sva
+lq_fv_sva_ARGS    := +seed=1
+amo_fv_sva_BUILD  := amo_fv_sva
+amo_fv_sva_ARGS   := +seed=1
+
+# -----------------------------------------------------------------------------
 # Top level
 # -----------------------------------------------------------------------------
 TB_SRC := $(RTL_FILES) $(MACRO_FILES) dv/tb/tnl_tb_if.sv dv/tb/tnl_tb_pkg.sv dv/tb/tnl_tb_sva.sv \

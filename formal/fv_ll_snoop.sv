@@ -1,0 +1,359 @@
+// =============================================================================
+// fv_ll_snoop.sv : same-line load order across a snoop on tnl_lq
+// =============================================================================
+
+module fv_ll_snoop
+  import tnl_pkg::*;
+#(
+    parameter  int unsigned LQ_ENTRIES  = 4,
+    parameter  int unsigned SQ_ENTRIES  = 4,
+    parameter  int unsigned LOAD_PIPES  = 1,
+    localparam int unsigned LQ_PTR_BITS = $clog2(LQ_ENTRIES)
+) (
+    input logic                             clk_i,
+    input logic                             alloc_i,
+    input logic        [WORD_ADDR_BITS-1:0] alloc_word_i,
+    input logic                             issue_i,
+    input logic        [   LQ_PTR_BITS-1:0] issue_index_i,
+    input logic                             translated_i,
+    input logic                             complete_i,
+    input logic                             retire_i,
+    input logic                             flush_i,
+    input logic        [   LQ_PTR_BITS-1:0] flush_index_i,
+    input line_event_t                      line_event_i
+);
+
+  localparam int unsigned ROB_SPAN = 2 * LQ_ENTRIES;
+
+  function automatic logic killed(flush_t flush, rob_tag_t rob);
+    return flush.valid && !rob_older(rob, flush.rob);
+  endfunction
+
+  function automatic rob_tag_t rob_next(rob_tag_t rob);
+    return (32'(rob.idx) == ROB_SPAN - 1) ?
+    '{wrap: !rob.wrap, idx: '0}
+    :
+    '{wrap: rob.wrap, idx: rob.idx + 1'b1}
+    ;
+  endfunction
+
+  function automatic lq_tag_t lq_next(lq_tag_t tag);
+    return (32'(tag.idx) == LQ_ENTRIES - 1) ?
+    '{wrap: !tag.wrap, idx: '0}
+    :
+    '{wrap: tag.wrap, idx: tag.idx + 1'b1}
+    ;
+  endfunction
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+  logic rst_ni;
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+  assign rst_ni = started_q;
+
+  // ===========================================================================
+  // Core: allocation, retirement and flushes
+  // ===========================================================================
+  // Loads only, one per cycle, ROB tags in LQ order. A flush at an entry
+  // removes it and every younger one, and dispatch stops for 2 cycles.
+  lq_tag_t                                       head_q;
+  lq_tag_t                                       tail_q;
+  rob_tag_t                                      rob_q;
+  logic     [LQ_ENTRIES-1:0]                     valid_q;
+  logic     [LQ_ENTRIES-1:0]                     issued_q;
+  logic     [LQ_ENTRIES-1:0]                     done_q;
+  rob_tag_t [LQ_ENTRIES-1:0]                     entry_rob_q;
+  lq_tag_t  [LQ_ENTRIES-1:0]                     entry_lq_q;
+  logic     [LQ_ENTRIES-1:0][WORD_ADDR_BITS-1:0] entry_word_q;
+  logic     [           1:0]                     recover_q;
+  logic     [ LQ_PTR_BITS:0]                     count;
+  flush_t                                        flush;
+  logic                                          alloc;
+  logic                                          retire;
+
+  always_comb begin
+    count = '0;
+    for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
+      count += (LQ_PTR_BITS + 1)'(valid_q[i]);
+    end
+  end
+
+  assign flush.valid = flush_i && valid_q[flush_index_i];
+  assign flush.rob = entry_rob_q[flush_index_i];
+  assign alloc = alloc_i && !flush.valid && recover_q == '0 && 32'(count) < LQ_ENTRIES;
+  assign retire      = retire_i && !flush.valid && valid_q[head_q.idx[LQ_PTR_BITS-1:0]]
+                    && done_q[head_q.idx[LQ_PTR_BITS-1:0]];
+
+  lq_alloc_t [DISPATCH_WIDTH-1:0] lq_alloc;
+
+  always_comb begin
+    lq_alloc                 = '0;
+    lq_alloc[0].valid        = alloc;
+    lq_alloc[0].lq           = tail_q;
+    lq_alloc[0].uop.uop_type = UOP_LOAD;
+    lq_alloc[0].uop.rob      = rob_q;
+  end
+
+  // ===========================================================================
+  // Load pipe: S0 replay or issue, S1 update, S2 probe, WB result
+  // ===========================================================================
+  typedef struct packed {
+    logic     valid;
+    logic     first;
+    lq_tag_t  lq;
+    rob_tag_t rob;
+  } stage_t;
+
+  logic          [    LOAD_PIPES-1:0] replay_claim;
+  lq_replay_t    [    LOAD_PIPES-1:0] replay;
+  logic                               claim_q;
+  stage_t                             s0;
+  stage_t                             s1_q;
+  stage_t                             s2_q;
+  stage_t                             s3_q;
+  logic                               translated_q;
+  logic          [WORD_ADDR_BITS-1:0] s3_word_q;
+  logic                               issue;
+  lq_issue_upd_t [    LOAD_PIPES-1:0] issue_upd;
+  lq_probe_t     [    LOAD_PIPES-1:0] probe;
+
+  assign issue = issue_i && !claim_q && valid_q[issue_index_i] && !issued_q[issue_index_i];
+
+  always_comb begin
+    s0 = '0;
+    if (claim_q) begin
+      s0.valid = replay[0].valid && !replay[0].done;
+      s0.lq    = replay[0].lq;
+      s0.rob   = replay[0].rob;
+    end else if (issue) begin
+      s0.valid = 1'b1;
+      s0.first = 1'b1;
+      s0.lq    = entry_lq_q[issue_index_i];
+      s0.rob   = entry_rob_q[issue_index_i];
+    end
+    s0.valid = s0.valid && !killed(flush, s0.rob);
+  end
+
+  always_comb begin
+    issue_upd           = '0;
+    issue_upd[0].valid  = s1_q.valid && s1_q.first;
+    issue_upd[0].lq     = s1_q.lq;
+    issue_upd[0].size   = SIZE_8;
+
+    probe               = '0;
+    probe[0].valid      = s2_q.valid && translated_i;
+    probe[0].lq         = s2_q.lq;
+    probe[0].rob        = s2_q.rob;
+    probe[0].addr.valid = 1'b1;
+    probe[0].addr.word  = entry_word_q[s2_q.lq.idx[LQ_PTR_BITS-1:0]];
+    probe[0].addr.mask  = 8'hff;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_q      <= 1'b0;
+      s1_q         <= '0;
+      s2_q         <= '0;
+      s3_q         <= '0;
+      translated_q <= 1'b0;
+      s3_word_q    <= '0;
+    end else begin
+      claim_q      <= replay_claim[0];
+      s1_q         <= s0;
+      s1_q.valid   <= s0.valid;
+      s2_q         <= s1_q;
+      s2_q.valid   <= s1_q.valid && !killed(flush, s1_q.rob);
+      s3_q         <= s2_q;
+      s3_q.valid   <= s2_q.valid && !killed(flush, s2_q.rob);
+      translated_q <= translated_i;
+      s3_word_q    <= probe[0].addr.word;
+    end
+  end
+
+  // The result register is written at the end of S3, so the outcome reaches
+  // the LQ two cycles after the probe.
+  stage_t wb_q;
+  logic wb_translated_q;
+  logic [WORD_ADDR_BITS-1:0] wb_word_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_q            <= '0;
+      wb_translated_q <= 1'b0;
+      wb_word_q       <= '0;
+    end else begin
+      wb_q            <= s3_q;
+      wb_q.valid      <= s3_q.valid && !killed(flush, s3_q.rob);
+      wb_translated_q <= translated_q;
+      wb_word_q       <= s3_word_q;
+    end
+  end
+
+  lq_result_t [LOAD_PIPES-1:0] wb_result;
+
+  always_comb begin
+    wb_result                = '0;
+    wb_result[0].valid       = wb_q.valid;
+    wb_result[0].lq          = wb_q.lq;
+    wb_result[0].addr.valid  = wb_translated_q;
+    wb_result[0].addr.word   = wb_word_q;
+    wb_result[0].addr.mask   = 8'hff;
+    wb_result[0].completed   = wb_translated_q && complete_i;
+    wb_result[0].wait_reason = (wb_translated_q && complete_i) ? WAIT_NONE : WAIT_RETRY;
+    wb_result[0].read_memory = wb_translated_q && complete_i;
+  end
+
+  // ===========================================================================
+  // Core state
+  // ===========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q       <= '0;
+      tail_q       <= '0;
+      rob_q        <= '0;
+      valid_q      <= '0;
+      issued_q     <= '0;
+      done_q       <= '0;
+      entry_rob_q  <= '0;
+      entry_lq_q   <= '0;
+      entry_word_q <= '0;
+      recover_q    <= '0;
+    end else begin
+      recover_q <= flush.valid ? 2'd2 : (recover_q == '0 ? '0 : recover_q - 2'd1);
+
+      if (wb_result[0].valid && wb_result[0].completed) begin
+        done_q[wb_q.lq.idx[LQ_PTR_BITS-1:0]] <= 1'b1;
+      end
+
+      if (retire) begin
+        valid_q[head_q.idx[LQ_PTR_BITS-1:0]] <= 1'b0;
+        head_q <= lq_next(head_q);
+      end
+
+      if (alloc) begin
+        valid_q[tail_q.idx[LQ_PTR_BITS-1:0]]      <= 1'b1;
+        issued_q[tail_q.idx[LQ_PTR_BITS-1:0]]     <= 1'b0;
+        done_q[tail_q.idx[LQ_PTR_BITS-1:0]]       <= 1'b0;
+        entry_rob_q[tail_q.idx[LQ_PTR_BITS-1:0]]  <= rob_q;
+        entry_lq_q[tail_q.idx[LQ_PTR_BITS-1:0]]   <= tail_q;
+        entry_word_q[tail_q.idx[LQ_PTR_BITS-1:0]] <= alloc_word_i;
+        tail_q                                    <= lq_next(tail_q);
+        rob_q                                     <= rob_next(rob_q);
+      end
+
+      if (issue) begin
+        issued_q[issue_index_i] <= 1'b1;
+      end
+
+      if (flush.valid) begin
+        for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
+          if (valid_q[i] && killed(flush, entry_rob_q[i])) begin
+            valid_q[i] <= 1'b0;
+          end
+        end
+        tail_q <= entry_lq_q[flush_index_i];
+        rob_q  <= entry_rob_q[flush_index_i];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Unit
+  // ===========================================================================
+  store_pred_t      [LOAD_PIPES-1:0] pred;
+  sta_search_done_t                  sta_done;
+  flush_request_t                    flush_request;
+  mdp_train_t                        mdp_train;
+  head_op_t                          head_op;
+  lq_barrier_t                       barrier;
+  logic                              head_result_ready;
+  logic                              io_result_ready;
+  rob_tag_t                          commit_ptr;
+
+  assign commit_ptr = entry_rob_q[head_q.idx[LQ_PTR_BITS-1:0]];
+
+  tnl_lq #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES),
+      .LOAD_PIPES(LOAD_PIPES)
+  ) u_lq (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .flush_i            (flush),
+      .commit_ptr_i       (commit_ptr),
+      .lq_alloc_i         (lq_alloc),
+      .lq_head_i          (head_q),
+      .lq_tail_i          (tail_q),
+      .sq_head_i          ('0),
+      .replay_claim_o     (replay_claim),
+      .replay_o           (replay),
+      .issue_upd_i        (issue_upd),
+      .probe_i            (probe),
+      .result_i           (wb_result),
+      .sta_i              ('0),
+      .sta_done_o         (sta_done),
+      .flush_request_o    (flush_request),
+      .std_valid_i        (1'b0),
+      .std_sq_i           ('0),
+      .walk_done_i        ('0),
+      .walk_slot_free_i   (1'b0),
+      .mshr_wake_i        ('0),
+      .mshr_release_i     (1'b0),
+      .line_event_i       (line_event_i),
+      .mdp_pred_i         ('0),
+      .pred_lq_i          ('0),
+      .pred_o             (pred),
+      .mdp_train_o        (mdp_train),
+      .head_op_o          (head_op),
+      .barrier_o          (barrier),
+      .head_result_i      ('0),
+      .head_result_ready_o(head_result_ready),
+      .io_result_i        ('0),
+      .io_result_ready_o  (io_result_ready)
+  );
+
+  logic unused_outputs;
+  assign unused_outputs = ^{pred, sta_done, mdp_train, head_op, barrier, head_result_ready,
+                            io_result_ready};
+
+  // ===========================================================================
+  // Property
+  // ===========================================================================
+  logic [LQ_ENTRIES-1:0] exposed;
+  logic [LQ_ENTRIES-1:0] due;
+  logic                  missed;
+
+  fv_ll_snoop_model #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .LOAD_PIPES(LOAD_PIPES)
+  ) u_model (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush),
+      .lq_alloc_i     (lq_alloc),
+      .probe_i        (probe),
+      .result_i       (wb_result),
+      .line_event_i   (line_event_i),
+      .flush_request_o(flush_request),
+      .exposed_o      (exposed),
+      .due_o          (due),
+      .missed_o       (missed)
+  );
+
+  // The LQ compares lines and words only for equality, so two lines of two
+  // words each stand for any address pattern.
+  always_comb begin
+    assume (alloc_word_i[WORD_ADDR_BITS-1:4] == '0 && alloc_word_i[2:1] == '0);
+    assume (line_event_i.line[LINE_ADDR_BITS-1:1] == '0);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      assert (!missed);
+    end
+  end
+
+endmodule

@@ -1,0 +1,19 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D SYNTHESIS tnl_pkg.sv tnl_amo_alu.sv tnl_amo.sv fv_lrsc_model.sv fv_lrsc.sv -G LRSC_WINDOW=4 --top fv_lrsc
+prep -top fv_lrsc
+setundef -init -zero
+opt_dff -sat
+
+[files]
+../rtl/tnl_pkg.sv
+../rtl/tnl_amo_alu.sv
+../rtl/tnl_amo.sv
+../rtl/tnl_assert.svh
+fv_lrsc_model.sv
+fv_lrsc.sv
