@@ -326,22 +326,90 @@ module fv_ll_snoop
   logic [LQ_ENTRIES-1:0] due;
   logic                  missed;
 
-  fv_ll_snoop_model #(
-      .LQ_ENTRIES(LQ_ENTRIES),
-      .LOAD_PIPES(LOAD_PIPES)
-  ) u_model (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .flush_i        (flush),
-      .lq_alloc_i     (lq_alloc),
-      .probe_i        (probe),
-      .result_i       (wb_result),
-      .line_event_i   (line_event_i),
-      .flush_request_o(flush_request),
-      .exposed_o      (exposed),
-      .due_o          (due),
-      .missed_o       (missed)
-  );
+  // Same rule as fv_ll_snoop_model, kept on the entry copies of the core
+  // model so that the proof carries one copy of each tag and line.
+  localparam int unsigned LINE_LSB = LINE_OFF_BITS - WORD_OFF_BITS;
+
+  logic [ LQ_ENTRIES-1:0] inval_q;
+  logic [ LQ_ENTRIES-1:0] due_1_q;
+  logic [ LQ_ENTRIES-1:0] due_2_q;
+  logic [ LQ_ENTRIES-1:0] due_now;
+  logic [ LQ_ENTRIES-1:0] live;
+  logic [            1:0] recent_valid_q;
+  logic [            1:0] recent_line_q;
+  logic                   invalidate;
+  logic [LQ_PTR_BITS-1:0] result_index;
+  logic                   result_inval;
+
+  function automatic logic [LINE_ADDR_BITS-1:0] line_of(logic [WORD_ADDR_BITS-1:0] word);
+    return word[WORD_ADDR_BITS-1:LINE_LSB];
+  endfunction
+
+  // Only line bit 0 is free, so the recent lines keep that bit
+  assign invalidate = line_event_i.valid && line_event_i.kind == LINE_EVENT_INVAL;
+  assign result_index = wb_q.lq.idx[LQ_PTR_BITS-1:0];
+  assign result_inval = (invalidate && line_event_i.line == line_of(
+      wb_word_q
+  )) || (recent_valid_q[0] && recent_line_q[0] == wb_word_q[LINE_LSB]) ||
+      (recent_valid_q[1] && recent_line_q[1] == wb_word_q[LINE_LSB]);
+  assign exposed = valid_q & done_q & inval_q;
+
+  always_comb begin
+    due_now = '0;
+    for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
+      live[i] = !killed(flush, entry_rob_q[i]);
+      if (probe[0].valid && !killed(
+              flush, probe[0].rob
+          ) && exposed[i] && rob_older(
+              probe[0].rob, entry_rob_q[i]
+          ) && line_of(
+              entry_word_q[i]
+          ) == line_of(
+              probe[0].addr.word
+          )) begin
+        due_now[i] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inval_q        <= '0;
+      recent_valid_q <= '0;
+      recent_line_q  <= '0;
+      due_1_q        <= '0;
+      due_2_q        <= '0;
+    end else begin
+      recent_valid_q <= {recent_valid_q[0], invalidate};
+      recent_line_q  <= {recent_line_q[0], line_event_i.line[0]};
+      for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
+        if (invalidate && line_event_i.line == line_of(entry_word_q[i])) begin
+          inval_q[i] <= 1'b1;
+        end
+        if (wb_result[0].valid && wb_translated_q && result_index == LQ_PTR_BITS'(i)) begin
+          inval_q[i] <= result_inval;
+        end
+        if (alloc && tail_q.idx[LQ_PTR_BITS-1:0] == LQ_PTR_BITS'(i)) begin
+          inval_q[i] <= 1'b0;
+        end
+      end
+      due_1_q <= due_now & live;
+      due_2_q <= due_1_q & live;
+    end
+  end
+
+  assign due = due_2_q;
+
+  always_comb begin
+    missed = 1'b0;
+    for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
+      if (due_2_q[i] && !(flush_request.valid && !rob_older(
+              entry_rob_q[i], flush_request.rob
+          ))) begin
+        missed = 1'b1;
+      end
+    end
+  end
 
   // The LQ compares lines and words only for equality, so two lines of two
   // words each stand for any address pattern.

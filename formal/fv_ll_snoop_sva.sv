@@ -12,6 +12,7 @@ module fv_ll_snoop_sva
     input logic                                rst_ni,
     input flush_t                              flush_i,
     input lq_alloc_t      [DISPATCH_WIDTH-1:0] lq_alloc_i,
+    input lq_tag_t                             lq_head_i,
     input lq_probe_t      [    LOAD_PIPES-1:0] probe_i,
     input lq_result_t     [    LOAD_PIPES-1:0] result_i,
     input line_event_t                         line_event_i,
@@ -30,6 +31,7 @@ module fv_ll_snoop_sva
       .rst_ni         (rst_ni),
       .flush_i        (flush_i),
       .lq_alloc_i     (lq_alloc_i),
+      .lq_head_i      (lq_head_i),
       .probe_i        (probe_i),
       .result_i       (result_i),
       .line_event_i   (line_event_i),
@@ -47,6 +49,22 @@ module fv_ll_snoop_sva
   cover property (@(posedge clk_i) disable iff (!rst_ni) exposed != '0);
   c_due :
   cover property (@(posedge clk_i) disable iff (!rst_ni) due != '0);
+
+  // ===========================================================================
+  // Counts
+  // ===========================================================================
+  int unsigned exposed_cycles = 0;
+  int unsigned due_searches = 0;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && exposed != '0) exposed_cycles <= exposed_cycles + 1;
+    if (rst_ni && due != '0) due_searches <= due_searches + 1;
+  end
+
+  final begin
+    $display("%m: %0d cycles with an exposed load, %0d searches that had to flag one",
+             exposed_cycles, due_searches);
+  end
 
 endmodule
 

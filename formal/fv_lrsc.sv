@@ -6,7 +6,7 @@ module fv_lrsc
   import tnl_pkg::*;
 #(
     parameter int unsigned LRSC_WINDOW = 32,
-    parameter int unsigned SC_BOUND    = 9,
+    parameter int unsigned SC_BOUND    = 11,
     parameter int unsigned LOCK_BOUND  = LRSC_WINDOW + 5
 ) (
     input logic           clk_i,
@@ -197,14 +197,16 @@ module fv_lrsc
     SB_WRITE = 2'd3
   } sb_phase_e;
 
-  sb_phase_e    sb_phase_q;
-  atomic_kind_e sb_kind_q;
-  logic [2:0]   sb_wait_q;
+  sb_phase_e          sb_phase_q;
+  atomic_kind_e       sb_kind_q;
+  logic               sb_held_q;
+  logic         [2:0] sb_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sb_phase_q <= SB_IDLE;
       sb_kind_q  <= ATOMIC_RMW;
+      sb_held_q  <= 1'b0;
       sb_wait_q  <= '0;
     end else begin
       sb_wait_q <= (sb_phase_q == SB_IDLE) ? '0 : sb_wait_q + 3'd1;
@@ -212,6 +214,7 @@ module fv_lrsc
         SB_IDLE: begin
           if (atomic_req_o.valid && atomic_req_ready_i) begin
             sb_kind_q  <= atomic_req_o.kind;
+            sb_held_q  <= atomic_req_o.held;
             sb_phase_q <= (atomic_req_o.kind == ATOMIC_WRITE) ? SB_WRITE : SB_READ;
             sb_wait_q  <= '0;
           end
@@ -239,6 +242,9 @@ module fv_lrsc
   always_comb begin
     if (rst_ni) begin
       if (sb_phase_q != SB_IDLE) assume (!atomic_req_ready_i);
+
+      // A held line needs no ownership request, so it cannot be refused
+      if (sb_held_q) assume (!atomic_rsp_i.error);
       if (!(sb_phase_q inside {SB_READ, SB_WRITE})) assume (!atomic_rsp_i.valid);
       if (sb_phase_q == SB_WRITE)
         assume (!atomic_rsp_i.valid || (atomic_rsp_i.done && !atomic_rsp_i.error));
@@ -277,15 +283,32 @@ module fv_lrsc
         pass_wait_q <= '0;
       end else if (pass_open_q) begin
         pass_wait_q <= pass_wait_q + 4'd1;
-        if (sq_head_i.valid && sq_head_i.sq == pass_sq_q && sq_head_i.addr_done) begin
+        if (sq_head_i.valid && sq_head_i.sq == pass_sq_q && sq_head_i.addr_done
+            && sq_head_i.data_valid) begin
           pass_open_q <= 1'b0;
         end
       end
     end
   end
 
+  // A result taken at the head completes through pipe 0 five cycles later, and
+  // only then can the ROB commit the op and show the next one.
+  logic [2:0] since_taken_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_taken_q <= 3'd7;
+    end else if (result_taken) begin
+      since_taken_q <= '0;
+    end else if (since_taken_q != 3'd7) begin
+      since_taken_q <= since_taken_q + 3'd1;
+    end
+  end
+
   always_comb begin
     if (rst_ni) begin
+      if (head_op_i.valid && head_op_i.rob != taken_rob_q) assume (since_taken_q >= 3'd5);
+      if (head_op_i.valid && head_result_o.valid) assume (head_op_i.rob == head_result_o.rob);
       assume (!kill_i && !flush_i.valid);
       assume (drained_i);
       assume (!sq_head_i.exc);

@@ -106,6 +106,26 @@ module fv_lrsc_sva
   c_sc_fails :
   cover property (@(posedge clk_i) disable iff (!rst_ni) check && expect_fail && resv_valid);
 
+  // ===========================================================================
+  // Counts
+  // ===========================================================================
+  int unsigned checks_passed = 0;
+  int unsigned checks_failed = 0;
+  int unsigned lr_reads = 0;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && check && expect_pass) checks_passed <= checks_passed + 1;
+    if (rst_ni && check && expect_fail) checks_failed <= checks_failed + 1;
+    if (rst_ni && atomic_req_o.valid && atomic_req_ready_i && atomic_req_o.kind == ATOMIC_READ) begin
+      lr_reads <= lr_reads + 1;
+    end
+  end
+
+  final begin
+    $display("%m: %0d LR reads, %0d SC checks inside a reservation, %0d outside", lr_reads,
+             checks_passed, checks_failed);
+  end
+
 endmodule
 
 bind tnl_amo fv_lrsc_sva #(.LRSC_WINDOW(LRSC_WINDOW)) u_fv_lrsc_sva (.*);
