@@ -9,7 +9,8 @@ FORMAL_TIMEOUT ?= 900
 # -----------------------------------------------------------------------------
 # Proofs: load order on a snoop, LR/SC reservation and progress
 # -----------------------------------------------------------------------------
-FORMAL_PROOFS += fv_ll_snoop fv_lrsc fv_lrsc_block fv_lrsc_progress
+FORMAL_PROOFS += fv_ll_snoop fv_ll_snoop_cover fv_lrsc fv_lrsc_cover fv_lrsc_block fv_lrsc_progress \
+                 fv_lrsc_lock
 
 FORMAL_RESULTS = $(foreach proof,$(FORMAL_PROOFS),$(BUILD)/formal/$(proof).result)
 
@@ -26,13 +27,15 @@ formal:
 	if [ $$failed -eq 0 ]; then echo "formal: every proof passed"; \
 	else echo "formal: $$failed failed"; false; fi
 
-# The bound is read from the sby file: pdr proves unbounded, bmc states its depth
+# The bound is read from the sby file: pdr proves unbounded, bmc and cover state
+# their depth. File paths in the sby files are relative to formal/.
 $(BUILD)/formal/%.result: formal/%.sby $(RTL_FILES) $(wildcard formal/*.sv)
 	@mkdir -p $(@D)
 	@rm -f $@
 	@echo "formal: $*"
 	@start=$$(date +%s); \
-	timeout $(FORMAL_TIMEOUT) sby -f -d $(BUILD)/formal/$* $< > $(BUILD)/formal/$*.log 2>&1; \
+	(cd formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(BUILD))/formal/$* $*.sby) \
+	  > $(BUILD)/formal/$*.log 2>&1; \
 	seconds=$$(( $$(date +%s) - start )); \
 	status=$$(sed -n 's/.*DONE (\([A-Z]*\),.*/\1/p' $(BUILD)/formal/$*.log | tail -n 1); \
 	engine=$$(awk '/^\[engines\]/ {getline; print $$1 "_" $$2; exit}' $<); \

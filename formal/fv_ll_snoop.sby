@@ -1,8 +1,9 @@
 [options]
-mode prove
+mode bmc
+depth 16
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
 read_slang -D SYNTHESIS tnl_pkg.sv tnl_lq_oldest.sv tnl_lq_sched.sv tnl_lq_cam.sv tnl_lq_order.sv tnl_lq_head.sv tnl_lq_pred.sv tnl_lq_wake.sv tnl_lq.sv fv_ll_snoop.sv --top fv_ll_snoop

@@ -424,4 +424,10 @@ module fv_ll_snoop
     end
   end
 
+`ifdef FV_COVER
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) cover (due != '0);
+  end
+`endif
+
 endmodule

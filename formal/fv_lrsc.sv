@@ -7,10 +7,10 @@ module fv_lrsc
 #(
     parameter int unsigned LRSC_WINDOW = 32,
     parameter int unsigned SC_BOUND    = 11,
-    parameter int unsigned LOCK_BOUND  = LRSC_WINDOW + 5
+    parameter int unsigned LOCK_BOUND  = LRSC_WINDOW + 4
 ) (
     input logic           clk_i,
-    input rob_tag_t       commit_ptr_i,
+    input logic           commit_step_i,
     input logic           kill_i,
     input flush_t         flush_i,
     input head_op_t       head_op_i,
@@ -40,6 +40,7 @@ module fv_lrsc
   // ===========================================================================
   // Unit
   // ===========================================================================
+  rob_tag_t         commit_ptr;
   logic             nonint_o;
   head_result_t     head_result_o;
   logic             drain_wait_o;
@@ -53,7 +54,7 @@ module fv_lrsc
   ) u_amo (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .commit_ptr_i       (commit_ptr_i),
+      .commit_ptr_i       (commit_ptr),
       .kill_i             (kill_i),
       .flush_i            (flush_i),
       .nonint_o           (nonint_o),
@@ -89,6 +90,7 @@ module fv_lrsc
   logic      [               8:0] resv_left;
   logic      [WORD_ADDR_BITS-1:0] resv_word;
   mem_size_e                      resv_size;
+  logic      [LINE_ADDR_BITS-1:0] hold_line;
 
   fv_lrsc_model #(
       .LRSC_WINDOW(LRSC_WINDOW)
@@ -121,32 +123,52 @@ module fv_lrsc
       .resv_valid_o       (resv_valid),
       .resv_left_o        (resv_left),
       .resv_word_o        (resv_word),
-      .resv_size_o        (resv_size)
+      .resv_size_o        (resv_size),
+      .hold_line_o        (hold_line)
   );
 
   // ===========================================================================
-  // Core side: head op, commit and the non-interruptible window
+  // Core side: commit pointer, head op and the non-interruptible window
   // ===========================================================================
-  logic     result_taken;
-  logic     taken_q;
-  rob_tag_t taken_rob_q;
-  logic     nonint_seen_q;
-  rob_tag_t nonint_rob_q;
+  // A result taken at the head completes through pipe 0 five cycles later, and
+  // only then can the ROB commit the op and move on.
+  logic           result_taken;
+  logic           taken_q;
+  rob_tag_t       taken_rob_q;
+  logic     [2:0] since_taken_q;
+  logic           commit_step;
+  logic           nonint_seen_q;
+  rob_tag_t       nonint_rob_q;
 
   assign result_taken = head_result_o.valid && head_result_ready_i;
+  assign commit_step  = commit_step_i && !head_op_i.valid && !head_result_o.valid
+                     && !(taken_q && since_taken_q < 3'd5);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      commit_ptr    <= '0;
       taken_q       <= 1'b0;
       taken_rob_q   <= '0;
+      since_taken_q <= 3'd7;
       nonint_seen_q <= 1'b0;
       nonint_rob_q  <= '0;
     end else begin
+      if (commit_step && commit_ptr.idx == 9'd255) begin
+        commit_ptr <= '{wrap: !commit_ptr.wrap, idx: '0};
+      end else if (commit_step) begin
+        commit_ptr.idx <= commit_ptr.idx + 9'd1;
+      end
       if (result_taken) begin
-        taken_q     <= 1'b1;
-        taken_rob_q <= head_result_o.rob;
-      end else if (kill_i || commit_ptr_i != taken_rob_q) begin
-        taken_q <= 1'b0;
+        taken_q       <= 1'b1;
+        taken_rob_q   <= head_result_o.rob;
+        since_taken_q <= '0;
+      end else begin
+        if (kill_i || commit_step) begin
+          taken_q <= 1'b0;
+        end
+        if (since_taken_q != 3'd7) begin
+          since_taken_q <= since_taken_q + 3'd1;
+        end
       end
       nonint_seen_q <= nonint_o;
       if (nonint_o && !nonint_seen_q) begin
@@ -180,7 +202,7 @@ module fv_lrsc
 
   always_comb begin
     if (rst_ni) begin
-      if (head_op_i.valid) assume (head_op_i.rob == commit_ptr_i);
+      if (head_op_i.valid) assume (head_op_i.rob == commit_ptr);
       if (shown_q) assume (head_op_i == shown_op_q);
       if (taken_q) assume (!(head_op_i.valid && head_op_i.rob == taken_rob_q));
       if (nonint_o && nonint_seen_q) assume (!kill_i && !names(flush_i, nonint_rob_q));
@@ -291,24 +313,9 @@ module fv_lrsc
     end
   end
 
-  // A result taken at the head completes through pipe 0 five cycles later, and
-  // only then can the ROB commit the op and show the next one.
-  logic [2:0] since_taken_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      since_taken_q <= 3'd7;
-    end else if (result_taken) begin
-      since_taken_q <= '0;
-    end else if (since_taken_q != 3'd7) begin
-      since_taken_q <= since_taken_q + 3'd1;
-    end
-  end
-
   always_comb begin
     if (rst_ni) begin
-      if (head_op_i.valid && head_op_i.rob != taken_rob_q) assume (since_taken_q >= 3'd5);
-      if (head_op_i.valid && head_result_o.valid) assume (head_op_i.rob == head_result_o.rob);
+      if (taken_q && since_taken_q >= 3'd5) assume (commit_step_i);
       assume (!kill_i && !flush_i.valid);
       assume (drained_i);
       assume (!sq_head_i.exc);
@@ -322,6 +329,7 @@ module fv_lrsc
         assume (atomic_req_ready_i);
       end
       if (sb_phase_q == SB_WRITE && sb_wait_q >= 3'd1) assume (atomic_rsp_i.valid);
+      if (sb_phase_q == SB_READ && sb_held_q && sb_wait_q >= 3'd1) assume (atomic_rsp_i.valid);
     end
   end
 
@@ -345,10 +353,19 @@ module fv_lrsc
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       assert (32'(sc_wait) < SC_BOUND);
-      assert (32'(lock_cycles) < LOCK_BOUND);
+      if (amo_lock_o.valid) assert (32'(lock_cycles) < LOCK_BOUND);
       if (in_time_due_q) assert (nonint_o);
     end
   end
+
+`ifdef FV_COVER
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      cover (in_time_due_q);
+      cover (amo_lock_o.valid && 32'(lock_cycles) == LOCK_BOUND - 1);
+    end
+  end
+`endif
 `endif
 
   // ===========================================================================
@@ -375,13 +392,31 @@ module fv_lrsc
     end
   end
 
+`ifdef FV_COVER
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      cover (pass_due_q);
+      cover (check && expect_fail && resv_valid);
+      cover (check && expect_fail && !resv_valid);
+    end
+  end
+`endif
+
 `ifdef FV_BLOCK
+  // A snoop to the held line waits for the lock, so no invalidation of that
+  // line is reported while the lock is held
+  always_comb begin
+    if (rst_ni && amo_lock_o.valid) begin
+      assume (!(line_event_i.valid && line_event_i.line == hold_line));
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (rst_ni) assert (!lr_blocked);
   end
 `else
   logic unused_block;
-  assign unused_block = lr_blocked;
+  assign unused_block = ^{lr_blocked, hold_line};
 `endif
 
 endmodule

@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS -D FV_BLOCK tnl_pkg.sv tnl_amo_alu.sv tnl_amo.sv fv_lrsc_model.sv fv_lrsc.sv -G LRSC_WINDOW=4 --top fv_lrsc
+read_slang -D SYNTHESIS -D FV_BLOCK tnl_pkg.sv tnl_amo_alu.sv tnl_amo.sv fv_lrsc_model.sv fv_lrsc.sv -G LRSC_WINDOW=6 --top fv_lrsc
 prep -top fv_lrsc
 setundef -init -zero
 opt_dff -sat

@@ -36,7 +36,8 @@ module fv_lrsc_model
     output logic                           resv_valid_o,
     output logic      [               8:0] resv_left_o,
     output logic      [WORD_ADDR_BITS-1:0] resv_word_o,
-    output mem_size_e                      resv_size_o
+    output mem_size_e                      resv_size_o,
+    output logic      [LINE_ADDR_BITS-1:0] hold_line_o
 );
 
   typedef logic [LINE_ADDR_BITS-1:0] line_t;
@@ -194,6 +195,7 @@ module fv_lrsc_model
   assign resv_left_o   = resv_left_q;
   assign resv_word_o   = resv_word_q;
   assign resv_size_o   = resv_size_q;
+  assign hold_line_o   = resv_line_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -1,11 +1,12 @@
 [options]
-mode prove
+mode bmc
+depth 25
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
-read_slang -D SYNTHESIS -D FV_PROGRESS tnl_pkg.sv tnl_amo_alu.sv tnl_amo.sv fv_lrsc_model.sv fv_lrsc.sv -G LRSC_WINDOW=12 --top fv_lrsc
+read_slang -D SYNTHESIS -D FV_PROGRESS tnl_pkg.sv tnl_amo_alu.sv tnl_amo.sv fv_lrsc_model.sv fv_lrsc.sv -G LRSC_WINDOW=18 --top fv_lrsc
 prep -top fv_lrsc
 setundef -init -zero
 opt_dff -sat

@@ -39,6 +39,7 @@ module fv_lrsc_sva
   logic      [               8:0] resv_left;
   logic      [WORD_ADDR_BITS-1:0] resv_word;
   mem_size_e                      resv_size;
+  logic      [LINE_ADDR_BITS-1:0] hold_line;
 
   fv_lrsc_model #(
       .LRSC_WINDOW(LRSC_WINDOW)
@@ -71,11 +72,12 @@ module fv_lrsc_sva
       .resv_valid_o       (resv_valid),
       .resv_left_o        (resv_left),
       .resv_word_o        (resv_word),
-      .resv_size_o        (resv_size)
+      .resv_size_o        (resv_size),
+      .hold_line_o        (hold_line)
   );
 
   logic unused_model;
-  assign unused_model = ^{lock_cycles, sc_wait, sc_pending, resv_left, resv_word, resv_size};
+  assign unused_model = ^{lock_cycles, sc_wait, sc_pending, resv_left, resv_word, resv_size, hold_line};
 
   // ===========================================================================
   // Reservation check

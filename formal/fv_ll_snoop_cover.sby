@@ -1,0 +1,26 @@
+[options]
+mode cover
+depth 16
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -D FV_COVER tnl_pkg.sv tnl_lq_oldest.sv tnl_lq_sched.sv tnl_lq_cam.sv tnl_lq_order.sv tnl_lq_head.sv tnl_lq_pred.sv tnl_lq_wake.sv tnl_lq.sv fv_ll_snoop.sv --top fv_ll_snoop
+prep -top fv_ll_snoop
+async2sync
+setundef -init -zero
+opt_dff -sat
+
+[files]
+../rtl/tnl_pkg.sv
+../rtl/tnl_assert.svh
+../rtl/tnl_lq_oldest.sv
+../rtl/tnl_lq_sched.sv
+../rtl/tnl_lq_cam.sv
+../rtl/tnl_lq_order.sv
+../rtl/tnl_lq_head.sv
+../rtl/tnl_lq_pred.sv
+../rtl/tnl_lq_wake.sv
+../rtl/tnl_lq.sv
+fv_ll_snoop.sv
