@@ -307,17 +307,22 @@ io_seed2_ARGS  := +seed=2
 # Formal properties in simulation: load order on a snoop, LR/SC, MSHR snoops
 # -----------------------------------------------------------------------------
 # Each bind file of formal/ is compiled into an existing unit bench.
-BUILDS += lq_fv_sva amo_fv_sva
+BUILDS += lq_fv_sva lq_fv_sva_2 amo_fv_sva
 lq_fv_sva_TOP     := tb_lq
 lq_fv_sva_SRC     := $(LQ_SRC) formal/fv_ll_snoop_model.sv formal/fv_ll_snoop_sva.sv
 lq_fv_sva_PARAMS  := -GLQ_ENTRIES=16 -GSQ_ENTRIES=12 -GLOAD_PIPES=1
+lq_fv_sva_2_TOP   := tb_lq
+lq_fv_sva_2_SRC   := $(lq_fv_sva_SRC)
+lq_fv_sva_2_PARAMS := -GLQ_ENTRIES=48 -GSQ_ENTRIES=20 -GLOAD_PIPES=2
 amo_fv_sva_TOP    := tb_amo
 amo_fv_sva_SRC    := $(AMO_SRC) formal/fv_lrsc_model.sv formal/fv_lrsc_sva.sv
 amo_fv_sva_PARAMS := -GLRSC_WINDOW=32
 
-RUNS += lq_fv_sva amo_fv_sva
+RUNS += lq_fv_sva lq_fv_sva_2 amo_fv_sva
 lq_fv_sva_BUILD   := lq_fv_sva
 lq_fv_sva_ARGS    := +seed=1
+lq_fv_sva_2_BUILD := lq_fv_sva_2
+lq_fv_sva_2_ARGS  := +seed=2
 amo_fv_sva_BUILD  := amo_fv_sva
 amo_fv_sva_ARGS   := +seed=1
 
