@@ -238,45 +238,63 @@ module fv_lrsc_model
   // ===========================================================================
   // Lock run and the snoop that waited on it
   // ===========================================================================
+  // A snoop that found the held line, or the line of an LR read in flight,
+  // locked blocks that line for LRs from the fall of the lock until a line
+  // event for it. Only the latest such line is kept.
   logic  [8:0] lock_cycles_q;
+  logic        lock_seen_q;
   logic        waited_q;
   logic        block_q;
   line_t       block_line_q;
+  logic        in_flight;
+  line_t       flight_line;
   logic        waited;
 
-  assign waited = waited_q || (lock_wait_i.valid && lock_wait_i.line == resv_line_q);
+  // The block takes effect in the cycle the lock output falls, as a line
+  // event in that cycle already shows the snoop performed.
+  logic        block_set;
+  logic        block_now;
+  line_t       block_line;
+
+  assign block_set = lock_seen_q && !amo_lock_o.valid && waited_q;
+  assign block_now = block_q || block_set;
+  assign block_line = block_set ? resv_line_q : block_line_q;
+
+  assign in_flight = read_rise || read_open_q;
+  assign flight_line = read_rise ? line_of(atomic_req_o.word) : line_of(read_word_q);
+  assign waited      = waited_q || (lock_wait_i.valid
+                                 && ((amo_lock_o.valid && lock_wait_i.line == resv_line_q)
+                                     || (!amo_lock_o.valid && in_flight
+                                         && lock_wait_i.line == flight_line)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lock_cycles_q <= '0;
+      lock_seen_q   <= 1'b0;
       waited_q      <= 1'b0;
       block_q       <= 1'b0;
       block_line_q  <= '0;
     end else begin
+      lock_seen_q <= amo_lock_o.valid;
       if (amo_lock_o.valid) begin
         if (lock_cycles_q != '1) begin
           lock_cycles_q <= lock_cycles_q + 1'b1;
         end
-        waited_q <= waited;
       end else begin
         lock_cycles_q <= '0;
-        waited_q      <= 1'b0;
       end
+      waited_q     <= (amo_lock_o.valid || in_flight) && waited;
 
-      if (line_event_i.valid && line_event_i.line == block_line_q) begin
-        block_q <= 1'b0;
-      end
-      if (amo_lock_o.valid && waited) begin
-        block_q      <= 1'b1;
-        block_line_q <= resv_line_q;
-      end
+      block_q      <= block_now && !(line_event_i.valid && line_event_i.line == block_line);
+      block_line_q <= block_line;
     end
   end
 
   assign lock_cycles_o = lock_cycles_q;
-  assign lr_blocked_o = read_rise && !atomic_req_o.held && block_q && !amo_lock_o.valid && line_of(
+  assign lr_blocked_o = read_rise && !atomic_req_o.held && block_now && !amo_lock_o.valid
+                     && line_of(
       atomic_req_o.word
-  ) == block_line_q;
+  ) == block_line;
 
   logic unused_inputs;
   assign unused_inputs = ^{head_result_o, head_result_ready_i, amo_lock_o.set, amo_lock_o.way,
