@@ -304,7 +304,7 @@ io_seed2_BUILD := io
 io_seed2_ARGS  := +seed=2
 
 # -----------------------------------------------------------------------------
-# Formal properties in simulation: load order on a snoop, LR/SC, MSHR snoops
+# Formal properties in simulation: load order on a snoop and LR/SC
 # -----------------------------------------------------------------------------
 # Each bind file of formal/ is compiled into an existing unit bench.
 BUILDS += lq_fv_sva lq_fv_sva_2 amo_fv_sva
