@@ -489,10 +489,15 @@ module tnl_amo
         held_busy_q <= 1'b0;
       end
 
+      // A new block wins over the clear of the old one in the same cycle
+      if (line_event_i.valid && (line_event_i.line == block_line_q)) begin
+        block_q <= 1'b0;
+      end
+
       // A snoop that waited on the line is served before any LR locks it again
       if (lock_q.valid && !lock_d) begin
         waited_q <= 1'b0;
-        if (waited_now) begin
+        if (waited_now && !(line_event_i.valid && (line_event_i.line == hold_line_q))) begin
           block_q      <= 1'b1;
           block_line_q <= hold_line_q;
         end
@@ -500,10 +505,6 @@ module tnl_amo
         waited_q <= waited_now;
       end else begin
         waited_q <= 1'b0;
-      end
-
-      if (line_event_i.valid && (line_event_i.line == block_line_q)) begin
-        block_q <= 1'b0;
       end
     end
   end
