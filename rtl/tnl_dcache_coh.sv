@@ -443,10 +443,20 @@ module tnl_dcache_coh
   // Drain blocking
   // ===========================================================================
   // A drain to a set whose state a coherence op may change now, or changed
-  // last cycle before the store buffer has seen the line event, waits
+  // last cycle before the store buffer has seen the line event, waits.
+  // A snoop entering stage A also refuses the drain of its set, because the
+  // lock of a word granted now would still be up when the snoop reaches
+  // stage B, and a retry costs the snoop 4 cycles. The snoop queue keeps one
+  // snoop in the pipe at a time, so the drain still gets at least one cycle
+  // in every 4 under a stream of snoops to its set.
+  logic a_snoop;
+
+  assign a_snoop = accept && ((coh_req_i.op == COH_SNP_SHARED) || (coh_req_i.op == COH_SNP_INVAL));
+
   assign drain_block_o = (b_valid_q && (is_snoop || is_victim || (b_req_q.op == COH_SET_STATE))
                           && (b_set == drain_set_i))
-                         || (c_change_q && (c_set_q == drain_set_i));
+                         || (c_change_q && (c_set_q == drain_set_i))
+                         || (a_snoop && (coh_req_i.line[SET_W-1:0] == drain_set_i));
 
   // ===========================================================================
   // Assertions

@@ -94,10 +94,14 @@ module tnl_mshr_wake
       .grant_o(own_arb_grant)
   );
 
-  // An install wakes its own loads, and other wakes wait for a free cycle
+  // An install wakes its own loads, and other wakes wait for a free cycle.
+  // Only an install starts the post-fill hold. The other wakes are a probe
+  // that found the line in E or M and a refused grant, neither of which
+  // filled anything, and a hold there would keep snoops off a store line
+  // for HOLD_CYCLES before its first drain.
   assign wake_take_o = (wake_arb_valid && !install_done_i) ? wake_arb_grant : '0;
   assign wake_index  = install_done_i ? install_id_i : wake_arb_index;
-  assign hold_push   = install_done_i || (wake_arb_valid && !entry_i[wake_arb_index].error);
+  assign hold_push   = install_done_i;
   assign own_take_o  = own_arb_valid ? own_arb_grant : '0;
 
   // Lowest waiting store-buffer entry of the chosen MSHR

@@ -1900,7 +1900,9 @@ class tnl_tb_tests extends tnl_tb_env;
   // drain_spin_snoop, drain_snoop_wait: snoop against the drain lock
   // ===========================================================================
   // The snoop latency of an owned line with no store traffic is the baseline.
-  // A snoop in the sweep that takes longer waited on the line lock.
+  // A snoop in the sweep that takes longer waited on the line lock. The sweep
+  // must put at least one snoop inside the drain of the round, which shows
+  // as snoop data holding some but not all of its stores.
   task start_spinner();
     fork
       forever begin
@@ -1950,6 +1952,7 @@ class tnl_tb_tests extends tnl_tb_env;
     string           what = one_cycle ? "drain_snoop_wait" : "drain_spin_snoop";
     int              baseline = 0;
     int unsigned     waited_rounds = 0;
+    int unsigned     mid_drain = 0;
     int unsigned     over_limit = 0;
     int              longest = 0;
     setup_protocol(20);
@@ -1999,8 +2002,13 @@ class tnl_tb_tests extends tnl_tb_env;
           int unsigned first = stores[i].vaddr[5:0];
           bit          all = 1'b1;
           for (int b = 0; b < int'(stores[i].size_bytes()); b++) if (answer.data[8*(first+b)+:8] != stores[i].store_data[8*b+:8]) all = 1'b0;
+          if (all && i != int'(in_data)) begin
+            tb_fail($sformatf("%s offset %0d: snoop data holds store %0d of the round but only the %0d before it, stores drain in program order",
+                              what, offset, i, in_data));
+          end
           in_data += all;
         end
+        if (in_data > 0 && in_data < stores.size()) mid_drain++;
         tb_info($sformatf("%s %s offset %0d: snoop answered in %0d cycles, %0d over the baseline, %0d of the 8 stores in its data",
                           what, phase ? "with fills" : "no fills", offset, latency, extra, in_data));
         if (phase == 0 && extra > (one_cycle ? 1 : 9)) begin
@@ -2012,11 +2020,11 @@ class tnl_tb_tests extends tnl_tb_env;
         own_dirty(line_va, what);
       end
     end
-    tb_info($sformatf("%s: %0d snoops waited on the drain, longest %0d cycles over the baseline, longest snoop wait seen by the home %0d",
-                      what, waited_rounds, longest, home.snoop_wait_max));
+    tb_info($sformatf("%s: %0d snoops met the drain part way through, %0d waited on it, longest %0d cycles over the baseline, longest snoop wait seen by the home %0d",
+                      what, mid_drain, waited_rounds, longest, home.snoop_wait_max));
     if (over_limit != 0) tb_fail($sformatf("%s: %0d of 12 snoops with no fill beat waited longer on the drain than the limit of %0d cycles, up to %0d",
                                            what, over_limit, one_cycle ? 1 : 9, longest));
-    if (waited_rounds == 0) tb_fail($sformatf("%s: no snoop waited on the drain lock", what));
+    if (mid_drain == 0) tb_fail($sformatf("%s: no snoop met the drain part way through, every snoop data held none or all of its round", what));
   endtask
 
   // ===========================================================================
@@ -2097,7 +2105,7 @@ class tnl_tb_tests extends tnl_tb_env;
   task test_lock_between_entries();
     logic [XLEN-1:0] line_va = 64'h8130_0080;
     int              baseline = 0;
-    int unsigned     covered = 0;
+    int unsigned     waited = 0;
     int unsigned     between = 0;
     setup_protocol(20);
     cfg.set_full_speed();
@@ -2138,7 +2146,7 @@ class tnl_tb_tests extends tnl_tb_env;
           between++;
           if (!again) tb_fail($sformatf("lock_between_entries gap %0d offset %0d: snoop came between A and B but B never requested X again%s", gap, offset,
                                         watch.history(va_line(line_va), start)));
-          if (extra > 0) covered++;
+          if (extra > 0) waited++;
         end
         take_back(line_va, "lock_between_entries");
         if (memory_word(line_va) != store_a.store_data || memory_word(line_va + 8) != store_b.store_data) begin
@@ -2148,8 +2156,8 @@ class tnl_tb_tests extends tnl_tb_env;
         own_dirty(line_va, "lock_between_entries");
       end
     end
-    tb_info($sformatf("lock_between_entries: %0d snoops between the two entries, %0d of them after waiting on the lock", between, covered));
-    if (covered == 0) tb_fail("lock_between_entries: no snoop waited on the lock of an entry with the next entry of the same line behind it");
+    tb_info($sformatf("lock_between_entries: %0d snoops between the two entries, %0d of them after waiting on the lock", between, waited));
+    if (between == 0) tb_fail("lock_between_entries: no snoop came between the drains of A and B, every snoop data held neither or both");
   endtask
 
   // ===========================================================================
