@@ -912,6 +912,10 @@ module tb_dcache;
         block = 1;
       end
     end
+    if (active && coh_present && coh_item.op inside {COH_SNP_SHARED, COH_SNP_INVAL}
+        && set_of(coh_item.line) == int'(drain.set[SET_W-1:0])) begin
+      block = 1;
+    end
     c_set = b_set;
 
     // An install taken now writes a row that a probe or victim read in stage

@@ -568,6 +568,13 @@ module tb_mshr;
         end else if (!grant_error.exists(int'(wake.id)) || !grant_error[int'(wake.id)]) begin
           fail($sformatf("error wake for id %0d without an error grant", wake.id));
         end
+
+        // An error wake ends the allocation without a fill, and the ID may
+        // come back at once for the same line
+        if (wake.error) begin
+          port_uses.delete(int'(wake.id));
+          port_extra.delete(int'(wake.id));
+        end
       end
 
       // ---- load pipes: responses, then next requests ----
