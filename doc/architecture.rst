@@ -248,10 +248,15 @@ The atomic, partial-cover and missing-data blocks take precedence.
 Once the commit pointer passes a store, the SQ hands it to the SB, one store
 per cycle in order. The store merges into an SB entry of the same line that is
 not draining and is not behind a barrier, or allocates a new entry. A new
-entry probes the coherence tag copy, and when its line is not in M or E it asks
-the MSHRs for ownership at once (ReadUnique, or Upgrade from S). A snoop or
-eviction of the line clears that ownership again, and the head entry
-re-requests it through the MSHR kept for the oldest requester.
+entry whose line is held by an older entry, or by the last entry that drained,
+is owned at allocation in that way and sends no request. Any other new entry
+probes the coherence tag copy, and when its line is not in M or E it asks the
+MSHRs for ownership at once (ReadUnique, or Upgrade from S). A probe blocks
+snoops of its line while it is in flight, so a probe for every entry would
+keep a snoop waiting behind a run of stores committed after it. A snoop or
+eviction of the line clears the ownership of every entry and of the
+remembered line, and the head entry re-requests it through the MSHR kept for
+the oldest requester.
 
 The head entry drains when its line is in M or E. In each cycle it offers one
 word to every bank it still needs, with the byte mask, and each bank grants or
@@ -260,6 +265,10 @@ line is locked from the first granted write to the last, which keeps the lock
 a few cycles long. The entry stays visible to forwarding through the cycle after
 its last write, because a load that read the same row in the cycle of the
 write received the old word. The next head is prepared during the last write.
+A snoop of the set refuses the drain in the cycle it enters the coherence
+pipe, so it finds no lock taken in that cycle when it reads the state and is
+not retried. Only one snoop is in the pipe at a time, so the drain keeps at
+least two cycles in every four.
 
 The kinds of SB entry and how each leaves the head are listed below.
 
@@ -332,7 +341,7 @@ same-address load-load  Snoop invalidations and evictions mark loads of the line
 FENCE                   An LQ entry that is shown to tnl_amo at the ROB head and          yes
                         completes through pipe 0. Predecessor W also waits until
                         drained. Successor R or I makes it a barrier for younger loads.
-aq                      An AMO or LR with aq is a barrier for younger loads until its     yes
+aq                      An AMO, LR or SC with aq is a barrier for younger loads until its yes
                         result has completed.
 AMO, LR, SC             Executed at the ROB head once drained. An AMO or SC address       yes
                         resolved in a load pipe is written to its SQ entry and makes the
@@ -362,8 +371,8 @@ replay, so a result is taken at most two cycles after it is offered. The
 entry then passes through pipe 0 as a replay with ``done`` set, completes, and
 frees at commit like a load.
 
-**Barriers.** A FENCE whose successor set holds R or I, and an AMO or LR with
-aq, is a barrier from allocation until its own result has completed through
+**Barriers.** A FENCE whose successor set holds R or I, and an AMO, LR or SC
+with aq, is a barrier from allocation until its own result has completed through
 pipe 0, five cycles after the result is taken. Holding it past the taking of
 the result keeps every younger load completing after the barrier, never in the
 same cycle. ``barrier_o`` names the oldest barrier one cycle after the entry
@@ -974,10 +983,14 @@ and locks, and leaves the RAM contents as they are.
 
 Page faults and access faults are found in the pipe and complete the op
 precisely with its virtual address, as listed in the Tonbridge-LSU interface
-specification, section Errors. A grant with its error bit set completes the
-loads waiting on that MSHR with a load access fault and leaves the reserved way
-invalid. A refused ownership request drops its SB entry and pulses the bus
-error output, because the stores in it have already committed. An L2 message
+specification, section Errors. A GrantData with its error bit set completes
+the loads waiting on that MSHR with a load access fault and leaves the reserved
+way invalid. A Grant with its error bit set refuses an Upgrade and leaves the
+line in S, and the loads waiting on that MSHR replay and hit the S copy. A
+refused ownership request drops its SB entry and pulses the bus error output,
+because the stores in it have already committed. The MSHR entry keeps each
+refused ownership grant until its pulse has been sent, and a refused
+WriteNoSnoop takes the pulse first when both fall in one cycle. An L2 message
 that no state expects fails an assertion.
 
 10 Timing budget

@@ -17,11 +17,11 @@ Tonbridge-LSU test plan.
 ID     Failing case                              Severity       Fix                                       Covered by
 =====  ========================================  =============  ========================================  ========================================
 DR-1   Stores Sa (A+4), Sb (A+4, address         data           Each executed load records its oldest SQ  tb_top dr1, tb_lq directed cases and
-       unknown) and Sc (A) come before a load L  corruption     source and whether it read the SB or the  tb_sq corner case. Forwarding proof, not
-       of A, which takes bytes 0 to 3 from Sc                   cache. An overlapping store flags the     yet written.
-       and 4 to 7 from Sa. When Sb resolves,                    load when it read the SB or cache or
-       the old rule saw that L used a store                     when the store is younger than that
-       younger than Sb and let L keep the stale                 source.
+       unknown) and Sc (A) come before a load L  corruption     source and whether it read the SB or the  tb_sq corner case. The forwarding
+       of A, which takes bytes 0 to 3 from Sc                   cache. An overlapping store flags the     proof fv_sq_fwd checks the bytes L
+       and 4 to 7 from Sa. When Sb resolves,                    load when it read the SB or cache or      takes, with a cover of two sources and
+       the old rule saw that L used a store                     when the store is younger than that       an unresolved store. The flag raised
+       younger than Sb and let L keep the stale                 source.                                   when Sb resolves is not in a proof.
        bytes of Sa.
 DR-2   A load miss and a later store miss to     data           One MSHR per line. Same-cycle misses are  tb_mshr (random misses from two pipes
        line X, two pipes missing X in one        corruption     compared and the younger joins. A weaker  and the SB), the one-hot way-hit
@@ -59,8 +59,9 @@ DR-8   A speculative store to a page with D      architectural  A store-type wal
        set D for a store that was later                         that finds D clear is translated and
        flushed.                                                 held, and the SQ issues it again once it
                                                                 is the oldest (see also DR-20).
-DR-9   With a registered ready that meant four   weak proof     Registered free counts, and the core      Allocation proof with a cover of a
-       free entries, the proof configuration                    presents a group that fits them.          partly full queue, not yet written.
+DR-9   With a registered ready that meant four   weak proof     Registered free counts, and the core      The entry proof fv_free (bounded, depth
+       free entries, the proof configuration                    presents a group that fits them.          9) with its cover of a partly full
+                                                                                                          queue.
        could dispatch only into empty queues,
        so the proof never saw a partly full
        queue.
@@ -144,9 +145,10 @@ DR-21  A load reads a row in the cycle a drain   data           The SB entry sta
        writes it and receives the old word. A    corruption     through the cycle after its last write,   never lost to a snoop or victim read.
        victim or snoop read in the cycle of a                   so the load takes the new bytes from the  tb_sb (entry visible for a cycle after
        drain write would do the same, and a                     SB. The line lock covers every drain      its last write). tb_top
-       fill beat and a drain word can meet on                   write, so a victim or snoop read never    draining_line_loads. A tb_dcache cover
-       one bank.                                                meets one. A fill beat outranks the       of a same-row read and write is not
-                                                                drain, whose word waits.                  written.
+       fill beat and a drain word can meet on                   write, so a victim or snoop read never    draining_line_loads. A tb_dcache
+       one bank.                                                meets one. A fill beat outranks the       phase of loads on the row and bank of
+                                                                drain, whose word waits.                  each drain word in its write cycle and
+                                                                                                          one cycle later.
 =====  ========================================  =============  ========================================  ========================================
 
 4 Integration findings
@@ -224,8 +226,9 @@ FR-4   The revision measures the target with     target         Kept, with the r
 ================================================================================
 
 The cases below were found while tnl_amo, tnl_io, tnl_mdp and the revised fill
-path were integrated and run at the top level. Each row gives the failing case,
-its severity, the fix and what covers it.
+path were integrated and run at the top level, and later by the four-hart
+litmus tests, the directed tests and the SymbiYosys proofs. Each row gives the
+failing case, its severity, the fix and what covers it.
 
 =====  ========================================  =============  ========================================  ========================================
 ID     Failing case                              Severity       Fix                                       Covered by
@@ -278,4 +281,26 @@ DR-33  A load predicted to depend on a store     missed         The SQ blocks a 
        and loads that were blocked in the pipe                  back to wait without data.
        were still named by the store-address
        search.
+DR-34  An SC with aq was not a barrier for       ordering       An AMO, LR or SC with aq is a barrier     Litmus test sb_sc_aqrl, checker bug b15
+       younger loads, so a load after an         violation      for younger loads until its result has    and tb_lq (SC with aq in the random
+       SC.aqrl could read before the SC's                       completed.                                mix).
+       store was performed.
+DR-35  A hold ended with a snoop waiting on its  atomicity      A new block wins over the clear of the    Proof fv_lrsc_block (unbounded).
+       line in the cycle a line event cleared                   old one in the same cycle.
+       the block of the line before. The new
+       block was set and cleared in one edge,
+       so an LR took the line before the
+       snoop was performed.
+DR-36  Every new SB entry probed for ownership,  snoop bound    A new entry of a line held by an older    tb_top drain_spin_snoop,
+       even of a line it held in M. The probe                   entry or by the last drained entry is     drain_snoop_wait and
+       blocked snoops of the line and started                   owned at allocation. Only an install      lock_between_entries, tb_sb phase 5.
+       the post-fill hold, and a snoop that                     starts the post-fill hold. A snoop of a
+       met the drain lock was retried, so a                     set refuses the drain of that set as it
+       snoop waited up to 13 cycles past the                    enters the coherence pipe.
+       bound and returned stores committed
+       after it.
+DR-37  A Grant with its error bit set, which     hang           The MSHR marks the entry in error, keeps  tb_top drain_from_s_refused, tb_mshr
+       refuses an Upgrade, stopped the block on                 the line in S, sends GrantAck, drops the  (refused Upgrades, line in S at the
+       an assertion, while the interface                        waiting SB entries and pulses             GrantAck, every bus error seen).
+       allows it.                                               bus_error_o.
 =====  ========================================  =============  ========================================  ========================================

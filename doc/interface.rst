@@ -581,7 +581,7 @@ l2_gnt_t      beat, last        2     beat number and last beat
 l2_gnt_t      data              256   half line of the beat, ReadData in bits 63 to 0
 l2_ack_in_t   op                2     l2_ack_op_e: 0 Grant, 1 WbAck, 2 WriteAck
 l2_ack_in_t   id                6     MSHR ID (Grant), victim ID (WbAck) or 63 (WriteAck)
-l2_ack_in_t   error             1     the home refused the write (WriteAck) or the Upgrade (Grant)
+l2_ack_in_t   error             1     the home refused the write (WriteAck) or the Upgrade (Grant), ignored on WbAck
 ============  ================  ====  ===============================================================
 
 MSHR IDs run from 0 to MSHR_ENTRIES-1 and victim IDs from 0 to 2 x
@@ -732,7 +732,8 @@ Load miss in the last cycle of its fill            A load that misses in the cyc
 Store-buffer drain and loads                       Loads use the read port of a bank and the drain its write port, so
                                                    loads never refuse the drain and no load replays because of it. A
                                                    drain word is refused only by a fill beat to its bank, by a coherence
-                                                   operation on its set, and by an AMO write once atomics are built. The
+                                                   operation on its set (from the cycle in which a snoop of the set
+                                                   enters the coherence pipe) and by an AMO write. The
                                                    head entry counts the cycles in which it held its line and was refused
                                                    at least one bank it still needs, and the count is cleared only when
                                                    the entry leaves. At 8 the drain becomes urgent, and it is also urgent
@@ -873,7 +874,7 @@ Bit                          Mechanism
 ===========================  ====================================================================
 rl of an AMO, LR or SC       The op waits until drained, so every older store is in memory
                              before its access.
-aq of an AMO or LR           The op is a barrier from dispatch until its result is taken. No
+aq of an AMO, LR or SC       The op is a barrier from dispatch until its result is taken. No
                              younger load completes before that.
 FENCE pred W or O            The FENCE completes only once drained.
 FENCE pred R or I            Met by execution at the head, since every older load has completed.

@@ -1298,6 +1298,7 @@ module tb_lq;
     case (e.uop)
       UOP_AMO: kind = "amo aq";
       UOP_LR:  kind = "lr aq";
+      UOP_SC:  kind = "sc aq";
       default: kind = (e.fence_succ == 4'b0011 && e.fence_pred == 4'b0011) ? "fence tso or rw,rw"
                     : e.fence_succ[1] ? "fence succ r" : "fence succ i";
     endcase
