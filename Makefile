@@ -115,9 +115,10 @@ TEST_RESULTS := $(LONG_RESULTS) \
 
 test:
 	@rm -f $(TEST_RESULTS)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_RESULTS) || true
+	@$(MAKE) --no-print-directory POOL_STEPS=test pool
 	@status=0; $(test_tables) \
 	dv/summarize.sh $(BUILD)/test dv/known_failures.txt $(RUNS) || status=1; \
+	$(job_times) \
 	exit $$status
 
 # Trace replay totals and the litmus outcome table, ahead of the summary
@@ -137,17 +138,21 @@ $(RUNTIME_DIR)/Vruntime:
 	@mkdir -p $(RUNTIME_DIR)
 	@echo "build runtime"
 	@printf 'module tnl_runtime;\n  initial #1 $$finish;\nendmodule\n' > $(RUNTIME_DIR)/tnl_runtime.sv
-	@$(call timed,$(BUILD)/test/runtime.build) $(VERILATOR) $(VFLAGS) --top-module tnl_runtime \
+	@$(call timed,$(BUILD)/test/runtime.build) $(VERILATOR) $(VFLAGS) -j 3 --top-module tnl_runtime \
 	  -Mdir $(RUNTIME_DIR) -o Vruntime $(RUNTIME_DIR)/tnl_runtime.sv > $(BUILD)/test/runtime.build.log 2>&1 || \
 	  { echo "build runtime FAILED, see $(BUILD)/test/runtime.build.log"; rm -f $@; exit 1; }
 
-# An empty VM_GLOBAL_FAST keeps each build from compiling its own copy of the runtime
+# An empty VM_GLOBAL_FAST keeps each build from compiling its own copy of the
+# runtime. A build at -O0 is compiled as one file, which takes about half the CPU
+# time of one compile per file with a precompiled header, though it runs longer.
 define build_rule
 $(BUILD)/test/$(1)/V$(1): $$($(1)_SRC) $$($(1)_DEPS) $(RTL_FILES) $(MACRO_FILES) $(RUNTIME_DIR)/Vruntime
 	@mkdir -p $(BUILD)/test/$(1)
 	@echo "build $(1)"
-	@$(call timed,$(BUILD)/test/$(1).build) $(VERILATOR) $(VFLAGS) -j 2 --top-module $$($(1)_TOP) $$($(1)_PARAMS) \
-	  -MAKEFLAGS "OPT_FAST=$$(or $$($(1)_OPT),-O0) OPT_SLOW=-O0 VM_GLOBAL_FAST=" \
+	@$(call timed,$(BUILD)/test/$(1).build) $(VERILATOR) $(VFLAGS) -j $$(or $$($(1)_JOBS),2) \
+	  --top-module $$($(1)_TOP) $$($(1)_PARAMS) \
+	  -MAKEFLAGS "OPT_FAST=$$(or $$($(1)_OPT),-O0) OPT_SLOW=-O0 VM_GLOBAL_FAST= \
+	    $$(if $$($(1)_OPT),,VM_PARALLEL_BUILDS=0)" \
 	  $(foreach object,$(RUNTIME_OBJS),-LDFLAGS $(object)) \
 	  -Mdir $(BUILD)/test/$(1) -o V$(1) $$($(1)_SRC) \
 	  > $(BUILD)/test/$(1).build.log 2>&1 || \
@@ -222,25 +227,66 @@ if [ $$waivers -gt 2 ]; then echo "mutants: $$waivers waivers, at most 2 allowed
 endef
 
 # =============================================================================
+# Job pool
+# =============================================================================
+# The pool builds the runtime alone, then runs one make per lane, all sharing
+# the job slots. A lane owns its builds and every run and mutant behind them,
+# so no build is made twice at once. Make starts a run only on its next pass
+# through the list, after every job ahead of it in the list has started, so a
+# single list would hold the four-hart runs back until the last unit build had
+# started. Each lane has its own list and starts a run soon after its build.
+POOL_STEPS ?= test
+POOL_LANES := checks $(CI_LANES) unit
+
+run_lane   = $(or $(firstword $(foreach lane,$(CI_LANES),$(if $(filter $($(1)_BUILD),$(LANE_$(lane))),$(lane)))),unit)
+lane_runs  = $(foreach run,$(filter $(RUNS),$(LONG_RUNS)) $(filter-out $(LONG_RUNS),$(RUNS)),$(if $(filter $(1),$(call run_lane,$(run))),$(run)))
+lane_tests = $(foreach run,$(call lane_runs,$(1)),$(BUILD)/test/$(run).result)
+lane_rows  = $(foreach pair,$(MUTANT_PAIRS),$(if $(filter $(1),$(call run_lane,$(lastword $(subst :, ,$(pair))))),\
+               $(BUILD)/mutants/m$(firstword $(subst :, ,$(pair)))/verdict))
+
+# Elaboration, the longest single job, starts first
+POOL_JOBS_checks := $(if $(filter elab,$(POOL_STEPS)),$(ELAB_JOBS)) $(if $(filter lint,$(POOL_STEPS)),$(LINT_JOBS))
+lane_jobs = $(if $(filter test,$(POOL_STEPS)),$(call lane_tests,$(1))) \
+            $(if $(filter mutants,$(POOL_STEPS)),$(call lane_rows,$(1)))
+
+.PHONY: pool pool-lane-%
+pool:
+	@$(MAKE) --no-print-directory $(RUNTIME_DIR)/Vruntime || true
+	@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target $(addprefix pool-lane-,$(POOL_LANES)) || true
+
+# The runtime is taken as made, because a failed one would otherwise be rebuilt
+# by every lane at the same time
+pool-lane-%:
+	@jobs="$(strip $(if $(filter checks,$*),$(POOL_JOBS_checks),$(call lane_jobs,$*)))"; \
+	[ -z "$$jobs" ] || $(MAKE) --no-print-directory -o $(RUNTIME_DIR)/Vruntime $$jobs
+
+# =============================================================================
 # Continuous integration
 # =============================================================================
-# Every step shares one job pool. Elaboration, the longest serial job, starts
-# first, then the longest build and run chains.
-.PHONY: ci-jobs
-ci-jobs: $(ELAB_JOBS) $(LONG_RESULTS) $(LINT_JOBS) $(MUTANT_VERDICTS) $(TEST_RESULTS)
-
 ci:
 	@test -s $(MUTANT_TABLE) || { echo "mutants: $(MUTANT_TABLE) missing"; exit 1; }
 	@rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/mutants
 	@rm -f $(TEST_RESULTS)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target ci-jobs || true
+	@$(MAKE) --no-print-directory POOL_STEPS="elab lint test mutants" pool
 	@status=0; \
 	( $(call report,lint,$(LINT_JOBS),every build clean) ) || status=1; \
 	$(test_tables) \
 	dv/summarize.sh $(BUILD)/test dv/known_failures.txt $(RUNS) || status=1; \
 	( $(call report,elab,$(ELAB_JOBS),$(ELAB_CLEAN)) ) || status=1; \
 	( $(mutant_report) ) || status=1; \
+	$(job_times) \
 	exit $$status
+
+# With TIMES=1, the ten jobs that took the most CPU time
+define job_times
+if [ -n "$(TIMES)" ]; then \
+  echo "longest jobs (CPU seconds, wall seconds):"; \
+  for file in $(BUILD)/lint/*.time $(BUILD)/elab/*.time $(BUILD)/test/*.time $(BUILD)/mutants/*.time; do \
+    [ -f "$$file" ] && awk -v job="$$(basename "$$file" .time)" \
+      '/^[0-9.]+ [0-9.]+ [0-9.]+$$/ {cpu = $$2 + $$3; wall = $$1} END {printf "%8.1f %8.1f  %s\n", cpu, wall, job}' "$$file"; \
+  done | sort -rn | head -n 10; \
+fi;
+endef
 
 clean:
 	rm -rf $(BUILD)

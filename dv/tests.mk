@@ -2,7 +2,8 @@
 # tests.mk : simulation builds and test runs for make test
 # =============================================================================
 # A build is one Verilator binary: <build>_TOP, <build>_SRC, <build>_PARAMS,
-# optional <build>_OPT (C++ optimization, -O0 by default) and <build>_DEPS.
+# optional <build>_OPT (C++ optimization, -O0 by default), <build>_JOBS (compile
+# jobs, 2 by default) and <build>_DEPS.
 # A run executes a build: <run>_BUILD, <run>_ARGS, optional <run>_TIMEOUT.
 # A run that takes over a minute of CPU belongs in LONG_RUNS at the end.
 
@@ -595,9 +596,19 @@ traces:
 lq_128_96_3_OPT := -O1
 sq_96_3_OPT     := -O1
 
-# The longest runs, with their builds, start ahead of every other run, longest
-# build plus run first. The four-hart runs come first because they all wait on
-# the mp build, which takes longest.
+# Lanes of the job pool, each a list of builds. A build in no list goes to the
+# unit lane. Every run of a build goes to its lane, and so does every mutant
+# whose run does.
+CI_LANES   := mp top trace
+LANE_mp    := mp mp_min mp_max
+LANE_top   := top top_min top_max top_odd home_check core_check
+LANE_trace := trace trace_min trace_max
+
+# The mp build heads the longest chain, so its C++ compile gets more jobs
+mp_JOBS := 4
+
+# The longest runs, with their builds, start ahead of every other run of their
+# lane, longest build plus run first.
 LONG_RUNS := mp_random mp_random_plain mp_random_io $(filter mp_litmus_%,$(RUNS)) mp_max_random \
              mp_min_random top_max_random top_random top_reset top_tput_miss top_random_seed2 \
              top_random_seed3 top_random_atomic trace_max_evict trace_max_list trace_evict \
