@@ -198,7 +198,7 @@ $(foreach pair,$(MUTANT_PAIRS),$(eval \
 mutants:
 	@test -s $(MUTANT_TABLE) || { echo "mutants: $(MUTANT_TABLE) missing"; exit 1; }
 	@rm -rf $(BUILD)/mutants
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(MUTANT_VERDICTS) || true
+	@$(MAKE) --no-print-directory POOL_STEPS=mutants pool
 	@$(mutant_report)
 
 # A kill only counts if the unmutated run passes, so rows of a failing run are not run
