@@ -205,9 +205,10 @@ mutants:
 
 # A kill only counts if the unmutated run passes, so rows of a failing run are not run
 $(BUILD)/mutants/m%/verdict:
+	@mkdir -p $(@D)
 	@if grep -qx PASS $<; then BUILD=$(BUILD) MUTANT_RUNTIME="$(RUNTIME_OBJS)" $(call timed,$(@D)) \
 	  dv/mutants/run_mutant.sh $* > /dev/null; \
-	else mkdir -p $(@D); echo unmutated-fail > $@; fi
+	else echo unmutated-fail > $@; fi
 
 define mutant_report
 killed=0; survived=0; waived=0; missing=0; \
@@ -253,7 +254,7 @@ lane_jobs = $(if $(filter test,$(POOL_STEPS)),$(call lane_tests,$(1))) \
 
 .PHONY: pool pool-lane-%
 pool:
-	@$(MAKE) --no-print-directory $(RUNTIME_DIR)/Vruntime || true
+	@$(MAKE) --no-print-directory -s $(RUNTIME_DIR)/Vruntime || true
 	@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target $(addprefix pool-lane-,$(POOL_LANES)) || true
 
 # The runtime is taken as made, because a failed one would otherwise be rebuilt
