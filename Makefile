@@ -247,7 +247,7 @@ lane_tests = $(foreach run,$(call lane_runs,$(1)),$(BUILD)/test/$(run).result)
 lane_rows  = $(foreach pair,$(MUTANT_PAIRS),$(if $(filter $(1),$(call run_lane,$(lastword $(subst :, ,$(pair))))),\
                $(BUILD)/mutants/m$(firstword $(subst :, ,$(pair)))/verdict))
 
-# Elaboration, the longest single job, starts first
+# Elaboration of the largest build, the longest of these jobs, starts first
 POOL_JOBS_checks := $(if $(filter elab,$(POOL_STEPS)),$(ELAB_JOBS)) $(if $(filter lint,$(POOL_STEPS)),$(LINT_JOBS))
 lane_jobs = $(if $(filter test,$(POOL_STEPS)),$(call lane_tests,$(1))) \
             $(if $(filter mutants,$(POOL_STEPS)),$(call lane_rows,$(1)))
