@@ -604,8 +604,10 @@ LANE_mp    := mp mp_min mp_max
 LANE_top   := top top_min top_max top_odd home_check core_check
 LANE_trace := trace trace_min trace_max
 
-# The mp build heads the longest chain, so its C++ compile gets more jobs
-mp_JOBS := 4
+# The four-hart builds head the longest chains, so their C++ compiles get more jobs
+mp_JOBS     := 4
+mp_min_JOBS := 4
+mp_max_JOBS := 4
 
 # The longest runs, with their builds, start ahead of every other run of their
 # lane, longest build plus run first.
