@@ -143,16 +143,15 @@ $(RUNTIME_DIR)/Vruntime:
 	  { echo "build runtime FAILED, see $(BUILD)/test/runtime.build.log"; rm -f $@; exit 1; }
 
 # An empty VM_GLOBAL_FAST keeps each build from compiling its own copy of the
-# runtime. A build at -O0 is compiled as one file, which takes about half the CPU
-# time of one compile per file with a precompiled header. A build at -O1 stays
-# split, because one file at -O1 took longer, but into fewer files, because each
-# file loads the precompiled header (over 100 MB for the top-level builds).
+# runtime. A build at -O0 is compiled as one file, which took about half the CPU
+# time of one compile per file with a precompiled header for most units. A build
+# at -O1 stays split, because one file or larger files at -O1 took longer.
 define build_rule
 $(BUILD)/test/$(1)/V$(1): $$($(1)_SRC) $$($(1)_DEPS) $(RTL_FILES) $(MACRO_FILES) $(RUNTIME_DIR)/Vruntime
 	@mkdir -p $(BUILD)/test/$(1)
 	@echo "build $(1)"
 	@$(call timed,$(BUILD)/test/$(1).build) $(VERILATOR) $(VFLAGS) -j $$(or $$($(1)_JOBS),2) \
-	  --top-module $$($(1)_TOP) $$($(1)_PARAMS) $$(if $$($(1)_OPT),--output-split 100000) \
+	  --top-module $$($(1)_TOP) $$($(1)_PARAMS) \
 	  -MAKEFLAGS "OPT_FAST=$$(or $$($(1)_OPT),-O0) OPT_SLOW=-O0 VM_GLOBAL_FAST= \
 	    $$(if $$($(1)_OPT),,VM_PARALLEL_BUILDS=0)" \
 	  $(foreach object,$(RUNTIME_OBJS),-LDFLAGS $(object)) \
