@@ -104,6 +104,7 @@ $(BUILD)/elab/elab_%.ok: $(RTL_FILES) syn/macros_bb.v syn/elab.ys
 # Tests
 # =============================================================================
 include dv/tests.mk
+include dv/coverage/coverage.mk
 
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
           -Irtl -Idv -Idv/tb --x-assign unique --x-initial unique

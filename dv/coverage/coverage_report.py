@@ -1,0 +1,320 @@
+#!/usr/bin/env python3
+# =============================================================================
+# coverage_report.py : merge coverage data and report per unit
+# =============================================================================
+import argparse
+import os
+import re
+import subprocess
+import sys
+from collections import defaultdict
+
+LINE_TARGET = 90.0
+BRANCH_TARGET = 90.0
+HERE = os.path.dirname(os.path.abspath(__file__))
+
+# File name prefix to unit, first match wins
+UNITS = [
+    ("tnl_alloc", "alloc"),
+    ("tnl_lq", "lq"),
+    ("tnl_pipe", "pipe"),
+    ("tnl_dtlb", "dtlb"),
+    ("tnl_pmp", "dtlb"),
+    ("tnl_sq", "sq"),
+    ("tnl_sb", "sb"),
+    ("tnl_amo", "amo"),
+    ("tnl_io", "io"),
+    ("tnl_mdp", "mdp"),
+    ("tnl_dcache", "dcache"),
+    ("tnl_plru", "dcache"),
+    ("tnl_ram", "dcache"),
+    ("tnl_mshr", "mshr"),
+    ("tnl_wbb", "mshr"),
+    ("tnl_rr_arb", "mshr"),
+    ("tnl_top", "top"),
+]
+
+
+def unit_of(path):
+    name = os.path.basename(path)
+    for prefix, unit in UNITS:
+        if name.startswith(prefix):
+            return unit
+    return "other"
+
+
+def read_runs_state(build, runs, known):
+    """Result and data file of every run; returns data files and failures."""
+    data_files = []
+    failures = []
+    for run in runs:
+        result_path = os.path.join(build, "test", run + ".result")
+        data_path = os.path.join(build, "test", run + ".dat")
+        result = open(result_path).read().strip() if os.path.exists(result_path) else "MISSING"
+        has_data = os.path.exists(data_path)
+        if has_data:
+            data_files.append(data_path)
+        if run in known:
+            if result != "PASS":
+                print(f"known failure ({result}): {run}" + ("" if has_data else ", no data file"))
+                continue
+        if result != "PASS":
+            failures.append(f"run {run}: {result}, see {os.path.join(build, 'test', run + '.log')}")
+        if not has_data:
+            failures.append(f"run {run}: data file {data_path} missing")
+    return data_files, failures
+
+
+def parse_data(path):
+    """Points of a verilator_coverage data file as (fields, count)."""
+    points = []
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    with open(path, encoding="latin-1") as handle:
+        for text in handle:
+            match = pattern.match(text.rstrip("\n"))
+            if not match:
+                continue
+            fields = {}
+            for item in match.group(1).split("\001"):
+                if "\002" in item:
+                    key, value = item.split("\002", 1)
+                    fields[key] = value
+            points.append((fields, int(match.group(2))))
+    return points
+
+
+def line_set(text):
+    """Lines named by an S field such as 12,14-16."""
+    lines = set()
+    for part in text.split(","):
+        if "-" in part:
+            low, high = part.split("-", 1)
+            lines.update(range(int(low), int(high) + 1))
+        elif part:
+            lines.add(int(part))
+    return lines
+
+
+def read_list(path, columns):
+    """Tab-separated rows of a list file, comments and blank lines skipped."""
+    rows = []
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            if not text.strip() or text.lstrip().startswith("#"):
+                continue
+            cells = [cell.strip() for cell in re.split(r"\t+", text.rstrip("\n"))]
+            if len(cells) < columns or not all(cells[:columns]):
+                sys.exit(f"coverage: {path}:{number}: expected {columns} tab-separated columns")
+            rows.append((number, cells))
+    return rows
+
+
+def read_exclusions(path, failures):
+    """Excluded (file, line) pairs with their reasons, from text anchors."""
+    excluded = {}
+    for number, (source, anchor, reason) in [(n, c[:3]) for n, c in read_list(path, 3)]:
+        try:
+            text = open(source).read().splitlines()
+        except OSError:
+            failures.append(f"exclusion {path}:{number}: {source} cannot be read")
+            continue
+        lines = [index + 1 for index, line in enumerate(text) if line.strip() == anchor]
+        if not lines:
+            failures.append(f"exclusion {path}:{number}: no line of {source} reads '{anchor}'")
+        for line in lines:
+            excluded[(source, line)] = (number, reason)
+    return excluded
+
+
+def ranges(lines):
+    """Consecutive runs of line numbers, as (first, last)."""
+    result = []
+    for line in sorted(lines):
+        if result and line <= result[-1][1] + 1:
+            result[-1][1] = line
+        else:
+            result.append([line, line])
+    return result
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--known", required=True)
+    parser.add_argument("--exclusions", default=os.path.join(HERE, "exclusions"))
+    parser.add_argument("--cover-points", default=os.path.join(HERE, "cover_points"))
+    parser.add_argument("--top", type=int, default=6, help="uncovered ranges printed per unit")
+    parser.add_argument("runs", nargs="+")
+    args = parser.parse_args()
+
+    known = set()
+    if os.path.exists(args.known):
+        known = {line.strip() for line in open(args.known) if line.strip() and not line.startswith("#")}
+
+    # Runs and data files
+    data_files, failures = read_runs_state(args.build, args.runs, known)
+    if not data_files:
+        print("coverage: no data file")
+        return 1
+
+    # Merge and annotate with verilator_coverage
+    merged = os.path.join(args.build, "merged.dat")
+    annotated = os.path.join(args.build, "annotated")
+    list_file = os.path.join(args.build, "data_files.txt")
+    with open(list_file, "w") as handle:
+        handle.write("\n".join(data_files) + "\n")
+    try:
+        subprocess.run(["verilator_coverage", "--write", merged] + data_files, check=True,
+                       stdout=subprocess.DEVNULL)
+        subprocess.run(["verilator_coverage", "--annotate", annotated, "--annotate-min", "1", merged],
+                       check=True, stdout=subprocess.DEVNULL)
+    except (OSError, subprocess.CalledProcessError) as error:
+        print(f"coverage: verilator_coverage failed: {error}")
+        return 1
+
+    points = parse_data(merged)
+    if not points:
+        print(f"coverage: {merged} holds no points")
+        return 1
+
+    # Union over instances and builds
+    line_blocks = defaultdict(int)
+    block_lines = {}
+    branches = defaultdict(int)
+    user = defaultdict(int)
+    for fields, count in points:
+        source = fields.get("f", "")
+        kind = fields.get("t", "")
+        if kind == "user":
+            user[(fields.get("h", ""), source)] += count
+            continue
+        if not source.startswith("rtl/"):
+            continue
+        key = (source, int(fields.get("l", 0)), fields.get("n", ""), fields.get("o", ""))
+        if kind == "line":
+            line_blocks[key] = max(line_blocks[key], count)
+            block_lines[key] = line_set(fields.get("S", "")) or {key[1]}
+        elif kind == "branch":
+            branches[key] = max(branches[key], count)
+
+    excluded = read_exclusions(args.exclusions, failures)
+    excluded_used = set()
+
+    # Source lines: a line is covered when every block on it was entered
+    line_hit = {}
+    for key, count in line_blocks.items():
+        for line in block_lines[key]:
+            where = (key[0], line)
+            line_hit[where] = line_hit.get(where, True) and count > 0
+
+    unit_lines = defaultdict(lambda: [0, 0])
+    unit_branches = defaultdict(lambda: [0, 0])
+    missed_lines = defaultdict(set)
+    for (source, line), hit in line_hit.items():
+        if (source, line) in excluded:
+            excluded_used.add((source, line))
+            if hit:
+                failures.append(f"excluded line {source}:{line} was reached (exclusion line "
+                                f"{excluded[(source, line)][0]})")
+            continue
+        unit = unit_of(source)
+        unit_lines[unit][1] += 1
+        if hit:
+            unit_lines[unit][0] += 1
+        else:
+            missed_lines[unit].add((source, line))
+    for (source, line, column, kind), count in branches.items():
+        if (source, line) in excluded:
+            excluded_used.add((source, line))
+            if count:
+                failures.append(f"excluded branch {source}:{line} ({kind}) was taken")
+            continue
+        unit = unit_of(source)
+        unit_branches[unit][1] += 1
+        if count:
+            unit_branches[unit][0] += 1
+        else:
+            missed_lines[unit].add((source, line))
+    for where, (number, reason) in excluded.items():
+        if where not in excluded_used:
+            failures.append(f"exclusion line {number}: {where[0]}:{where[1]} has no coverage point")
+
+    # Per-unit table
+    def percent(pair):
+        return 100.0 * pair[0] / pair[1] if pair[1] else 100.0
+
+    print(f"{'unit':<8} {'lines':>13} {'%':>7} {'branches':>13} {'%':>7}")
+    total_lines = [0, 0]
+    total_branches = [0, 0]
+    for unit in sorted(set(unit_lines) | set(unit_branches)):
+        lines = unit_lines[unit]
+        arms = unit_branches[unit]
+        total_lines = [total_lines[0] + lines[0], total_lines[1] + lines[1]]
+        total_branches = [total_branches[0] + arms[0], total_branches[1] + arms[1]]
+        print(f"{unit:<8} {lines[0]:>6}/{lines[1]:<6} {percent(lines):>6.1f}% "
+              f"{arms[0]:>6}/{arms[1]:<6} {percent(arms):>6.1f}%")
+    print(f"{'total':<8} {total_lines[0]:>6}/{total_lines[1]:<6} {percent(total_lines):>6.1f}% "
+          f"{total_branches[0]:>6}/{total_branches[1]:<6} {percent(total_branches):>6.1f}%")
+    print(f"coverage: {len(excluded)} excluded lines, annotated sources in {annotated}")
+
+    # Largest uncovered ranges per unit, all of them in a file
+    uncovered_path = os.path.join(args.build, "uncovered.txt")
+    with open(uncovered_path, "w") as handle:
+        for unit in sorted(missed_lines):
+            by_file = defaultdict(set)
+            for source, line in missed_lines[unit]:
+                by_file[source].add(line)
+            spans = []
+            for source, lines in by_file.items():
+                for first, last in ranges(lines):
+                    spans.append((last - first + 1, source, first, last))
+            spans.sort(key=lambda span: (-span[0], span[1], span[2]))
+            for size, source, first, last in spans:
+                handle.write(f"{unit}\t{source}:{first}-{last}\t{size}\n")
+            shown = ", ".join(f"{source}:{first}-{last}" if first != last else f"{source}:{first}"
+                              for size, source, first, last in spans[:args.top])
+            print(f"uncovered {unit}: {shown}")
+    print(f"coverage: every uncovered range in {uncovered_path}")
+
+    # Test plan cover points
+    hit_count = 0
+    rows = read_list(args.cover_points, 4)
+    for number, (name, section, bench, label) in [(n, c[:4]) for n, c in rows]:
+        if bench == "-":
+            print(f"cover {name:<22} section {section:<4} outside simulation ({label})")
+            continue
+        matches = [count for (hierarchy, source), count in user.items()
+                   if hierarchy.startswith(bench + ".") and hierarchy.endswith("." + label)]
+        if not matches:
+            failures.append(f"cover point {name}: no '{label}' under {bench} in the data")
+            print(f"cover {name:<22} section {section:<4} NOT BUILT")
+        elif sum(matches) == 0:
+            failures.append(f"cover point {name} missed")
+            print(f"cover {name:<22} section {section:<4} missed")
+        else:
+            hit_count += 1
+            print(f"cover {name:<22} section {section:<4} hit {sum(matches)}")
+
+    # Cover points of the design itself, for information
+    design = defaultdict(int)
+    for (hierarchy, source), count in user.items():
+        if source.startswith("rtl/"):
+            design[(source, hierarchy.rsplit(".", 1)[-1])] += count
+    design_missed = sorted(f"{source}:{label}" for (source, label), count in design.items() if count == 0)
+    print(f"design cover points: {len(design) - len(design_missed)} of {len(design)} hit"
+          + (f", missed {', '.join(design_missed)}" if design_missed else ""))
+
+    # Outcome
+    if percent(total_lines) < LINE_TARGET:
+        failures.append(f"line coverage {percent(total_lines):.1f}% below {LINE_TARGET:.0f}%")
+    if percent(total_branches) < BRANCH_TARGET:
+        failures.append(f"branch coverage {percent(total_branches):.1f}% below {BRANCH_TARGET:.0f}%")
+    for failure in failures:
+        print(f"FAILED: {failure}")
+    print(f"coverage: lines {percent(total_lines):.1f}%, branches {percent(total_branches):.1f}%, "
+          f"{hit_count} test plan cover points hit, {len(failures)} failures")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
