@@ -110,19 +110,30 @@ def read_list(path, columns):
 
 
 def read_exclusions(path, failures):
-    """Excluded (file, line) pairs with their reasons, from text anchors."""
+    """Excluded points by (file, line), with the point kinds and the row number.
+
+    The anchor is the whole text of a source line without its indentation. A
+    suffix [N] takes only the Nth line with that text. Points is "all" or a
+    comma-separated list of point kinds such as else or elsif."""
     excluded = {}
-    for number, (source, anchor, reason) in [(n, c[:3]) for n, c in read_list(path, 3)]:
+    for number, cells in read_list(path, 4):
+        source, anchor, kinds, reason = cells[:4]
+        occurrence = 0
+        match = re.match(r"^(.*)\[(\d+)\]$", anchor)
+        if match:
+            anchor, occurrence = match.group(1).strip(), int(match.group(2))
         try:
             text = open(source).read().splitlines()
         except OSError:
             failures.append(f"exclusion {path}:{number}: {source} cannot be read")
             continue
         lines = [index + 1 for index, line in enumerate(text) if line.strip() == anchor]
+        if occurrence:
+            lines = lines[occurrence - 1:occurrence]
         if not lines:
             failures.append(f"exclusion {path}:{number}: no line of {source} reads '{anchor}'")
         for line in lines:
-            excluded[(source, line)] = (number, reason)
+            excluded[(source, line)] = (number, None if kinds == "all" else set(kinds.split(",")), reason)
     return excluded
 
 
@@ -177,7 +188,10 @@ def main():
         print(f"coverage: {merged} holds no points")
         return 1
 
-    # Union over instances and builds
+    excluded = read_exclusions(args.exclusions, failures)
+    excluded_hits = defaultdict(int)
+
+    # Union over instances and builds, excluded points set apart
     line_blocks = defaultdict(int)
     block_lines = {}
     branches = defaultdict(int)
@@ -188,17 +202,25 @@ def main():
         if kind == "user":
             user[(fields.get("h", ""), source)] += count
             continue
-        if not source.startswith("rtl/"):
+        if not source.startswith("rtl/") or kind not in ("line", "branch"):
             continue
         key = (source, int(fields.get("l", 0)), fields.get("n", ""), fields.get("o", ""))
+        rule = excluded.get(key[:2])
+        if rule and (rule[1] is None or key[3] in rule[1]):
+            excluded_hits[key[:2]] += count
+            continue
         if kind == "line":
             line_blocks[key] = max(line_blocks[key], count)
             block_lines[key] = line_set(fields.get("S", "")) or {key[1]}
-        elif kind == "branch":
+        else:
             branches[key] = max(branches[key], count)
 
-    excluded = read_exclusions(args.exclusions, failures)
-    excluded_used = set()
+    for where, (number, kinds, reason) in sorted(excluded.items()):
+        if where not in excluded_hits:
+            failures.append(f"exclusion row at line {number}: {where[0]}:{where[1]} has no such coverage point")
+        elif excluded_hits[where]:
+            failures.append(f"excluded point at {where[0]}:{where[1]} was reached "
+                            f"{excluded_hits[where]} times (exclusion row at line {number})")
 
     # Source lines: a line is covered when every block on it was entered
     line_hit = {}
@@ -211,12 +233,6 @@ def main():
     unit_branches = defaultdict(lambda: [0, 0])
     missed_lines = defaultdict(set)
     for (source, line), hit in line_hit.items():
-        if (source, line) in excluded:
-            excluded_used.add((source, line))
-            if hit:
-                failures.append(f"excluded line {source}:{line} was reached (exclusion line "
-                                f"{excluded[(source, line)][0]})")
-            continue
         unit = unit_of(source)
         unit_lines[unit][1] += 1
         if hit:
@@ -224,20 +240,12 @@ def main():
         else:
             missed_lines[unit].add((source, line))
     for (source, line, column, kind), count in branches.items():
-        if (source, line) in excluded:
-            excluded_used.add((source, line))
-            if count:
-                failures.append(f"excluded branch {source}:{line} ({kind}) was taken")
-            continue
         unit = unit_of(source)
         unit_branches[unit][1] += 1
         if count:
             unit_branches[unit][0] += 1
         else:
             missed_lines[unit].add((source, line))
-    for where, (number, reason) in excluded.items():
-        if where not in excluded_used:
-            failures.append(f"exclusion line {number}: {where[0]}:{where[1]} has no coverage point")
 
     # Per-unit table
     def percent(pair):
