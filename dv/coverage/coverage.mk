@@ -1,9 +1,6 @@
 # =============================================================================
 # coverage.mk : line, branch and cover point coverage of make test
 # =============================================================================
-# make coverage runs every build and run of make test again in its own folder,
-# with Verilator line and user coverage, then merges and reports the data.
-
 COVERAGE_BUILD  := $(BUILD)/coverage
 COVERAGE_FLAGS  := --coverage-line --coverage-user dv/coverage/coverage.vlt
 COVERAGE_REPORT := python3 dv/coverage/coverage_report.py
