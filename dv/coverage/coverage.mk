@@ -1,6 +1,7 @@
 # =============================================================================
 # coverage.mk : line, branch and cover point coverage of make test
 # =============================================================================
+
 COVERAGE_BUILD  := $(BUILD)/coverage
 COVERAGE_FLAGS  := --coverage-line --coverage-user dv/coverage/coverage.vlt
 COVERAGE_REPORT := python3 dv/coverage/coverage_report.py
