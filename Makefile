@@ -105,6 +105,7 @@ $(BUILD)/elab/elab_%.ok: $(RTL_FILES) syn/macros_bb.v syn/elab.ys
 # =============================================================================
 include dv/tests.mk
 include formal/formal.mk
+include dv/coverage/coverage.mk
 
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
           -Irtl -Idv -Idv/tb --x-assign unique --x-initial unique
@@ -247,8 +248,10 @@ lane_tests = $(foreach run,$(call lane_runs,$(1)),$(BUILD)/test/$(run).result)
 lane_rows  = $(foreach pair,$(MUTANT_PAIRS),$(if $(filter $(1),$(call run_lane,$(lastword $(subst :, ,$(pair))))),\
                $(BUILD)/mutants/m$(firstword $(subst :, ,$(pair)))/verdict))
 
-# Elaboration of the largest build, the longest of these jobs, starts first
-POOL_JOBS_checks := $(if $(filter elab,$(POOL_STEPS)),$(ELAB_JOBS)) $(if $(filter lint,$(POOL_STEPS)),$(LINT_JOBS))
+# The proofs and the elaboration of the largest build, the longest of these
+# jobs, start first
+POOL_JOBS_checks := $(if $(filter formal,$(POOL_STEPS)),$(FORMAL_RESULTS)) \
+                    $(if $(filter elab,$(POOL_STEPS)),$(ELAB_JOBS)) $(if $(filter lint,$(POOL_STEPS)),$(LINT_JOBS))
 lane_jobs = $(if $(filter test,$(POOL_STEPS)),$(call lane_tests,$(1))) \
             $(if $(filter mutants,$(POOL_STEPS)),$(call lane_rows,$(1)))
 
@@ -269,13 +272,14 @@ pool-lane-%:
 ci:
 	@test -s $(MUTANT_TABLE) || { echo "mutants: $(MUTANT_TABLE) missing"; exit 1; }
 	@rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/mutants
-	@rm -f $(TEST_RESULTS)
-	@$(MAKE) --no-print-directory POOL_STEPS="elab lint test mutants" pool
+	@rm -f $(TEST_RESULTS) $(FORMAL_RESULTS)
+	@$(MAKE) --no-print-directory POOL_STEPS="formal elab lint test mutants" pool
 	@status=0; \
 	( $(call report,lint,$(LINT_JOBS),every build clean) ) || status=1; \
 	$(test_tables) \
 	dv/summarize.sh $(BUILD)/test dv/known_failures.txt $(RUNS) || status=1; \
 	( $(call report,elab,$(ELAB_JOBS),$(ELAB_CLEAN)) ) || status=1; \
+	( $(formal_report) ) || status=1; \
 	( $(mutant_report) ) || status=1; \
 	$(job_times) \
 	exit $$status

@@ -15,14 +15,20 @@ formal:
 	@test -n "$(FORMAL_PROOFS)" || { echo "formal: no proofs in formal/"; exit 1; }
 	@rm -f $(FORMAL_RESULTS)
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(FORMAL_RESULTS) || true
-	@failed=0; \
-	for proof in $(FORMAL_PROOFS); do \
-	  line=$$(cat $(BUILD)/formal/$$proof.result 2>/dev/null || echo "$$proof ERROR - - -"); \
-	  echo "formal: $$line"; \
-	  set -- $$line; [ "$$2" = PASS ] || failed=$$((failed + 1)); \
-	done; \
-	if [ $$failed -eq 0 ]; then echo "formal: every proof passed"; \
-	else echo "formal: $$failed failed"; exit 1; fi
+	@$(formal_report)
+
+# One line per proof, and a failure unless every proof says PASS
+define formal_report
+failed=0; \
+for proof in $(FORMAL_PROOFS); do \
+  line=$$(cat $(BUILD)/formal/$$proof.result 2>/dev/null || echo "$$proof ERROR - - -"); \
+  echo "formal: $$line"; \
+  set -- $$line; [ "$$2" = PASS ] || failed=$$((failed + 1)); \
+done; \
+if [ -z "$(FORMAL_PROOFS)" ]; then echo "formal: no proofs in formal/"; exit 1; \
+elif [ $$failed -eq 0 ]; then echo "formal: every proof passed"; \
+else echo "formal: $$failed failed"; exit 1; fi
+endef
 
 # Result line: name, status, engine, depth and seconds. A missing DONE line
 # (crash, time-out) counts as ERROR. Proofs run from formal/, so the file

@@ -78,7 +78,7 @@ PY
       verdict=build-error
     elif ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
            -I"$dir/rtl" -Idv -Idv/tb --x-assign unique --x-initial unique \
-           -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0${MUTANT_RUNTIME:+ VM_GLOBAL_FAST=}" "${runtime[@]}" \
+           -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 VM_PARALLEL_BUILDS=0${MUTANT_RUNTIME:+ VM_GLOBAL_FAST=}" "${runtime[@]}" \
            -j 2 --top-module "$top" $params \
            -Mdir "$dir/obj" -o "V$test" $sources > "$dir/build.log" 2>&1; then
       verdict=build-error
