@@ -116,7 +116,6 @@ module tnl_tb_cover
   logic            head_unwritten;
   line_t           head_line;
   logic            next_same_line;
-  logic            lock_wait_head;
   logic            head_prev_owned_q;
   logic [SB_W-1:0] head_prev_q;
 
@@ -128,8 +127,13 @@ module tnl_tb_cover
   assign head_line      = tb_top.u_dut.u_sb.line_q[head];
   assign next_same_line = tb_top.u_dut.u_sb.valid_q[next] && !tb_top.u_dut.u_sb.linger_q[next]
                        && tb_top.u_dut.u_sb.line_q[next] == head_line;
-  assign lock_wait_head = tb_top.u_dut.lock_wait.valid && tb_top.u_dut.sb_lock.valid
-                       && tb_top.u_dut.lock_wait.line == head_line;
+
+  // A snoop or eviction of a line whose last drained entry still holds it,
+  // with a later entry of that line waiting at the head
+  logic            event_mid_drain;
+  assign event_mid_drain = tb_top.u_dut.line_event.valid && tb_top.u_dut.u_sb.known_q
+                        && tb_top.u_dut.line_event.line == tb_top.u_dut.u_sb.known_line_q
+                        && head_live && head_line == tb_top.u_dut.u_sb.known_line_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -294,18 +298,20 @@ module tnl_tb_cover
   corr_marked_load: cover property (@(posedge clk_i) disable iff (!rst_n)
     tb_top.bus.flush_request.valid && tb_top.bus.flush_request.cause == FLUSH_LOAD_LOAD);
 
+  // A snoop of the set refuses the drain as it enters the coherence pipe, so
+  // it lands between two entries of the line rather than on the lock
   drain_spin_snoop: cover property (@(posedge clk_i) disable iff (!rst_n)
-    head_live && lock_wait_head);
+    event_mid_drain);
 
   drain_snoop_wait: cover property (@(posedge clk_i) disable iff (!rst_n)
-    head_live && lock_wait_head && !tb_top.u_dut.u_sb.urgent_q);
+    event_mid_drain && !tb_top.u_dut.u_sb.urgent_q);
 
   first_drain_write: cover property (@(posedge clk_i) disable iff (!rst_n)
     head_live && head_unwritten && tb_top.u_dut.drain_req.valid != '0 && !tb_top.u_dut.drain_req.read
     && coh_on_head_set);
 
   lock_between_entries: cover property (@(posedge clk_i) disable iff (!rst_n)
-    head_live && lock_wait_head && next_same_line);
+    event_mid_drain && head_unwritten);
 
   head_rerequest: cover property (@(posedge clk_i) disable iff (!rst_n)
     head_live && head == head_prev_q && head_prev_owned_q && !head_owned && head_unwritten);
