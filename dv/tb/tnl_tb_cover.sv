@@ -115,7 +115,6 @@ module tnl_tb_cover
   logic            head_owned;
   logic            head_unwritten;
   line_t           head_line;
-  logic            next_same_line;
   logic            head_prev_owned_q;
   logic [SB_W-1:0] head_prev_q;
 
@@ -125,8 +124,6 @@ module tnl_tb_cover
   assign head_owned     = tb_top.u_dut.u_sb.owned_q[head];
   assign head_unwritten = tb_top.u_dut.u_sb.written_q[head] == '0;
   assign head_line      = tb_top.u_dut.u_sb.line_q[head];
-  assign next_same_line = tb_top.u_dut.u_sb.valid_q[next] && !tb_top.u_dut.u_sb.linger_q[next]
-                       && tb_top.u_dut.u_sb.line_q[next] == head_line;
 
   // A snoop or eviction of a line whose last drained entry still holds it,
   // with a later entry of that line waiting at the head
