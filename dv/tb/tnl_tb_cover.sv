@@ -110,7 +110,6 @@ module tnl_tb_cover
   // Store buffer head
   // ===========================================================================
   logic [SB_W-1:0] head;
-  logic [SB_W-1:0] next;
   logic            head_live;
   logic            head_owned;
   logic            head_unwritten;
@@ -119,7 +118,6 @@ module tnl_tb_cover
   logic [SB_W-1:0] head_prev_q;
 
   assign head           = tb_top.u_dut.u_sb.head_q;
-  assign next           = (head == SB_W'(SB_ENTRIES - 1)) ? '0 : head + 1'b1;
   assign head_live      = tb_top.u_dut.u_sb.head_live;
   assign head_owned     = tb_top.u_dut.u_sb.owned_q[head];
   assign head_unwritten = tb_top.u_dut.u_sb.written_q[head] == '0;
