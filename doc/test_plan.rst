@@ -122,17 +122,8 @@ listed in dv/known_failures.txt with its reason.
 2.1 Results
 --------------------------------------------------------------------------------
 
-On the integrated design every run of ``make test`` passes except the three
-listed below, which are in dv/known_failures.txt with their reasons.
-
-==========================  ================================================================
-Run                         Reason for the failure
-==========================  ================================================================
-top_drain_spin_snoop,       a snoop of a line whose store-buffer entries drain while loads
-top_drain_snoop_wait        spin on one bank waits longer than the bound of the interface
-                            specification, section 5.5
-top_drain_from_s_refused    a Grant with its error bit set is not handled by the block
-==========================  ================================================================
+On the integrated design every run of ``make test`` passes, and
+dv/known_failures.txt lists none.
 
 The measured figures are listed below.
 
@@ -187,18 +178,26 @@ tb_sb                  SB_ENTRIES, LOAD_PIPES,     Merging, drain in allocation 
                        CYCLES, +seed               events, the refusal count and urgency, the lock, forwarding
                                                    including the entry that lingers for a cycle after its last write,
                                                    and a reset in mid-traffic. Memory must end with the youngest
-                                                   store to each byte that was not dropped.
+                                                   store to each byte that was not dropped. Ownership is taken at
+                                                   allocation from an older entry or the last drained entry, and a
+                                                   phase of stores to one line with snoops waiting on the lock
+                                                   fails unless both were seen.
 tb_dcache              DCACHE_WAYS, DCACHE_SETS,   Loads, fill beats, drains, locks and coherence operations against
                        LOAD_PIPES, +seed, +cycles  the line model and PLRU, in phases on a few hot sets, back-to-back
                                                    installs into one set, all sets, and a reset in mid-traffic. Drain
                                                    grants must follow fill beats and coherence operations on the set.
                                                    Fails unless hits, dirty victims, snoop data, snoop retries, drain
-                                                   words and back-to-back installs were all seen.
+                                                   words and back-to-back installs were all seen. A phase aims loads
+                                                   at each drain word in the cycle it is written, when the old word
+                                                   is expected, and one cycle later, and fails unless both were seen.
 tb_mshr                MSHR_ENTRIES, WBB_ENTRIES,  Misses, ownership requests, snoops and other-hart traffic against
                        LOAD_PIPES, DCACHE_WAYS,    the L2 home and cache models. Every request is answered and every
                        LATENCY, STREAM, CYCLES,    MSHR and WBB entry freed, and cache and home memory agree with the
                        +seed, +trace               reference. Counts of snoop races are printed. STREAM 1 measures
-                                                   the fill rate.
+                                                   the fill rate. Upgrades of lines in S are refused with a Grant
+                                                   carrying the error bit. The line must still be in S at its
+                                                   GrantAck, and every refused ownership grant must pulse
+                                                   bus_error_o.
 home_check             (no design)                 The L2 home against two scripted caches: a read, a snoop of the
                                                    other cache, a WriteBack and uncached accesses, an Upgrade from S,
                                                    two sharers and an Upgrade, with no error, then 15 breaches (a
@@ -366,10 +365,8 @@ snoop answered later than a baseline snoop of the same line, or a change of
 outcome between two adjacent steps. drain_from_s also runs with a refused
 Grant (``top_drain_from_s_refused``).
 
-Every test of sections 4.1 and 4.2 is written except the SymbiYosys proofs,
-the make synth rows and dcache_same_row. The runs that fail are listed in
-dv/known_failures.txt with their reasons and in the known issues of the
-README.
+Every test of sections 4.1 and 4.2 is written. The make synth rows are
+timing reports, and the proof rows are the SymbiYosys proofs of section 8.
 
 4.1 Tests from the protocol models
 --------------------------------------------------------------------------------
@@ -418,25 +415,25 @@ corr_s2_invalidate    tnl_pipe         Line Y is valid. The younger load L1 read
 corr_marked_load      tnl_pipe         As corr_s2_invalidate, with the invalidation after L1 has     younger marked load flushed
                                        executed. The same flush request is expected. Needs the
                                        load-load search.
-drain_spin_snoop      tnl_pipe, DR-4   Line X is in M with the SB head part way through its drain,   snoop waits on the drain lock
-                                       a load to the same bank issues every cycle, and
-                                       SnpInvalidate to X arrives. The drain finishes, the snoop is
-                                       answered with the stored data and the watchdog never fires.
-                                       With no fill beat to its banks and no other coherence
-                                       operation on its set, the head leaves within 9 cycles of
-                                       first holding its line.
-drain_snoop_wait      tnl_pipe         As drain_spin_snoop, with the snoop arriving before the head  snoop waits on the lock before
-                                       has been refused 8 times. With no fill beat to the banks the  the refusal count reaches 8
-                                       head still needs, the snoop waits on the lock for at most
-                                       one cycle, and not until the refusal count reaches 8.
+drain_spin_snoop      tnl_pipe, DR-4   Line X is in M with the SB head part way through its drain,   snoop data holds some but not
+                                       a load to the same bank issues every cycle, and               all stores of the drain
+                                       SnpInvalidate to X arrives. The snoop is answered with the
+                                       stores drained by then, in program order, and the watchdog
+                                       never fires. With no fill beat to its banks and no other
+                                       coherence operation on its set, the head leaves within 9
+                                       cycles of first holding its line.
+drain_snoop_wait      tnl_pipe         As drain_spin_snoop, with the snoop arriving before the head  as drain_spin_snoop, with no
+                                       has been refused 8 times. With no fill beat to the banks the  fill beat
+                                       head still needs, the snoop is answered at most one cycle
+                                       later than a snoop of the line with no stores.
 first_drain_write     tnl_pipe, DR-21  X has just been granted M, the head has not started, and a    coherence operation on the
                                        load to the same bank is in S1. A victim capture or snoop of  head's set before its first
                                        X comes in the cycle of the first drain write. The drain is   granted write
                                        refused in that cycle, the head requests X again and writes,
                                        and the home sees the store in the final value.
-lock_between_entries  tnl_pipe         Two SB entries for X, the second made by a store that         snoop waiting on the lock
-                                       commits while the first drains, X in M, and SnpInvalidate to  while the next head is for the
-                                       X while entry 0 drains. The snoop is performed after the      same line
+lock_between_entries  tnl_pipe         Two SB entries for X, the second made by a store that         snoop performed between the
+                                       commits while the first drains, X in M, and SnpInvalidate to  drains of two entries of one
+                                       X while entry 0 drains. The snoop is performed after the      line
                                        last write of entry 0 and before entry 1 writes, and entry 1
                                        then requests X again.
 head_rerequest        tnl_pipe, DR-5   An SB entry gets M by its early ReadUnique, and a             head loses its line before its
@@ -482,7 +479,8 @@ sfence_after_stores   DR-18   sfence.vma presented right after stores commit, wh
 draining_line_loads   DR-21   Loads to every word of a line while the SB head drains it. Each    load reading a row in the cycle
                               load returns the stored bytes and never the old word.              the drain writes it
 dcache_same_row       DR-21   A tb_dcache phase in which a load reads a row in the cycle a       same-row read and write in one
-                              drain writes it. The load receives the old word.                   cycle
+                              drain writes it. The load receives the old word, and a load one    cycle
+                              cycle later the new one.
 ====================  ======  =================================================================  ==================================
 
 5 Not covered
@@ -493,7 +491,12 @@ The items below are not covered by any test or model yet.
 * Two or more lines with two or more caches in the message model.
 * Starvation under every schedule, which the models bound only through the
   two limits of the pipeline model.
-* The SymbiYosys proofs and coverage measurement.
+* The MSHR snoop-race proof of the requirements (section 8).
+* A snoop that waits on the drain lock at the top level. A snoop of the set
+  now refuses the drain as it enters the coherence pipe, so no top-level run
+  has a snoop retried on the lock. The retry path runs in tb_mshr and tb_sb.
+* Random top-level and four-hart runs never refuse an ownership grant. Only
+  the directed tests do.
 
 6 Four harts
 ================================================================================
@@ -575,7 +578,8 @@ coherence order                                 a line image holds a value out o
 lost store                                      a committed store never reached memory
 AMO atomicity                                   a store lies between the read and the write of an AMO
 LR/SC atomicity                                 a store of another hart lies between the store an LR read and
-                                                the write of its successful SC
+                                                the write of its successful SC, or such a store left its hart
+                                                before the op ahead of the SC committed
 SC reservation                                  an SC passed without an LR before it, to another word, or after a
                                                 kill
 global memory order (co, rfe, fr, ppo cycle)    co, rfe, fr and preserved program order form a cycle, printed
@@ -596,6 +600,10 @@ issues every op with a base that depends on no load. Misaligned accesses are
 not generated, because the memory model lets them split into parts that the
 checker would order as one event.
 
+When a run stops on an error, the checker still judges the events logged so
+far. It then leaves out the lost-store and final-memory rules and every read
+that may have returned a store of the hart's own that had not left it yet.
+
 6.4 Runs
 --------------------------------------------------------------------------------
 
@@ -605,7 +613,7 @@ count in the log.
 =====================  ===========  ==============================  ==========================================================
 Run                    Build        Plusargs                        Stimulus
 =====================  ===========  ==============================  ==========================================================
-mp_rvwmo_selftest      default      +test=rvwmo_selftest            14 hand-built executions, 3 legal and 11 illegal, each of
+mp_rvwmo_selftest      default      +test=rvwmo_selftest            18 hand-built executions, 4 legal and 14 illegal, each of
                                                                     which must be judged as given
 mp_random              default      +test=random +ops=1500          per hart: loads and stores of 1 to 8 bytes, AMO of every
                                                                     op, LR and SC pairs, FENCE, aq and rl, on six hot lines in
@@ -650,17 +658,23 @@ fence.tso) and with AMOs or aq and rl where the pattern allows, and WRC, ISA2,
 R, S, CoWW, CoRW, CoWR, CoRR with two writers, and an LR/SC atomicity test.
 
 A run takes 30 instances of its test, six at a time on disjoint locations, and
-each hart interleaves its part of every instance at random. Each location is a
-word on a new line in a random set, and one location in five shares its line
-with another. Before each batch the harts read the locations, write the other
-half of their doubleword or load up to ten lines of the same set, so lines
-start shared, modified, in other ways or evicted. The L2 latency of a batch is
-drawn from 3 to 60 cycles, and each hart starts after up to 40 cycles plus
-three times that latency. A register reads 0 for the initial value and n for
-the write named n. After the last batch the run waits until the home has seen
-no request for 400 cycles, then drains, and final values are taken from the
-coherence order. A forbidden outcome, a value that matches no write and an
-unreadable file each fail the run.
+each hart interleaves its part of every instance at random. Locations take new
+lines in random sets, and one in five shares a line with an earlier location.
+The L2 latency of a batch is drawn from 3 to 60 cycles. Before each batch every
+location is given a starting state: read at random by some harts, shared by
+every hart, owned in M by a hart that writes it, untouched, or evicted. In one
+instance in four a hart's first read misses while its later loads hit, which is
+the load-load reordering that the relaxed outcomes of MP, IRIW, WRC and ISA2
+need. Harts start within four cycles of each other or spread over up to 40
+cycles plus three latencies, a hart may send no L2 request for a while after its
+start, and a hart may first store to the free half of a location so that a
+later store can merge ahead of an earlier one. The weights and the plusargs
+that fix each choice are in the README of the litmus folder. A register reads 0
+for the initial value and n for the write named n. After the last batch the run
+waits until the home has seen no request for 400 cycles, then drains, and final
+values are taken from the coherence order. A forbidden outcome, a value that
+matches no write and an unreadable file each fail the run. The first relaxed or
+forbidden outcome of a run is printed with the placement of its instance.
 
 6.6 Deliberate test bugs
 --------------------------------------------------------------------------------
@@ -669,44 +683,60 @@ dv/mp/checker_bugs.tsv holds deliberate test bugs, each a one-line change that
 is applied only to a copy of rtl/, with the run that must catch it and the
 text its failing log must hold. ``make mp-checker-bugs`` (outside CI) places
 every row in one copy of rtl/ and chooses one per run with
-``+checker_bug=<id>``, so the four-hart model is built once. A row is applied at
-its line, or at the one line that reads as its old text. A catch counts only
-when the same run passes on that copy with no row chosen. The rows and the
-result of the last full run of the target are listed below.
+``+checker_bug=<id>``, so the four-hart model is built once. The copy's
+assertion macros are emptied, so only the testbench, the home, the reference
+model and the checker can catch a row. A row is applied at its line, or at the
+one line that reads as its old text, and may carry plusargs for its run. A
+catch counts only when the same run, with the same plusargs, passes on that
+copy with no row chosen. A row whose expected text is "no effect" plants a
+fault that a second mechanism of the design hides. It counts as such only
+while its run passes, and its reason is given below. The rows and the result
+of the last full run of the target are listed below.
 
 ======  =====================================================  ======================  ==================================
 Row     Fault                                                  Run                     Result
 ======  =====================================================  ======================  ==================================
-b1      the store buffer never sees line events                mp_litmus_2p2w          stopped by a design assertion
-                                                                                       first; past it the checker reports
-                                                                                       a lost store
+b1      the store buffer never sees line events                mp_litmus_2p2w          caught by the home, and the
+                                                                                       checker reports a lost store
 b2      the load queue never sees line events                  mp_random_plain         caught (coherence)
 b3      the load-load search disabled                          mp_random_plain         caught (coherence)
-b4      FENCE does not wait for its predecessor set            mp_litmus_sb_fence      missed in 30 iterations; caught
-                                                                                       with the 60 iterations of the
-                                                                                       earlier litmus runs
-b5      SC passes without its reservation                      mp_random               stopped by a design assertion
-                                                                                       first; past it the home's line
-                                                                                       check fails
-b6      an AMO never raises nonint_o                           mp_random               caught by the home's line check
-b7      an atomic drops its line lock between read and write   mp_counter_amo          missed, not explained
-b8      aq ignored on AMO and LR                               mp_litmus_iriw_aq       caught (ppo acquire cycle); listed
-                                                                                       as other-failure because the row
-                                                                                       expected the litmus text, now
-                                                                                       corrected
-b9      an AMO or SC with rl skips the drain                   mp_litmus_mp_rlaq       missed: the store buffer takes an
-                                                                                       atomic only when it is empty, so
-                                                                                       the change has no effect
-b10     drained ignores the store buffer                       mp_litmus_sb_fence      caught (forbidden outcome)
+b4      FENCE does not wait for its predecessor set            mp_litmus_sb_fence,     caught (forbidden outcome)
+                                                               lines shared, tight
+                                                               start, one instance
+b5      SC passes without its reservation                      mp_random               caught by the home (a snoop
+                                                                                       answered with data from S)
+b6      an AMO never raises nonint_o                           mp_random               caught (coherence order)
+b7      an atomic drops its line lock between read and write   mp_counter_amo          missed
+b8      aq ignored on AMO and LR                               mp_litmus_iriw_aq,      caught (ppo acquire cycle)
+                                                               ordered, tight start,
+                                                               one instance
+b9      an AMO or SC with rl skips the drain                   mp_litmus_mp_rlaq       no effect
+b10     drained ignores the store buffer                       mp_litmus_sb_fence, as  caught (forbidden outcome)
+                                                               b4
 b11     a load takes data from a younger store                 mp_random_plain         caught (coherence)
 b12     an I/O load performed in the pipe                      mp_random_io            caught (I/O order)
-b13     an I/O entry left open for merging                     mp_random_io            missed: an I/O store never merges,
-                                                                                       so the change has no effect
+b13     an I/O entry left open for merging                     mp_random_io            no effect
+b14     an I/O store merges into a live I/O entry of its line  mp_random_io            caught (I/O device log)
+b15     aq ignored on an SC                                    mp_litmus_sb_sc_aqrl,   caught (forbidden outcome)
+                                                               as b4
 ======  =====================================================  ======================  ==================================
 
-The last full run (``make mp-checker-bugs``) reported 6 caught, 7 not caught
-and none that could not be applied, so the target fails. With the row b8
-corrected, 7 of the 13 rows are caught by the checker or the home's checks.
+The reasons for the rows that are not caught are listed below.
+
+* b7: the AMO's read, operation and write fit in the post-fill hold that the
+  MSHRs start when the AMO's line is installed, during which snoops of the line
+  wait. With the hold switched off for snoops in a scratch copy, the row fails
+  at once with an AMO atomicity violation. No single line removes both the lock
+  and the hold, and no stimulus that delays the write past the hold has been
+  written.
+* b9: rl is read nowhere in the design. Every AMO, LR and SC waits until
+  drained whatever its bits, and the store buffer takes an atomic only when it
+  is empty, so no one-line change can remove the release order.
+* b13: every I/O store closes its entry and a closing store never merges, so
+  the line that the row changes is redundant. b14 removes both rules.
+* b5 is caught by the home and not by the checker's atomicity rule, because the
+  SC writes its held way without owning the line and the other hart's store
+  stays in that hart's cache, where the line images cannot show it.
 
 6.7 Results
 --------------------------------------------------------------------------------
@@ -719,6 +749,38 @@ seen. Relaxed outcomes were seen in sb, r and s, and not in mp, lb, iriw, isa2,
 wrc, 2+2w and sb with fence.tso. The block never performs a store before an
 older load, so the relaxed outcome of lb cannot occur. The event counts of the
 checker are printed for every random run.
+
+6.8 Relaxed outcomes in this block
+--------------------------------------------------------------------------------
+
+Two properties of the block decide which relaxed outcomes it can show. Loads
+to different lines are performed out of order, because the load-load search
+flushes only younger loads of the same line. Stores of one hart reach memory
+in program order, except that a store joins an older open entry of its line in
+the store buffer. Whether each relaxed outcome can occur, and the timing that
+produces it, is listed below. The outcomes allowed by RVWMO that the block
+cannot produce are a property of the design, not a gap of the stimulus.
+
+==============  =========  ======================================================================
+Pattern         Can occur  How
+==============  =========  ======================================================================
+MP              yes        The reader's later load of x hits a shared copy before the writer's
+                           Upgrade of x reaches the home, while its earlier load of y misses and
+                           reaches the home after the writer's ReadUnique of y. A store merged
+                           into an older entry of y's line gives it from the writer's side.
+IRIW            yes        Both readers reorder as in MP in the same instance. Each holds its
+                           second line in S and misses on its first.
+WRC             rarely     The third hart's load of y must come at least one L2 round trip and
+                           a snoop after its load of x, which needs that miss to wait for an
+                           MSHR.
+ISA2            rarely     As WRC, with two round trips between the third hart's loads.
+2+2W            yes        Only by store merging: each writer needs an unowned older store on
+                           the line of its second location when the instance starts.
+SB, R, S        yes        A load performs while an older store waits in the store buffer.
+SB + fence.tso  no         FENCE.TSO is executed as FENCE RW,RW, so it drains the store buffer
+                           and holds back younger loads.
+LB              no         The block never performs a store before an older load.
+==============  =========  ======================================================================
 
 7 Trace replay
 ================================================================================
@@ -884,3 +946,88 @@ holds a single hart, so replay does not check ordering as other harts observe
 it, and an LR/SC retry is caused only by kills and by the home's spurious
 snoops. The expiry of the reservation window is reached only with a slower
 commit rate than the runs use.
+
+8 Formal proofs
+================================================================================
+
+Each proof instantiates its unit at the proof sizes in a wrapper under
+formal/, drives every input freely within the rules of the interface
+specification, and checks the property against a small shadow model of its
+own. ``make formal`` runs every formal/*.sby with SymbiYosys, prints one line
+per proof (name, result, engine, bound, seconds) and fails unless every line
+says PASS, so a crash, a time-out (900 s) or an undecided proof fails it. CI
+runs the proofs in its job pool. Every property is also written as concurrent
+SVA, bound into a unit testbench and run by ``make test`` (runs alloc_fv_sva,
+sq_fv_sva, sb_fv_sva, lq_fv_sva and amo_fv_sva). A bounded proof checks every
+trace of its depth from reset, and its cover run shows that the case it names
+is reached within that depth. Each proof was shown to fail, with a trace, on a
+copy of the RTL with one line broken.
+
+The proofs are listed below.
+
+==================================  ===========  ================  =================  =========  ==========
+Property                            Unit         Proof             Sizes              Engine     Bound
+==================================  ===========  ================  =================  =========  ==========
+per-byte SQ forwarding              tnl_sq_fwd   fv_sq_fwd         SQ 4               abc pdr    unbounded
+per-byte SB forwarding              tnl_sb_fwd   fv_sq_fwd_sb      SB 4               abc pdr    unbounded
+LQ and SQ entries freed once        tnl_alloc,   fv_free           LQ 4, SQ 4         abc bmc3   depth 9
+                                    tnl_sq
+store buffer drains in order        tnl_sb       fv_sb_order       SB 4               abc bmc3   depth 11
+same-line load order across a       tnl_lq       fv_ll_snoop       LQ 4, SQ 4, one    abc bmc3   depth 16
+snoop                                                              pipe
+LR/SC reservation check             tnl_amo      fv_lrsc           LRSC_WINDOW 6      abc pdr    unbounded
+LR after a snoop that waited on     tnl_amo      fv_lrsc_block     LRSC_WINDOW 6      abc pdr    unbounded
+the hold
+SC progress within 10 cycles of     tnl_amo      fv_lrsc_progress  LRSC_WINDOW 18     abc bmc3   depth 25
+the head
+line lock at most LRSC_WINDOW + 4   tnl_amo      fv_lrsc_lock      LRSC_WINDOW 12     abc bmc3   depth 26
+cycles
+==================================  ===========  ================  =================  =========  ==========
+
+Each proof except fv_lrsc_block, fv_lrsc_progress and fv_lrsc_lock has a cover
+run of the same name with ``_cover`` (smtbmc with yices, at the depth of its
+proof, depth 4 for forwarding). The bounds and restrictions below apply.
+
+* fv_free: depth 9 holds a full LQ and SQ, LQ reuse across the wrap of its
+  tags, SQ releases and a flush with its two cycles of recovery. It completes
+  no lap of the SQ ring and does not wrap the ROB tags, so the guard against
+  killing a committed store, which matters only after the tags wrap, is not
+  proved. LQ freeing is checked against the counts of tnl_alloc. The MSHR
+  entries are not in the proof.
+* fv_sb_order: depth 11 takes two stores of one byte on either side of a
+  barrier through commit, ownership and drain, and fills all four entries.
+  Atomics and ownership errors are tied off, line addresses are drawn from
+  eight lines around the chosen one, and one byte position is tracked.
+* fv_sq_fwd and fv_sq_fwd_sb prove the forwarding logic alone, with free entry
+  state shaped as the queue keeps it. The hand-over between S1 and S2 is not
+  modelled.
+* fv_ll_snoop: depth 16 leaves 6 cycles beyond the shortest case. The
+  stimulus has loads only, on two lines of two words. An older load that
+  reaches S2 one or two cycles after the younger load's S2 is left to the
+  cache, which by then holds the line invalid.
+* fv_lrsc_progress assumes that the store-address pipe waits at most one cycle
+  and the SQ head comes within 6 cycles, and fv_lrsc_lock that the store buffer
+  answers a held access within 2 cycles.
+* The MSHR snoop-race proof of the requirements is not written. It needs a
+  model of the cache's coherence port and of an L2 home.
+
+9 Coverage
+================================================================================
+
+``make coverage`` builds every testbench of ``make test`` again with Verilator
+line and user coverage in <build>/coverage, runs every run of ``make test``
+with its own seed and arguments, and merges the data with verilator_coverage.
+Only rtl/ is measured, because dv/coverage/coverage.vlt turns coverage off
+under dv/. dv/coverage/coverage_report.py reads the merged data and prints the
+line and branch figures per unit, the uncovered ranges and the cover points of
+sections 4.1 and 4.2, which are cover properties in dv/tb/tnl_tb_cover.sv and
+dv/tb/tnl_tb_cover_row.sv bound in by the coverage builds only. A branch is one
+arm of an if, case or conditional operator, and continuous assignments carry
+no point. The target fails on a run that fails, a missing data file, a total
+below 90 % of lines or branches, a missed cover point, or an exclusion in
+dv/coverage/exclusions that matches nothing or is reached. Verilator 5.052
+never counts a function arm whose statement is a return, and its counts
+include the evaluation before the first reset.
+
+``make coverage`` is not part of CI, because it doubles the build time of
+``make test``.

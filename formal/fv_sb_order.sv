@@ -227,6 +227,39 @@ module fv_sb_order
     end
   end
 
+  // The cache holds a line in one way until a snoop or eviction takes it, so
+  // every grant of a line that is still held names the way of the last one.
+  // Lines differ only in bits 6, 1 and 0, which index the table.
+  logic [7:0]                     held_q;
+  logic [7:0][      WAY_BITS-1:0] held_way_q;
+  logic [7:0][LINE_ADDR_BITS-1:0] held_line_q;
+  logic [2:0]                     rsp_index;
+  logic [2:0]                     event_index;
+
+  assign rsp_index   = {own_rsp.line[6], own_rsp.line[1:0]};
+  assign event_index = {line_event_i.line[6], line_event_i.line[1:0]};
+
+  always_comb begin
+    if (own_rsp.valid && own_rsp_owned_i && held_q[rsp_index] && (held_line_q[rsp_index] == own_rsp.line)) begin
+      assume (own_rsp.way == held_way_q[rsp_index]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else begin
+      if (line_event_i.valid && (held_line_q[event_index] == line_event_i.line)) begin
+        held_q[event_index] <= 1'b0;
+      end
+      if (own_rsp.valid && own_rsp_owned_i) begin
+        held_q[rsp_index]      <= 1'b1;
+        held_way_q[rsp_index]  <= own_rsp.way;
+        held_line_q[rsp_index] <= own_rsp.line;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
       asked_q <= '0;

@@ -57,16 +57,22 @@ No register is visible to software, so the block has no register header.
 ## Build and test
 
 The test command is `make ci`, which runs the targets below that are marked
-CI as one pool of parallel make jobs and then prints the result of each.
-`.ci/run` installs the packages it needs and calls it. `make TIMES=1` keeps
-the wall and CPU seconds of every job.
+CI as one pool of parallel make jobs and then prints the result of each. The
+Verilator runtime is built first, and then one make per lane (proofs, lint and
+elaboration, four-hart, top level, trace replay, units) runs its own builds,
+runs and mutants, so that a run starts soon after its build. `.ci/run`
+installs the packages it needs and calls `make ci TIMES=1`, which keeps the
+wall and CPU seconds of every job and lists the ten jobs with the most CPU
+time.
 
 | Target | What it runs |
 |---|---|
 | `make lint` (CI) | Verilator `-Wall` and slang on the default, layout (`make pnr`), smallest, largest and non-power-of-two builds, waivers with reasons in `rtl/lint.vlt` |
 | `make test` (CI) | Unit testbenches at the ends of their ranges, the top-level tests on the default, smallest, largest and non-power-of-two builds, the four-hart runs with the RVWMO checker and the litmus tests of `dv/tests/cases/litmus`, and trace replay, all with assertions on. Prints the trace replay totals, the litmus outcome table and `N passed, N failed` |
+| `make formal` (CI) | SymbiYosys proofs of `formal/` at the proof sizes (LQ 4, SQ 4, one pipe), one line per proof with its engine and bound; each property also runs as concurrent SVA in `make test` |
 | `make elab` (CI) | Yosys `read_slang` of the whole design on the same five builds: no latch, combinational loop, undriven or multiply driven net |
 | `make mutants` (CI) | The planted faults of `dv/mutants/mutants.tsv` against their unit tests |
+| `make coverage` | Every build and run of `make test` again with Verilator line and user coverage of `rtl/`, merged by `verilator_coverage`: line and branch figures per unit, exclusions with reasons in `dv/coverage/exclusions`, and the test plan's cover points (outside CI) |
 | `make mp-checker-bugs` | Deliberate test bugs of `dv/mp/checker_bugs.tsv` against the four-hart runs (outside CI) |
 | `make trace-checks` | Replays copies of the atomics trace with one wrong AMO, LR or SC result each, which must all be reported (outside CI) |
 | `make traces` | Rebuilds the committed traces of `dv/tests/cases/traces` (outside CI; needs `gcc-riscv64-unknown-elf` and the PyPI package `unicorn`) |
@@ -172,24 +178,24 @@ reason. Work may land with these; a release may not.
 - `make pnr` has not been run. The layout build synthesizes to 457,770 cells,
   far above the 40,000 cells one layout run takes, so layout must go unit by
   unit or at smaller sizes, and neither configuration exists yet.
-- Not built in verification: SymbiYosys proofs and coverage measurement. The
-  tb_dcache phase of a same-row read and write (DR-21) is not written.
-- Four directed tests fail (`dv/known_failures.txt`). `top_drain_spin_snoop`
-  and `top_drain_snoop_wait`: a snoop of a line whose store-buffer entries are
-  draining, with loads spinning on one bank, is answered up to 13 cycles later
-  than the bound of the interface specification (section 5.5) and holds stores
-  that committed after it was taken. `top_drain_from_s_refused`: a Grant with
-  its error bit set, answering the Upgrade of a store-buffer line, stops on the
-  design's assertion that ACK in carries an error only with WriteAck, while
-  the interface specification (sections 3.8 and 7) allows a refused Upgrade:
-  GrantAck, the store-buffer entry dropped and a `bus_error_o` pulse.
-- `make mp-checker-bugs` caught 6 of its 13 deliberate test bugs in its last
-  full run, and a seventh failed with a checker violation under a row that
-  expected other text. A FENCE that does not wait is missed by the 30
-  iterations of the SB litmus run (it was caught with 60), and an atomic that
-  drops its line lock between read and write is missed. Two rows have no
-  effect because a second mechanism enforces the same rule, and two are
-  stopped by design assertions before the checker sees them.
+- The MSHR snoop-race proof of the requirements is not written. Three proofs
+  are bounded (`fv_free` at depth 9, `fv_sb_order` at 11, `fv_ll_snoop` at
+  16), because the unbounded engine did not finish within 15 to 20 minutes,
+  and the test plan (section 8) lists what each leaves out.
+- `make coverage` is not in CI, because it builds every testbench of `make
+  test` a second time. COVERAGE_LINE
+- `make mp-checker-bugs` fails on one row: an atomic that drops its line lock
+  between read and write (b7) is missed, because the post-fill hold of the
+  MSHRs covers the AMO's read, operation and write. Two rows (b9, b13) change
+  lines that a second mechanism makes redundant and are counted as having no
+  effect. The SC that ignores its reservation (b5) is caught by the home's
+  protocol check, not by the checker's atomicity rule.
+- No top-level run has a snoop retried on the store-buffer drain lock, because
+  a snoop of a set now refuses the drain as it enters the coherence pipe. The
+  retry path runs only in the unit testbenches of the MSHRs and store buffer.
+- Random top-level and four-hart runs never refuse an ownership grant. Only
+  the directed tests (`top_store_error`, `top_drain_from_s_refused`) and
+  `tb_mshr` do.
 - One planted fault is waived in `dv/mutants/mutants.tsv`: an extra RAM enable
   in the predictor. eqy proved 1,293 of its partitions equivalent and stopped at
   its 30-minute limit with the replica enables unproved.
@@ -202,9 +208,4 @@ reason. Work may land with these; a release may not.
   requests for 39 lines one at a time, about 85 cycles apart, so its committed
   stores took about 2,700 cycles to drain. This is legal and not yet analysed.
 - Snoops are handled one at a time by the MSHR snoop queue.
-- `make ci` takes longer than its aim: `bash .ci/run` on a clean clone took
-  27.5 minutes on 8 cores (34 before the parallel job pool), with a four-hart
-  build and its runs of `make mp-checker-bugs` sharing the machine for its
-  first 20 minutes. The jobs add up to an estimated 8,700 CPU-seconds, about
-  18 minutes on 8 idle cores. The requirements aim at 10 minutes for lint,
-  test and elab, and at half an hour once coverage, formal and mutants join.
+- CI_TIME_LINE
