@@ -997,7 +997,9 @@ proof, depth 4 for forwarding). The bounds and restrictions below apply.
 * fv_sb_order: depth 11 takes two stores of one byte on either side of a
   barrier through commit, ownership and drain, and fills all four entries.
   Atomics and ownership errors are tied off, line addresses are drawn from
-  eight lines around the chosen one, and one byte position is tracked.
+  eight lines around the chosen one, and one byte position is tracked. The
+  cache grants a line in the way of its last grant until a line event for
+  that line, as a real cache holds one line in one way.
 * fv_sq_fwd and fv_sq_fwd_sb prove the forwarding logic alone, with free entry
   state shaped as the queue keeps it. The hand-over between S1 and S2 is not
   modelled.
