@@ -744,11 +744,16 @@ The reasons for the rows that are not caught are listed below.
 ``make test`` prints the outcome table of every litmus run (lines starting
 ``LITMUS``) and, after the summary, one table of all of them written by
 dv/mp/litmus_table.py, with each outcome marked allowed, relaxed or forbidden
-and each relaxed outcome marked seen or not seen. No forbidden outcome was
-seen. Relaxed outcomes were seen in sb, r and s, and not in mp, lb, iriw, isa2,
-wrc, 2+2w and sb with fence.tso. The block never performs a store before an
-older load, so the relaxed outcome of lb cannot occur. The event counts of the
-checker are printed for every random run.
+and each relaxed outcome marked seen or not seen. In the last run of ``make
+ci`` no forbidden outcome was seen in the 42 runs. Relaxed outcomes were seen
+in MP, R and SB, and not in 2+2W, IRIW, ISA2, LB, MP with a writer-side fence,
+S, SB with fence.tso and WRC. Section 6.8 gives which of these the block can
+produce at all. Runs with fixed placement, made on the revision before the
+store-buffer ownership and snoop changes, showed more of them: IRIW gave its
+relaxed outcome in 4 of 30 instances with ``+warm=ordered +start=tight
++hold=1000 +instances=1``, and 2+2W in 2 of 48 instances of
+mp_litmus_2p2w_long. The event counts of the checker are printed for every
+random run.
 
 6.8 Relaxed outcomes in this block
 --------------------------------------------------------------------------------
@@ -768,6 +773,7 @@ MP              yes        The reader's later load of x hits a shared copy befor
                            Upgrade of x reaches the home, while its earlier load of y misses and
                            reaches the home after the writer's ReadUnique of y. A store merged
                            into an older entry of y's line gives it from the writer's side.
+MP + fence.w    yes        As MP. The writer's fence does not order the reader's loads.
 IRIW            yes        Both readers reorder as in MP in the same instance. Each holds its
                            second line in S and misses on its first.
 WRC             rarely     The third hart's load of y must come at least one L2 round trip and

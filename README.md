@@ -99,9 +99,10 @@ requirements.
 | Dense streaming kernel (8-byte accesses to every word), L2 at 40 cycles | none (bound in the architecture specification) | 0.139 line fills per cycle | `make test` (`top_tput_dense`) |
 | The MSHRs alone on a streaming miss pattern, L2 at 40 cycles | | 0.319 line fills per cycle | `make test` (`mshr_stream`) |
 | RVWMO axiom checker over four harts, random runs on the default, smallest and largest builds, and shared counters by AMO and by LR/SC | no violation | no violation; counters reach 100 of 100 | `make test` (`mp_random*`, `mp_counter_*`) |
-| Litmus tests, four harts, random latencies and line placement | no forbidden outcome | none seen in 40 tests of 30 instances each; relaxed outcomes seen in SB, R and S | `make test` (`mp_litmus_*`) |
-| Trace replay against the instruction-set simulator, with AMO, LR, SC and FENCE | no mismatch | 0 mismatches in 18 runs of 9 programs (29,664 loads and 360 atomics compared) | `make test` (`trace_*`) |
+| Litmus tests, four harts, random latencies and line placement | no forbidden outcome | none seen in 41 tests of 30 instances each and a 2+2W run of 48; relaxed outcomes seen in MP, R and SB | `make test` (`mp_litmus_*`) |
+| Trace replay against the instruction-set simulator, with AMO, LR, SC and FENCE | no mismatch | 0 mismatches in 18 runs of 9 programs (29,664 loads and 354 atomics compared) | `make test` (`trace_*`) |
 | Deliberate test bugs against the four-hart runs | every row caught | 6 of 13 caught in the last full run, and a seventh whose expected text was then corrected | `make mp-checker-bugs` |
+| SymbiYosys proofs at LQ 4, SQ 4, one load pipe (test plan, section 8) | every proof passes | 15 of 15 pass: 5 unbounded, 5 bounded at their stated depth and 5 cover runs; no MSHR snoop-race proof | `make formal` |
 | L1-L2 message model with split acknowledgment channels, 3 caches, 1 line | no error | 120,836 states, no error | `make model` |
 | Load, store-buffer and snoop pipeline model | no error | 166,032 states, no error | `make model` |
 | Planted faults caught (deliberate test bugs of `dv/mutants/mutants.tsv`) | every row, at most 2 waived | 38 of 39 caught, 1 waived with its reason | `make mutants` |
@@ -208,4 +209,8 @@ reason. Work may land with these; a release may not.
   requests for 39 lines one at a time, about 85 cycles apart, so its committed
   stores took about 2,700 cycles to drain. This is legal and not yet analysed.
 - Snoops are handled one at a time by the MSHR snoop queue.
-- CI_TIME_LINE
+- CI does not yet run coverage. `bash .ci/run` on a clean clone took 1,265 s
+  (21 minutes) on 8 cores with lint, test, elab, formal and mutants, against
+  the half hour that the requirements allow once coverage joins. `make
+  coverage` alone rebuilds every testbench and would take about as long again,
+  so it must first share the builds of `make test`.
