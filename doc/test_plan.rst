@@ -721,7 +721,9 @@ b15     aq ignored on an SC                                    mp_litmus_sb_sc_a
                                                                as b4
 ======  =====================================================  ======================  ==================================
 
-The reasons for the rows that are not caught are listed below.
+The last full run printed 12 caught, 1 not caught, 0 not applied and 2 with
+no effect, so the target fails on b7. The reasons for the rows that are not
+caught are listed below.
 
 * b7: the AMO's read, operation and write fit in the post-fill hold that the
   MSHRs start when the AMO's line is installed, during which snoops of the line

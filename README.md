@@ -101,7 +101,7 @@ requirements.
 | RVWMO axiom checker over four harts, random runs on the default, smallest and largest builds, and shared counters by AMO and by LR/SC | no violation | no violation; counters reach 100 of 100 | `make test` (`mp_random*`, `mp_counter_*`) |
 | Litmus tests, four harts, random latencies and line placement | no forbidden outcome | none seen in 41 tests of 30 instances each and a 2+2W run of 48; relaxed outcomes seen in MP, R and SB | `make test` (`mp_litmus_*`) |
 | Trace replay against the instruction-set simulator, with AMO, LR, SC and FENCE | no mismatch | 0 mismatches in 18 runs of 9 programs (29,664 loads and 354 atomics compared) | `make test` (`trace_*`) |
-| Deliberate test bugs against the four-hart runs | every row caught | 6 of 13 caught in the last full run, and a seventh whose expected text was then corrected | `make mp-checker-bugs` |
+| Deliberate test bugs against the four-hart runs | every row caught | 12 of 15 caught; 1 missed (b7); 2 with no effect, each with its reason in the test plan, section 6.6 | `make mp-checker-bugs` |
 | SymbiYosys proofs at LQ 4, SQ 4, one load pipe (test plan, section 8) | every proof passes | 15 of 15 pass: 5 unbounded, 5 bounded at their stated depth and 5 cover runs; no MSHR snoop-race proof | `make formal` |
 | L1-L2 message model with split acknowledgment channels, 3 caches, 1 line | no error | 120,836 states, no error | `make model` |
 | Load, store-buffer and snoop pipeline model | no error | 166,032 states, no error | `make model` |
