@@ -85,8 +85,8 @@ tnl_xlate_model.svh   Sv39 page tables, PMP and PMA, and the expected translatio
                       op
 tnl_ref_model.svh     memory reference model with a per-byte history of own stores in commit order and
                       other harts' writes in home order. It checks each committed load and the data of
-                      every line leaving the block, and logs events for an RVWMO axiom checker that is
-                      not written yet.
+                      every line leaving the block, and logs events for the RVWMO axiom checker of
+                      section 6.
 tnl_tb_env.svh        environment, address maps, cycle loop, end-of-test drain and memory compare, and
                       the tests of plain loads and stores, the first review cases and the kernels
 tnl_tb_tests.svh      tests of atomics, fences, uncached ops, the fill-path review cases, store sets
@@ -450,8 +450,8 @@ drain_from_s          tnl_pipe         The SB head has its line X in S. No drain
 4.2 Tests from the design review
 --------------------------------------------------------------------------------
 
-Each finding of the Tonbridge-LSU design review whose cover is not yet written
-gives the test or run listed below. DR-4, DR-5 and DR-13 are covered by the
+Each finding of the Tonbridge-LSU design review whose cover needed a test of
+its own gives the test or run listed below. DR-4, DR-5 and DR-13 are covered by the
 tests of section 4.1, and the first part of DR-21 by first_drain_write. DR-6
 is covered by atomic_kill, io_random and io_reset, DR-16 by spinlock, FR-1 by
 fr1, FR-2 by fr2 and FR-3 by tput_miss.
@@ -460,12 +460,12 @@ fr1, FR-2 by fr2 and FR-3 by tput_miss.
 Name                  Source  Stimulus and expected outcome                                      Cover point
 ====================  ======  =================================================================  ==================================
 forwarding_proof      DR-1    SymbiYosys proof at the proof configuration that per-byte          load taking bytes from two stores
-                              forwarding is correct, with its depth stated.                      while a third older store is
-                                                                                                 unresolved
+                              forwarding is correct, with its depth stated (fv_sq_fwd,           while a third older store is
+                              section 8).                                                        unresolved
 mp_fence              DR-3    MP litmus test with fence r,r on the reader under random           reader's younger load issued while
                               latencies. The outcome y=1, x=0 fails.                             its older load is still missing
 alloc_proof           DR-9    SymbiYosys allocation proof at LQ 4 and SQ 4, with its depth       dispatch into a partly full queue
-                              stated.
+                              stated (fv_free, section 8).
 synth_pmp             DR-11   make synth at PMP_ENTRIES 16 and 64. No negative slack on the S2   timing report of both PMP paths
                               PMP compare or the S3 apply.
 mdp_training          DR-14   make synth macro count, and a unit test of predictor training      lookup that meets a training write
