@@ -1040,4 +1040,31 @@ never counts a function arm whose statement is a return, and its counts
 include the evaluation before the first reset.
 
 ``make coverage`` is not part of CI, because it doubles the build time of
-``make test``.
+``make test``. Its one full run so far was made on the revision before the
+store-buffer ownership, snoop refusal and refused-Upgrade changes, whose drain
+tests then failed. Its figures are listed below. Only procedural code carries
+points, so 1,853 lines of rtl/ are measured. Every line and branch still
+missed is a function arm whose statement is a return (tnl_io, tnl_lq,
+tnl_lq_order, tnl_pipe_xlate). The cover points missed were those of
+drain_spin_snoop, drain_snoop_wait and lock_between_entries, which asked for a
+snoop waiting on the drain lock. They now ask for a snoop between two entries
+of a line and have not been measured since.
+
+=======  ==================  ==================
+Unit     Lines               Branches
+=======  ==================  ==================
+alloc    113 of 113          40 of 40
+amo      113 of 113          100 of 100
+dcache   154 of 154          96 of 96
+dtlb     146 of 146          88 of 88
+io       17 of 31            20 of 20
+lq       365 of 368          103 of 106
+mdp      78 of 78            42 of 42
+mshr     368 of 368          291 of 291
+pipe     175 of 175          90 of 92
+sb       148 of 148          80 of 80
+sq       159 of 159          70 of 70
+total    1,836 (99.1 %)      1,020 (99.5 %)
+=======  ==================  ==================
+
+The cover point c_queue_full of tnl_mdp was not reached.

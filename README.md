@@ -102,6 +102,7 @@ requirements.
 | Litmus tests, four harts, random latencies and line placement | no forbidden outcome | none seen in 41 tests of 30 instances each and a 2+2W run of 48; relaxed outcomes seen in MP, R and SB | `make test` (`mp_litmus_*`) |
 | Trace replay against the instruction-set simulator, with AMO, LR, SC and FENCE | no mismatch | 0 mismatches in 18 runs of 9 programs (29,664 loads and 354 atomics compared) | `make test` (`trace_*`) |
 | Deliberate test bugs against the four-hart runs | every row caught | 12 of 15 caught; 1 missed (b7); 2 with no effect, each with its reason in the test plan, section 6.6 | `make mp-checker-bugs` |
+| Line and branch coverage of `rtl/` over every run of `make test` | 90 % | 99.1 % of lines and 99.5 % of branches, on the revision before the store-buffer and snoop fixes; 3 cover points missed | `make coverage` |
 | SymbiYosys proofs at LQ 4, SQ 4, one load pipe (test plan, section 8) | every proof passes | 15 of 15 pass: 5 unbounded, 5 bounded at their stated depth and 5 cover runs; no MSHR snoop-race proof | `make formal` |
 | L1-L2 message model with split acknowledgment channels, 3 caches, 1 line | no error | 120,836 states, no error | `make model` |
 | Load, store-buffer and snoop pipeline model | no error | 166,032 states, no error | `make model` |
@@ -184,7 +185,11 @@ reason. Work may land with these; a release may not.
   16), because the unbounded engine did not finish within 15 to 20 minutes,
   and the test plan (section 8) lists what each leaves out.
 - `make coverage` is not in CI, because it builds every testbench of `make
-  test` a second time. COVERAGE_LINE
+  test` a second time. Its one full run, on the revision before the
+  store-buffer and snoop fixes, measured 99.1 % of lines and 99.5 % of
+  branches, but Verilator counts only procedural code (1,853 lines), and three
+  cover points of the drain tests were missed. Those points were rewritten
+  with the fixes and have not been measured since (test plan, section 9).
 - `make mp-checker-bugs` fails on one row: an atomic that drops its line lock
   between read and write (b7) is missed, because the post-fill hold of the
   MSHRs covers the AMO's read, operation and write. Two rows (b9, b13) change
