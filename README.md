@@ -215,7 +215,8 @@ reason. Work may land with these; a release may not.
   stores took about 2,700 cycles to drain. This is legal and not yet analysed.
 - Snoops are handled one at a time by the MSHR snoop queue.
 - CI does not yet run coverage. `bash .ci/run` on a clean clone took 1,265 s
-  (21 minutes) on 8 cores with lint, test, elab, formal and mutants, against
+  and 1,480 s in two runs (21 and 25 minutes) on 8 cores with lint, test,
+  elab, formal and mutants, against
   the half hour that the requirements allow once coverage joins. `make
   coverage` alone rebuilds every testbench and would take about as long again,
   so it must first share the builds of `make test`.
