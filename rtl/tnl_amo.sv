@@ -240,7 +240,8 @@ module tnl_amo
       HEAD_READ_WAIT: begin
         if (atomic_rsp_i.valid) begin
           if (atomic_rsp_i.error) begin
-            state_d = HEAD_RESULT;
+            held_done = atomic_req_q.held;
+            state_d   = HEAD_RESULT;
           end else if (op_q.uop_type == UOP_LR) begin
             held_done  = atomic_req_q.held;
             hold_start = !killed_q && !op_killed;
@@ -533,6 +534,11 @@ module tnl_amo
       a_lr_not_blocked,
       (atomic_req_q.valid && atomic_req_q.kind == ATOMIC_READ && !atomic_req_q.held) |-> !(block_q && block_line_q == atomic_req_q.word[WORD_ADDR_BITS-1:WORD_OFF_BITS]))
   `TNL_ASSERT(a_window, hold_q |-> (32'(timer_q) < LRSC_WINDOW))
+
+  // Lock bound: the window, then only the held op still in the store buffer
+  `TNL_ASSERT(a_lock_owner, lock_q.valid |-> (hold_q || held_busy_q))
+  `TNL_ASSERT(a_held_in_flight,
+              held_busy_q |-> (state_q inside {HEAD_ARM, HEAD_SEND, HEAD_READ_WAIT, HEAD_WRITE_WAIT}))
 
   if (LRSC_WINDOW < 2 || LRSC_WINDOW > 255) begin : g_bad_window
     $error("LRSC_WINDOW must be from 2 to 255");

@@ -719,6 +719,10 @@ module tnl_sb
               atomic_write_i.valid |-> (atomic_active_q && phase_q == PHASE_DATA_WAIT))
   `TNL_ASSERT(a_io_done_expected, io_store_done_i |-> (head_live && head_io))
   `TNL_ASSERT(a_read_one_bank, drain_o.read |-> $onehot0(drain_o.valid))
+  // A held op waits on nothing but a refusal, so the atomics lock stays bounded
+  `TNL_ASSERT(a_held_offers,
+              (head_atomic && atomic_held_q && head_live && (phase_q inside {PHASE_READ, PHASE_WRITE}))
+              |-> (drain_valid != '0))
   `TNL_ASSERT(a_cross_line, (commit_i.valid && second) |-> (crosses_line == !same_line))
   `TNL_ASSERT(a_count_range, 32'(count_q) <= SB_ENTRIES)
   `TNL_ASSERT(a_room, accept |-> (32'(count_q) + 32'(allocs) <= SB_ENTRIES))

@@ -14,6 +14,7 @@ module tb_amo;
   localparam int unsigned WATCHDOG = OPS * 400 + 20000;
   localparam int unsigned STALL    = 2000;
   localparam int unsigned LINES    = 3;
+  localparam int unsigned LOCK_TAIL = 64;
 
   // ===========================================================================
   // DUT
@@ -277,6 +278,9 @@ module tb_amo;
   int n_flushes;
   int n_head_flush;
   int n_own_errors;
+  int n_held_errors;
+  int lock_run;
+  int lock_run_max;
   int n_sta_exc;
   int n_window_fail;
   int n_fence_drain;
@@ -543,8 +547,12 @@ module tb_amo;
     bit  want_wait;
     bit  want_nonint;
 
-    // Lock
+    // Lock, and a bound on it: the window plus the held op, which the
+    // store-buffer model takes and answers in far fewer than LOCK_TAIL cycles
     if (amo_lock.valid !== lock_now()) fail($sformatf("amo_lock %0b expected %0b", amo_lock.valid, lock_now()));
+    lock_run = amo_lock.valid ? lock_run + 1 : 0;
+    if (lock_run > lock_run_max) lock_run_max = lock_run;
+    if (lock_run > LRSC_WINDOW + LOCK_TAIL) fail($sformatf("line lock held for %0d cycles", lock_run));
     if (amo_lock.valid && lock_now()) begin
       if (amo_lock.set !== hold_line[5:0] || amo_lock.way !== hold_way) fail("amo_lock set or way");
     end
@@ -741,6 +749,10 @@ module tb_amo;
       if (s_req.kind == ATOMIC_WRITE) begin
         sb_state = SB_WRITE;
         sb_due   = cycle + 1 + $urandom_range(3);
+      end else if (s_req.held && $urandom_range(99) < 5) begin
+        // A held read refused with an error must still give up the lock
+        sb_state = SB_OWN;
+        sb_due   = cycle + 1 + $urandom_range(3);
       end else if (s_req.held) begin
         sb_state = SB_READ;
         sb_due   = cycle + 1 + $urandom_range(3);
@@ -759,6 +771,10 @@ module tb_amo;
           sb_error = 1;
           n_own_errors++;
           sb_state = SB_IDLE;
+          if (sb_req.held) begin
+            busy = 0;
+            n_held_errors++;
+          end
         end
         SB_READ: begin
           sb_old = sb_mem[sb_req.word];
@@ -1071,6 +1087,7 @@ module tb_amo;
              n_sc_pass, n_sc_fail, n_window_fail, n_lr_held, n_lr_other, n_blocked, n_block_wait);
     $display("kills %0d (arm %0d, LR in flight %0d) flushes %0d (head %0d) own errors %0d faults %0d",
              n_kills, n_kill_arm, n_kill_lr, n_flushes, n_head_flush, n_own_errors, n_sta_exc);
+    $display("held reads refused %0d, longest lock %0d cycles", n_held_errors, lock_run_max);
     $display("fence drains %0d snoop waits %0d resets %0d, other lines served ahead of a blocked LR %0d",
              n_fence_drain, n_waits, n_resets, n_retake_order);
     $display("kills and head flushes at drain %0d, address pass %0d, request %0d, result %0d, after result %0d, other %0d",
@@ -1083,7 +1100,7 @@ module tb_amo;
     end
     if (n_sc_pass == 0 || n_sc_fail == 0 || n_window_fail == 0 || n_lr_held == 0 || n_lr_other == 0
         || n_blocked == 0 || n_block_wait == 0 || n_kill_arm == 0 || n_kill_lr == 0 || n_head_flush == 0
-        || n_own_errors == 0 || n_sta_exc == 0 || n_fence_drain == 0 || n_retake_order == 0) begin
+        || n_own_errors == 0 || n_held_errors == 0 || n_sta_exc == 0 || n_fence_drain == 0 || n_retake_order == 0) begin
       fail("a stimulus class never occurred");
     end
     if (errors == 0) $display("TEST PASSED tb_amo");
