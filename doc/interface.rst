@@ -853,13 +853,17 @@ Case                                                   Outcome
 =====================================================  ==================================================================
 LR while a hold on the same line runs                  The word is read under the running hold. The window is not
                                                        restarted, and the reservation moves to the new word and size.
-LR while a hold on another line runs                   The running hold ends and its line is released before the new
-                                                       LR takes its line.
+LR while a hold on another line runs                   The running hold ends, and its line is released, in the cycle
+                                                       after the LR has drained, before the new LR takes its line. A
+                                                       later kill or flush of the LR does not restore it.
 Hold ends while a snoop waited on the held line        No LR takes that line again until the snoop has been performed
                                                        (the block sees a line event for the line). Only the most recent
                                                        such line is remembered.
 SC passes near the end of the window                   The line stays held until the SC's word is written, 4 cycles
                                                        past the check plus one per write refusal (section 5.5).
+LR to the held line near the end of the window         The line stays held until the LR's word is read, at most 5
+                                                       cycles past the last cycle of the window plus one per read
+                                                       refusal (section 5.5).
 AMO while a hold runs                                  The hold and the reservation are unchanged.
 Store of this hart to the held line                    Drains normally. The reservation is unchanged.
 =====================================================  ==================================================================
@@ -931,15 +935,21 @@ SC after the window                                    Fails with result 1 and n
 Two SCs after one LR                                   The second fails.
 Trap or interrupt kill during an AMO, LR, SC or FENCE  The op is removed (within the window of section 5.3 only in its
                                                        first cycle). The reservation is cleared and the held line is
-                                                       released in the next cycle.
+                                                       released in the next cycle. When an LR to the held line has
+                                                       its read in flight, the line is released in the cycle after
+                                                       that read returns.
 Kill while an LR's read is in flight                   The read finishes, no hold is started, and the LR produces no
                                                        result.
 Kill while the LR's result waits for the pipe slot     No result is sent. The hold started by the read is released.
 Flush of younger ops                                   No effect on the head op, the reservation or the hold.
-Flush naming the head op                               The op is removed with no memory effect, unless an SC had already
-                                                       passed its check (the reservation is then used up) or an LR read
-                                                       is in flight (its hold is then not started). The reservation is
-                                                       otherwise kept.
+Flush naming the head op                               The op is removed with no memory effect on data. What it has
+                                                       already done to the reservation stays done, and nothing else
+                                                       changes. An SC that has made its check has used up the
+                                                       reservation. An LR to another line that has drained has ended
+                                                       the running hold. An LR whose read is in flight starts no hold,
+                                                       and one whose word has been read keeps the hold that the read
+                                                       started. In every other case the reservation and the hold are
+                                                       unchanged.
 Younger load to the bytes of an AMO or SC              Named in a flush request if it executed before the address pass,
                                                        otherwise it waits until the AMO or SC has left the SQ.
 Reset                                                  Clears the reservation and the hold.
@@ -959,13 +969,17 @@ Store-buffer entry (store)             9, one entry's drain (8 cycles without pr
                                        performed.
 AMO                                    read latency of the data array + 5, plus one cycle per write
                                        refusal by a fill beat or a coherence operation on the set
-LR hold                                LRSC_WINDOW, plus 4 and the write refusals when an SC passes in
-                                       its last cycle
+LR hold                                LRSC_WINDOW, plus 5 and the read refusals when an LR to the held
+                                       line drains in its last cycle, or plus 4 and the write refusals
+                                       when an SC passes in it
 =====================================  ==============================================================
 
 The LR hold can exceed the snoop bound of section 3.8, which does not count
-it. A snoop to a held line is answered within that bound plus LRSC_WINDOW + 4
-cycles and the write refusals of a passing SC.
+it. A snoop to a held line is answered within that bound plus LRSC_WINDOW + 5
+cycles and the refusals of the LR or SC that ends the hold. The 5 cycles of an
+LR to the held line are the request to the store buffer, the read grant, the
+2-cycle read of the data array and the cycle in which the store-buffer lock
+drops.
 
 A constrained LR/SC loop succeeds on its first attempt after its LR has taken
 the line when its SC reaches the reservation check within LRSC_WINDOW cycles
@@ -976,10 +990,10 @@ store-address pipe and the LQ search). The remaining LRSC_WINDOW - 16 cycles
 (48 at the default of 64) are left for the core to commit the LR and bring the
 loop body and the SC to the head. Under contention by H harts on one line, a
 hart whose hold ended while a snoop waited cannot take the line again before
-that snoop has been performed, and every hold ends within LRSC_WINDOW + 4
-cycles when no write is refused. With a home that serves the requests for one
+that snoop has been performed, and every hold ends within LRSC_WINDOW + 5
+cycles when no access is refused. With a home that serves the requests for one
 line in arrival order, an LR therefore takes the line within
-(H - 1) x (LRSC_WINDOW + 4 + T) cycles
+(H - 1) x (LRSC_WINDOW + 5 + T) cycles
 of its ReadUnique reaching the home, where T is the time the home needs to
 move the line between two harts. Its loop then succeeds as above. These
 figures are derived from the design. The unit testbench of two harts, with a
