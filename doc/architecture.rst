@@ -255,8 +255,11 @@ MSHRs for ownership at once (ReadUnique, or Upgrade from S). A probe blocks
 snoops of its line while it is in flight, so a probe for every entry would
 keep a snoop waiting behind a run of stores committed after it. A snoop or
 eviction of the line clears the ownership of every entry and of the
-remembered line, and the head entry re-requests it through the MSHR kept for
-the oldest requester.
+remembered line. An entry that loses a line it was granted asks for it again
+at once, but only once, because two harts that store to the same lines would
+otherwise take them from each other without end. After a second loss the
+entry waits until it is the head, which re-requests its line through the MSHR
+kept for the oldest requester.
 
 The head entry drains when its line is in M or E. In each cycle it offers one
 word to every bank it still needs, with the byte mask, and each bank grants or

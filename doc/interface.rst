@@ -605,10 +605,10 @@ The block keeps these rules:
 * A store that merges onto a pending ReadShared is handled after the grant.
   After GrantData in S the MSHR sends an Upgrade for the line, and after
   GrantData in E or M it sends none.
-* While a store-buffer entry exists whose line is not in M or E and no request
-  for that line is in flight, a request for ownership is sent (ReadUnique, or
-  Upgrade from S). This covers the early request of a new entry and the second
-  request of a head entry that lost its line.
+* A store-buffer entry whose line is not in M or E asks for ownership
+  (ReadUnique, or Upgrade from S) when it is allocated, once more as soon as it
+  loses a line it was granted, and again whenever it is the head entry without
+  the line and no request for that line is in flight.
 * An MSHR ID carries one request per allocation. Where a store merged onto a
   ReadShared, a follow-up request for the same line may follow its GrantAck
   under the same ID: an Upgrade after GrantData in S, or a ReadUnique after
@@ -1159,6 +1159,30 @@ The block is drained when the store buffer is empty and no committed store is
 left in the store queue. sfence.vma waits for this before it completes, and
 FENCE (predecessor W or O), AMO, LR, SC and I/O loads wait for it before they
 execute at the ROB head.
+
+Committed stores to lines that are not in the cache overlap their misses. Each
+new store-buffer entry asks for its line as soon as it is allocated, and the
+MSHRs take one such request every 2 cycles. Loads leave one MSHR to the store
+buffer and the store buffer may take every free MSHR, so with no load miss in
+flight up to the smaller of SB_ENTRIES and MSHR_ENTRIES requests (16 in the
+default build) are outstanding together. The victim choices of one set are
+made one at a time, so requests for lines of one set leave 5 cycles apart once
+the 4 early-grant slots are taken. The drain time of N committed stores to N
+different lines that are not in the cache, with no other traffic, is listed
+below. It runs from the cycle in which the first store commits to the cycle in
+which a FENCE with predecessor W placed after them completes, and L is the L2
+latency from REQ to the first GrantData beat.
+
+=========================  ==========================
+Lines                      Drain time, in cycles
+=========================  ==========================
+in N different sets        at most L + 2 x N + 40
+all in one set             at most L + 5 x N + 40
+=========================  ==========================
+
+The bounds are derived from the design, with the 40 cycles covering the first
+request, the last grant, install and drain, and the FENCE. No run of ``make
+test`` measures them yet.
 
 10 Protocol model results
 ================================================================================

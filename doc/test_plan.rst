@@ -181,7 +181,9 @@ tb_sb                  SB_ENTRIES, LOAD_PIPES,     Merging, drain in allocation 
                                                    store to each byte that was not dropped. Ownership is taken at
                                                    allocation from an older entry or the last drained entry, and a
                                                    phase of stores to one line with snoops waiting on the lock
-                                                   fails unless both were seen.
+                                                   fails unless both were seen. A line lost after its grant is asked
+                                                   for again once before its entry is the head, and the run fails
+                                                   unless that was seen.
 tb_dcache              DCACHE_WAYS, DCACHE_SETS,   Loads, fill beats, drains, locks and coherence operations against
                        LOAD_PIPES, +seed, +cycles  the line model and PLRU, in phases on a few hot sets, back-to-back
                                                    installs into one set, all sets, and a reset in mid-traffic. Drain

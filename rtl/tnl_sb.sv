@@ -106,6 +106,7 @@ module tnl_sb
   vec_t                                           owned_q;
   vec_t                                           busy_q;
   vec_t                                           asked_q;
+  vec_t                                           again_q;
   vec_t                                           io_q;
   vec_t                                           atomic_q;
   logic     [ SB_ENTRIES-1:0][      WAY_BITS-1:0] way_q;
@@ -461,6 +462,7 @@ module tnl_sb
   // ===========================================================================
   vec_t event_hit;
   vec_t rsp_hit;
+  vec_t lost;
   logic unused_event_kind;
 
   // A downgrade and an invalidation both end M or E, so both clear owned
@@ -474,6 +476,7 @@ module tnl_sb
 
     assign event_hit[e] = line_event_i.valid && valid_q[e] && (line_q[e] == line_event_i.line);
     assign rsp_hit[e] = own_rsp_i.valid && (own_rsp_i.entry[IDX_BITS-1:0] == idx_t'(e));
+    assign lost[e] = event_hit[e] && (owned_q[e] || (rsp_hit[e] && own_rsp_i.owned));
     assign write_bytes = (target0[e] ? bytes0 : '0) | (target1[e] ? bytes1 : '0);
     assign atomic_new = atomic_fire && (tail_q == idx_t'(e));
     assign first_slot = new0 && (slot0 == idx_t'(e));
@@ -488,6 +491,7 @@ module tnl_sb
         owned_q[e]   <= 1'b0;
         busy_q[e]    <= 1'b0;
         asked_q[e]   <= 1'b0;
+        again_q[e]   <= 1'b0;
         io_q[e]      <= 1'b0;
         atomic_q[e]  <= 1'b0;
         written_q[e] <= '0;
@@ -499,6 +503,7 @@ module tnl_sb
         owned_q[e]   <= (commit_i.attr != PMA_IO) && (first_slot ? own0 : own1);
         busy_q[e]    <= 1'b0;
         asked_q[e]   <= 1'b0;
+        again_q[e]   <= 1'b0;
         io_q[e]      <= (commit_i.attr == PMA_IO);
         atomic_q[e]  <= 1'b0;
         written_q[e] <= '0;
@@ -510,6 +515,7 @@ module tnl_sb
         owned_q[e]   <= atomic_req_i.held;
         busy_q[e]    <= 1'b0;
         asked_q[e]   <= 1'b0;
+        again_q[e]   <= 1'b0;
         io_q[e]      <= 1'b0;
         atomic_q[e]  <= 1'b1;
         written_q[e] <= '0;
@@ -552,6 +558,15 @@ module tnl_sb
         end
         if (event_hit[e]) begin
           owned_q[e] <= 1'b0;
+        end
+
+        // A line taken by a snoop or an eviction after its grant is asked
+        // for again at once, but only once, because two harts storing to
+        // the same lines would otherwise take them from each other without
+        // end. A second loss waits until the entry is the head.
+        if (lost[e] && !again_q[e]) begin
+          asked_q[e] <= 1'b0;
+          again_q[e] <= 1'b1;
         end
       end
     end

@@ -89,6 +89,7 @@ module tb_sb;
     bit           dropped;
     bit           owned;
     bit           asked;
+    bit           again;
     bit           outstanding;
     logic [3:0]   way;
     logic [63:0]  has;
@@ -205,6 +206,8 @@ module tb_sb;
   int n_linger_fwd;
   int n_events;
   int n_rerequests;
+  int n_lost_again;
+  int n_again_requests;
   int n_errors;
   int n_urgent;
   int n_splits;
@@ -533,6 +536,7 @@ module tb_sb;
         if (seen_own_req.head && id != h) fail("head request not for the head");
         if (!seen_own_req.head && ent[id].asked) fail("second early request");
         if (ent[id].asked) n_rerequests++;
+        if (!seen_own_req.head && ent[id].again) n_again_requests++;
         ent[id].asked = 1;
         ent[id].outstanding = 1;
         pend.push_back('{slot: int'(seen_own_req.entry), line: seen_own_req.line,
@@ -592,9 +596,19 @@ module tb_sb;
         end
       end
     end
+    // A line lost after its grant may be asked for early once more
     if (line_event.valid) begin
       foreach (active[i]) begin
-        if (ent[active[i]].line == line_event.line) ent[active[i]].owned = 0;
+        int id;
+        id = active[i];
+        if (ent[id].line == line_event.line) begin
+          if (ent[id].owned && !ent[id].again) begin
+            ent[id].asked = 0;
+            ent[id].again = 1;
+            n_lost_again++;
+          end
+          ent[id].owned = 0;
+        end
       end
     end
 
@@ -622,6 +636,7 @@ module tb_sb;
       e.dropped = 0;
       e.owned = known && known_line == line;
       e.asked = 0;
+      e.again = 0;
       e.outstanding = 0;
       e.way = e.owned ? known_way : '0;
       foreach (active[i]) begin
@@ -676,6 +691,7 @@ module tb_sb;
       e.dropped = 0;
       e.owned = 0;
       e.asked = 0;
+      e.again = 0;
       e.outstanding = 0;
       e.way = '0;
       e.has = 64'(commit.part0.mask) << (8 * commit.part0.word[2:0]);
@@ -728,6 +744,7 @@ module tb_sb;
     e.dropped = 0;
     e.owned = req.held;
     e.asked = 0;
+    e.again = 0;
     e.outstanding = 0;
     e.way = req.held ? req.way : '0;
     e.has = 64'(req.mask) << (8 * w);
@@ -1263,6 +1280,7 @@ module tb_sb;
              SB_ENTRIES, LOAD_PIPES, n_stores, n_merges, n_splits, n_barriers, n_words);
     $display("fwd bytes %0d lingering %0d events %0d re-requests %0d errors %0d urgent %0d resets %0d",
              n_fwd_bytes, n_linger_fwd, n_events, n_rerequests, n_errors, n_urgent, n_resets);
+    $display("lines lost after the grant %0d, asked again early %0d", n_lost_again, n_again_requests);
     $display("io %0d, atomics rmw %0d read %0d write %0d held %0d refused %0d, lock waits %0d yields %0d held back %0d",
              n_io, n_atomic[ATOMIC_RMW], n_atomic[ATOMIC_READ], n_atomic[ATOMIC_WRITE], n_held, n_atomic_errors,
              n_lock_waits, n_yields, n_yield_holds);
@@ -1270,7 +1288,7 @@ module tb_sb;
         || n_held == 0 || n_atomic_errors == 0 || n_yields == 0 || n_yield_holds == 0) begin
       fail("an atomic, uncached or lock-bound case never occurred");
     end
-    if (n_merges == 0 || n_splits == 0 || n_events == 0 || n_rerequests == 0 || n_errors == 0
+    if (n_merges == 0 || n_splits == 0 || n_events == 0 || n_rerequests == 0 || n_again_requests == 0 || n_errors == 0
         || n_urgent == 0 || n_linger_fwd == 0 || n_fwd_bytes == 0 || n_inherited == 0) begin
       fail("a stimulus class never occurred");
     end
