@@ -269,9 +269,11 @@ a few cycles long. The entry stays visible to forwarding through the cycle after
 its last write, because a load that read the same row in the cycle of the
 write received the old word. The next head is prepared during the last write.
 A snoop of the set refuses the drain in the cycle it enters the coherence
-pipe, so it finds no lock taken in that cycle when it reads the state and is
-not retried. Only one snoop is in the pipe at a time, so the drain keeps at
-least two cycles in every four.
+pipe, so it finds no lock taken in that cycle when it reads the state. It is
+still retried on the lock when the head entry was granted only some of its
+words in the cycle before (a fill beat refuses the banks of its half of the
+line), because the lock then stays up until the last word. Only one snoop is
+in the pipe at a time, so the drain keeps at least two cycles in every four.
 
 The kinds of SB entry and how each leaves the head are listed below.
 

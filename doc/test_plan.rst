@@ -495,8 +495,11 @@ The items below are not covered by any test or model yet.
   two limits of the pipeline model.
 * The MSHR snoop-race proof of the requirements (section 8).
 * A snoop that waits on the drain lock at the top level. A snoop of the set
-  now refuses the drain as it enters the coherence pipe, so no top-level run
-  has a snoop retried on the lock. The retry path runs in tb_mshr and tb_sb.
+  refuses the drain as it enters the coherence pipe, so it is retried on the
+  lock only when it enters in the cycle after the head entry was granted part
+  of its words, the rest being refused by a fill beat to their half of the
+  line. No top-level run has done so yet. The retry path runs in tb_mshr and
+  tb_sb.
 * Random top-level and four-hart runs never refuse an ownership grant. Only
   the directed tests do.
 

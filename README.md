@@ -196,9 +196,11 @@ reason. Work may land with these; a release may not.
   lines that a second mechanism makes redundant and are counted as having no
   effect. The SC that ignores its reservation (b5) is caught by the home's
   protocol check, not by the checker's atomicity rule.
-- No top-level run has a snoop retried on the store-buffer drain lock, because
-  a snoop of a set now refuses the drain as it enters the coherence pipe. The
-  retry path runs only in the unit testbenches of the MSHRs and store buffer.
+- No top-level run has a snoop retried on the store-buffer drain lock. A snoop
+  of a set refuses the drain as it enters the coherence pipe, so it meets the
+  lock only when it enters in the cycle after the head entry was granted part
+  of its words, the rest refused by a fill beat. The retry path runs only in
+  the unit testbenches of the MSHRs and store buffer.
 - Random top-level and four-hart runs never refuse an ownership grant. Only
   the directed tests (`top_store_error`, `top_drain_from_s_refused`) and
   `tb_mshr` do.
