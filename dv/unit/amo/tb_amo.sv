@@ -279,6 +279,7 @@ module tb_amo;
   int n_head_flush;
   int n_own_errors;
   int n_held_errors;
+  int n_flush_kept;
   int lock_run;
   int lock_run_max;
   int n_sta_exc;
@@ -498,7 +499,8 @@ module tb_amo;
     end else if (cur_valid && $urandom_range(99) < 4) begin
       flush.valid = 1'b1;
       flush.rob   = rob_tag(commit_seq + 1 + $urandom_range(20));
-      if (shown && !had_request && !sta_seen && !nonint_prev && $urandom_range(3) == 0) begin
+      // An LR is also flushed after its read, which keeps the hold it started
+      if (shown && !nonint_prev && (cur.kind == K_LR || (!had_request && !sta_seen)) && $urandom_range(3) == 0) begin
         flush.rob = rob_tag(cur.rob);
       end
     end
@@ -852,6 +854,10 @@ module tb_amo;
       else n_kill_at[5]++;
       if (nonint_expected && cycle > nonint_from) fail("kill inside the non-interruptible window");
       if (!kill) n_head_flush++;
+      if (!kill && cur.kind == K_LR && had_request && sb_state == SB_IDLE && hold
+          && hold_line == line_of(cur.addr)) begin
+        n_flush_kept++;
+      end
       if (cur.kind == K_LR && (had_request || sb_state != SB_IDLE)) n_kill_lr++;
       killed  = 1;
       gone_at = cycle;
@@ -1087,7 +1093,8 @@ module tb_amo;
              n_sc_pass, n_sc_fail, n_window_fail, n_lr_held, n_lr_other, n_blocked, n_block_wait);
     $display("kills %0d (arm %0d, LR in flight %0d) flushes %0d (head %0d) own errors %0d faults %0d",
              n_kills, n_kill_arm, n_kill_lr, n_flushes, n_head_flush, n_own_errors, n_sta_exc);
-    $display("held reads refused %0d, longest lock %0d cycles", n_held_errors, lock_run_max);
+    $display("held reads refused %0d, longest lock %0d cycles, LR flushed after its read with the hold kept %0d",
+             n_held_errors, lock_run_max, n_flush_kept);
     $display("fence drains %0d snoop waits %0d resets %0d, other lines served ahead of a blocked LR %0d",
              n_fence_drain, n_waits, n_resets, n_retake_order);
     $display("kills and head flushes at drain %0d, address pass %0d, request %0d, result %0d, after result %0d, other %0d",
@@ -1100,7 +1107,8 @@ module tb_amo;
     end
     if (n_sc_pass == 0 || n_sc_fail == 0 || n_window_fail == 0 || n_lr_held == 0 || n_lr_other == 0
         || n_blocked == 0 || n_block_wait == 0 || n_kill_arm == 0 || n_kill_lr == 0 || n_head_flush == 0
-        || n_own_errors == 0 || n_held_errors == 0 || n_sta_exc == 0 || n_fence_drain == 0 || n_retake_order == 0) begin
+        || n_own_errors == 0 || n_held_errors == 0 || n_flush_kept == 0 || n_sta_exc == 0 || n_fence_drain == 0
+        || n_retake_order == 0) begin
       fail("a stimulus class never occurred");
     end
     if (errors == 0) $display("TEST PASSED tb_amo");
