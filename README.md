@@ -214,7 +214,11 @@ reason. Work may land with these; a release may not.
   how their pass ends.
 - After the last batch of a long 2+2W litmus run, one hart sent 54 ReadUnique
   requests for 39 lines one at a time, about 85 cycles apart, so its committed
-  stores took about 2,700 cycles to drain. This is legal and not yet analysed.
+  stores took about 2,700 cycles to drain. The other writer took the lines
+  that the entries behind the head had been granted early, and such an entry
+  asked again only once it was the head. An entry now asks again at once
+  after its first loss, and only at the head after a second one. The drain of
+  `mp_litmus_2p2w_long` has not been measured since.
 - Snoops are handled one at a time by the MSHR snoop queue.
 - CI does not yet run coverage. `bash .ci/run` on a clean clone took 1,265 s
   and 1,480 s in two runs (21 and 25 minutes) on 8 cores with lint, test,
