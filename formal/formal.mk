@@ -17,11 +17,12 @@ formal:
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(FORMAL_RESULTS) || true
 	@$(formal_report)
 
-# One line per proof, and a failure unless every proof says PASS
+# One line per proof (name, status, engine, bound, wall and CPU seconds), and
+# a failure unless every proof says PASS
 define formal_report
 failed=0; \
 for proof in $(FORMAL_PROOFS); do \
-  line=$$(cat $(BUILD)/formal/$$proof.result 2>/dev/null || echo "$$proof ERROR - - -"); \
+  line=$$(cat $(BUILD)/formal/$$proof.result 2>/dev/null || echo "$$proof ERROR - - - -"); \
   echo "formal: $$line"; \
   set -- $$line; [ "$$2" = PASS ] || failed=$$((failed + 1)); \
 done; \
@@ -30,15 +31,16 @@ elif [ $$failed -eq 0 ]; then echo "formal: every proof passed"; \
 else echo "formal: $$failed failed"; exit 1; fi
 endef
 
-# Result line: name, status, engine, depth and seconds. A missing DONE line
-# (crash, time-out) counts as ERROR. Proofs run from formal/, so the file
-# lists of the .sby files are relative to it.
+# Result line: name, status, engine, bound, wall and CPU seconds. A missing
+# DONE line (crash, time-out) counts as ERROR, and so does any status but
+# PASS. Proofs run from formal/, so the file lists of the .sby files are
+# relative to it. The CPU time includes the solvers that sby starts.
 $(BUILD)/formal/%.result: formal/%.sby $(wildcard formal/*.sv) $(RTL_FILES)
 	@mkdir -p $(@D)
-	@rm -f $@
-	@start=$$(date +%s); \
-	( cd formal && timeout $(FORMAL_LIMIT) $(SBY) -f -d $(abspath $(BUILD))/formal/$* $*.sby ) > $(BUILD)/formal/$*.log 2>&1; \
-	seconds=$$(( $$(date +%s) - start )); \
+	@rm -f $@ $(BUILD)/formal/$*.time
+	@( cd formal && /usr/bin/time -f '%e %U %S' -o $(abspath $(BUILD))/formal/$*.time \
+	  timeout -k 10 $(FORMAL_LIMIT) $(SBY) -f -d $(abspath $(BUILD))/formal/$* $*.sby ) \
+	  > $(BUILD)/formal/$*.log 2>&1; \
 	status=$$(sed -n 's/.*DONE (\([A-Z]*\),.*/\1/p' $(BUILD)/formal/$*.log | tail -n 1); \
 	engine=$$(awk '/^\[engines\]/ {getline; print; exit}' $<); \
 	mode=$$(awk '$$1 == "mode" {print $$2; exit}' $<); \
@@ -48,4 +50,5 @@ $(BUILD)/formal/%.result: formal/%.sby $(wildcard formal/*.sv) $(RTL_FILES)
 	  prove:*)        bound="unbounded(k=$${depth:-20})" ;; \
 	  *)              bound="depth=$${depth:-20}" ;; \
 	esac; \
-	echo "$* $${status:-ERROR} $$(echo $$engine | tr ' ' '_') $$bound $${seconds}s" > $@
+	times=$$(awk '/^[0-9.]+ [0-9.]+ [0-9.]+$$/ {printf "%.0fs %.0fs", $$1, $$2 + $$3}' $(BUILD)/formal/$*.time 2>/dev/null); \
+	echo "$* $${status:-ERROR} $$(echo $$engine | tr ' ' '_') $$bound $${times:-- -}" > $@
