@@ -287,6 +287,22 @@ $(eval $(call mshr_build,mshr_8_3_3_64_w12,8,3,3,64,12))
 $(eval $(call mshr_build,mshr_2_1_1_2,2,1,1,2,4))
 $(eval $(call mshr_build,mshr_32_2_1_2_w16,32,2,1,2,16))
 
+# The snoop race properties as concurrent SVA, bound into the MSHR bench at
+# the proof size and at the default size. RSP is held off in part so that
+# snoops find victims still in the WBB.
+define mshr_fv_sva_build
+BUILDS += mshr_fv_sva_$(1)
+mshr_fv_sva_$(1)_TOP    := tb_mshr
+mshr_fv_sva_$(1)_SRC    := $(MSHR_SRC) formal/fv_mshr_snoop_ref.sv formal/fv_mshr_snoop_sva.sv
+mshr_fv_sva_$(1)_PARAMS := -GMSHR_ENTRIES=$(2) -GWBB_ENTRIES=$(3) -GLOAD_PIPES=$(4) -GDCACHE_SETS=$(5) \
+                           -GDCACHE_WAYS=$(6)
+RUNS += mshr_fv_sva_$(1)
+mshr_fv_sva_$(1)_BUILD  := mshr_fv_sva_$(1)
+mshr_fv_sva_$(1)_ARGS   := +seed=3 +rsp_ready=5 +grant_latency=4
+endef
+$(eval $(call mshr_fv_sva_build,2_1_1_2,2,1,1,2,4))
+$(eval $(call mshr_fv_sva_build,16_4_2_64,16,4,2,64,8))
+
 # WbAck held 200 cycles past the next fills of the same MSHRs, then misses on
 # the victims' lines; RSP held off with a home that grants within 4 cycles
 RUNS += mshr_wback_late mshr_wback_late_min mshr_rsp_held mshr_rsp_held_min
