@@ -6,8 +6,8 @@
 mode bmc
 # Bounded, because pdr did not close within 20 minutes. Eleven cycles take two
 # stores of the chosen byte on either side of a barrier through commit,
-# ownership and drain, and fill all four entries. The head and tail pointers
-# do not complete a lap within this depth.
+# ownership and drain, fill all four entries, and take the head pointer once
+# round the ring (step 9 in the cover run).
 depth 11
 
 [engines]

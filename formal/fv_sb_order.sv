@@ -374,12 +374,29 @@ module fv_sb_order
   // ===========================================================================
   // Reachability
   // ===========================================================================
+  // Ring lap: the head pointer has passed the last entry back to 0
+  logic [IDX_BITS-1:0] head_last_q;
+  logic                head_turned_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      head_last_q   <= '0;
+      head_turned_q <= 1'b0;
+    end else begin
+      head_last_q <= u_sb.head_q;
+      if (head_last_q == IDX_BITS'(SB_ENTRIES - 1) && u_sb.head_q == '0) begin
+        head_turned_q <= 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (rst_n) begin
       c_mark_then_after :
       cover (lands && (landed_value == VALUE_AFTER) && landed_any_q
                                  && (landed_value_q == VALUE_MARK));
       c_full : cover (u_sb.count_q == 3'(SB_ENTRIES));
+      c_ring_lap : cover (head_turned_q);
     end
   end
 
