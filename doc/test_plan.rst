@@ -962,14 +962,16 @@ Each proof instantiates its unit at the proof sizes in a wrapper under
 formal/, drives every input freely within the rules of the interface
 specification, and checks the property against a small shadow model of its
 own. ``make formal`` runs every formal/*.sby with SymbiYosys, prints one line
-per proof (name, result, engine, bound, seconds) and fails unless every line
-says PASS, so a crash, a time-out (900 s) or an undecided proof fails it. CI
-runs the proofs in its job pool. Every property is also written as concurrent
-SVA, bound into a unit testbench and run by ``make test`` (runs alloc_fv_sva,
-sq_fv_sva, sb_fv_sva, lq_fv_sva and amo_fv_sva). A bounded proof checks every
-trace of its depth from reset, and its cover run shows that the case it names
-is reached within that depth. Each proof was shown to fail, with a trace, on a
-copy of the RTL with one line broken.
+per proof (name, result, engine, bound, wall and CPU seconds) and fails unless
+every line says PASS. A crash, an sby error, a time-out (900 s) and an
+UNKNOWN result each fail it, and ``make ci`` fails through the same report.
+CI runs the proofs in its job pool. Every property is also written as
+concurrent SVA, bound into a unit testbench and run by ``make test`` (runs
+alloc_fv_sva, sq_fv_sva, sb_fv_sva, lq_fv_sva, amo_fv_sva and mshr_fv_sva). A
+bounded proof checks every trace of its depth from reset, and its cover run
+shows that the cases it names, and the lap of each ring it holds, are reached
+within that depth. Each proof was shown to fail, with a trace, on a copy of
+the RTL with one line broken.
 
 The proofs are listed below.
 
@@ -990,36 +992,72 @@ SC progress within 10 cycles of     tnl_amo      fv_lrsc_progress  LRSC_WINDOW 1
 the head
 line lock at most LRSC_WINDOW + 4   tnl_amo      fv_lrsc_lock      LRSC_WINDOW 12     abc bmc3   depth 26
 cycles
+MSHR snoop races                    tnl_mshr     fv_mshr_snoop     2 MSHRs, 2 sets    abc bmc3   depth 13
+                                                                   of 2 ways, WBB 2,
+                                                                   one pipe, SB 2
 ==================================  ===========  ================  =================  =========  ==========
 
 Each proof except fv_lrsc_block, fv_lrsc_progress and fv_lrsc_lock has a cover
-run of the same name with ``_cover`` (smtbmc with yices, at the depth of its
-proof, depth 4 for forwarding). The bounds and restrictions below apply.
+run of the same name with ``_cover`` (smtbmc with yices, boolector for
+fv_mshr_snoop, at the depth of its proof, depth 4 for forwarding). The bounds
+and restrictions below apply.
 
 * fv_free: depth 9 holds a full LQ and SQ, LQ reuse across the wrap of its
   tags, SQ releases and a flush with its two cycles of recovery. It completes
   no lap of the SQ ring and does not wrap the ROB tags, so the guard against
   killing a committed store, which matters only after the tags wrap, is not
-  proved. LQ freeing is checked against the counts of tnl_alloc. The MSHR
-  entries are not in the proof.
+  proved. A cover run at depth 16, with the first ROB tag left free, reaches
+  the ROB tag wrap at step 6, the LQ head back at its start with its wrap bit
+  at step 10 and one round of the SQ head at step 11, so a proof of every lap
+  needs depth 12. That proof did not finish within the CI time-out, and
+  k-induction at depth 9 fails on an unreachable state, so the bound stays at
+  9. LQ freeing is checked against the counts of tnl_alloc. The MSHR entries
+  are not in the proof.
 * fv_sb_order: depth 11 takes two stores of one byte on either side of a
-  barrier through commit, ownership and drain, and fills all four entries.
-  Atomics and ownership errors are tied off, line addresses are drawn from
-  eight lines around the chosen one, and one byte position is tracked. The
-  cache grants a line in the way of its last grant until a line event for
+  barrier through commit, ownership and drain, fills all four entries, and
+  takes the head pointer once round the ring and back to entry 0 (reached at
+  step 9). Atomics and ownership errors are tied off, line addresses are drawn
+  from eight lines around the chosen one, and one byte position is tracked.
+  The cache grants a line in the way of its last grant until a line event for
   that line, as a real cache holds one line in one way.
 * fv_sq_fwd and fv_sq_fwd_sb prove the forwarding logic alone, with free entry
   state shaped as the queue keeps it. The hand-over between S1 and S2 is not
   modelled.
 * fv_ll_snoop: depth 16 leaves 6 cycles beyond the shortest case. The
-  stimulus has loads only, on two lines of two words. An older load that
-  reaches S2 one or two cycles after the younger load's S2 is left to the
-  cache, which by then holds the line invalid.
+  stimulus has loads only, on two lines of two words. Whether it completes a
+  lap of the LQ ring and of its 8-entry ROB tag range within the depth was not
+  measured. An older load that reaches S2 one or two cycles after the younger
+  load's S2 is left to the cache, which by then holds the line invalid.
 * fv_lrsc_progress assumes that the store-address pipe waits at most one cycle
   and the SQ head comes within 6 cycles, and fv_lrsc_lock that the store buffer
   answers a held access within 2 cycles.
-* The MSHR snoop-race proof of the requirements is not written. It needs a
-  model of the cache's coherence port and of an L2 home.
+* fv_mshr_snoop: tnl_mshr with a model of the cache's coherence port and of an
+  L2 home, both written from the interface specification. The cache starts
+  with any contents a run can leave (index bits above the set at 0, because
+  the MSHRs learn those bits from installs) and the home with a matching
+  directory. The home lets other cores take lines with or without snooping
+  this one, lets them write lines they own, grants in any order with any state
+  its rules allow, refuses grants, and holds REQ and RSP off. The cache
+  retries snoops and victim choices freely and takes stores into E and M
+  lines. Lines are drawn from eight, in two sets, and two bits of each beat
+  are followed, which stands for the beat because data moves as whole beats.
+  Checked: every snoop is answered in order with the state and data of its line
+  when it was performed, or with the data of a dirty victim whose WriteBack has
+  not gone (then I, and the WriteBack becomes an Evict), and without data once
+  it has; each dirty victim's data reaches the home exactly once; every cache
+  copy holds the latest value of its line; a line is in E or M only while the
+  home lists the core as its owner, and in one way at most; no request is sent
+  for a line held in E or M, for a line with a request in flight, or for a
+  victim before its WbAck; a grant beat never writes a valid way. The cover
+  run at depth 13 reaches a snoop answered with M data (step 11), a snoop to a
+  victim waiting for its WbAck (step 11), a snoop while a beat waits in an
+  early-grant slot (step 9) and a refused grant (step 5). A snoop answered
+  from a victim still in the WBB, a snoop meeting a request of its line in
+  flight and an Upgrade answered with GrantData need more cycles and are not
+  reached within the depth (their covers are compiled with FV_COVER_DEEP);
+  mshr_fv_sva reaches all three in simulation.
+  Uncached accesses, a second load pipe, wakes and ownership responses, tag
+  rows and PLRU are not in the proof.
 
 9 Coverage
 ================================================================================
