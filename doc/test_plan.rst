@@ -322,6 +322,37 @@ tb_top reset_first     +test=reset_first           Resets in mid-traffic with at
                                                    cycles later.
 tb_top random_atomic   +test=random_atomic         Sv39 random traffic with atomics, fences and uncached ops, at the
                                                    default, smallest, largest and non-power-of-two builds.
+tb_top sb_parallel     +test=sb_parallel,          Twelve committed stores to lines that miss, one line and set each,
+                       +sb_lines,                  with the L2 at 40 cycles, from an idle block, while load misses hold
+                       +sb_cycles_per_line,        every MSHR open to loads, and after another hart takes the lines of
+                       +sb_fixed_cycles,           the entries behind a head whose grant is held. The ownership
+                       +sb_open_mshrs              requests must be outstanding together, as many as the MSHRs open to
+                                                   the SB and the SB entries allow (one fewer in the last two
+                                                   variants), and a FENCE w,rw behind the stores must complete within
+                                                   the drain time of the interface specification, section 9: one L2
+                                                   latency per round of requests plus 2 cycles per line plus 40. The
+                                                   load misses add one latency. Every MSHR counts as open to the SB.
+tb_top lr_error        +test=lr_error              An LR whose ReadUnique, or in two rounds its Upgrade of an S copy, is
+                                                   refused while the home, as another hart, reads or writes the line in
+                                                   a loop that snoops this cache. The LR must end in a load access
+                                                   fault, every snoop is answered within 128 cycles, the other hart
+                                                   goes on and performs a write soon after, and a new LR/SC pair on the
+                                                   line passes. One bus error pulse for the refusal is accepted, and
+                                                   none is.
+tb_top lr_head_flush   +test=lr_head_flush         Inside an LR/SC window the head op is flushed and not fetched again:
+                                                   an AMO of a missing line once its ReadUnique is sent, a FENCE r,r,
+                                                   and an LR of another missing line after 0 to 11 cycles at the head.
+                                                   The SC must pass within the window after the AMO and the FENCE, and
+                                                   fail after an LR whose ReadUnique left before the flush. An LR
+                                                   flushed earlier may or may not have drained, so either result is
+                                                   taken there.
+tb_top lr_read_end     +test=lr_read_end,          A second LR of the held line is sent in 16 steps around the end of
+                       +lr_read_allowance          the window while another hart's snoop waits on the hold. The snoop
+                                                   must be answered by the end of the window plus the 5 cycles of an LR
+                                                   to the held line (interface specification, section 5.5) plus the
+                                                   snoop latency of an owned line measured in the run. The window is
+                                                   counted from the first LR's writeback, which comes after the hold
+                                                   starts.
 tnl_msg                make model                  L1-L2 message model (interface specification, section 9).
 tnl_pipe               make model                  Load pipe and store-buffer model (interface specification, section
                                                    9).
@@ -633,6 +664,13 @@ mp_counter_lrsc        default      +test=counter_lrsc              each hart ad
                                                                     row.
 mp_counter_amo         default      +test=counter_amo               the same with amoadd.d and random aq and rl, mixed with
                                     +iterations=25                  loads of the counter
+mp_amo_owned_snoop     default      +test=amo_owned_snoop           hart 0 owns a line in M long past its fill and runs amoadd.d
+                                    +iterations=16                  on it while hart 1 stores to the same word. The home holds
+                                                                    hart 1's SnpInvalidate of hart 0 and releases it from 8
+                                                                    cycles before to 7 cycles after the point where a first
+                                                                    AMO alone raised nonint_o. The checker's AMO atomicity rule
+                                                                    judges the run, and some snoop must be taken within two
+                                                                    cycles of the AMO's read.
 mp_litmus_<name>       default      +litmus=<file>                  the litmus test of dv/tests/cases/litmus/<name>.litmus
                                     +iterations=30 +instances=6     (section 6.5), 30 instances, six at a time
 mp_litmus_2p2w_long    default      +litmus=<file> +iterations=48   2+2W with 48 instances, which makes the drain after the
@@ -706,7 +744,7 @@ b4      FENCE does not wait for its predecessor set            mp_litmus_sb_fenc
 b5      SC passes without its reservation                      mp_random               caught by the home (a snoop
                                                                                        answered with data from S)
 b6      an AMO never raises nonint_o                           mp_random               caught (coherence order)
-b7      an atomic drops its line lock between read and write   mp_counter_amo          missed
+b7      an atomic drops its line lock between read and write   mp_amo_owned_snoop      see below
 b8      aq ignored on AMO and LR                               mp_litmus_iriw_aq,      caught (ppo acquire cycle)
                                                                ordered, tight start,
                                                                one instance

@@ -474,6 +474,12 @@ $(foreach test,snoop_sent_evict snoop_unsent_wb upgrade_takes_data upgrade_way_k
 $(foreach test,snoop_sent_evict upgrade_way_kept corr_s2_invalidate drain_spin_snoop lock_between_entries, \
   $(eval top_$(test)_TIMEOUT := 900))
 
+# Store-buffer ownership in parallel, a refused LR, flushes of the head op in an LR/SC window
+$(foreach test,sb_parallel lr_error lr_head_flush lr_read_end,$(eval $(call top_run,$(test))))
+RUNS += top_min_sb_parallel
+top_min_sb_parallel_BUILD := top_min
+top_min_sb_parallel_ARGS  := +test=sb_parallel +seed=1
+
 
 # -----------------------------------------------------------------------------
 # Four harts
@@ -524,6 +530,11 @@ mp_counter_lrsc_BUILD := mp
 mp_counter_lrsc_ARGS  := +test=counter_lrsc +seed=1 +iterations=25
 mp_counter_amo_BUILD  := mp
 mp_counter_amo_ARGS   := +test=counter_amo +seed=1 +iterations=25
+
+# AMO on a line held in M with a snoop released across its read and write
+RUNS += mp_amo_owned_snoop
+mp_amo_owned_snoop_BUILD := mp
+mp_amo_owned_snoop_ARGS  := +test=amo_owned_snoop +seed=1 +iterations=16
 
 # One run per file of dv/tests/cases/litmus, a '+' in the file name becoming 'p'
 MP_LITMUS_DIR        := dv/tests/cases/litmus

@@ -879,6 +879,92 @@ class tnl_mp_env;
   endtask
 
   // ===========================================================================
+  // AMO on a line held in M, snooped between its read and its write
+  // ===========================================================================
+  // Hart 0 owns the line long past its fill, so no post-fill hold covers the
+  // AMO. Hart 1 stores to the same word, and the home keeps its SnpInvalidate
+  // for hart 0 queued until a delay after the AMO issues. A first AMO with no
+  // snoop gives the cycles from issue to nonint_o, and the delays step from 8
+  // cycles before that point to 7 after it, so some snoop meets the line lock.
+  task test_amo_owned_snoop(int unsigned iterations);
+    logic [PA_BITS-1:0] addr = new_line(PA_LITMUS);
+    int unsigned        covered = 0;
+    int                 perform_delay;
+    cfg.l2_latency_min = 20;
+    cfg.l2_latency_max = 20;
+    cfg.issue_rate     = 1000;
+    cfg.commit_rate    = 1000;
+    $display("mp: AMO on an owned line at %h, %0d snoop delays", addr, iterations);
+    tick(10);
+
+    // Issue to nonint_o of an AMO on an owned line with no snoop
+    begin
+      tnl_mp_op own = hart[0].new_op(UOP_STORE, 64'(addr), SIZE_8, "own");
+      tnl_mp_op amo = hart[0].new_op(UOP_AMO, 64'(addr), SIZE_8, "alone");
+      hart[0].fresh_data(own);
+      hart[0].push(own);
+      wait_idle("amo_owned_snoop own");
+      tick(60);
+      amo.amo_op = AMO_ADD;
+      amo.data   = 64'd1;
+      hart[0].push(amo);
+      wait_idle("amo_owned_snoop alone");
+      if (amo.perform_cycle < 0 || amo.issue_cycle < 0) begin
+        tb_fail("amo_owned_snoop: the AMO on the owned line never raised nonint_o");
+        return;
+      end
+      perform_delay = int'(amo.perform_cycle - amo.issue_cycle);
+      tb_info($sformatf("amo_owned_snoop: nonint_o rose %0d cycles after the AMO issued", perform_delay));
+    end
+    for (int i = 0; i < int'(iterations) && !failed; i++) begin
+      tnl_mp_op own = hart[0].new_op(UOP_STORE, 64'(addr), SIZE_8, "own");
+      tnl_mp_op other = hart[1].new_op(UOP_STORE, 64'(addr), SIZE_8, "other");
+      tnl_mp_op amo = hart[0].new_op(UOP_AMO, 64'(addr), SIZE_8, "owned");
+      longint   snooped = -1;
+      longint   released;
+      int       waited = 0;
+
+      // Hart 0 takes the line in M and the fill hold runs out
+      hart[0].fresh_data(own);
+      hart[0].push(own);
+      wait_idle("amo_owned_snoop own");
+      tick(60);
+
+      // Hart 1's ReadUnique reaches the home, its snoop of hart 0 is held
+      home.port[0].hold_snoops = 1'b1;
+      hart[1].fresh_data(other);
+      hart[1].push(other);
+      while (home.port[0].snoop_queue.size() == 0 && !failed) begin
+        tick();
+        if (++waited > 2000) tb_fail("amo_owned_snoop: no snoop of hart 0 queued for hart 1's store within 2000 cycles");
+      end
+      amo.amo_op = AMO_ADD;
+      amo.data   = 64'd1;
+      hart[0].push(amo);
+      waited = 0;
+      while (amo.issue_cycle < 0 && !failed) begin
+        tick();
+        if (++waited > 2000) tb_fail("amo_owned_snoop: the AMO did not issue within 2000 cycles");
+      end
+      while (cycle < amo.issue_cycle + perform_delay - 8 + (i % 16)) tick();
+      home.port[0].hold_snoops = 1'b0;
+      released = cycle;
+      waited   = 0;
+      while (snooped < 0 && !failed) begin
+        tick();
+        if (home.port[0].snoop_presented == null && home.port[0].snoop_queue.size() == 0) snooped = cycle;
+        if (++waited > 2000) tb_fail("amo_owned_snoop: the held snoop was not taken by hart 0 within 2000 cycles");
+      end
+      wait_idle("amo_owned_snoop");
+      tb_info($sformatf("amo_owned_snoop %0d: AMO issued in cycle %0d, performed in %0d, snoop released in %0d and taken in %0d",
+                        i, amo.issue_cycle, amo.perform_cycle, released, snooped));
+      if (amo.perform_cycle >= 0 && snooped >= amo.perform_cycle - 2 && snooped <= amo.perform_cycle + 3) covered++;
+    end
+    tb_info($sformatf("amo_owned_snoop: %0d of %0d snoops were taken within two cycles of the AMO's read", covered, iterations));
+    if (!failed && covered == 0) tb_fail("amo_owned_snoop: no snoop was taken around the AMO's read, so the case was not reached");
+  endtask
+
+  // ===========================================================================
   // Test selection
   // ===========================================================================
   task run(string name, int unsigned iterations);
@@ -897,6 +983,13 @@ class tnl_mp_env;
       string path = litmus_path;
       if (name != "litmus") path = {LITMUS_DIR, "/", name.substr(7, name.len() - 1), ".litmus"};
       test_litmus(path, iterations, litmus_instances);
+      finish();
+      return;
+    end
+    if (name == "amo_owned_snoop") begin
+      test_amo_owned_snoop(iterations);
+      if (!failed) drain_all();
+      if (!failed) final_checks();
       finish();
       return;
     end

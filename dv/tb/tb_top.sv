@@ -170,6 +170,7 @@ module tb_top
     cfg.lq_entries   = LQ_ENTRIES;
     cfg.sq_entries   = SQ_ENTRIES;
     cfg.load_pipes   = LOAD_PIPES;
+    cfg.sb_entries   = SB_ENTRIES;
     cfg.mshr_entries = MSHR_ENTRIES;
     cfg.ptw_walks    = PTW_WALKS;
     cfg.rob_entries  = ROB_ENTRIES;

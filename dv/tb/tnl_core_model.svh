@@ -272,6 +272,7 @@ class tnl_core_model;
       if (!op.completed) break;
       if (request_pending && !rob_older(op.rob, request_rob)) break;
       if (directed_flush != null && directed_flush == op) break;
+      if (op.kind == UOP_STORE && !op.io && !op.exc && ref_model.store_held(op)) break;
       // A trap is a kill, so it waits while an older op keeps nonint_o up
       if (op.exc && vif.nonint && nonint_op != op) break;
       if (op.exc) begin
@@ -284,6 +285,7 @@ class tnl_core_model;
       end else begin
         commit_op(op);
       end
+      if (op.kind != UOP_LOAD && (op.kind != UOP_STORE || op.io)) ref_model.barriers[hart]++;
       op.committed    = 1'b1;
       op.commit_cycle = cycle;
       committed_ops[op.program_index] = op;
@@ -647,12 +649,21 @@ class tnl_core_model;
   // ===========================================================================
   // Sample, at the end of each cycle
   // ===========================================================================
+  // A committed store may still wait in the SQ unless the free count covers
+  // every SQ entry that an op dispatched before this cycle holds
+  function void note_store_backlog();
+    int unsigned held = 0;
+    foreach (rob[i]) if (rob[i].takes_sq() && rob[i].dispatch_cycle < longint'(cycle)) held++;
+    ref_model.store_backlog[hart] = (int'(vif.sq_free) + held < int'(cfg.sq_entries));
+  endfunction
+
   function void sample();
     tnl_op data_op[MAX_PIPES];
     bit    sfence_done;
     if (in_reset) return;
     sample_dispatch();
     sample_issue();
+    note_store_backlog();
 
     for (int p = 0; p < int'(cfg.load_pipes); p++) begin
       writeback_t  wb   = vif.writeback[p];

@@ -111,6 +111,7 @@ class tnl_l2_port;
   virtual tnl_tb_if         vif;
   bit                       in_reset = 1'b1;
   bit                       hold_requests;
+  bit                       hold_snoops;
 
   tnl_l2_txn                request_by_id[int unsigned];
   longint                   victim_by_id[int unsigned];
@@ -384,7 +385,7 @@ class tnl_l2_home;
     vif.l2_req_ready = !hold_requests && !bus.hold_requests && !chance(cfg.req_stall);
     vif.l2_rsp_ready = bus.rsp_held.size() < 4 && !chance(cfg.rsp_stall);
 
-    if (bus.snoop_presented == null && bus.snoop_queue.size() != 0) bus.snoop_presented = bus.snoop_queue.pop_front();
+    if (bus.snoop_presented == null && bus.snoop_queue.size() != 0 && !bus.hold_snoops) bus.snoop_presented = bus.snoop_queue.pop_front();
     vif.l2_snp_valid = (bus.snoop_presented != null);
     if (bus.snoop_presented != null) vif.l2_snp = bus.snoop_presented.message;
 
@@ -552,7 +553,12 @@ class tnl_l2_home;
 
   function void send_grant(tnl_l2_line state, tnl_l2_txn txn);
     bit ownership = (txn.op != REQ_READ_SHARED);
-    txn.error = ownership ? state.error_next_ownership : chance(cfg.grant_error);
+    if (ownership) begin
+      txn.error = state.error_next_ownership;
+      if (!txn.error && cfg.ownership_error != 0 && chance(cfg.ownership_error)) txn.error = ref_model.refusal_allowed(txn.line, txn.port);
+    end else begin
+      txn.error = chance(cfg.grant_error);
+    end
     if (ownership) state.error_next_ownership = 1'b0;
     if (txn.error) grant_errors++;
     if (txn.error && ownership) port[txn.port].bus_errors_expected[longint'(txn.line)]++;
@@ -604,7 +610,9 @@ class tnl_l2_home;
     state.grant_last_cycle = cycle;
     state.grant_ops.push_back(kind);
     if (kind == GRANT_DATA && !error) fills++;
-    if (error && txn.op == REQ_READ_SHARED) ref_model.note_grant_error(txn.line, bus.index);
+    // Loads merged onto any refused GrantData may end in an access fault, and
+    // an atomic whose Upgrade is refused by a Grant may as well
+    if (error) ref_model.note_grant_error(txn.line, bus.index, kind == GRANT_DATALESS);
   endfunction
 
   // ===========================================================================

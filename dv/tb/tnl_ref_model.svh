@@ -113,12 +113,18 @@ class tnl_store_piece;
   int unsigned     serial;
   logic [63:0]     mask;
   logic [7:0]      data[64];
+  int unsigned     barriers;        // barriers the hart had committed before this store
+  bit              atomic;
+  int unsigned     drop_seq;
 endclass
 
 // Committed stores not yet in memory, and refused fills, per hart
 class tnl_line_state;
   tnl_store_piece pending[MAX_HARTS][$];
+  tnl_store_piece dropped[MAX_HARTS][$];
+  bit             refusing[MAX_HARTS];   // an ownership grant is being refused at random
   longint         error_cycles[MAX_HARTS][$];
+  longint         dataless_error_cycles[MAX_HARTS][$];
   int unsigned    external_seq;   // seq of the latest write by another hart
 endclass
 
@@ -135,6 +141,12 @@ class tnl_ref_model;
   int unsigned   stores_committed;
   int unsigned   external_writes;
   int unsigned   resolutions;
+
+  // Random ownership refusals: barriers committed per hart, and whether a
+  // committed store may still wait in the SQ
+  int unsigned   barriers[MAX_HARTS];
+  bit            store_backlog[MAX_HARTS];
+  int unsigned   random_refusals;
 
   function new();
     log = new();
@@ -191,8 +203,10 @@ class tnl_ref_model;
       int unsigned               offset = op.byte_paddr[i][5:0];
       if (state.pending[op.hart].size() == 0 || state.pending[op.hart][$].serial != op.serial) begin
         piece = new();
-        piece.serial = op.serial;
-        piece.mask   = '0;
+        piece.serial   = op.serial;
+        piece.mask     = '0;
+        piece.barriers = barriers[op.hart];
+        piece.atomic   = (op.kind != UOP_STORE);
         state.pending[op.hart].push_back(piece);
       end
       piece = state.pending[op.hart][$];
@@ -201,12 +215,41 @@ class tnl_ref_model;
     end
   endfunction
 
-  // A store-buffer entry refused by the L2 is dropped with all its stores
+  // A store-buffer entry refused by the L2 is dropped with all its stores. A
+  // load dispatched before the drop may still have forwarded their bytes.
   function int unsigned drop_pending(logic [LINE_ADDR_BITS-1:0] line, int unsigned hart = 0);
     tnl_line_state state = line_state(line);
     int unsigned   dropped = state.pending[hart].size();
+    foreach (state.pending[hart][k]) begin
+      state.pending[hart][k].drop_seq = seq;
+      state.dropped[hart].push_back(state.pending[hart][k]);
+    end
     state.pending[hart].delete();
+    state.refusing[hart] = 1'b0;
     return dropped;
+  endfunction
+
+  // The stores a refused grant drops are known exactly only when every
+  // pending store of the line sits in the one SB entry that asked: no
+  // barrier between them, no atomic write, none still in the SQ. Commits of
+  // stores to the line then wait for the bus error.
+  function bit refusal_allowed(logic [LINE_ADDR_BITS-1:0] line, int unsigned hart);
+    tnl_line_state state = line_state(line);
+    if (state.pending[hart].size() == 0 || store_backlog[hart] || state.refusing[hart]) return 1'b0;
+    foreach (state.pending[hart][k]) begin
+      if (state.pending[hart][k].atomic || state.pending[hart][k].barriers != state.pending[hart][0].barriers) return 1'b0;
+    end
+    state.refusing[hart] = 1'b1;
+    random_refusals++;
+    return 1'b1;
+  endfunction
+
+  function bit store_held(tnl_op op);
+    for (int i = 0; i < int'(op.bytes); i++) begin
+      logic [LINE_ADDR_BITS-1:0] line = line_of(op.byte_paddr[i]);
+      if (lines.exists(longint'(line)) && lines[longint'(line)].refusing[op.hart]) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function int unsigned pending_count(logic [LINE_ADDR_BITS-1:0] line, int unsigned hart = 0);
@@ -299,8 +342,9 @@ class tnl_ref_model;
     void'(log.log_access(hart, 1'b1, paddr, logged, value, seq));
   endfunction
 
-  function void note_grant_error(logic [LINE_ADDR_BITS-1:0] line, int unsigned hart = 0);
-    line_state(line).error_cycles[hart].push_back(cycle);
+  function void note_grant_error(logic [LINE_ADDR_BITS-1:0] line, int unsigned hart = 0, bit dataless = 0);
+    if (dataless) line_state(line).dataless_error_cycles[hart].push_back(cycle);
+    else line_state(line).error_cycles[hart].push_back(cycle);
   endfunction
 
   function bit grant_error_between(tnl_op op);
@@ -308,6 +352,11 @@ class tnl_ref_model;
       tnl_line_state state = line_state(line_of(op.byte_paddr[i]));
       foreach (state.error_cycles[op.hart][e]) begin
         longint when = state.error_cycles[op.hart][e];
+        if (when >= op.dispatch_cycle && when <= op.complete_cycle) return 1'b1;
+      end
+      if (op.kind == UOP_LOAD) continue;
+      foreach (state.dataless_error_cycles[op.hart][e]) begin
+        longint when = state.dataless_error_cycles[op.hart][e];
         if (when >= op.dispatch_cycle && when <= op.complete_cycle) return 1'b1;
       end
     end
@@ -415,6 +464,14 @@ class tnl_ref_model;
           break;
         end
       end
+      if (exact < 0) begin
+        bit forwarded = 1'b0;
+        foreach (lstate.dropped[op.hart][k]) begin
+          tnl_store_piece gone = lstate.dropped[op.hart][k];
+          if (gone.mask[offset] && gone.drop_seq >= op.dispatch_seq && gone.data[offset] == raw[i]) forwarded = 1'b1;
+        end
+        if (forwarded) continue;
+      end
       if (exact >= 0) begin
         if (raw[i] != exact[7:0]) begin
           return $sformatf("%s: byte %0d (PA %h) is %h, expected %h from the youngest older store (committed, not yet in memory)",
@@ -464,7 +521,11 @@ class tnl_ref_model;
   // ===========================================================================
   function void reset_to_memory(tnl_l2_memory memory, int unsigned hart = 0);
     seq++;
-    foreach (lines[key]) lines[key].pending[hart].delete();
+    foreach (lines[key]) begin
+      lines[key].pending[hart].delete();
+      lines[key].refusing[hart] = 1'b0;
+    end
+    store_backlog[hart] = 1'b1;
     foreach (bytes[key]) begin
       logic [7:0] value = memory.read_byte(key[PA_BITS-1:0]);
       if (value != bytes[key].value) apply_byte(key[PA_BITS-1:0], value, 1'b0);

@@ -131,8 +131,8 @@ class tnl_tb_env;
     $display("summary: cycles %0d, dispatched %0d, committed %0d loads %0d stores, %0d traps, %0d flushes, %0d kills, %0d flush requests, %0d sfences, %0d resets",
              cycle, core.dispatched, core.committed_loads, core.committed_stores, core.traps, core.flushes,
              core.kills, core.requests.size(), core.sfences_done, resets_done);
-    $display("summary: L2 %0d requests, %0d fills, %0d grant errors, %0d snoops, %0d writebacks, %0d evicts, %0d other-hart writes, %0d walks, %0d loads checked",
-             home.requests, home.fills, home.grant_errors, home.snoops, home.writebacks, home.evicts,
+    $display("summary: L2 %0d requests, %0d fills, %0d grant errors (%0d ownership refusals at random), %0d snoops, %0d writebacks, %0d evicts, %0d other-hart writes, %0d walks, %0d loads checked",
+             home.requests, home.fills, home.grant_errors, ref_model.random_refusals, home.snoops, home.writebacks, home.evicts,
              home.virtual_writes, walker.walks, ref_model.loads_checked);
     $display("summary: %0d atomics and fences committed, SC %0d passed %0d failed, %0d uncached ops committed, %0d device accesses, %0d kills held by nonint_o, flush requests %0d ordering %0d load-load, %0d RSP messages held",
              core.committed_atomics, core.sc_passed, core.sc_failed, core.committed_io, home.device.log.size(), core.kills_deferred,

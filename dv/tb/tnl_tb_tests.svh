@@ -325,6 +325,10 @@ class tnl_tb_tests extends tnl_tb_env;
       "amo_sc_search":        test_amo_sc_search();
       "sfence_after_stores":  test_sfence_after_stores();
       "draining_line_loads":  test_draining_line_loads();
+      "sb_parallel":          test_sb_parallel();
+      "lr_error":             test_lr_error();
+      "lr_head_flush":        test_lr_head_flush();
+      "lr_read_end":          test_lr_read_end();
       default:          super.run_test(name);
     endcase
   endtask
@@ -2644,6 +2648,406 @@ class tnl_tb_tests extends tnl_tb_env;
     tb_info($sformatf("mp_fence: outcomes (y, x) old-old %0d, old-new %0d, new-old %0d, new-new %0d; ld x issued while ld y missed in %0d of 60",
                       outcomes[0], outcomes[1], outcomes[2], outcomes[3], covered));
     if (covered == 0) tb_fail("mp_fence: ld x was never issued while the older ld y was still missing");
+  endtask
+
+  // ===========================================================================
+  // sb_parallel: ownership requests of committed stores overlap
+  // ===========================================================================
+  // Stores to lines that miss commit back to back, one line and set each.
+  // Every MSHR may take an SB ownership request, and every entry whose line
+  // is not in M or E asks for it, so the requests must be outstanding
+  // together up to the MSHR and SB counts. A FENCE w,rw behind the stores
+  // completes once the block is drained, which marks the end of the drain.
+  // The variants start from an idle block, from MSHRs that load misses hold
+  // when the stores commit, and from lines that another hart takes from the
+  // entries behind a head whose grant is held. The drain bound is one L2
+  // latency per round of requests, plus a fixed part and a number of cycles
+  // per line. The load misses of the second variant add one latency.
+  task test_sb_parallel();
+    int unsigned lines = 12;
+    int unsigned per_line = 2;
+    int unsigned fixed = 40;
+    int unsigned open_mshrs = cfg.mshr_entries;
+    int unsigned latency = 40;
+    void'($value$plusargs("sb_lines=%d", lines));
+    void'($value$plusargs("sb_cycles_per_line=%d", per_line));
+    void'($value$plusargs("sb_fixed_cycles=%d", fixed));
+    void'($value$plusargs("sb_open_mshrs=%d", open_mshrs));
+    setup_protocol(latency);
+    cfg.set_full_speed();
+    for (int variant = 0; variant < 3 && !failed; variant++) sb_parallel_variant(variant, lines, per_line, fixed, open_mshrs, latency);
+  endtask
+
+  task sb_parallel_variant(int variant, int unsigned lines, int unsigned per_line, int unsigned fixed, int unsigned open_mshrs,
+                           int unsigned latency);
+    string           name = (variant == 0) ? "idle" : (variant == 1) ? "MSHRs held by loads" : "lines taken";
+    logic [XLEN-1:0] base = 64'h81c0_0000 + 64'(variant) * 64'h10_0000;
+    int unsigned     expected;
+    int unsigned     outstanding;
+    int unsigned     rounds;
+    int unsigned     bound;
+    int unsigned     peak = 0;
+    int unsigned     measured = 0;
+    longint          start;
+    longint          requests_after;
+    tnl_op           stores[$];
+    tnl_op           loads[$];
+    tnl_op           fence;
+    longint          request_at[$];
+    longint          grant_at[$];
+
+    // The head's line (variant 2) and the first store's early request
+    // (variant 1) do not count towards the overlap
+    outstanding = (open_mshrs < cfg.sb_entries) ? open_mshrs : cfg.sb_entries;
+    expected    = (variant == 0) ? lines : lines - 1;
+    if (outstanding < expected) expected = outstanding;
+    rounds = (lines + outstanding - 1) / outstanding + (variant == 1);
+    bound  = rounds * latency + lines * per_line + fixed;
+
+    for (int i = 0; i < int'(lines); i++) begin
+      logic [XLEN-1:0] address = base + 64'(i) * 64'h1000 + 64'(i % 64) * 64 + 8 * (i % 8);
+      stores.push_back(core.new_op(1, address, SIZE_8, 0, 0, "sb_parallel"));
+    end
+    fence = core.new_fence(4'b0001, 4'b0011, 0, "w,rw");
+
+    case (variant)
+      0: begin
+        foreach (stores[i]) core.push(stores[i]);
+        core.push(fence);
+        wait_committed(stores[lines-1], 2000, "sb_parallel");
+        start          = stores[0].commit_cycle;
+        requests_after = start - 1;
+      end
+      1: begin
+        // Load misses take every MSHR open to loads just ahead of the stores
+        for (int i = 0; i + 1 < int'(cfg.mshr_entries); i++) begin
+          tnl_op load = core.new_op(0, base + 64'h8_0000 + 64'(i) * 64'h1000 + 64'((i + 32) % 64) * 64, SIZE_8, 0, 0, "holds an MSHR");
+          loads.push_back(load);
+          core.push(load);
+        end
+        foreach (stores[i]) core.push(stores[i]);
+        core.push(fence);
+        wait_committed(stores[lines-1], 2000, "sb_parallel");
+        start          = stores[0].commit_cycle;
+        requests_after = start - 1;
+      end
+      default: begin
+        tnl_l2_line head_line = home_line(stores[0].vaddr);
+        tnl_l2_txn  takes[$];
+        int         waited = 0;
+        head_line.hold_grant = 1'b1;
+        foreach (stores[i]) core.push(stores[i]);
+        wait_committed(stores[lines-1], 2000, "sb_parallel");
+        for (int i = 1; i < int'(lines) && !failed; i++) begin
+          while (home_line(stores[i].vaddr).dir[0] != DIR_OWNED && !failed) begin
+            tick();
+            if (++waited > 2000) tb_fail($sformatf("sb_parallel %s: the early ReadUnique of line %h was not granted within 2000 cycles", name, stores[i].vaddr & ~64'h3f));
+          end
+        end
+        tick(20);
+        for (int i = 1; i < int'(lines); i++) takes.push_back(home.add_virtual(TXN_VIRTUAL_WRITE, va_line(stores[i].vaddr), 1));
+        foreach (takes[i]) wait_txn(takes[i], 2000, "sb_parallel");
+        requests_after = cycle;
+        head_line.hold_grant = 1'b0;
+        start = cycle;
+        core.push(fence);
+      end
+    endcase
+    wait_op(fence, 20 * (latency + lines * 8), "sb_parallel", 0);
+    wait_settled(4000, "sb_parallel");
+    if (failed) return;
+
+    // Ownership requests and their grants after the start of the measurement
+    foreach (stores[i]) begin
+      logic [LINE_ADDR_BITS-1:0] line = va_line(stores[i].vaddr);
+      tnl_l2_event               request = watch.first(CHAN_REQ, REQ_READ_UNIQUE, line, requests_after);
+      tnl_l2_event               grant;
+      if (variant == 2 && i == 0) continue;
+      if (request == null) request = watch.first(CHAN_REQ, REQ_UPGRADE, line, requests_after);
+      grant = (request != null) ? watch.grant_of(request) : null;
+      if (request == null || grant == null) begin
+        tb_fail($sformatf("sb_parallel %s: no ownership request and grant for the store line %h%s", name, stores[i].vaddr & ~64'h3f,
+                          watch.history(line, requests_after)));
+        return;
+      end
+      request_at.push_back(request.cycle);
+      grant_at.push_back(grant.cycle);
+    end
+    foreach (request_at[i]) begin
+      int unsigned open = 0;
+      foreach (request_at[k]) if (request_at[k] <= request_at[i] && grant_at[k] > request_at[i]) open++;
+      if (open > peak) peak = open;
+    end
+    measured = int'(fence.complete_cycle - start);
+    $display("MEASURE sb_parallel %s: %0d store lines, L2 at %0d, at most %0d ownership requests outstanding together (expected %0d), drained in %0d cycles (bound %0d: %0d x %0d + %0d x %0d + %0d)",
+             name, lines, latency, peak, expected, measured, bound, rounds, latency, lines, per_line, fixed);
+    if (peak < expected) begin
+      tb_fail($sformatf("sb_parallel %s: at most %0d of the %0d ownership requests were outstanding together, expected %0d (MSHRs open to the SB %0d, SB entries %0d)",
+                        name, peak, request_at.size(), expected, open_mshrs, cfg.sb_entries));
+    end
+    if (measured > int'(bound)) begin
+      tb_fail($sformatf("sb_parallel %s: the drain took %0d cycles, over the bound of %0d (%0d rounds of L2 latency %0d, %0d per line, %0d fixed)",
+                        name, measured, bound, rounds, latency, per_line, fixed));
+    end
+  endtask
+
+  // ===========================================================================
+  // lr_error: an LR whose ReadUnique is refused while another hart spins
+  // ===========================================================================
+  // The other hart reads or writes the line in a loop, and every one of its
+  // accesses snoops this cache, so a lock left on the line holds the snoop.
+  // The LR must end in a load access fault, as a load whose fill is refused.
+  // In the last two rounds the line is held in S, so the LR sends an Upgrade
+  // and the refusal is a Grant with error that leaves the S copy in place.
+  // The other hart then only writes, and starts once the Upgrade is sent.
+  // The interface specification does not say whether bus_error_o pulses for
+  // an atomic's refused grant, so one pulse is accepted and none is.
+  task test_lr_error();
+    logic [XLEN-1:0] base = 64'h81d0_0000;
+    int unsigned     spins;
+    int unsigned     longest;
+    int              spinning = -1;
+    setup_protocol(20);
+    cfg.spurious_snoop = 1000;
+    for (int round = 0; round < 6 && !failed; round++) begin
+      logic [XLEN-1:0]           lock_va = base + 64'(round) * 64'h1040 + 8 * round;
+      logic [LINE_ADDR_BITS-1:0] line = va_line(lock_va);
+      mem_size_e                 size = (round % 2) ? SIZE_4 : SIZE_8;
+      tnl_op                     lr = core.new_atomic(UOP_LR, lock_va, size, AMO_ADD, round >= 2, 0, "refused");
+      tnl_op                     pair_lr = core.new_atomic(UOP_LR, lock_va, size, AMO_ADD, 0, 0, "after the error");
+      tnl_op                     pair_sc = core.new_atomic(UOP_SC, lock_va, size, AMO_ADD, 0, 0, "after the error");
+      tnl_l2_txn                 write_after;
+      tnl_l2_event               request;
+      tnl_l2_event               grant;
+      longint                    start;
+      longint                    completed_at;
+      int unsigned               spins_at_fault;
+      bit                        shared = (round >= 4);
+
+      // The other hart spins from before the LR (rounds 0 and 2) or from its REQ
+      if (shared) share_line(lock_va, "lr_error");
+      if (failed) return;
+      spins    = 0;
+      longest  = 0;
+      spinning = round;
+      fork
+        begin
+          tnl_l2_txn   spin = null;
+          longint      queued = 0;
+          int          mine = round;
+          int unsigned requests = home_line(lock_va).request_count;
+          if (mine % 2 || mine >= 4) while (home_line(lock_va).request_count == requests && spinning == mine) tick();
+          while (spinning == mine) begin
+            if (spin == null || spin.done) begin
+              if (spin != null) begin
+                spins++;
+                if (cycle - queued > longest) longest = int'(cycle - queued);
+              end
+              spin   = home.add_virtual((spins % 4 == 3 || shared) ? TXN_VIRTUAL_WRITE : TXN_VIRTUAL_READ, line, 1);
+              queued = cycle;
+            end
+            tick();
+          end
+        end
+      join_none
+      home_line(lock_va).error_next_ownership = 1'b1;
+      start = cycle;
+      core.push(lr);
+      wait_op(lr, 2000, "lr_error", 0);
+      if (failed) return;
+      completed_at   = lr.complete_cycle;
+      spins_at_fault = spins;
+      if (!lr.exc || lr.cause != EXC_LOAD_ACCESS || lr.tval != lr.vaddr) begin
+        tb_fail($sformatf("lr_error round %0d: %s completed with exc %0d cause %0d tval %h, expected a load access fault at %h after its refused ReadUnique",
+                          round, lr.describe(), lr.exc, lr.cause, lr.tval, lr.vaddr));
+        return;
+      end
+      request = watch.first(CHAN_REQ, shared ? REQ_UPGRADE : REQ_READ_UNIQUE, line, start);
+      grant   = (request != null) ? watch.grant_of(request) : null;
+      if (grant == null || !grant.error) begin
+        tb_fail($sformatf("lr_error round %0d: the LR's %s was not answered with a refused grant%s", round, shared ? "Upgrade" : "ReadUnique",
+                          watch.history(line, start)));
+        return;
+      end
+
+      // The other hart keeps going, and its write is performed within the snoop bound
+      tick(200);
+      write_after = home.add_virtual(TXN_VIRTUAL_WRITE, line, 2);
+      wait_txn(write_after, 128 + 2 * cfg.l2_latency_max + 64, "lr_error");
+      spinning = -1;
+      tick(4);
+      tb_info($sformatf("lr_error round %0d: LR faulted in cycle %0d, %0d spins before it and %0d after, longest spin %0d cycles",
+                        round, completed_at, spins_at_fault, spins - spins_at_fault, longest));
+      if (spins - spins_at_fault < 4) begin
+        tb_fail($sformatf("lr_error round %0d: the other hart finished only %0d accesses to line %h in the %0d cycles after the LR's fault",
+                          round, spins - spins_at_fault, lock_va & ~64'h3f, cycle - completed_at));
+        return;
+      end
+      wait_settled(3000, "lr_error");
+      home.port[0].bus_errors_expected.delete(longint'(line));
+
+      // No reservation or lock is left: a fresh LR/SC pair on the line passes
+      core.push(pair_lr);
+      core.push(pair_sc);
+      wait_settled(3000, "lr_error pair");
+      pair_sc = done_op(pair_sc, "lr_error");
+      if (pair_sc == null) return;
+      if (pair_sc.wb_data != 0) tb_fail($sformatf("lr_error round %0d: %s after the refused LR failed", round, pair_sc.describe()));
+    end
+  endtask
+
+  // ===========================================================================
+  // lr_head_flush: flushes of the head op inside an LR/SC window
+  // ===========================================================================
+  // What a flushed head op has done to the reservation stays done, and it is
+  // otherwise unchanged. An AMO of a missing line flushed once its ReadUnique
+  // is sent, and a FENCE r,r, leave the reservation, so the SC passes. An LR
+  // of another line ends the running hold in the cycle after it drains, so
+  // the SC fails when the LR's ReadUnique left before the flush. Flushed
+  // earlier, the LR may or may not have drained, so either result is taken.
+  // No flushed op is fetched again, so the SC follows the flush directly.
+  task test_lr_head_flush();
+    logic [XLEN-1:0] base = 64'h81e0_0000;
+    int unsigned     window = cfg.lrsc_window;
+    int unsigned     kept = 0;
+    int unsigned     ended = 0;
+    setup_atomics(12);
+    start_watch();
+    for (int round = 0; round < 16 && !failed; round++) begin
+      logic [XLEN-1:0] held_va = base + 64'(round) * 64'h2000;
+      logic [XLEN-1:0] other_va = held_va + 64'h1040;
+      int              kind = (round < 2) ? 0 : (round < 4) ? 1 : 2;
+      tnl_op           lr = core.new_atomic(UOP_LR, held_va, SIZE_8, AMO_ADD, 0, 0, "holds");
+      tnl_op           sc = core.new_atomic(UOP_SC, held_va, SIZE_8, AMO_ADD, 0, 0, "after the flush");
+      tnl_op           head;
+      tnl_l2_event     request;
+      longint          start;
+      int unsigned     delay = (kind == 2) ? round - 4 : 0;
+      int              waited = 0;
+      bit              requested;
+
+      case (kind)
+        0:       head = core.new_atomic(UOP_AMO, other_va, SIZE_8, AMO_ADD, 0, 0, "flushed at the head");
+        1:       head = core.new_fence(4'b0010, 4'b0010, 0, "flushed at the head");
+        default: head = core.new_atomic(UOP_LR, other_va, SIZE_8, AMO_ADD, 0, 0, "flushed at the head");
+      endcase
+      load_settled(held_va, "lr_head_flush warm");
+      core.push(lr);
+      wait_committed(lr, 2000, "lr_head_flush");
+      start = cycle;
+      head.no_refetch = 1'b1;
+      core.push(head);
+      while (!(core.rob.size() != 0 && core.rob[0] == head) && !failed) begin
+        tick();
+        if (++waited > 500) tb_fail("lr_head_flush: the flushed op never reached the ROB head");
+      end
+
+      // The AMO is flushed once its read is on REQ, the others after a delay
+      if (kind == 0) wait_request(other_va, 0, 500, "lr_head_flush");
+      else tick(delay);
+      if (kind != 1 && head.completed) begin
+        tb_info($sformatf("lr_head_flush round %0d: %s completed before its flush, round skipped", round, head.describe()));
+        wait_settled(3000, "lr_head_flush");
+        continue;
+      end
+      core.directed_flush = head;
+      wait_op_removed(head, 50, "lr_head_flush");
+      core.push(sc);
+      wait_settled(3000, "lr_head_flush");
+      sc = done_op(sc, "lr_head_flush");
+      if (sc == null) return;
+
+      request   = watch.first(CHAN_REQ, -1, va_line(other_va), start);
+      requested = (request != null && request.cycle < head.kill_cycle);
+      tb_info($sformatf("lr_head_flush round %0d: %s flushed in cycle %0d, its request %s, SC result %0d in cycle %0d, LR result in cycle %0d",
+                        round, head.describe(), head.kill_cycle, request != null ? $sformatf("in cycle %0d", request.cycle) : "never sent",
+                        sc.wb_data, sc.wb_cycle, lr.wb_cycle));
+      if (kind == 0 && !requested) begin
+        tb_fail($sformatf("lr_head_flush round %0d: the AMO's ReadUnique was not seen before its flush", round));
+      end else if (kind < 2 && sc.wb_cycle - lr.wb_cycle >= window) begin
+        tb_fail($sformatf("lr_head_flush round %0d: the SC took %0d cycles after the LR, past the window of %0d, so the case was not reached",
+                          round, sc.wb_cycle - lr.wb_cycle, window));
+      end else if (kind < 2 && sc.wb_data != 0) begin
+        tb_fail($sformatf("lr_head_flush round %0d: %s failed after the head op %s was flushed, which leaves the reservation",
+                          round, sc.describe(), head.describe()));
+      end else if (kind == 2 && requested && sc.wb_data != 1) begin
+        tb_fail($sformatf("lr_head_flush round %0d: %s passed although %s had drained and sent its ReadUnique before its flush, which ends the hold",
+                          round, sc.describe(), head.describe()));
+      end
+      if (kind == 2 && requested) ended++;
+      if (kind == 2 && sc.wb_data == 0) kept++;
+    end
+    tb_info($sformatf("lr_head_flush: the LR of another line was flushed after its request in %0d rounds, and the SC passed in %0d", ended, kept));
+    if (!failed && ended == 0) tb_fail("lr_head_flush: no LR of another line was flushed after its request");
+  endtask
+
+  task wait_op_removed(tnl_op op, int unsigned limit, string what);
+    int unsigned waited = 0;
+    while (!op.killed) begin
+      tick();
+      if (++waited > limit) begin
+        tb_fail($sformatf("%s: %s not flushed within %0d cycles", what, op.describe(), limit));
+        return;
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // lr_read_end: an LR of the held line reads as the window ends
+  // ===========================================================================
+  // A second LR of the held line reads under the running hold without
+  // restarting it. A snoop queued behind the hold is answered by the end of
+  // the window plus the allowance that the specification gives for an LR
+  // read still in flight, plus the snoop latency of an owned line. The hold
+  // starts before the first LR's writeback, so that cycle bounds its start.
+  task test_lr_read_end();
+    logic [XLEN-1:0] base = 64'h81f0_0000;
+    int unsigned     window = cfg.lrsc_window;
+    int unsigned     allowance = 5;
+    int unsigned     covered = 0;
+    int              baseline;
+    void'($value$plusargs("lr_read_allowance=%d", allowance));
+    setup_atomics(12);
+    start_watch();
+    snoop_baseline(base + 64'h8_0000, "lr_read_end", baseline);
+    for (int round = 0; round < 16 && !failed; round++) begin
+      logic [XLEN-1:0] held_va = base + 64'(round) * 64'h1040;
+      tnl_op           first = core.new_atomic(UOP_LR, held_va, SIZE_8, AMO_ADD, 0, 0, "holds");
+      tnl_op           second = core.new_atomic(UOP_LR, held_va + 8, SIZE_8, AMO_ADD, 0, 0, "near the end");
+      tnl_l2_txn       other;
+      tnl_l2_event     snoop;
+      tnl_l2_event     answer;
+      tnl_l2_event     request;
+      longint          hold_end;
+      int unsigned     delay = window - 24 + 2 * round;
+
+      own_dirty(held_va, "lr_read_end");
+      core.push(first);
+      wait_op(first, 2000, "lr_read_end", 1);
+      if (failed) return;
+      other = home.add_virtual(TXN_VIRTUAL_WRITE, va_line(held_va), 1);
+      while (cycle < first.wb_cycle + delay) tick();
+      core.push(second);
+      wait_txn(other, 2000, "lr_read_end");
+      wait_settled(3000, "lr_read_end");
+      second = done_op(second, "lr_read_end");
+      if (second == null) return;
+      answer = snoop_answer(held_va, first.wb_cycle, "lr_read_end", snoop);
+      if (answer == null) return;
+      hold_end = first.wb_cycle + window;
+      request  = watch.first(CHAN_REQ, -1, va_line(held_va), first.wb_cycle);
+      tb_info($sformatf("lr_read_end round %0d: first LR result in cycle %0d, second LR dispatched at +%0d and its result at +%0d%s, snoop taken at +%0d and answered at +%0d",
+                        round, first.wb_cycle, second.dispatch_cycle - first.wb_cycle, second.wb_cycle - first.wb_cycle,
+                        (request != null && request.cycle < second.wb_cycle) ? " after a new request" : " under the hold",
+                        snoop.cycle - first.wb_cycle, answer.cycle - first.wb_cycle));
+      if ((request == null || request.cycle > second.wb_cycle) && second.wb_cycle + 8 >= hold_end) covered++;
+      if (answer.cycle > hold_end + allowance + baseline) begin
+        tb_fail($sformatf("lr_read_end round %0d: the snoop was answered %0d cycles after the first LR's result, over the window %0d plus %0d for an LR read in flight plus the owned-line snoop latency %0d",
+                          round, answer.cycle - first.wb_cycle, window, allowance, baseline));
+      end
+    end
+    tb_info($sformatf("lr_read_end: %0d rounds had the second LR read under the hold in its last 8 cycles", covered));
+    if (!failed && covered == 0) tb_fail("lr_read_end: no second LR read under the hold near the end of the window");
   endtask
 
 endclass

@@ -210,9 +210,14 @@ reason. Work may land with these; a release may not.
 - Many store-load flush requests on aliasing mixes name loads that were blocked
   in the pipe when the store's search arrived, because the search does not see
   how their pass ends.
-- After the last batch of a long 2+2W litmus run, one hart sent 54 ReadUnique
-  requests for 39 lines one at a time, about 85 cycles apart, so its committed
-  stores took about 2,700 cycles to drain. This is legal and not yet analysed.
+- Store-buffer entries that lose their line while they wait behind the head
+  ask for it again only once they reach the head, so their ReadUniques leave
+  one at a time. `top_sb_parallel` fails on this (listed in
+  dv/known_failures.txt): with eleven lines taken by another hart, at most 1
+  request was outstanding against 11, and the drain took 631 cycles against a
+  bound of 128. The same shows after the last batch of a long 2+2W litmus run,
+  where one hart sent 54 ReadUniques for 39 lines about 85 cycles apart and
+  took about 2,700 cycles to drain.
 - Snoops are handled one at a time by the MSHR snoop queue.
 - CI does not yet run coverage. `bash .ci/run` on a clean clone took 1,265 s
   and 1,480 s in two runs (21 and 25 minutes) on 8 cores with lint, test,
