@@ -474,11 +474,8 @@ $(foreach test,snoop_sent_evict snoop_unsent_wb upgrade_takes_data upgrade_way_k
 $(foreach test,snoop_sent_evict upgrade_way_kept corr_s2_invalidate drain_spin_snoop lock_between_entries, \
   $(eval top_$(test)_TIMEOUT := 900))
 
-# Store-buffer ownership in parallel, a refused LR, flushes of the head op in an LR/SC window
+# Store-buffer ownership in parallel, a refused LR, and the LR/SC window rules
 $(foreach test,sb_parallel lr_error lr_head_flush lr_read_end,$(eval $(call top_run,$(test))))
-RUNS += top_min_sb_parallel
-top_min_sb_parallel_BUILD := top_min
-top_min_sb_parallel_ARGS  := +test=sb_parallel +seed=1
 
 
 # -----------------------------------------------------------------------------
