@@ -107,8 +107,10 @@ include dv/tests.mk
 include formal/formal.mk
 include dv/coverage/coverage.mk
 
+# Every build carries the coverage instrumentation, so make coverage only
+# merges and reports
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
-          -Irtl -Idv -Idv/tb --x-assign unique --x-initial unique
+          -Irtl -Idv -Idv/tb --x-assign unique --x-initial unique $(COVERAGE_FLAGS)
 
 # Runs of LONG_RUNS start first, the rest follow in file order
 LONG_RESULTS := $(foreach run,$(filter $(RUNS),$(LONG_RUNS)),$(BUILD)/test/$(run).result)
@@ -131,10 +133,12 @@ python3 dv/mp/litmus_table.py $(BUILD)/test --known dv/known_failures.txt \
 endef
 
 # Verilator runtime, compiled once and linked into every build. The delay in the
-# module pulls in the timing runtime. A build option that needs another runtime
-# file, such as tracing or coverage, will fail to link until it is added here.
+# module pulls in the timing runtime, and the coverage flags of VFLAGS the
+# coverage runtime. A build option that needs another runtime file, such as
+# tracing, will fail to link until it is added here.
 RUNTIME_DIR  := $(BUILD)/test/runtime
-RUNTIME_OBJS := $(foreach name,verilated verilated_timing verilated_threads,$(abspath $(RUNTIME_DIR))/$(name).o)
+RUNTIME_OBJS := $(foreach name,verilated verilated_timing verilated_threads verilated_cov, \
+                  $(abspath $(RUNTIME_DIR))/$(name).o)
 
 $(RUNTIME_DIR)/Vruntime:
 	@mkdir -p $(RUNTIME_DIR)
@@ -162,10 +166,12 @@ $(BUILD)/test/$(1)/V$(1): $$($(1)_SRC) $$($(1)_DEPS) $(RTL_FILES) $(MACRO_FILES)
 	  { echo "build $(1) FAILED, see $(BUILD)/test/$(1).build.log"; rm -f $$@; exit 1; }
 endef
 
+# Each run writes its coverage data next to its log
 define run_rule
 $(BUILD)/test/$(1).result: $(BUILD)/test/$$($(1)_BUILD)/V$$($(1)_BUILD)
+	@rm -f $(BUILD)/test/$(1).dat
 	@$(call timed,$(BUILD)/test/$(1).run) timeout $$(or $$($(1)_TIMEOUT),300) $$< +verilator+rand+reset+2 +verilator+seed+$$(or $$($(1)_SEED),1) \
-	  $$($(1)_ARGS) > $(BUILD)/test/$(1).log 2>&1; \
+	  +verilator+coverage+file+$(BUILD)/test/$(1).dat $$($(1)_ARGS) > $(BUILD)/test/$(1).log 2>&1; \
 	if grep -q "^TEST PASSED" $(BUILD)/test/$(1).log && ! grep -q "TEST FAILED" $(BUILD)/test/$(1).log; \
 	then echo PASS > $$@; else echo FAIL > $$@; fi
 endef
@@ -281,17 +287,20 @@ ci:
 	( $(call report,elab,$(ELAB_JOBS),$(ELAB_CLEAN)) ) || status=1; \
 	( $(formal_report) ) || status=1; \
 	( $(mutant_report) ) || status=1; \
+	$(COVERAGE_REPORT_CALL) || status=1; \
 	$(job_times) \
 	exit $$status
 
-# With TIMES=1, the ten jobs that took the most CPU time
+# With TIMES=1, the ten jobs that took the most CPU time and the sum over all
 define job_times
 if [ -n "$(TIMES)" ]; then \
-  echo "longest jobs (CPU seconds, wall seconds):"; \
   for file in $(BUILD)/lint/*.time $(BUILD)/elab/*.time $(BUILD)/test/*.time $(BUILD)/mutants/*.time; do \
     [ -f "$$file" ] && awk -v job="$$(basename "$$file" .time)" \
       '/^[0-9.]+ [0-9.]+ [0-9.]+$$/ {cpu = $$2 + $$3; wall = $$1} END {printf "%8.1f %8.1f  %s\n", cpu, wall, job}' "$$file"; \
-  done | sort -rn | head -n 10; \
+  done | sort -rn > $(BUILD)/job_times.txt; \
+  echo "longest jobs (CPU seconds, wall seconds):"; \
+  head -n 10 $(BUILD)/job_times.txt; \
+  awk '{cpu += $$1} END {printf "timed jobs: %d, %.1f CPU minutes\n", NR, cpu / 60}' $(BUILD)/job_times.txt; \
 fi;
 endef
 

@@ -1,50 +1,44 @@
 # =============================================================================
-# coverage.mk : line, branch and cover point coverage of make test
+# coverage.mk : coverage instrumentation of make test, merge and report
 # =============================================================================
 
-COVERAGE_BUILD  := $(BUILD)/coverage
-COVERAGE_FLAGS  := --coverage-line --coverage-user dv/coverage/coverage.vlt
+COVERAGE_DIR    := $(BUILD)/coverage
+COVERAGE_FLAGS  := --coverage-line --coverage-user --coverage-per-instance dv/coverage/coverage.vlt
 COVERAGE_REPORT := python3 dv/coverage/coverage_report.py
+COVERAGE_FILES  := dv/coverage/coverage.vlt dv/coverage/cover_points dv/coverage/exclusions
 
-# Same start order as make test
-COVERAGE_RUNS := $(filter $(RUNS),$(LONG_RUNS)) $(filter-out $(LONG_RUNS),$(RUNS))
+.PHONY: coverage coverage-report
 
-.PHONY: coverage coverage-runs coverage-report
-
-ifdef COVERAGE
 # -----------------------------------------------------------------------------
-# Inside the coverage build
+# Cover modules bound into the builds of make test
 # -----------------------------------------------------------------------------
-# Each run writes its own data file next to its log
-$(foreach run,$(RUNS),$(eval $(run)_ARGS += +verilator+coverage+file+$(BUILD)/test/$(run).dat))
+# Chosen by what a build compiles, so that a new build gets them unasked: the
+# test plan points need the top-level bench, the same-row point the data
+# cache, and the state, message and toggle points the whole tnl_top.
+COVER_PLAN  := dv/tb/tnl_tb_cover.sv
+COVER_ROW   := dv/tb/tnl_tb_cover_row.sv
+COVER_STATE := dv/tb/tnl_tb_cover_toggle.sv dv/tb/tnl_tb_cover_state.sv
 
-# Cover points of the test plan, bound into the top-level benches and the
-# data cache testbench
-COVER_TOP_BUILDS    := $(filter top top_min top_max top_odd,$(BUILDS))
-COVER_DCACHE_BUILDS := $(filter dcache_%,$(BUILDS))
-$(foreach build,$(COVER_TOP_BUILDS),$(eval $(build)_SRC += dv/tb/tnl_tb_cover_row.sv dv/tb/tnl_tb_cover.sv))
-$(foreach build,$(COVER_DCACHE_BUILDS),$(eval $(build)_SRC += dv/tb/tnl_tb_cover_row.sv))
-$(foreach build,$(BUILDS),$(eval $(build)_DEPS += dv/coverage/coverage.vlt))
+cover_sources = $(if $(filter rtl/tnl_dcache.sv,$($(1)_SRC)),$(COVER_ROW)) \
+                $(if $(filter rtl/tnl_top.sv,$($(1)_SRC)),$(COVER_STATE)) \
+                $(if $(filter tb_top,$($(1)_TOP)),$(COVER_PLAN))
 
-coverage-runs: $(foreach run,$(COVERAGE_RUNS),$(BUILD)/test/$(run).result)
-endif
+$(foreach build,$(BUILDS),$(eval $(build)_SRC  += $(call cover_sources,$(build))))
+$(foreach build,$(BUILDS),$(eval $(build)_DEPS += $(COVERAGE_FILES)))
 
 # -----------------------------------------------------------------------------
 # Entry points
 # -----------------------------------------------------------------------------
-# VFLAGS and RUNTIME_OBJS are set on the command line of the inner make,
-# because the build rules expand them when they are read. The runtime is built
-# with the same flags, so that it carries the coverage library.
-COVERAGE_MAKE = $(MAKE) --no-print-directory -k -j$(JOBS) COVERAGE=1 BUILD=$(COVERAGE_BUILD) \
-  VFLAGS="$(VFLAGS) $(COVERAGE_FLAGS)" \
-  RUNTIME_OBJS="$(foreach name,verilated verilated_timing verilated_threads verilated_cov,$(abspath $(COVERAGE_BUILD))/test/runtime/$(name).o)"
+# Every run of make test writes <run>.dat beside its log. make coverage runs
+# what is out of date, like make test without its clean start, then merges
+# and reports. make ci calls only the report.
+COVERAGE_REPORT_CALL = $(COVERAGE_REPORT) --build $(BUILD)/test --out $(COVERAGE_DIR) \
+  --known dv/known_failures.txt $(RUNS)
 
 coverage:
-	@mkdir -p $(COVERAGE_BUILD)/test
-	@rm -f $(COVERAGE_BUILD)/test/*.result $(COVERAGE_BUILD)/test/*.dat
-	@$(COVERAGE_MAKE) coverage-runs || true
-	@$(COVERAGE_REPORT) --build $(COVERAGE_BUILD) --known dv/known_failures.txt $(RUNS)
+	@$(MAKE) --no-print-directory POOL_STEPS=test pool
+	@$(COVERAGE_REPORT_CALL)
 
-# Report on whatever the last make coverage left, without running anything
+# Report on the data that the last make test left, running nothing
 coverage-report:
-	@$(COVERAGE_REPORT) --build $(COVERAGE_BUILD) --known dv/known_failures.txt $(RUNS)
+	@$(COVERAGE_REPORT_CALL)

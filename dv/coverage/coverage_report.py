@@ -32,7 +32,14 @@ UNITS = [
     ("tnl_wbb", "mshr"),
     ("tnl_rr_arb", "mshr"),
     ("tnl_top", "top"),
+    ("tnl_pkg", "pkg"),
 ]
+
+# Toggle points are the rise and fall covers of dv/tb/tnl_tb_cover_toggle.sv,
+# one instance per signal under the state cover module, named <unit>_<signal>
+TOGGLE_SCOPE = "u_cover_state"
+TOGGLE_POINT = re.compile(r"^(?P<signal>[a-z_]+)\.g_bit\[(?P<bit>\d+)\]\.(?P<edge>rise|fall)$")
+TOGGLE_UNITS = ["alloc", "pipe", "dtlb", "lq", "sq", "sb", "amo", "io", "mdp", "dcache", "mshr"]
 
 
 def unit_of(path):
@@ -40,7 +47,12 @@ def unit_of(path):
     for prefix, unit in UNITS:
         if name.startswith(prefix):
             return unit
-    return "other"
+    return None
+
+
+def demangle(hierarchy):
+    """Verilator's escaped generate scopes back to brackets and dots."""
+    return hierarchy.replace("__BRA__", "[").replace("__KET__", "]").replace("__DOT__", ".")
 
 
 def read_runs_state(build, runs, known):
@@ -48,8 +60,8 @@ def read_runs_state(build, runs, known):
     data_files = []
     failures = []
     for run in runs:
-        result_path = os.path.join(build, "test", run + ".result")
-        data_path = os.path.join(build, "test", run + ".dat")
+        result_path = os.path.join(build, run + ".result")
+        data_path = os.path.join(build, run + ".dat")
         result = open(result_path).read().strip() if os.path.exists(result_path) else "MISSING"
         has_data = os.path.exists(data_path)
         if has_data:
@@ -59,26 +71,34 @@ def read_runs_state(build, runs, known):
                 print(f"known failure ({result}): {run}" + ("" if has_data else ", no data file"))
                 continue
         if result != "PASS":
-            failures.append(f"run {run}: {result}, see {os.path.join(build, 'test', run + '.log')}")
+            failures.append(f"run {run}: {result}, see {os.path.join(build, run + '.log')}")
         if not has_data:
             failures.append(f"run {run}: data file {data_path} missing")
     return data_files, failures
 
 
-def parse_data(path):
-    """Points of a verilator_coverage data file as (fields, count)."""
+def parse_data(path, failures):
+    """Points of a verilator_coverage data file as (fields, count).
+
+    Every line must be the header comment or a point with its file, line and
+    type, so a format change fails the report instead of dropping points."""
     points = []
     pattern = re.compile(r"^C '(.*)' (\d+)$")
     with open(path, encoding="latin-1") as handle:
-        for text in handle:
-            match = pattern.match(text.rstrip("\n"))
-            if not match:
+        for number, text in enumerate(handle, 1):
+            text = text.rstrip("\n")
+            if number == 1 and text.startswith("# SystemC::Coverage"):
                 continue
+            match = pattern.match(text)
             fields = {}
-            for item in match.group(1).split("\001"):
-                if "\002" in item:
-                    key, value = item.split("\002", 1)
-                    fields[key] = value
+            if match:
+                for item in match.group(1).split("\001"):
+                    if "\002" in item:
+                        key, value = item.split("\002", 1)
+                        fields[key] = value
+            if not match or not all(key in fields for key in ("f", "l", "t", "h")):
+                failures.append(f"{path}:{number}: line not understood: {text[:80]!r}")
+                continue
             points.append((fields, int(match.group(2))))
     return points
 
@@ -148,9 +168,18 @@ def ranges(lines):
     return result
 
 
+def percent(pair):
+    return 100.0 * pair[0] / pair[1] if pair[1] else 100.0
+
+
+def figure(pair):
+    return f"{pair[0]:>6}/{pair[1]:<6} {percent(pair):>6.1f}%"
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--build", required=True)
+    parser.add_argument("--build", required=True, help="folder of the runs' results and data files")
+    parser.add_argument("--out", required=True, help="folder for the merged data and the lists")
     parser.add_argument("--known", required=True)
     parser.add_argument("--exclusions", default=os.path.join(HERE, "exclusions"))
     parser.add_argument("--cover-points", default=os.path.join(HERE, "cover_points"))
@@ -165,14 +194,14 @@ def main():
     # Runs and data files
     data_files, failures = read_runs_state(args.build, args.runs, known)
     if not data_files:
-        print("coverage: no data file")
+        print("coverage: FAILED, no data file")
         return 1
 
     # Merge and annotate with verilator_coverage
-    merged = os.path.join(args.build, "merged.dat")
-    annotated = os.path.join(args.build, "annotated")
-    list_file = os.path.join(args.build, "data_files.txt")
-    with open(list_file, "w") as handle:
+    os.makedirs(args.out, exist_ok=True)
+    merged = os.path.join(args.out, "merged.dat")
+    annotated = os.path.join(args.out, "annotated")
+    with open(os.path.join(args.out, "data_files.txt"), "w") as handle:
         handle.write("\n".join(data_files) + "\n")
     try:
         subprocess.run(["verilator_coverage", "--write", merged] + data_files, check=True,
@@ -180,12 +209,12 @@ def main():
         subprocess.run(["verilator_coverage", "--annotate", annotated, "--annotate-min", "1", merged],
                        check=True, stdout=subprocess.DEVNULL)
     except (OSError, subprocess.CalledProcessError) as error:
-        print(f"coverage: verilator_coverage failed: {error}")
+        print(f"coverage: FAILED, verilator_coverage: {error}")
         return 1
 
-    points = parse_data(merged)
+    points = parse_data(merged, failures)
     if not points:
-        print(f"coverage: {merged} holds no points")
+        print(f"coverage: FAILED, {merged} holds no points")
         return 1
 
     excluded = read_exclusions(args.exclusions, failures)
@@ -197,14 +226,17 @@ def main():
     branches = defaultdict(int)
     user = defaultdict(int)
     for fields, count in points:
-        source = fields.get("f", "")
-        kind = fields.get("t", "")
+        source = fields["f"]
+        kind = fields["t"]
         if kind == "user":
-            user[(fields.get("h", ""), source)] += count
+            user[(demangle(fields["h"]), source)] += count
             continue
-        if not source.startswith("rtl/") or kind not in ("line", "branch"):
+        if not source.startswith("rtl/"):
             continue
-        key = (source, int(fields.get("l", 0)), fields.get("n", ""), fields.get("o", ""))
+        if kind not in ("line", "branch"):
+            failures.append(f"point of unknown type '{kind}' at {source}:{fields['l']}")
+            continue
+        key = (source, int(fields["l"]), fields.get("n", ""), fields.get("o", ""))
         rule = excluded.get(key[:2])
         if rule and (rule[1] is None or key[3] in rule[1]):
             excluded_hits[key[:2]] += count
@@ -232,8 +264,12 @@ def main():
     unit_lines = defaultdict(lambda: [0, 0])
     unit_branches = defaultdict(lambda: [0, 0])
     missed_lines = defaultdict(set)
+    unmapped = set()
     for (source, line), hit in line_hit.items():
         unit = unit_of(source)
+        if unit is None:
+            unmapped.add(source)
+            continue
         unit_lines[unit][1] += 1
         if hit:
             unit_lines[unit][0] += 1
@@ -241,16 +277,18 @@ def main():
             missed_lines[unit].add((source, line))
     for (source, line, column, kind), count in branches.items():
         unit = unit_of(source)
+        if unit is None:
+            unmapped.add(source)
+            continue
         unit_branches[unit][1] += 1
         if count:
             unit_branches[unit][0] += 1
         else:
             missed_lines[unit].add((source, line))
+    for source in sorted(unmapped):
+        failures.append(f"{source} belongs to no unit of coverage_report.py")
 
-    # Per-unit table
-    def percent(pair):
-        return 100.0 * pair[0] / pair[1] if pair[1] else 100.0
-
+    # Per-unit table, each unit held to the targets
     print(f"{'unit':<8} {'lines':>13} {'%':>7} {'branches':>13} {'%':>7}")
     total_lines = [0, 0]
     total_branches = [0, 0]
@@ -259,14 +297,20 @@ def main():
         arms = unit_branches[unit]
         total_lines = [total_lines[0] + lines[0], total_lines[1] + lines[1]]
         total_branches = [total_branches[0] + arms[0], total_branches[1] + arms[1]]
-        print(f"{unit:<8} {lines[0]:>6}/{lines[1]:<6} {percent(lines):>6.1f}% "
-              f"{arms[0]:>6}/{arms[1]:<6} {percent(arms):>6.1f}%")
-    print(f"{'total':<8} {total_lines[0]:>6}/{total_lines[1]:<6} {percent(total_lines):>6.1f}% "
-          f"{total_branches[0]:>6}/{total_branches[1]:<6} {percent(total_branches):>6.1f}%")
+        print(f"{unit:<8} {figure(lines)} {figure(arms)}")
+        if percent(lines) < LINE_TARGET:
+            failures.append(f"unit {unit}: line coverage {percent(lines):.1f}% below {LINE_TARGET:.0f}%")
+        if percent(arms) < BRANCH_TARGET:
+            failures.append(f"unit {unit}: branch coverage {percent(arms):.1f}% below {BRANCH_TARGET:.0f}%")
+    print(f"{'total':<8} {figure(total_lines)} {figure(total_branches)}")
+    if percent(total_lines) < LINE_TARGET:
+        failures.append(f"line coverage {percent(total_lines):.1f}% below {LINE_TARGET:.0f}%")
+    if percent(total_branches) < BRANCH_TARGET:
+        failures.append(f"branch coverage {percent(total_branches):.1f}% below {BRANCH_TARGET:.0f}%")
     print(f"coverage: {len(excluded)} excluded lines, annotated sources in {annotated}")
 
     # Largest uncovered ranges per unit, all of them in a file
-    uncovered_path = os.path.join(args.build, "uncovered.txt")
+    uncovered_path = os.path.join(args.out, "uncovered.txt")
     with open(uncovered_path, "w") as handle:
         for unit in sorted(missed_lines):
             by_file = defaultdict(set)
@@ -284,24 +328,66 @@ def main():
             print(f"uncovered {unit}: {shown}")
     print(f"coverage: every uncovered range in {uncovered_path}")
 
-    # Test plan cover points
+    # Toggles of the control state, rise and fall of each bit over every build
+    edges = defaultdict(int)
+    for (hierarchy, source), count in user.items():
+        parts = hierarchy.split("." + TOGGLE_SCOPE + ".", 1)
+        if len(parts) != 2 or ".g_bit[" not in parts[1]:
+            continue
+        match = TOGGLE_POINT.match(parts[1])
+        if not match:
+            failures.append(f"toggle point not understood: {hierarchy}")
+            continue
+        edges[(match["signal"], int(match["bit"]), match["edge"])] += count
+    if not edges:
+        failures.append(f"no toggle points under {TOGGLE_SCOPE} in the data")
+    unit_toggles = defaultdict(lambda: [0, 0])
+    untoggled = defaultdict(list)
+    for (signal, bit, edge), count in sorted(edges.items()):
+        unit = signal.split("_", 1)[0]
+        if unit not in TOGGLE_UNITS:
+            failures.append(f"toggle signal {signal} belongs to no unit")
+            continue
+        unit_toggles[unit][1] += 1
+        if count:
+            unit_toggles[unit][0] += 1
+        else:
+            untoggled[signal].append(f"{bit}{'+' if edge == 'rise' else '-'}")
+    total_toggles = [sum(pair[0] for pair in unit_toggles.values()), sum(pair[1] for pair in unit_toggles.values())]
+    print(f"{'unit':<8} {'toggles':>13} {'%':>7}")
+    for unit in TOGGLE_UNITS:
+        if unit in unit_toggles:
+            print(f"{unit:<8} {figure(unit_toggles[unit])}")
+    print(f"{'total':<8} {figure(total_toggles)}")
+    untoggled_path = os.path.join(args.out, "untoggled.txt")
+    with open(untoggled_path, "w") as handle:
+        for signal, missed in sorted(untoggled.items()):
+            handle.write(f"{signal}\t{' '.join(missed)}\n")
+            print(f"untoggled {signal}: {len(missed)} edges, {' '.join(missed[:12])}"
+                  + (" ..." if len(missed) > 12 else ""))
+    print(f"coverage: every untoggled edge (bit and + for rise or - for fall) in {untoggled_path}")
+
+    # Cover points: the scope is a module or instance name on the path
     hit_count = 0
+    missed_names = []
     rows = read_list(args.cover_points, 4)
-    for number, (name, section, bench, label) in [(n, c[:4]) for n, c in rows]:
-        if bench == "-":
-            print(f"cover {name:<22} section {section:<4} outside simulation ({label})")
+    for number, (name, section, scope, label) in [(n, c[:4]) for n, c in rows]:
+        if scope == "-":
+            print(f"cover {name:<24} section {section:<4} outside simulation ({label})")
             continue
         matches = [count for (hierarchy, source), count in user.items()
-                   if hierarchy.startswith(bench + ".") and hierarchy.endswith("." + label)]
+                   if hierarchy.endswith("." + label) and scope in hierarchy.split(".")[:-1]]
         if not matches:
-            failures.append(f"cover point {name}: no '{label}' under {bench} in the data")
-            print(f"cover {name:<22} section {section:<4} NOT BUILT")
+            failures.append(f"cover point {name}: no '{label}' under {scope} in the data")
+            print(f"cover {name:<24} section {section:<4} NOT BUILT")
         elif sum(matches) == 0:
-            failures.append(f"cover point {name} missed")
-            print(f"cover {name:<22} section {section:<4} missed")
+            missed_names.append(name)
+            print(f"cover {name:<24} section {section:<4} missed")
         else:
             hit_count += 1
-            print(f"cover {name:<22} section {section:<4} hit {sum(matches)}")
+            print(f"cover {name:<24} section {section:<4} hit {sum(matches)}")
+    for name in missed_names:
+        failures.append(f"cover point {name} missed")
 
     # Cover points of the design itself, for information
     design = defaultdict(int)
@@ -313,14 +399,11 @@ def main():
           + (f", missed {', '.join(design_missed)}" if design_missed else ""))
 
     # Outcome
-    if percent(total_lines) < LINE_TARGET:
-        failures.append(f"line coverage {percent(total_lines):.1f}% below {LINE_TARGET:.0f}%")
-    if percent(total_branches) < BRANCH_TARGET:
-        failures.append(f"branch coverage {percent(total_branches):.1f}% below {BRANCH_TARGET:.0f}%")
     for failure in failures:
         print(f"FAILED: {failure}")
     print(f"coverage: lines {percent(total_lines):.1f}%, branches {percent(total_branches):.1f}%, "
-          f"{hit_count} test plan cover points hit, {len(failures)} failures")
+          f"toggles {percent(total_toggles):.1f}%, {hit_count} cover points hit, "
+          f"{len(missed_names)} missed, {len(failures)} failures")
     return 1 if failures else 0
 
 
