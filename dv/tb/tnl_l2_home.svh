@@ -182,6 +182,7 @@ class tnl_l2_home;
   // Statistics
   int unsigned      fills;
   int unsigned      grant_errors;
+  int unsigned      wback_acks;
   int unsigned      snoops;
   int unsigned      writebacks;
   int unsigned      evicts;
@@ -955,9 +956,12 @@ class tnl_l2_home;
     bus.victim_by_id[head.id]    = longint'(head.line);
     begin
       tnl_ack_message message = new();
+      // Every 16th WbAck of a run with grant errors carries the error bit,
+      // which the cache must ignore. No random draw, so the stimulus is kept.
       message.ack.op      = ACK_WB_ACK;
       message.ack.id      = head.id;
-      message.ack.error   = 1'b0;
+      message.ack.error   = cfg.grant_error != 0 && wback_acks % 16 == 15;
+      wback_acks++;
       message.ready_cycle = cycle + latency() + wback_delay;
       bus.ack_queue.push_back(message);
     end
