@@ -71,11 +71,12 @@ tnl_l2_home.svh       L2 home for one to four caches, each with its own channels
                       directory per line and cache, per-line serialization, snoops of the other caches,
                       latency and channel stalls, grant errors, requests from harts played by the home
                       and spurious snoops. GrantAck arrives on ACK out and is taken ahead of RSP in the
-                      same cycle. Grant, WbAck and WriteAck leave on ACK in, one per cycle. It fails a
-                      run on a request or message the block must not send in its state, a missing
-                      GrantAck, an RSP message for a line whose GrantAck has not been sent, a victim ID
-                      reused before its WbAck, a snoop not answered within 128 cycles, or a missing or
-                      unexpected bus error.
+                      same cycle. Grant, WbAck and WriteAck leave on ACK in, one per cycle. In a run
+                      with grant errors every 16th WbAck carries the error bit, which the block must
+                      ignore. It fails a run on a request or message the block must not send in its
+                      state, a missing GrantAck, an RSP message for a line whose GrantAck has not been
+                      sent, a victim ID reused before its WbAck, a snoop not answered within 128
+                      cycles, or a missing or unexpected bus error.
 tnl_io_device.svh     uncached device behind the home. It logs every ReadNoSnoop and WriteNoSnoop
                       (address, size, mask, data, cycle), advances each byte it reads so that a second
                       read returns other data, and refuses a chosen read or write.
@@ -109,11 +110,12 @@ Tonbridge-LSU interface specification, section 9.
 ================================================================================
 
 ``make test`` builds each testbench listed in dv/tests.mk with Verilator
-(``--binary --timing --assert``), runs it with a timeout of 300 s unless the
-entry sets another, and passes a run when its log has a line that begins
-with ``TEST PASSED`` and no ``TEST FAILED``. dv/known_failures.txt lists the
-runs that are expected to fail, each with a reason. A build failure, a crash,
-a timeout or a missing line fails the run.
+(``--binary --timing --assert`` and the coverage options of section 9), runs
+it with a timeout of 300 s unless the entry sets another, and passes a run
+when its log has a line that begins with ``TEST PASSED`` and no ``TEST
+FAILED``. dv/known_failures.txt lists the runs that are expected to fail,
+each with a reason. A build failure, a crash, a timeout or a missing line
+fails the run.
 
 The runs are listed in dv/tests.mk. Tests of features that are not yet in
 the integrated design fail until the design lands, and each such run is
@@ -1024,31 +1026,56 @@ proof, depth 4 for forwarding). The bounds and restrictions below apply.
 9 Coverage
 ================================================================================
 
-``make coverage`` builds every testbench of ``make test`` again with Verilator
-line and user coverage in <build>/coverage, runs every run of ``make test``
-with its own seed and arguments, and merges the data with verilator_coverage.
-Only rtl/ is measured, because dv/coverage/coverage.vlt turns coverage off
-under dv/. dv/coverage/coverage_report.py reads the merged data and prints the
-line and branch figures per unit, the uncovered ranges and the cover points of
-sections 4.1 and 4.2, which are cover properties in dv/tb/tnl_tb_cover.sv and
-dv/tb/tnl_tb_cover_row.sv bound in by the coverage builds only. A branch is one
-arm of an if, case or conditional operator, and continuous assignments carry
-no point. The target fails on a run that fails, a missing data file, a total
-below 90 % of lines or branches, a missed cover point, or an exclusion in
-dv/coverage/exclusions that matches nothing or is reached. Verilator 5.052
-never counts a function arm whose statement is a return, and its counts
-include the evaluation before the first reset.
+Every build of ``make test`` carries Verilator line and user coverage
+(``--coverage-line --coverage-user --coverage-per-instance``), and every run
+writes its own data file beside its log. dv/coverage/coverage.vlt turns
+coverage off under dv/, so the line and branch points come from rtl/ only.
+The cover modules are compiled into a build by what it contains:
+tnl_tb_cover.sv into every build of tb_top, tnl_tb_cover_row.sv into every
+build with tnl_dcache, and tnl_tb_cover_state.sv with tnl_tb_cover_toggle.sv
+into every build with tnl_top. A run added to dv/tests.mk is therefore
+measured with no change to the coverage files.
 
-``make coverage`` is not part of CI, because it doubles the build time of
-``make test``. Its one full run so far was made on the revision before the
-store-buffer ownership, snoop refusal and refused-Upgrade changes, whose drain
-tests then failed. Its figures are listed below. Only procedural code carries
-points, so 1,853 lines of rtl/ are measured. Every line and branch still
-missed is a function arm whose statement is a return (tnl_io, tnl_lq,
-tnl_lq_order, tnl_pipe_xlate). The cover points missed were those of
-drain_spin_snoop, drain_snoop_wait and lock_between_entries, which asked for a
-snoop waiting on the drain lock. They now ask for a snoop between two entries
-of a line and have not been measured since.
+``make ci`` merges and reports after its job pool. ``make coverage`` runs what
+is out of date in ``make test`` and then does the same, and ``make
+coverage-report`` only reports. dv/coverage/coverage_report.py merges the data
+files with verilator_coverage and prints the line and branch figures of each
+unit, the largest uncovered ranges, the toggle figures with the untoggled
+bits, and the outcome of every cover point. The merged data, the annotated
+sources and the full lists (uncovered.txt, untoggled.txt) are written to
+<build>/coverage. The report fails on any of the conditions below.
+
+* A run that fails and is not listed in dv/known_failures.txt, or a run
+  without its data file.
+* A line of the merged data that is neither its header nor a point with a
+  file, a line, a type and a hierarchy.
+* A point of a type other than line, branch or user, or an RTL file that
+  belongs to no unit.
+* A unit below 90 % of its lines or of its branches, or the whole below
+  either.
+* A cover point of sections 4.1, 4.2 and 9.3 that is missed or absent from the
+  data.
+* An exclusion that matches no point or is reached, or a row without its
+  reason.
+* No toggle point in the data.
+
+A branch is one arm of an if, case or conditional operator. Verilator counts
+only procedural code, so continuous assignments carry no point, and 1,859
+lines of rtl/ are measured. Verilator 5.052 never counts a function arm whose
+statement is a return, and its counts include the evaluation before the first
+reset. Points are kept per instance and united over instances, builds and
+runs.
+
+9.1 Line and branch coverage
+--------------------------------------------------------------------------------
+
+The figures of this revision are not measured yet, because no whole run of
+``make test`` with the instrumentation has finished. The last full run, made
+with a separate coverage build on the revision before the store-buffer
+ownership, snoop refusal and refused-Upgrade changes, gave the figures listed
+below. Every line and branch it missed is a function arm whose statement is a
+return (tnl_io, tnl_lq, tnl_lq_order, tnl_pipe_xlate), and the cover point
+c_queue_full of tnl_mdp was not reached.
 
 =======  ==================  ==================
 Unit     Lines               Branches
@@ -1067,4 +1094,123 @@ sq       159 of 159          70 of 70
 total    1,836 (99.1 %)      1,020 (99.5 %)
 =======  ==================  ==================
 
-The cover point c_queue_full of tnl_mdp was not reached.
+Note that io then stood at 55 % of its lines, below the 90 % that each unit
+must now reach, because its missed lines are return arms that Verilator never
+counts. The same run missed the cover points of drain_spin_snoop,
+drain_snoop_wait and lock_between_entries, which then asked for a snoop
+waiting on the drain lock. They now ask for a snoop between two entries of a
+line and have not been measured since.
+
+9.2 Exclusions
+--------------------------------------------------------------------------------
+
+Each line or branch that no legal input reaches is listed in
+dv/coverage/exclusions with its reason. The rows are listed below.
+
+=====================  ===============================================  ========================================
+File                   Line                                             Reason
+=====================  ===============================================  ========================================
+tnl_mshr.sv            function set_of (all points)                     The function is never called in tnl_mshr.
+tnl_mshr_entry.sv      if (entry_q[i].line == entry_q[j].line), the     It feeds only a_one_mshr_per_line, so
+                       if arm                                           the arm runs only when that assertion
+                                                                        fails.
+tnl_mshr_entry.sv      if (entry_q[i].phase == PHASE_VICTIM_BUSY &&     It feeds only a_victim_one_per_set, so
+                       ...), the if arm                                 the arm runs only when that assertion
+                                                                        fails.
+tnl_mshr_victim.sv     if (u != v && entry_q[u].valid && ...), the if   It feeds only a_one_victim_per_line, so
+                       arm                                              the arm runs only when that assertion
+                                                                        fails.
+tnl_mshr_entry.sv      first if (rsp_retry_i), the elsif arm            The probe arm (PHASE_PROBE_BUSY).
+                                                                        tnl_dcache_coh never retries
+                                                                        COH_PROBE, only a snoop that hits a
+                                                                        locked way and a victim choice with no
+                                                                        allowed way.
+=====================  ===============================================  ========================================
+
+9.3 State, replay and message cover points
+--------------------------------------------------------------------------------
+
+dv/tb/tnl_tb_cover_state.sv is bound into every tnl_top, so each point below
+counts in the top-level, four-hart and trace replay runs and never in a unit
+testbench. Its groups are listed below. A point is named by the group prefix
+and the value in lower case, for example ``lq_wait_mshr_full`` or
+``l2_gnt_data_error``.
+
+==================  ================================================================  ======
+Group               Hit when                                                          Points
+==================  ================================================================  ======
+l2_req              REQ fires with ReadShared, ReadUnique, Upgrade, ReadNoSnoop or    5
+                    WriteNoSnoop
+l2_rsp              RSP fires with a snoop response with data or without, WriteBack   4
+                    or Evict
+l2_snp              SNP fires with SnpShared or SnpInvalidate                         2
+l2_gnt              GNT fires with GrantData or ReadData, each with error clear and   4
+                    set
+l2_ack              ACK in carries Grant, WbAck or WriteAck, each with error clear    6
+                    and set
+l2_grant_ack        ACK out carries a GrantAck                                        1
+lq_entry            some valid LQ entry is idle, in a pipe, waiting or done           4
+lq_wait             a pipe result leaves a load waiting with each reason other        10
+                    than WAIT_NONE
+replay              the LQ replays a load whose last pass waited with each of those   10
+                    reasons (the LQ itself turns a woken reason into WAIT_RETRY, so
+                    the reason of each entry is kept by the cover module)
+replay_sta_reissue  the store-address pipe reissues a store                           1
+flush               a flush request with cause FLUSH_ORDER or FLUSH_LOAD_LOAD         2
+amo_head            tnl_amo is in each of its 12 head states                          12
+mshr                some valid MSHR is in each of its 9 phases                        9
+victim              some valid victim entry is in each of its 4 states                4
+snoop               the snoop queue head is active in each of its 3 states            3
+sb_atomic           the store-buffer head of an atomic is in each of its 4 phases     4
+walk_slot           some DTLB walk slot is free, pending or busy                      3
+mdp_train           the predictor training is in each of its 3 states                 3
+mesi                the coherence pipe writes I, S, E or M, and a drained word turns  5
+                    an E line into M (mesi_drain_to_m)
+==================  ================================================================  ======
+
+Which of these points are hit is not measured yet. Three runs of the default
+top-level build (smoke, random and io_error) missed, among others, every
+amo_head state but idle, lq_wait_store_addr, lq_wait_barrier and the replays
+after them, l2_ack_grant_error and l2_ack_wb_ack_error, which the directed
+atomic, store-set, fence and refused-Upgrade tests are expected to reach. The
+home sent no WbAck with its error bit before every 16th WbAck of a run with
+grant errors was given one, and those three runs were made before that
+change.
+
+9.4 Toggle coverage of the control state
+--------------------------------------------------------------------------------
+
+Line coverage sees no continuous assignment, so the control state is also
+measured by toggles. tnl_tb_cover_toggle.sv places a rise and a fall cover
+point on each bit of the signals listed below, read from tnl_top by
+hierarchical reference. An edge counts when some top-level, four-hart or trace
+replay run hits it, over every build size, so a bit that exists only at the
+largest sizes counts once. The requirements set no toggle target, so the
+figure is reported and not judged.
+
+======  ==================================================================================
+Unit    Signals
+======  ==================================================================================
+alloc   LQ and SQ head and tail, the SQ commit pointer (wrap bits included), the free
+        counts and the flush recovery flag
+pipe    the S1, S2 and S3 valid bits of every load pipe and of the store-address pipe
+lq      valid bit, entry state and wait reason of every entry
+sq      valid, address-valid, data-valid and completed bits of every entry, the head
+sb      valid, owned and busy bits of every entry, head, tail, count, the atomic phase,
+        atomic-active and urgent flags
+amo     head state, non-interruptible, hold and block flags
+io      busy, load-live, arm and store-done flags
+dtlb    valid bit of every entry, state of every walk slot, the walk request valid
+mdp     training state, training queue valid bits, head and tail, LFST valid bits
+dcache  MESI state of every line
+mshr    valid bit and phase of every MSHR, valid bit and state of every victim entry,
+        WBB busy bits, post-fill hold valid bits, snoop queue valid bits, head, tail,
+        state and active flag, the uncached busy flag
+======  ==================================================================================
+
+The toggle figures are not measured yet. Three runs of the default top-level
+build toggled 3,619 of 4,312 edges (83.9 %). The edges they missed are those
+of bits that exist only at larger sizes (the high pointer and count bits),
+atomics, which those runs do not issue, most LFST entries and the training
+queue of the predictor, and cache lines and victim entries that the runs did
+not reach.

@@ -60,19 +60,21 @@ The test command is `make ci`, which runs the targets below that are marked
 CI as one pool of parallel make jobs and then prints the result of each. The
 Verilator runtime is built first, and then one make per lane (proofs, lint and
 elaboration, four-hart, top level, trace replay, units) runs its own builds,
-runs and mutants, so that a run starts soon after its build. `.ci/run`
-installs the packages it needs and calls `make ci TIMES=1`, which keeps the
-wall and CPU seconds of every job and lists the ten jobs with the most CPU
-time.
+runs and mutants, so that a run starts soon after its build. Every test
+build carries the coverage instrumentation, so the coverage step after the
+pool only merges and reports. `.ci/run` installs the packages it needs and
+calls `make ci TIMES=1`, which keeps the wall and CPU seconds of every job,
+lists the ten jobs with the most CPU time and their sum, and then prints the
+wall and CPU minutes of the whole `make ci`.
 
 | Target | What it runs |
 |---|---|
 | `make lint` (CI) | Verilator `-Wall` and slang on the default, layout (`make pnr`), smallest, largest and non-power-of-two builds, waivers with reasons in `rtl/lint.vlt` |
-| `make test` (CI) | Unit testbenches at the ends of their ranges, the top-level tests on the default, smallest, largest and non-power-of-two builds, the four-hart runs with the RVWMO checker and the litmus tests of `dv/tests/cases/litmus`, and trace replay, all with assertions on. Prints the trace replay totals, the litmus outcome table and `N passed, N failed` |
+| `make test` (CI) | Unit testbenches at the ends of their ranges, the top-level tests on the default, smallest, largest and non-power-of-two builds, the four-hart runs with the RVWMO checker and the litmus tests of `dv/tests/cases/litmus`, and trace replay, all with assertions on and Verilator line and user coverage, each run writing its own data file. Prints the trace replay totals, the litmus outcome table and `N passed, N failed` |
 | `make formal` (CI) | SymbiYosys proofs of `formal/` at the proof sizes (LQ 4, SQ 4, one pipe), one line per proof with its engine and bound; each property also runs as concurrent SVA in `make test` |
 | `make elab` (CI) | Yosys `read_slang` of the whole design on the same five builds: no latch, combinational loop, undriven or multiply driven net |
 | `make mutants` (CI) | The planted faults of `dv/mutants/mutants.tsv` against their unit tests |
-| `make coverage` | Every build and run of `make test` again with Verilator line and user coverage of `rtl/`, merged by `verilator_coverage`: line and branch figures per unit, exclusions with reasons in `dv/coverage/exclusions`, and the test plan's cover points (outside CI) |
+| `make coverage` (CI) | The coverage data of the runs of `make test` (runs what is out of date first), merged by `verilator_coverage`: line and branch figures per unit, each held to 90 %, exclusions with reasons in `dv/coverage/exclusions`, toggle figures of the control state with the list of untoggled bits, and the cover points of the test plan. `make ci` runs only the merge and report, and `make coverage-report` reports without running |
 | `make mp-checker-bugs` | Deliberate test bugs of `dv/mp/checker_bugs.tsv` against the four-hart runs (outside CI) |
 | `make trace-checks` | Replays copies of the atomics trace with one wrong AMO, LR or SC result each, which must all be reported (outside CI) |
 | `make traces` | Rebuilds the committed traces of `dv/tests/cases/traces` (outside CI; needs `gcc-riscv64-unknown-elf` and the PyPI package `unicorn`) |
@@ -102,7 +104,9 @@ requirements.
 | Litmus tests, four harts, random latencies and line placement | no forbidden outcome | none seen in 41 tests of 30 instances each and a 2+2W run of 48; relaxed outcomes seen in MP, R and SB | `make test` (`mp_litmus_*`) |
 | Trace replay against the instruction-set simulator, with AMO, LR, SC and FENCE | no mismatch | 0 mismatches in 18 runs of 9 programs (29,664 loads and 354 atomics compared) | `make test` (`trace_*`) |
 | Deliberate test bugs against the four-hart runs | every row caught | 12 of 15 caught; 1 missed (b7); 2 with no effect, each with its reason in the test plan, section 6.6 | `make mp-checker-bugs` |
-| Line and branch coverage of `rtl/` over every run of `make test` | 90 % | 99.1 % of lines and 99.5 % of branches, on the revision before the store-buffer and snoop fixes; 3 cover points missed | `make coverage` |
+| Line and branch coverage of `rtl/` per unit, over every run of `make test` (Verilator counts only procedural code, 1,859 lines, and no continuous assignment) | 90 % of lines and of branches in each unit | not measured on this revision; 99.1 % of lines and 99.5 % of branches overall on the revision before the store-buffer and snoop fixes | `make coverage` |
+| Toggle coverage of the control state (valid bits, states, pointers), rise and fall of each bit in the top-level, four-hart and trace replay runs, with the list of untoggled bits (test plan, section 9.4) | none set | not measured on this revision | `make coverage` |
+| Cover points of the test plan (sections 4.1, 4.2 and 9.3: every state of every state machine, every LQ wait reason and replay cause, every L2 message type with and without error) | every point hit | not measured on this revision | `make coverage` |
 | SymbiYosys proofs at LQ 4, SQ 4, one load pipe (test plan, section 8) | every proof passes | 15 of 15 pass: 5 unbounded, 5 bounded at their stated depth and 5 cover runs; no MSHR snoop-race proof | `make formal` |
 | L1-L2 message model with split acknowledgment channels, 3 caches, 1 line | no error | 120,836 states, no error | `make model` |
 | Load, store-buffer and snoop pipeline model | no error | 166,032 states, no error | `make model` |
@@ -184,12 +188,15 @@ reason. Work may land with these; a release may not.
   are bounded (`fv_free` at depth 9, `fv_sb_order` at 11, `fv_ll_snoop` at
   16), because the unbounded engine did not finish within 15 to 20 minutes,
   and the test plan (section 8) lists what each leaves out.
-- `make coverage` is not in CI, because it builds every testbench of `make
-  test` a second time. Its one full run, on the revision before the
-  store-buffer and snoop fixes, measured 99.1 % of lines and 99.5 % of
-  branches, but Verilator counts only procedural code (1,853 lines), and three
-  cover points of the drain tests were missed. Those points were rewritten
-  with the fixes and have not been measured since (test plan, section 9).
+- The coverage of `make ci` has not been measured on this revision. Every
+  test build now carries the coverage instrumentation and `make ci` ends with
+  the merge and report, but no whole run of `make test` with it has finished
+  yet, so the line, branch and toggle figures of each unit and the outcome of
+  the 92 state, replay and message cover points (test plan, section 9.3) are
+  not known. The three drain cover points rewritten with the store-buffer and
+  snoop fixes have not been measured either. On one unit run (`lq_64_48_2`,
+  on a loaded machine) the instrumentation took the build from 93 to 117 CPU
+  seconds and the run from 17 to 28.
 - `make mp-checker-bugs` fails on one row: an atomic that drops its line lock
   between read and write (b7) is missed, because the post-fill hold of the
   MSHRs covers the AMO's read, operation and write. Two rows (b9, b13) change
@@ -214,9 +221,8 @@ reason. Work may land with these; a release may not.
   requests for 39 lines one at a time, about 85 cycles apart, so its committed
   stores took about 2,700 cycles to drain. This is legal and not yet analysed.
 - Snoops are handled one at a time by the MSHR snoop queue.
-- CI does not yet run coverage. `bash .ci/run` on a clean clone took 1,265 s
-  and 1,480 s in two runs (21 and 25 minutes) on 8 cores with lint, test,
-  elab, formal and mutants, against
-  the half hour that the requirements allow once coverage joins. `make
-  coverage` alone rebuilds every testbench and would take about as long again,
-  so it must first share the builds of `make test`.
+- `bash .ci/run` took 1,265 s and 1,480 s (21 and 25 minutes) on 8 cores
+  before the coverage instrumentation, and its time with it is not measured.
+  The requirements allow half an hour on 8 cores, and 150 CPU minutes keep it
+  within the two-hour limit on a 2-core machine. `.ci/run` now prints the wall
+  and CPU minutes of `make ci`.
