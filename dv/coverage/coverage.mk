@@ -5,7 +5,6 @@
 COVERAGE_DIR    := $(BUILD)/coverage
 COVERAGE_FLAGS  := --coverage-line --coverage-user --coverage-per-instance dv/coverage/coverage.vlt
 COVERAGE_REPORT := python3 dv/coverage/coverage_report.py
-COVERAGE_FILES  := dv/coverage/coverage.vlt dv/coverage/cover_points dv/coverage/exclusions
 
 .PHONY: coverage coverage-report
 
@@ -24,7 +23,7 @@ cover_sources = $(if $(filter rtl/tnl_dcache.sv,$($(1)_SRC)),$(COVER_ROW)) \
                 $(if $(filter tb_top,$($(1)_TOP)),$(COVER_PLAN))
 
 $(foreach build,$(BUILDS),$(eval $(build)_SRC  += $(call cover_sources,$(build))))
-$(foreach build,$(BUILDS),$(eval $(build)_DEPS += $(COVERAGE_FILES)))
+$(foreach build,$(BUILDS),$(eval $(build)_DEPS += dv/coverage/coverage.vlt))
 
 # -----------------------------------------------------------------------------
 # Entry points
