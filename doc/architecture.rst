@@ -159,14 +159,16 @@ Row  Condition                                                    Outcome
 13   PMA I/O                                                      ``WAIT_HEAD``, ``io`` = 1
 14   cache miss                                                   ``WAIT_MSHR``, ``WAIT_MSHR_FULL``
                                                                   or ``WAIT_RETRY``
-15   none of the above                                            writeback and completion
+15   plain load cancelled in S3 by the store-address search       ``WAIT_RETRY``
+     (section 5.1)
+16   none of the above                                            writeback and completion
 ===  ===========================================================  ===================================
 
 The tval of a fault is the first address of its pass, so the second part of a
 split load reports the start of its word. The misaligned check of an AMO, LR or
 SC ranks above translation faults and needs no DTLB lookup. For a plain load,
-rows 9 and 13 are only known in S3, after the wakeup of t+3, so they end with a
-cancel in t+4.
+rows 9, 13 and 15 are only known in S3, after the wakeup of t+3, so they end
+with a cancel in t+4.
 The barrier and every other row that turns a plain load into a wait are known
 by S2, so no wakeup is sent for them. A load stopped by the barrier is not
 translated and reports no address, so it is not seen by the store-address
@@ -211,9 +213,9 @@ writes its SQ entry with the attribute ``PMA_IO``.
 The store-address pipe is an instance of ``tnl_pipe``. It adds, splits,
 translates and checks PMP and PMA like a load, then writes the SQ entry in S3
 with the word address and byte mask of each part and the PMA attribute. In the
-next cycle the LQ compares the address with the younger loads that have
-executed, including loads in the S2 stage of the load pipes, and selects the
-oldest violation a cycle later. The flush request and the end of the search
+same cycle the LQ compares the address with the younger loads that have
+executed or are in the load pipes, and it selects the oldest load that
+returned stale data a cycle later. The flush request and the end of the search
 come out together, and the SQ completes the store only after the search has
 ended and both address and data are present. A load that read stale data can
 therefore not commit.
@@ -325,9 +327,12 @@ Rule                    Mechanism                                               
 ======================  ================================================================  =====
 store-load order        Every executed load records the oldest SQ store it forwarded      yes
                         from and whether it read the SB or the cache. A resolving store
-                        flags an overlapping younger load when the load read the SB or
-                        cache, or when the store is younger than that oldest source. The
-                        oldest flagged load is sent as a flush request.
+                        flags an overlapping younger load that returned data when the
+                        load read the SB or cache, or when the store is younger than that
+                        oldest source. The oldest flagged load is sent as a flush
+                        request. A younger overlapping load that searched the SQ before
+                        the address was written and has not returned data is cancelled
+                        in S3 and replays.
 drained                 The SB is empty and no committed store is left in the SQ.         yes
                         sfence.vma waits for it, and FENCE, AMO, LR, SC and I/O will.
 predicted dependence    The SSIT gives a store set at dispatch and the LFST names its     yes
@@ -411,13 +416,35 @@ is written, which is two cycles ahead of ``sta_done``. A load replayed in that
 gap is still in the pipe or recorded when the search runs, so a late overlap
 is caught as an ordering violation.
 
-**Passes that end in a wait.** A load in the pipe counts as executed for the
-store-address search, because its outcome is not known yet. When a hit names
-a load that was in WB during the search and the entry is back in the wait
-state at the select stage, the hit is dropped. That pass returned no data, and
-the replay starts over and reads the new address. A load blocked on a
-predicted store is often in this position. Loads in S2 and S3 during the
-search are still taken as violations whatever the outcome of their pass.
+**Store-address search.** The store is compared in its S3 cycle (cycle c)
+with every younger entry that has finished or is in the pipe, on both parts
+of each, and with the loads shown on ``probe_i``. In cycle c+1 a hit is a
+violation only if the load has returned data older than the store's data,
+that is, it read the SB or the cache, or it took bytes from a store older
+than this one, and it did so without an exception. How each load is judged
+depends on where its pass was in cycle c, as listed below.
+
+==========  ====================================================================
+Cycle c     Judged by
+==========  ====================================================================
+done        its recorded outcome
+WB          its recorded outcome in c+1, or dropped if the entry waits again
+S3          the result it writes in c+1, or dropped if that result is a wait
+S2          cancelled in S3 (``order_cancel_o``), so it ends in ``WAIT_RETRY``
+S1          cancelled in S3 when it is shown on ``probe_i`` in c+1 and overlaps
+S0          reads the SQ in c+1, after the address is written
+==========  ====================================================================
+
+The cancel of a load in S2 in cycle c covers the pass of every entry hit in
+that cycle, so the second pass of a split load whose first part was hit is
+cancelled as well. A cancelled pass returns no data and is never named,
+and its replay searches the SQ again. A load that waits at the end of its pass
+is dropped for the same reason. A load blocked on a predicted store is often
+in this position. Only a pass that would have written back data is cancelled,
+and the cancel drives row 15 of the outcome table, so a pass that already
+stops for another reason keeps its own wait. The flush request and
+``mdp_train_o`` therefore name only loads that have written back data, and
+they still come out in cycle c+2 with ``sta_done_o``.
 
 **Full MSHR file.** A load that ended ``WAIT_MSHR_FULL`` is selected in the
 cycle of ``mshr_release_i``, bypassing the ready register, oldest first on its
@@ -433,6 +460,12 @@ Path                        Stages
 ==========================  ================================================================
 Line-event marks            The registered event is compared with two 38-bit lines per entry
                             and ORed into the mark flops in one cycle.
+Store-address search        The store from the store pipe's S3 is compared with two parts per
+                            entry and port into a hit register. In the next cycle the
+                            outcome of each hit load is compared with the held SQ tag and
+                            the oldest one goes into the request register.
+S3 cancel                   The hit register, read at the index registered from ``probe_i``,
+                            and the registered late compare feed the pipe's S3 outcome.
 Load-load search            The S2 line from the pipe registers is compared with two lines
                             per entry and port into a hit register. In the next cycle the
                             oldest hit from the head goes into a request register. The head

@@ -310,7 +310,9 @@ reported. Within one part a page fault is reported ahead of an access fault.
 ``flush_request_o`` names the oldest load that read data which a store
 resolving its address has since shown to be stale. It is raised no later than
 the completion of that store, in the same cycle or earlier, so the load has not
-committed. The block kills nothing on its own request. The core flushes the
+committed. Only a load that has written back its data is named. A younger
+load to the same bytes that has not written back yet is cancelled instead (its
+wakeup is followed by a writeback with ``cancel`` set) and executes again. The block kills nothing on its own request. The core flushes the
 named load and all younger ops (with ``flush_valid_i``) and fetches again, and
 it ignores a request that names an op it has already flushed.
 
@@ -714,11 +716,13 @@ Load and store to one byte                         Each byte of a committed load
                                                    yet be given the right bytes waits or is replayed, with a cancel if it
                                                    was woken.
 Store address after a younger load executed        A flush request names the load when the store overlaps it in at least
-                                                   one byte and either the load took any byte from the store buffer or
-                                                   the cache, or the store is younger than the oldest store the load
-                                                   forwarded from. The request may therefore name a load whose bytes were
-                                                   right. It is raised no later than the store completion, and of several
-                                                   such loads the oldest is named. No other case raises a request.
+                                                   one byte, the load has written back its data, and either the load took
+                                                   any byte from the store buffer or the cache, or the store is younger
+                                                   than the oldest store the load forwarded from. The request may
+                                                   therefore name a load whose bytes were right. It is raised no later
+                                                   than the store completion, and of several such loads the oldest is
+                                                   named. An overlapping load that has not written back is cancelled and
+                                                   executes again. No other case raises a request.
 Store address and store data                       The order is free. The store completes when both, and its ordering
                                                    search, are done.
 Two stores to one byte                             Memory and later loads see the younger store. Committed stores drain

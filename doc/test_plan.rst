@@ -165,10 +165,13 @@ tb_dtlb                DTLB_ENTRIES, PTW_WALKS,    Translation in Bare, M mode a
                                                    walk, and the oldest store gets a store-type walk that sets D.
                                                    Walk slots fill to PTW_WALKS.
 tb_lq                  LQ_ENTRIES, SQ_ENTRIES,     Replay choice, wake-up on each wait reason, and the store-address
-                       LOAD_PIPES, CYCLES, +seed,  search under random traffic and flushes. Directed cases: the DR-1
-                       +trace                      sequence, an older store over a load that read the cache, a store
-                                                   older than every source, a load in S2 one cycle after the S3 of
-                                                   the store, and a flush between search and select.
+                       LOAD_PIPES, CYCLES, +seed,  search under random traffic and flushes, with the S3 cancel checked
+                       +trace                      every cycle and applied to the modelled pass. Half the stores land
+                                                   on a younger load that has finished or is in the pipe. Directed
+                                                   cases: the DR-1 sequence, an older store over a load that read the
+                                                   cache, a store older than every source, a load in S2 one cycle
+                                                   after the S3 of the store (cancelled, no flush), and a flush
+                                                   between search and select.
 tb_sq                  SQ_ENTRIES, LOAD_PIPES,     Per-byte forwarding from the youngest older store, waits on the
                        CYCLES, +seed               blocking store, store completion only after address, data and
                                                    search, in-order hand-over to the SB, flush and kill, and a reset
@@ -316,7 +319,10 @@ tb_top io_reset        +test=io_reset              As io_random, with resets in 
 tb_top storeset        +test=storeset              One load-store pair with fixed PCs that violates, over 40 rounds.
                                                    At most one ordering flush request in the last 10.
 tb_top storeset_mix    +test=storeset_mix          Eight static ops with aliasing addresses, 1,200 ops twice. Fewer
-                                                   ordering flush requests in the second half.
+                                                   ordering flush requests in the second half. Prints the ordering
+                                                   flush requests per 1,000 committed loads. In every top-level and
+                                                   four-hart run, an ordering flush request that names a load which
+                                                   has written back no data is an error.
 tb_top reset_first     +test=reset_first           Resets in mid-traffic with atomics and uncached ops. The first
                                                    dispatch comes in the second cycle after reset and its issue two
                                                    cycles later.

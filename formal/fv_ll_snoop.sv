@@ -272,6 +272,7 @@ module fv_ll_snoop
   logic                              head_result_ready;
   logic                              io_result_ready;
   rob_tag_t                          commit_ptr;
+  logic             [LOAD_PIPES-1:0] order_cancel;
 
   assign commit_ptr = entry_rob_q[head_q.idx[LQ_PTR_BITS-1:0]];
 
@@ -293,6 +294,7 @@ module fv_ll_snoop
       .issue_upd_i        (issue_upd),
       .probe_i            (probe),
       .result_i           (wb_result),
+      .order_cancel_o     (order_cancel),
       .sta_i              ('0),
       .sta_done_o         (sta_done),
       .flush_request_o    (flush_request),
@@ -317,7 +319,7 @@ module fv_ll_snoop
 
   logic unused_outputs;
   assign unused_outputs = ^{pred, sta_done, mdp_train, head_op, barrier, head_result_ready,
-                            io_result_ready};
+                            io_result_ready, order_cancel};
 
   // ===========================================================================
   // Property

@@ -28,6 +28,7 @@ module tnl_lq
     input  lq_issue_upd_t [LOAD_PIPES-1:0] issue_upd_i,
     input  lq_probe_t     [LOAD_PIPES-1:0] probe_i,
     input  lq_result_t    [LOAD_PIPES-1:0] result_i,
+    output logic          [LOAD_PIPES-1:0] order_cancel_o,
 
     // Store-address search
     input  sta_update_t      sta_i,
@@ -554,7 +555,10 @@ module tnl_lq
       .fwd_valid_i    (fwd_valid_q),
       .fwd_oldest_i   (fwd_oldest_q),
       .read_memory_i  (read_memory_q),
+      .exc_i          (exc_q),
       .probe_i        (probe_i),
+      .result_i       (result_i),
+      .cancel_o       (order_cancel_o),
       .sta_i          (sta_i),
       .sta_done_o     (sta_done_o),
       .flush_request_o(order_request),

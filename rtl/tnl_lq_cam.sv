@@ -27,9 +27,12 @@ module tnl_lq_cam
     input logic      [LQ_ENTRIES-1:0]      fwd_valid_i,
     input sq_tag_t   [LQ_ENTRIES-1:0]      fwd_oldest_i,
     input logic      [LQ_ENTRIES-1:0]      read_memory_i,
+    input logic      [LQ_ENTRIES-1:0]      exc_i,
 
-    // Loads in S2
-    input lq_probe_t [LOAD_PIPES-1:0] probe_i,
+    // Loads in S2, the end of their passes, and the S3 cancel
+    input  lq_probe_t  [LOAD_PIPES-1:0] probe_i,
+    input  lq_result_t [LOAD_PIPES-1:0] result_i,
+    output logic       [LOAD_PIPES-1:0] cancel_o,
 
     // Store address and search result
     input  sta_update_t                        sta_i,
@@ -51,11 +54,18 @@ module tnl_lq_cam
     return flush.valid && !rob_older(rob, flush.rob);
   endfunction
 
+  // Data older than the store: memory, or a store older than this one
+  function automatic logic stale(logic read_memory, logic fwd_valid, sq_tag_t fwd_oldest,
+                                 sq_tag_t store);
+    return read_memory || (fwd_valid && sq_older(fwd_oldest, store));
+  endfunction
+
   // ===========================================================================
   // Search stage: the store in its S3 cycle against recorded loads
   // ===========================================================================
-  // A load with an address but no result yet is still in S3 or WB and may
-  // have read memory before the store was written, so it counts as exposed.
+  // Every younger overlapping load that has finished or is in the pipe is
+  // hit here. Whether it returned stale data is judged in the select stage,
+  // when the pass of a load in S3 or WB has ended.
   logic                       search;
   logic      [LQ_ENTRIES-1:0] hit_entry;
   logic      [LQ_ENTRIES-1:0] hit_d;
@@ -70,14 +80,11 @@ module tnl_lq_cam
   assign search = sta_i.valid && !sta_i.exc && !killed(flush_i, sta_i.rob);
 
   always_comb begin
-    logic exposed;
     logic overlap;
     for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
-      exposed = in_pipe_i[i] || (done_i[i] && (read_memory_i[i] || (fwd_valid_i[i] && sq_older(
-                                                                    fwd_oldest_i[i], sta_i.sq))));
       overlap = store_overlap(sta_i.part0, sta_i.part1, part_i[i][0]) ||
           store_overlap(sta_i.part0, sta_i.part1, part_i[i][1]);
-      hit_entry[i] = search && valid_i[i] && !kill_i[i] && exposed && overlap &&
+      hit_entry[i] = search && valid_i[i] && !kill_i[i] && (in_pipe_i[i] || done_i[i]) && overlap &&
           rob_older(sta_i.rob, rob_i[i]);
     end
   end
@@ -98,36 +105,63 @@ module tnl_lq_cam
   end
 
   // ===========================================================================
-  // Select stage: oldest hit, plus loads now in S2
+  // S3 cancel
   // ===========================================================================
-  // Loads in S2 one cycle after the store's S3 compared their SQ entries before
-  // the address was written, so they are checked here against the held store.
+  // A load in S2 during the search, or one cycle after it, compared its SQ
+  // entries before the store address was written. Its S3 is cancelled so
+  // that it ends in WAIT_RETRY and returns no data. The second pass of a
+  // split load is cancelled as well when its first part was hit.
+  logic    [LOAD_PIPES-1:0]                  s3_valid_q;
+  logic    [LOAD_PIPES-1:0][LQ_PTR_BITS-1:0] s3_index_q;
+  logic    [LOAD_PIPES-1:0]                  late_d;
+  logic    [LOAD_PIPES-1:0]                  late_q;
+
+  always_comb begin
+    for (int unsigned pipe = 0; pipe < LOAD_PIPES; pipe++) begin
+      late_d[pipe] = store_search_q && probe_i[pipe].valid && store_overlap(
+          store_part0_q, store_part1_q, probe_i[pipe].addr
+      ) && rob_older(
+          store_rob_q, probe_i[pipe].rob
+      );
+      cancel_o[pipe] = (s3_valid_q[pipe] && hit_q[s3_index_q[pipe]]) || late_q[pipe];
+    end
+  end
+
+  // ===========================================================================
+  // Select stage: oldest load that returned stale data
+  // ===========================================================================
+  // A hit counts once its load has returned data older than the store's: it
+  // finished before this cycle, or its last pass ends with a completion now.
+  // Hits whose pass ended in a wait, or was cancelled, are dropped, because
+  // the replay reads the new address.
   logic                               store_alive;
+  logic             [ LQ_ENTRIES-1:0] settled;
+  logic             [ LQ_ENTRIES-1:0] returned;
   logic             [ LQ_ENTRIES-1:0] candidates;
   logic                               entry_found;
   logic             [LQ_PTR_BITS-1:0] entry_index;
   logic                               pick_valid;
-  rob_tag_t                           pick_rob;
   logic             [LQ_PTR_BITS-1:0] pick_index;
-  logic                               pick_wrap;
-  logic                               pick_killed;
-  logic             [ LOAD_PIPES-1:0] probe_killed;
   flush_request_t                     flush_request_q;
   mdp_train_t                         train_q;
   logic             [LQ_PTR_BITS-1:0] flush_index_q;
   sta_search_done_t                   sta_done_q;
 
-  // A load that was in WB during the search and has since gone back to wait
-  // gave no data, because its pass was blocked or replayed. Its next pass
-  // starts over and sees the new address, so it is dropped here.
-  logic             [ LQ_ENTRIES-1:0] passed_back;
-
   always_comb begin
     for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
-      passed_back[i] = !in_pipe_i[i] && !done_i[i];
+      settled[i] = done_i[i] && !exc_i[i] &&
+          stale(read_memory_i[i], fwd_valid_i[i], fwd_oldest_i[i], store_sq_q);
     end
+    returned = '0;
     for (int unsigned pipe = 0; pipe < LOAD_PIPES; pipe++) begin
-      probe_killed[pipe] = killed(flush_i, probe_i[pipe].rob);
+      if (result_i[pipe].valid && result_i[pipe].completed && !result_i[pipe].exc && stale(
+              result_i[pipe].read_memory,
+              result_i[pipe].fwd_valid,
+              result_i[pipe].fwd_oldest,
+              store_sq_q
+          )) begin
+        returned[result_i[pipe].lq.idx[LQ_PTR_BITS-1:0]] = 1'b1;
+      end
     end
   end
 
@@ -135,7 +169,7 @@ module tnl_lq_cam
   // kills every op from its ROB index on, so when the oldest candidate dies
   // every other one dies too, and the late flush input skips the search.
   assign store_alive = store_valid_q && !killed(flush_i, store_rob_q);
-  assign candidates  = hit_q & valid_i & ~passed_back;
+  assign candidates  = hit_q & valid_i & (settled | returned);
 
   tnl_lq_oldest #(
       .ENTRIES(LQ_ENTRIES)
@@ -146,29 +180,8 @@ module tnl_lq_cam
       .index_o  (entry_index)
   );
 
-  always_comb begin
-    pick_valid  = entry_found;
-    pick_rob    = rob_i[entry_index];
-    pick_index  = entry_index;
-    pick_wrap   = wrap_i[entry_index];
-    pick_killed = kill_i[entry_index];
-    for (int unsigned pipe = 0; pipe < LOAD_PIPES; pipe++) begin
-      if (store_search_q && probe_i[pipe].valid && store_overlap(
-              store_part0_q, store_part1_q, probe_i[pipe].addr
-          ) && rob_older(
-              store_rob_q, probe_i[pipe].rob
-          ) && (!pick_valid || rob_older(
-              probe_i[pipe].rob, pick_rob
-          ))) begin
-        pick_valid  = 1'b1;
-        pick_rob    = probe_i[pipe].rob;
-        pick_index  = probe_i[pipe].lq.idx[LQ_PTR_BITS-1:0];
-        pick_wrap   = probe_i[pipe].lq.wrap;
-        pick_killed = probe_killed[pipe];
-      end
-    end
-    pick_valid = pick_valid && !pick_killed && store_alive;
-  end
+  assign pick_valid = entry_found && !kill_i[entry_index] && store_alive;
+  assign pick_index = entry_index;
 
   // ===========================================================================
   // Registers
@@ -176,6 +189,9 @@ module tnl_lq_cam
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hit_q           <= '0;
+      s3_valid_q      <= '0;
+      s3_index_q      <= '0;
+      late_q          <= '0;
       store_valid_q   <= 1'b0;
       store_search_q  <= 1'b0;
       store_sq_q      <= '0;
@@ -188,6 +204,11 @@ module tnl_lq_cam
       train_q         <= '0;
     end else begin
       hit_q                 <= hit_d;
+      late_q                <= late_d;
+      for (int unsigned pipe = 0; pipe < LOAD_PIPES; pipe++) begin
+        s3_valid_q[pipe] <= probe_i[pipe].valid;
+        s3_index_q[pipe] <= probe_i[pipe].lq.idx[LQ_PTR_BITS-1:0];
+      end
       store_valid_q         <= sta_i.valid && !killed(flush_i, sta_i.rob);
       store_search_q        <= search;
       store_sq_q            <= sta_i.sq;
@@ -196,12 +217,12 @@ module tnl_lq_cam
       store_part1_q         <= sta_i.part1;
       flush_request_q.valid <= pick_valid;
       flush_request_q.cause <= FLUSH_ORDER;
-      flush_request_q.rob   <= pick_rob;
+      flush_request_q.rob   <= rob_i[pick_index];
       flush_index_q         <= pick_index;
       sta_done_q.valid      <= store_alive;
       sta_done_q.sq         <= store_sq_q;
       train_q.valid         <= pick_valid;
-      train_q.lq            <= '{wrap: pick_wrap, idx: LQ_IDX_BITS'(pick_index)};
+      train_q.lq            <= '{wrap: wrap_i[pick_index], idx: LQ_IDX_BITS'(pick_index)};
       train_q.sq            <= store_sq_q;
     end
   end
@@ -224,5 +245,6 @@ module tnl_lq_cam
   `TNL_ASSERT(a_hit_needs_store, |hit_q |-> store_search_q)
   `TNL_ASSERT(a_killed_oldest_hit,
               (entry_found && kill_i[entry_index]) |-> ((candidates & ~kill_i) == '0))
+  `TNL_ASSERT(a_named_load_finished, pick_valid |-> (done_i[pick_index] || returned[pick_index]))
 
 endmodule

@@ -30,6 +30,7 @@ module tnl_pipe
     output lq_issue_upd_t issue_upd_o,
     output lq_probe_t     probe_o,
     output lq_result_t    result_o,
+    input  logic          order_cancel_i,
 
     // Translation
     output dtlb_req_t dtlb_req_o,
@@ -131,6 +132,7 @@ module tnl_pipe
       .pmp_rsp_i   (pmp_rsp_i),
       .miss_req_o  (miss_req_o),
       .miss_rsp_i  (miss_rsp_i),
+      .cancel_i    (order_cancel_i),
       .result_o    (result_o),
       .sta_o       (sta_o),
       .wakeup_o    (wakeup_o),

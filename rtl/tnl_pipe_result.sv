@@ -25,6 +25,7 @@ module tnl_pipe_result
     input  miss_rsp_t miss_rsp_i,
 
     // LQ and SQ
+    input  logic        cancel_i,
     output lq_result_t  result_o,
     output sta_update_t sta_o,
 
@@ -157,6 +158,9 @@ module tnl_pipe_result
         MISS_FULL: s3_reason = WAIT_MSHR_FULL;
         default:   s3_reason = WAIT_RETRY;
       endcase
+    end else if (s3_load && cancel_i && s3_q.wait_reason == WAIT_NONE) begin
+      // An older store wrote its address after this pass searched the SQ
+      s3_reason = WAIT_RETRY;
     end
   end
 
@@ -363,7 +367,7 @@ module tnl_pipe_result
     logic unused_store_role;
     assign unused_store_role = ^{s3_final, s3_wait_id, s3_q.wake, s3_q.merge, s3_word, hold_q.ok,
                                  hold_q.word, hold_q.fwd_valid, hold_q.fwd_oldest,
-                                 hold_q.read_memory, miss_rsp_i, s3.dest, s3.sign, s3.fp, s3.lq,
+                                 hold_q.read_memory, miss_rsp_i, cancel_i, s3.dest, s3.sign, s3.fp, s3.lq,
                                  s3.bounce, s3.done, s3.wb};
   end
 

@@ -122,6 +122,7 @@ module tnl_top
   lq_issue_upd_t    [    LOAD_PIPES-1:0]               issue_upd;
   lq_probe_t        [    LOAD_PIPES-1:0]               probe;
   lq_result_t       [    LOAD_PIPES-1:0]               result;
+  logic             [    LOAD_PIPES-1:0]               order_cancel;
 
   // Store-address pipe
   sta_update_t                                         sta_update;
@@ -273,6 +274,7 @@ module tnl_top
         .issue_upd_o   (issue_upd[pipe]),
         .probe_o       (probe[pipe]),
         .result_o      (result[pipe]),
+        .order_cancel_i(order_cancel[pipe]),
         .dtlb_req_o    (dtlb_req[pipe]),
         .dtlb_rsp_i    (dtlb_rsp[pipe]),
         .pmp_req_o     (pmp_req[pipe]),
@@ -317,6 +319,7 @@ module tnl_top
       .issue_upd_o   (),
       .probe_o       (),
       .result_o      (),
+      .order_cancel_i(1'b0),
       .dtlb_req_o    (dtlb_req[STA_PORT]),
       .dtlb_rsp_i    (dtlb_rsp[STA_PORT]),
       .pmp_req_o     (pmp_req[STA_PORT]),
@@ -402,6 +405,7 @@ module tnl_top
       .issue_upd_i        (issue_upd),
       .probe_i            (probe),
       .result_i           (result),
+      .order_cancel_o     (order_cancel),
       .sta_i              (sta_update),
       .sta_done_o         (sta_done),
       .flush_request_o    (flush_request_o),

@@ -640,6 +640,10 @@ class tnl_mp_hart;
     end
     op = by_rob[rob_key(request.rob)];
     if (!(op.kind inside {UOP_LOAD, UOP_LR})) tb_fail($sformatf("hart %0d: flush request names %s, not a load", hart, op.describe()));
+    else if (request.cause == FLUSH_ORDER && !op.wb_valid) begin
+      tb_fail_late("flush without data", $sformatf("hart %0d: ordering flush request names %s, which has written back no data",
+                                                    hart, op.describe()));
+    end
     if (!request_pending || rob_older(request.rob, request_rob)) request_rob = request.rob;
     request_pending = 1'b1;
   endfunction

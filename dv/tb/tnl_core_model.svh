@@ -88,6 +88,7 @@ class tnl_core_model;
   int unsigned kills_deferred;
   int unsigned flush_requests_order;
   int unsigned flush_requests_loadload;
+  int unsigned flush_requests_no_data;
   tnl_op       committed_ops[int unsigned];   // last committed copy, by program index
   longint      reset_release_cycle = -1;
   longint      first_dispatch_cycle = -1;
@@ -965,6 +966,11 @@ class tnl_core_model;
       entry.serial = op.serial;
       if (op.kind != UOP_LOAD) tb_fail($sformatf("flush request names %s, which is not a load", op.describe()));
       else if (!op.wb_valid && !op.load_issued) tb_fail($sformatf("flush request names %s, which has not executed", op.describe()));
+      else if (request.cause == FLUSH_ORDER && !op.wb_valid) begin
+        flush_requests_no_data++;
+        tb_fail_late("flush without data", $sformatf("ordering flush request names %s, which has written back no data",
+                                                      op.describe()));
+      end
       op.flush_requests++;
       if (!request_pending || rob_older(request.rob, request_rob)) request_rob = request.rob;
       request_pending = 1'b1;

@@ -983,10 +983,12 @@ class tnl_tb_tests extends tnl_tb_env;
   task test_storeset_mix();
     logic [XLEN-1:0] base = 64'h8002_4000;
     int unsigned     halves[2] = '{0, 0};
+    int unsigned     loads_before;
     setup_atomics(10);
     cfg.issue_rate = 900;
     for (int line = 0; line < 4; line++) core.push(core.new_op(0, base + 64 * line, SIZE_8, 0, 0, "warm"));
     wait_settled(3000, "store set mix warm-up");
+    loads_before = core.committed_loads;
     for (int half = 0; half < 2 && !failed; half++) begin
       int unsigned requests_before = core.flush_requests_order;
       for (int round = 0; round < 150 && !failed; round++) begin
@@ -1004,6 +1006,13 @@ class tnl_tb_tests extends tnl_tb_env;
       halves[half] = core.flush_requests_order - requests_before;
     end
     tb_info($sformatf("store set mix: ordering flush requests %0d in the first 1,200 ops, %0d in the second", halves[0], halves[1]));
+    begin
+      int unsigned loads = core.committed_loads - loads_before;
+      $display("MEASURE storeset_mix ordering flush requests %0.1f per 1,000 committed loads (%0d requests, %0d loads, %0d named a load with no data)",
+               loads == 0 ? 0.0 : 1000.0 * (halves[0] + halves[1]) / loads, halves[0] + halves[1], loads,
+               core.flush_requests_no_data);
+      if (loads == 0) tb_fail("store set mix: no load committed");
+    end
     if (halves[0] == 0) tb_fail("store set mix: no ordering violation in the first half, so nothing was learnt");
     else if (halves[1] >= halves[0]) tb_fail($sformatf("store set mix: ordering flush requests did not fall (%0d, then %0d)", halves[0], halves[1]));
   endtask

@@ -41,6 +41,7 @@ module tb_lq;
   lq_issue_upd_t    [    LOAD_PIPES-1:0] issue_upd;
   lq_probe_t        [    LOAD_PIPES-1:0] probe;
   lq_result_t       [    LOAD_PIPES-1:0] result;
+  logic             [    LOAD_PIPES-1:0] order_cancel;
   sta_update_t                           sta;
   sta_search_done_t                      sta_done;
   flush_request_t                        flush_request;
@@ -80,6 +81,7 @@ module tb_lq;
       .issue_upd_i     (issue_upd),
       .probe_i         (probe),
       .result_i        (result),
+      .order_cancel_o  (order_cancel),
       .sta_i           (sta),
       .sta_done_o      (sta_done),
       .flush_request_o (flush_request),
@@ -130,6 +132,7 @@ module tb_lq;
     bit                        fwd_valid;
     longint                    fwd_oldest;
     bit                        read_memory;
+    bit                        done_exc;
     logic [63:0]               vaddr;
     mem_size_e                 size;
     logic [PREG_BITS-1:0]      dest;
@@ -202,6 +205,7 @@ module tb_lq;
   result_slot_t result_ring     [      RING] [LOAD_PIPES];
   bit           busy_ring       [      RING] [LOAD_PIPES];
   search_t      expect_ring     [      RING];
+  bit           cancel_ring     [      RING] [LOAD_PIPES];
   search_t      pending_search;
   longint       result_fwd_pos  [LOAD_PIPES];
   bit           claim_prev      [LOAD_PIPES];
@@ -308,6 +312,7 @@ module tb_lq;
   int           preds_resolved;
   int           preds_left;
   int           hits_dropped;
+  int           cancels;
   int           trains;
   int           full_replays;
 
@@ -337,6 +342,7 @@ module tb_lq;
     e.fwd_valid   = 1'b0;
     e.fwd_oldest  = 0;
     e.read_memory = 1'b0;
+    e.done_exc    = 1'b0;
     e.vaddr       = '0;
     e.size        = SIZE_1;
     e.dest        = '0;
@@ -459,6 +465,7 @@ module tb_lq;
       busy_ring[r][p]   = 1'b0;
     end
     foreach (expect_ring[r]) expect_ring[r] = '{default: '0};
+    foreach (cancel_ring[r, p]) cancel_ring[r][p] = 1'b0;
     pending_search = '{default: '0};
     foreach (hist_slot[h]) begin
       hist_slot[h]    = 1'b0;
@@ -737,12 +744,20 @@ module tb_lq;
   // ===========================================================================
   // Search expectation, from the state at the start of the cycle
   // ===========================================================================
-  function automatic bit exposed(int i, longint store_pos);
-    if (ent[i].state == S_PIPE) return 1'b1;
-    if (ent[i].state != S_DONE) return 1'b0;
-    return ent[i].read_memory || (ent[i].fwd_valid && ent[i].fwd_oldest < store_pos);
+  function automatic bit stale(bit read_memory, bit fwd_valid, longint fwd_pos, longint store_pos);
+    return read_memory || (fwd_valid && fwd_pos < store_pos);
   endfunction
 
+  function automatic bit store_hits(search_t s, lq_probe_t q);
+    return overlap(
+        s.part0, 1'b1, q.addr.word, q.addr.mask
+    ) || overlap(
+        s.part1, 1'b1, q.addr.word, q.addr.mask
+    );
+  endfunction
+
+  // Every younger overlapping load that is in the pipe or has finished is hit.
+  // A load in S2 now, or of the same entry as a hit, is cancelled in S3 next.
   task automatic search_first(longint flush_seq, bit flushing);
     search_t s;
     s = '{default: '0};
@@ -760,7 +775,8 @@ module tb_lq;
     if (s.searches) begin
       foreach (ent[i]) begin
         if (!ent[i].valid || (flushing && ent[i].seq >= flush_seq)) continue;
-        if (ent[i].seq <= s.store_seq || !exposed(i, s.store_pos)) continue;
+        if (ent[i].seq <= s.store_seq) continue;
+        if (ent[i].state != S_PIPE && ent[i].state != S_DONE) continue;
         for (int k = 0; k < 2; k++) begin
           if (overlap(
                   s.part0, ent[i].part_valid[k], ent[i].part_word[k], ent[i].part_mask[k]
@@ -778,26 +794,36 @@ module tb_lq;
         seq = ent[probe[p].lq.idx].seq;
         if (flushing && seq >= flush_seq) continue;
         if (seq <= s.store_seq) continue;
-        if (overlap(
-                s.part0, 1'b1, probe[p].addr.word, probe[p].addr.mask
-            ) || overlap(
-                s.part1, 1'b1, probe[p].addr.word, probe[p].addr.mask
-            )) begin
-          pending_hits.push_back(int'(probe[p].lq.idx));
+        if (store_hits(s, probe[p])) pending_hits.push_back(int'(probe[p].lq.idx));
+      end
+      for (int p = 0; p < LOAD_PIPES; p++) begin
+        if (!probe[p].valid) continue;
+        foreach (pending_hits[n]) begin
+          if (pending_hits[n] == int'(probe[p].lq.idx)) cancel_ring[ring(cycle+1)][p] = 1'b1;
         end
       end
     end
     pending_search = s;
   endtask
 
-  // Hits of the search cycle, kept unless the load has since gone back to
-  // wait, which means its pass ended without data
+  // Hits of the search cycle, kept if the load finished with stale data
+  // before this cycle or its pass completes with stale data now
   task automatic select_hits(inout search_t s, input longint flush_seq, input bit flushing);
     foreach (pending_hits[n]) begin
       int i;
+      bit keep;
       i = pending_hits[n];
       if (!ent[i].valid || (flushing && ent[i].seq >= flush_seq)) continue;
-      if (ent[i].state != S_PIPE && ent[i].state != S_DONE) begin
+      keep = ent[i].state == S_DONE && !ent[i].done_exc
+          && stale(ent[i].read_memory, ent[i].fwd_valid, ent[i].fwd_oldest, s.store_pos);
+      for (int p = 0; p < LOAD_PIPES; p++) begin
+        if (result[p].valid && int'(result[p].lq.idx) == i && result[p].completed
+            && !result[p].exc
+            && stale(result[p].read_memory, result[p].fwd_valid, result_fwd_pos[p], s.store_pos)) begin
+          keep = 1'b1;
+        end
+      end
+      if (!keep) begin
         hits_dropped++;
         continue;
       end
@@ -808,36 +834,62 @@ module tb_lq;
     end
   endtask
 
-  task automatic probe_hits(inout search_t s, input longint flush_seq, input bit flushing);
-    for (int p = 0; p < LOAD_PIPES; p++) begin
-      longint seq;
-      if (!probe[p].valid) continue;
-      seq = ent[probe[p].lq.idx].seq;
-      if (flushing && seq >= flush_seq) continue;
-      if (seq <= s.store_seq) continue;
-      if (overlap(
-              s.part0, 1'b1, probe[p].addr.word, probe[p].addr.mask
-          ) || overlap(
-              s.part1, 1'b1, probe[p].addr.word, probe[p].addr.mask
-          )) begin
-        if (s.oldest < 0 || seq < s.oldest) begin
-          s.oldest     = seq;
-          s.oldest_pos = ent[probe[p].lq.idx].pos;
-        end
-      end
-    end
-  endtask
-
+  // A load now in S2 compared the SQ before the address was written, so it is
+  // cancelled in S3 whatever the flush does
   task automatic search_second(longint flush_seq, bit flushing);
     search_t s;
     s = pending_search;
     if (!s.valid) return;
-    if (flushing && s.store_seq >= flush_seq) return;
     if (s.searches) begin
-      select_hits(s, flush_seq, flushing);
-      probe_hits(s, flush_seq, flushing);
+      for (int p = 0; p < LOAD_PIPES; p++) begin
+        if (probe[p].valid && ent[probe[p].lq.idx].seq > s.store_seq && store_hits(s, probe[p])) begin
+          cancel_ring[ring(cycle+1)][p] = 1'b1;
+        end
+      end
     end
+    if (flushing && s.store_seq >= flush_seq) return;
+    if (s.searches) select_hits(s, flush_seq, flushing);
     expect_ring[ring(cycle+1)] = s;
+  endtask
+
+  // The cancel of this cycle, checked and applied to the S3 pass of its pipe
+  task automatic check_cancel();
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      bit want;
+      want = cancel_ring[ring(cycle)][p];
+      cancel_ring[ring(cycle)][p] = 1'b0;
+      if (order_cancel[p] != want) begin
+        fail($sformatf("order_cancel on pipe %0d is %0d, expected %0d", p, order_cancel[p], want));
+      end
+      if (want) cancel_pass(p);
+    end
+  endtask
+
+  // The pipe turns a pass that would return data, or the open first pass of
+  // a split load, into WAIT_RETRY. The second pass then reports nothing.
+  task automatic cancel_pass(int p);
+    result_slot_t r;
+    r = result_ring[ring(cycle+1)][p];
+    if (!r.valid || r.result.exc || r.result.wait_reason != WAIT_NONE) return;
+    if (r.result.part && !r.result.completed) return;
+    if (ent[r.result.lq.idx].uop != UOP_LOAD) return;
+    cancels++;
+    if (!r.result.part && !r.result.completed) begin
+      result_slot_t second;
+      second = result_ring[ring(cycle+2)][p];
+      if (second.valid && second.seq == r.seq && second.result.part) begin
+        second.result.completed   = 1'b0;
+        second.result.exc         = 1'b0;
+        second.result.wait_reason = WAIT_NONE;
+        second.result.wait_id     = '0;
+        second.result.io          = 1'b0;
+        result_ring[ring(cycle+2)][p] = second;
+      end
+    end
+    r.result.completed   = 1'b0;
+    r.result.wait_reason = WAIT_RETRY;
+    r.result.wait_id     = '0;
+    result_ring[ring(cycle+1)][p] = r;
   endtask
 
   // ===========================================================================
@@ -897,6 +949,26 @@ module tb_lq;
     if (stores[pos].resolved) return;
     size = mem_size_e'($urandom % 4);
     addr = BASE + 64'($urandom % 128);
+
+    // Half the stores land on a younger load that finished or is in the
+    // pipe, because only loads that returned data are named and loads in S2
+    // are cancelled
+    if ($urandom % 2 == 0) begin
+      logic [WORD_ADDR_BITS-1:0] words[$];
+      foreach (ent[i]) begin
+        if (ent[i].valid && ent[i].seq > stores[pos].seq && ent[i].state inside {S_DONE, S_PIPE}
+            && ent[i].part_valid[0]) begin
+          words.push_back(ent[i].part_word[0]);
+        end
+      end
+      for (int p = 0; p < LOAD_PIPES; p++) begin
+        if (probe[p].valid && ent[probe[p].lq.idx].seq > stores[pos].seq) begin
+          words.push_back(probe[p].addr.word);
+          words.push_back(probe[p].addr.word);
+        end
+      end
+      if (words.size() > 0) addr = (64'(words[$urandom%words.size()]) << 3) + 64'($urandom % 8);
+    end
     mask = mask_of(addr, size);
     sta.valid = 1'b1;
     sta.sq = sq_of(pos);
@@ -1136,8 +1208,9 @@ module tb_lq;
         end
         ent[i].read_memory |= r.read_memory;
         if (r.completed) begin
-          ent[i].state   = S_DONE;
-          ent[i].barrier = 1'b0;
+          ent[i].state    = S_DONE;
+          ent[i].barrier  = 1'b0;
+          ent[i].done_exc = r.exc;
         end else if (r.wait_reason != WAIT_NONE) begin
           bit error;
           bit hit;
@@ -1756,6 +1829,7 @@ module tb_lq;
       check_barrier();
       check_replays();
       check_search();
+      check_cancel();
       check_forgotten();
       random_cycle(flush_seq, flushing);
       barrier_expect(flush_seq, flushing);
@@ -1833,6 +1907,7 @@ module tb_lq;
     preds_resolved  = 0;
     preds_left      = 0;
     hits_dropped    = 0;
+    cancels         = 0;
     trains          = 0;
     full_replays    = 0;
     next_uid        = 1;
@@ -1869,13 +1944,15 @@ module tb_lq;
     $display("  predictions: set %0d answered %0d bypassed %0d resolved %0d left %0d, trains %0d",
              preds_set, preds_answered, preds_bypassed, preds_resolved, preds_left, trains);
     $display("  replays after a full MSHR file %0d", full_replays);
-    $display("  search hits dropped because the pass went back to wait %0d", hits_dropped);
+    $display("  search hits dropped because the load returned no data %0d, S3 cancels %0d",
+             hits_dropped, cancels);
     if (replays < 200 || violations_seen < 20 || flushes < 20 || count_head[int'(UOP_FENCE)] < 5
         || count_head[int'(UOP_AMO)] < 5 || count_head[int'(UOP_LR)] < 5
         || count_head[int'(UOP_SC)] < 5 || count_io_head < 5 || count_barrier_kind.size() < 5
         || barrier_stops < 5 || marks_lq < 5 || marks_s2 < 5 || marks_s3 < 5 || ll_flushes < 5
         || preds_answered < 20 || preds_resolved < 5 || preds_left < 5
-        || preds_bypassed < 1 || trains < 20 || full_replays < 5 || hits_dropped < 5) begin
+        || preds_bypassed < 1 || trains < 20 || full_replays < 5 || hits_dropped < 5
+        || cancels < 5) begin
       $display("TEST FAILED tb_lq: too little traffic");
     end else if (errors != 0) begin
       $display("TEST FAILED tb_lq: %0d errors", errors);
@@ -1899,6 +1976,7 @@ module tb_lq;
   longint expect_done    [int];
   flush_cause_e expect_cause [int];
   longint expect_train   [int];
+  int     expect_cancel  [int];
 
   // Close the cycle and check the search outputs of the next one
   task automatic directed_tick();
@@ -1924,6 +2002,9 @@ module tb_lq;
       fail($sformatf("directed: sta_done %0d at %0d", sta_done.valid, directed_cycle));
     end else if (sta_done.valid && sta_done.sq != sq_of(expect_done[directed_cycle])) begin
       fail($sformatf("directed: sta_done tag at %0d", directed_cycle));
+    end
+    if (order_cancel != (expect_cancel.exists(directed_cycle) ? LOAD_PIPES'(expect_cancel[directed_cycle]) : '0)) begin
+      fail($sformatf("directed: order_cancel %b at %0d", order_cancel, directed_cycle));
     end
     if (flush_request.valid) violations_seen++;
     drive_idle();
@@ -2046,17 +2127,19 @@ module tb_lq;
     directed_store(0, 10, word_l3, 8'hff);
     expect_done[22] = 0;
 
-    // a load in S2 one cycle after the store's S3
+    // a load in S2 one cycle after the store's S3 is cancelled in its S3
+    // and ends in WAIT_RETRY, so nothing is flushed
     directed_wait(25);
     directed_update(3, word_l5);
     directed_store(2, 12, word_l5, 8'hff);
     directed_tick();
     directed_probe(3, 16, word_l5);
-    expect_flush[27] = 16;
-    expect_train[27] = 3;
-    expect_done[27]  = 2;
+    expect_done[27]   = 2;
+    expect_cancel[27] = 1;
     directed_wait(28);
     directed_result(3, word_l5, 1'b0, 0, 1'b1);
+    result[0].completed   = 1'b0;
+    result[0].wait_reason = WAIT_RETRY;
 
     // a flush between search and select removes the violating load
     directed_wait(30);
