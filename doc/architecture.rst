@@ -479,6 +479,50 @@ Prediction lookup           The entry is selected from flops, with a bypass of f
                             slots.
 ==========================  ================================================================
 
+**Area.** The cells of ``tnl_lq`` are listed below by module, from ``make
+synth-unit UNIT=tnl_lq UNIT_PARAMS="LQ_ENTRIES 16 SQ_ENTRIES 12 LOAD_PIPES 1"``
+(the layout sizes), before and after the three changes described below. The
+default sizes were not synthesized for this table. The entry state in
+``tnl_lq`` itself includes the scheduler, which the flow flattens into it.
+
+===============================  ==========  ==========  =================  ===============
+Module                           Before      After       Per entry (after)  Contents
+===============================  ==========  ==========  =================  ===============
+``tnl_lq`` entry state           24,541      24,206      1,513              262 flops per
+                                                                            entry, write
+                                                                            ports, replay
+                                                                            read, scheduler
+``tnl_lq_head``                  8,273       6,346       397                head-op read,
+                                                                            barrier search
+``tnl_lq_order``                 7,950       7,965       498                load-load CAM,
+                                                                            marks
+``tnl_lq_cam``                   6,147       6,220       389                store-address
+                                                                            CAM
+``tnl_lq_pred``                  2,489       2,487       155
+``tnl_lq_wake``                  2,044       2,041       128
+Total                            51,444      49,265      3,079
+===============================  ==========  ==========  =================  ===============
+
+The three largest contributors are the entry state with its ports, the head-op
+read and the load-load CAM. Three structures cost more than their function
+needed and were changed.
+
+* The head result slot read the address and size of its entry a second time,
+  although a live result always belongs to the entry shown at the head. It
+  now takes them from the head-op read.
+* The result of every pass wrote both address parts of its entry, although a
+  load already wrote them from S2 and AMO, LR and SC, the only ops whose
+  address comes from the result, are never split. Only part 0 is written now.
+* Each pipe searched and read all entries for its replay, although entry i
+  replays only on pipe i % LOAD_PIPES. Each pipe now searches and reads its
+  own rows, a LOAD_PIPES-fold narrower mux. With one pipe this saves nothing,
+  so the table above does not show it.
+
+The store-address CAM compares two parts of each entry with two parts of the
+store, four 41-bit word compares per entry. It is the fourth contributor and
+was left as it is, because a narrower compare would name loads that do not
+overlap.
+
 5.2 Atomics
 --------------------------------------------------------------------------------
 

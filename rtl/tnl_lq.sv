@@ -60,6 +60,8 @@ module tnl_lq
 );
 
   localparam int unsigned LQ_PTR_BITS = $clog2(LQ_ENTRIES);
+  localparam int unsigned ROWS = (LQ_ENTRIES + LOAD_PIPES - 1) / LOAD_PIPES;
+  localparam int unsigned ROW_BITS = $clog2(ROWS);
 
   typedef enum logic [1:0] {
     ENTRY_IDLE = 2'd0,
@@ -204,7 +206,7 @@ module tnl_lq
   logic       [ LOAD_PIPES-1:0]                  select;
   logic       [ LOAD_PIPES-1:0][LQ_PTR_BITS-1:0] select_index;
   logic       [ LOAD_PIPES-1:0]                  claim;
-  logic       [ LOAD_PIPES-1:0][LQ_PTR_BITS-1:0] claim_index;
+  logic       [ LOAD_PIPES-1:0][   ROW_BITS-1:0] claim_row;
   logic       [ LOAD_PIPES-1:0]                  claim_split;
   logic       [ LQ_ENTRIES-1:0]                  selected;
   logic       [ LOAD_PIPES-1:0]                  hold;
@@ -229,7 +231,7 @@ module tnl_lq
       .select_o      (select),
       .select_index_o(select_index),
       .claim_o       (claim),
-      .claim_index_o (claim_index)
+      .claim_row_o   (claim_row)
   );
 
   always_comb begin
@@ -246,37 +248,90 @@ module tnl_lq
   // ===========================================================================
   // A claim whose entry was killed still produces its replay slot, with valid
   // low, so the pipe never sees a stale replay.
-  lq_replay_t [LOAD_PIPES-1:0] replay_q, replay_d;
-  logic [LOAD_PIPES-1:0] claim_lost;
+  typedef struct packed {
+    logic                 valid;
+    logic                 kill;
+    logic                 wrap;
+    logic                 wait_part;
+    logic                 exc;
+    exc_cause_e           cause;
+    rob_tag_t             rob;
+    sq_tag_t              sq;
+    logic [PREG_BITS-1:0] dest;
+    logic [XLEN-1:0]      vaddr;
+    mem_size_e            size;
+    logic                 sign;
+    logic                 fp;
+    uop_type_e            uop_type;
+  } replay_source_t;
+
+  replay_source_t [LQ_ENTRIES-1:0] source;
+  lq_replay_t     [LOAD_PIPES-1:0] replay_q, replay_d;
+  logic           [LOAD_PIPES-1:0] claim_lost;
 
   always_comb begin
-    logic [LQ_PTR_BITS-1:0] index;
-    logic [       XLEN-1:0] fault_addr;
-    for (int unsigned pipe = 0; pipe < LOAD_PIPES; pipe++) begin
-      index = claim_index[pipe];
-      fault_addr = wait_part_q[index] ? {vaddr_q[index][XLEN-1:3] + 1'b1, 3'b000} : vaddr_q[index];
-      claim_lost[pipe] = !valid_q[index] || kill_now[index];
-      claim_split[pipe] = claim[pipe] && two_pass(vaddr_q[index][2:0], size_q[index]);
+    for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
+      source[i] = '{
+          valid: valid_q[i],
+          kill: kill_now[i],
+          wrap: wrap_q[i],
+          wait_part: wait_part_q[i],
+          exc: exc_q[i],
+          cause: cause_q[i],
+          rob: rob_q[i],
+          sq: sq_q[i],
+          dest: dest_q[i],
+          vaddr: vaddr_q[i],
+          size: size_q[i],
+          sign: sign_q[i],
+          fp: fp_q[i],
+          uop_type: uop_type_q[i]
+      };
+    end
+  end
 
-      replay_d[pipe] = '0;
-      replay_d[pipe].valid = claim[pipe] && !claim_lost[pipe];
-      replay_d[pipe].lq = '{wrap: wrap_q[index], idx: LQ_IDX_BITS'(index)};
-      replay_d[pipe].sq = sq_q[index];
-      replay_d[pipe].rob = rob_q[index];
-      replay_d[pipe].dest = dest_q[index];
-      replay_d[pipe].vaddr = vaddr_q[index];
-      replay_d[pipe].size = size_q[index];
-      replay_d[pipe].sign = sign_q[index];
-      replay_d[pipe].fp = fp_q[index];
-      replay_d[pipe].uop_type = uop_type_q[index];
-      replay_d[pipe].exc = exc_q[index];
-      replay_d[pipe].cause = cause_q[index];
-      replay_d[pipe].tval = exc_q[index] ? fault_addr : '0;
+  // Each pipe reads its own rows only
+  for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_replay
+    replay_source_t [ROWS-1:0] own;
+    replay_source_t            entry;
+    logic           [XLEN-1:0] fault_addr;
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      if (row * LOAD_PIPES + pipe < LQ_ENTRIES) begin : g_entry
+        assign own[row] = source[row*LOAD_PIPES+pipe];
+      end else begin : g_none
+        assign own[row] = '0;
+      end
     end
 
-    // A head result ranks above replays and takes pipe 0
-    if (head_claim) begin
-      replay_d[0] = head_replay;
+    assign entry      = own[claim_row[pipe]];
+    assign fault_addr = entry.wait_part ? {entry.vaddr[XLEN-1:3] + 1'b1, 3'b000} : entry.vaddr;
+    assign claim_lost[pipe] = !entry.valid || entry.kill;
+    assign claim_split[pipe] = claim[pipe] && two_pass(entry.vaddr[2:0], entry.size);
+
+    always_comb begin
+      replay_d[pipe] = '0;
+      replay_d[pipe].valid = claim[pipe] && !claim_lost[pipe];
+      replay_d[pipe].lq = '{
+          wrap: entry.wrap,
+          idx: LQ_IDX_BITS'(32'(claim_row[pipe]) * LOAD_PIPES + pipe)
+      };
+      replay_d[pipe].sq = entry.sq;
+      replay_d[pipe].rob = entry.rob;
+      replay_d[pipe].dest = entry.dest;
+      replay_d[pipe].vaddr = entry.vaddr;
+      replay_d[pipe].size = entry.size;
+      replay_d[pipe].sign = entry.sign;
+      replay_d[pipe].fp = entry.fp;
+      replay_d[pipe].uop_type = entry.uop_type;
+      replay_d[pipe].exc = entry.exc;
+      replay_d[pipe].cause = entry.cause;
+      replay_d[pipe].tval = entry.exc ? fault_addr : '0;
+
+      // A head result ranks above replays and takes pipe 0
+      if (pipe == 0 && head_claim) begin
+        replay_d[pipe] = head_replay;
+      end
     end
   end
 
@@ -387,14 +442,15 @@ module tnl_lq
       end
     end
 
-    // Outcome of a pass, WB
+    // Outcome of a pass, WB. Only AMO, LR and SC need the address written
+    // here, because a load wrote it from S2, and they are never split.
     for (int unsigned pipe = 0; pipe < LOAD_PIPES; pipe++) begin
       if (result_i[pipe].valid) begin
         index = result_i[pipe].lq.idx[LQ_PTR_BITS-1:0];
-        if (result_i[pipe].addr.valid) begin
-          part_valid_d[index][result_i[pipe].part] = 1'b1;
-          part_word_d[index][result_i[pipe].part]  = result_i[pipe].addr.word;
-          part_mask_d[index][result_i[pipe].part]  = result_i[pipe].addr.mask;
+        if (result_i[pipe].addr.valid && !result_i[pipe].part) begin
+          part_valid_d[index][0] = 1'b1;
+          part_word_d[index][0]  = result_i[pipe].addr.word;
+          part_mask_d[index][0]  = result_i[pipe].addr.mask;
         end
         if (result_i[pipe].fwd_valid) begin
           fwd_oldest_d[index] =
@@ -729,6 +785,11 @@ module tnl_lq
     assign result_index = result_i[pipe].lq.idx[LQ_PTR_BITS-1:0];
     assign result_state = state_q[result_index];
 
+    `TNL_ASSERT(a_second_part_recorded,
+                (result_i[pipe].valid && result_i[pipe].part && result_i[pipe].addr.valid)
+                |-> (part_valid_q[result_index][1]
+                     && part_word_q[result_index][1] == result_i[pipe].addr.word
+                     && part_mask_q[result_index][1] == result_i[pipe].addr.mask))
     `TNL_ASSERT(a_result_in_pipe,
                 result_i[pipe].valid |-> (result_state == ENTRY_PIPE
                                           || (result_state == ENTRY_WAIT && result_i[pipe].part)))

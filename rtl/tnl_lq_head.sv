@@ -141,17 +141,19 @@ module tnl_lq_head
   assign claim_index_o       = index;
   assign claim_read_o        = claim_o && !chosen.exc && uop_type_i[index] inside {UOP_AMO, UOP_LR};
 
+  // A live result always belongs to the entry shown at the head, so its
+  // payload is taken from the head op read rather than from a second read
   always_comb begin
     claim_replay_o       = '0;
     claim_replay_o.valid = claim_o && valid_i[index] && !kill_i[index];
     claim_replay_o.lq    = chosen.lq;
-    claim_replay_o.sq    = sq_i[index];
+    claim_replay_o.sq    = head_op_o.sq;
     claim_replay_o.rob   = chosen.rob;
     claim_replay_o.dest  = chosen.dest;
-    claim_replay_o.vaddr = vaddr_i[index];
-    claim_replay_o.size  = size_i[index];
-    claim_replay_o.sign  = sign_i[index];
-    claim_replay_o.fp    = fp_i[index];
+    claim_replay_o.vaddr = head_op_o.vaddr;
+    claim_replay_o.size  = head_op_o.size;
+    claim_replay_o.sign  = head_op_o.sign;
+    claim_replay_o.fp    = head_op_o.fp;
     claim_replay_o.exc   = chosen.exc;
     claim_replay_o.cause = chosen.cause;
     claim_replay_o.tval  = chosen.tval;
@@ -184,6 +186,7 @@ module tnl_lq_head
       a_io_result_for_head_op,
       io_result_i.valid |-> (head_op_o.valid && io_result_i.lq == head_op_o.lq || kill_i[io_result_i.lq.idx[LQ_PTR_BITS-1:0]]))
   `TNL_ASSERT(a_one_result, !(head_result_i.valid && io_result_i.valid))
+  `TNL_ASSERT(a_claim_at_head, claim_replay_o.valid |-> index == head_i)
   // A result is held until taken, unless its op is killed
   `TNL_ASSERT(a_head_result_held,
               (head_result_i.valid && !head_result_ready_o) |=> ((head_result_i.valid && $stable

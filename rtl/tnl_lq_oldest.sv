@@ -3,13 +3,17 @@
 // =============================================================================
 
 module tnl_lq_oldest #(
-    parameter  int unsigned ENTRIES  = 64,
-    localparam int unsigned PTR_BITS = $clog2(ENTRIES)
+    parameter  int unsigned ENTRIES   = 64,
+    // Request i stands for LQ entry i * STRIDE + OFFSET
+    parameter  int unsigned STRIDE    = 1,
+    parameter  int unsigned OFFSET    = 0,
+    parameter  int unsigned HEAD_BITS = $clog2(ENTRIES * STRIDE),
+    localparam int unsigned PTR_BITS  = $clog2(ENTRIES)
 ) (
-    input  logic [ ENTRIES-1:0] request_i,
-    input  logic [PTR_BITS-1:0] head_i,
-    output logic                valid_o,
-    output logic [PTR_BITS-1:0] index_o
+    input  logic [  ENTRIES-1:0] request_i,
+    input  logic [HEAD_BITS-1:0] head_i,
+    output logic                 valid_o,
+    output logic [ PTR_BITS-1:0] index_o
 );
 
   localparam int unsigned LEAVES = 1 << PTR_BITS;
@@ -20,7 +24,7 @@ module tnl_lq_oldest #(
 
   always_comb begin
     for (int unsigned i = 0; i < ENTRIES; i++) begin
-      from_head[i] = request_i[i] && (PTR_BITS'(i) >= head_i);
+      from_head[i] = request_i[i] && ((i * STRIDE + OFFSET) >= 32'(head_i));
     end
   end
 

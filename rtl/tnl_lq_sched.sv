@@ -9,7 +9,10 @@ module tnl_lq_sched
 #(
     parameter  int unsigned LQ_ENTRIES  = DEF_LQ_ENTRIES,
     parameter  int unsigned LOAD_PIPES  = DEF_LOAD_PIPES,
-    localparam int unsigned LQ_PTR_BITS = $clog2(LQ_ENTRIES)
+    localparam int unsigned LQ_PTR_BITS = $clog2(LQ_ENTRIES),
+    // Entry i replays on pipe i % LOAD_PIPES, as row i / LOAD_PIPES of it
+    localparam int unsigned ROWS        = (LQ_ENTRIES + LOAD_PIPES - 1) / LOAD_PIPES,
+    localparam int unsigned ROW_BITS    = $clog2(ROWS)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -35,7 +38,7 @@ module tnl_lq_sched
 
     // Claim stage, one cycle before the replay
     output logic [LOAD_PIPES-1:0]                  claim_o,
-    output logic [LOAD_PIPES-1:0][LQ_PTR_BITS-1:0] claim_index_o
+    output logic [LOAD_PIPES-1:0][   ROW_BITS-1:0] claim_row_o
 );
 
   logic [LQ_ENTRIES-1:0]                  ready_q;
@@ -43,9 +46,11 @@ module tnl_lq_sched
   logic [LQ_ENTRIES-1:0]                  selected_d;
   logic [LQ_ENTRIES-1:0]                  eligible;
   logic [LOAD_PIPES-1:0]                  found;
+  logic [LOAD_PIPES-1:0][   ROW_BITS-1:0] found_row;
   logic [LOAD_PIPES-1:0][LQ_PTR_BITS-1:0] found_index;
+  logic [LOAD_PIPES-1:0]                  found_killed;
   logic [LOAD_PIPES-1:0]                  claim_q;
-  logic [LOAD_PIPES-1:0][LQ_PTR_BITS-1:0] claim_index_q;
+  logic [LOAD_PIPES-1:0][   ROW_BITS-1:0] claim_row_q;
 
   // An entry picked last cycle still looks ready in ready_q, because its
   // state changed only at the end of the select cycle. A load refused for a
@@ -56,30 +61,41 @@ module tnl_lq_sched
   // ===========================================================================
   // Oldest ready entry per pipe
   // ===========================================================================
+  // Each pipe searches its own rows only, so the search and the replay read
+  // behind it are LOAD_PIPES times narrower than the queue.
   for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_pipe
-    logic [LQ_ENTRIES-1:0] pipe_request;
+    logic [ROWS-1:0] row_request;
+    logic [ROWS-1:0] row_kill;
 
-    for (genvar i = 0; i < LQ_ENTRIES; i++) begin : g_entry
-      if (i % LOAD_PIPES == pipe) begin : g_own
-        assign pipe_request[i] = eligible[i];
-      end else begin : g_other
-        assign pipe_request[i] = 1'b0;
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      if (row * LOAD_PIPES + pipe < LQ_ENTRIES) begin : g_entry
+        assign row_request[row] = eligible[row*LOAD_PIPES+pipe];
+        assign row_kill[row]    = kill_i[row*LOAD_PIPES+pipe];
+      end else begin : g_none
+        assign row_request[row] = 1'b0;
+        assign row_kill[row]    = 1'b0;
       end
     end
 
     tnl_lq_oldest #(
-        .ENTRIES(LQ_ENTRIES)
+        .ENTRIES  (ROWS),
+        .STRIDE   (LOAD_PIPES),
+        .OFFSET   (pipe),
+        .HEAD_BITS(LQ_PTR_BITS)
     ) u_oldest (
-        .request_i(pipe_request),
+        .request_i(row_request),
         .head_i   (head_i),
         .valid_o  (found[pipe]),
-        .index_o  (found_index[pipe])
+        .index_o  (found_row[pipe])
     );
+
+    assign found_killed[pipe] = row_kill[found_row[pipe]];
+    assign found_index[pipe]  = LQ_PTR_BITS'(32'(found_row[pipe]) * LOAD_PIPES + pipe);
 
     // The slot after a two-pass replay belongs to its second pass. A flush
     // kills the youngest entries, so the winner alone is checked against it,
     // which keeps the flush input off the search.
-    assign select_o[pipe] = found[pipe] && !kill_i[found_index[pipe]] && !hold_i[pipe]
+    assign select_o[pipe] = found[pipe] && !found_killed[pipe] && !hold_i[pipe]
                          && !(claim_q[pipe] && claim_split_i[pipe]);
     assign select_index_o[pipe] = found_index[pipe];
   end
@@ -101,17 +117,17 @@ module tnl_lq_sched
       ready_q       <= '0;
       selected_q    <= '0;
       claim_q       <= '0;
-      claim_index_q <= '0;
+      claim_row_q   <= '0;
     end else begin
       ready_q       <= ready_i;
       selected_q    <= selected_d;
       claim_q       <= select_o;
-      claim_index_q <= select_index_o;
+      claim_row_q   <= found_row;
     end
   end
 
   assign claim_o       = claim_q;
-  assign claim_index_o = claim_index_q;
+  assign claim_row_o   = claim_row_q;
 
   // ===========================================================================
   // Assertions
@@ -121,7 +137,7 @@ module tnl_lq_sched
                 select_o[pipe] |-> (int'(select_index_o[pipe]) % LOAD_PIPES == pipe))
     `TNL_ASSERT(a_select_in_range, select_o[pipe] |-> (int'(select_index_o[pipe]) < LQ_ENTRIES))
     `TNL_ASSERT(a_killed_oldest_ready,
-                (found[pipe] && kill_i[found_index[pipe]]) |-> ((g_pipe[pipe].pipe_request & ~kill_i) == '0))
+                (found[pipe] && found_killed[pipe]) |-> ((g_pipe[pipe].row_request & ~g_pipe[pipe].row_kill) == '0))
     `TNL_ASSERT(
         a_select_eligible,
         select_o[pipe] |-> (eligible[select_index_o[pipe]] && !kill_i[select_index_o[pipe]]))

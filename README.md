@@ -98,6 +98,7 @@ requirements.
 | Streaming miss kernel, L2 at 40 cycles | at least 0.3 line fills per cycle | 0.297 line fills per cycle (missed) | `make test` (`top_tput_miss`) |
 | Dense streaming kernel (8-byte accesses to every word), L2 at 40 cycles | none (bound in the architecture specification) | 0.139 line fills per cycle | `make test` (`top_tput_dense`) |
 | The MSHRs alone on a streaming miss pattern, L2 at 40 cycles | | 0.319 line fills per cycle | `make test` (`mshr_stream`) |
+| `tnl_lq` alone at the layout sizes (LQ 16, SQ 12, one load pipe) | | 49,265 cells (51,444 before the replay read, head-result read and result address write were narrowed); the three largest parts per entry are in the architecture specification, section 5.1 | `make synth-unit UNIT=tnl_lq UNIT_PARAMS="LQ_ENTRIES 16 SQ_ENTRIES 12 LOAD_PIPES 1"` |
 | Ordering flush requests on the aliasing store-set mix | none | 5.3 per 1,000 committed loads (8 requests), none naming a load without data; 56.7 (85 requests, 74 of them naming a load that had written back no data) before the search saw the end of the pass | `make test` (`top_storeset_mix`) |
 | RVWMO axiom checker over four harts, random runs on the default, smallest and largest builds, and shared counters by AMO and by LR/SC | no violation | no violation; counters reach 100 of 100 | `make test` (`mp_random*`, `mp_counter_*`) |
 | Litmus tests, four harts, random latencies and line placement | no forbidden outcome | none seen in 41 tests of 30 instances each and a 2+2W run of 48; relaxed outcomes seen in MP, R and SB | `make test` (`mp_litmus_*`) |
