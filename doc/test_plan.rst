@@ -222,7 +222,15 @@ tb_top latency         +test=latency               Wakeup at issue+3 and writeba
                                                    the measured load-to-use.
 tb_top random          +test=random, +ops, +seed   Sv39 random traffic with flushes, kills, L2 latency from 3 to 60
                                                    cycles, channel stalls, grant errors, other-hart traffic, spurious
-                                                   snoops, walker stalls and page remaps.
+                                                   snoops, walker stalls and page remaps. One ownership grant in 100
+                                                   is refused when every pending store of the line is in the one SB
+                                                   entry that asked: no FENCE, atomic or uncached op committed between
+                                                   them, no atomic write among them, and no committed store left in
+                                                   the SQ (the SQ free count covers every uncommitted store). Stores to
+                                                   the line then wait at commit until bus_error_o pulses, and the
+                                                   reference model drops the entry's stores. A load dispatched before
+                                                   the drop may still return a dropped store's bytes. The same rate
+                                                   applies to every run that uses the random traffic settings.
 tb_top reset           +test=reset, +ops, +seed    As random, with resets in mid-traffic.
 tb_top dr1             +test=dr1                   The DR-1 sequence in three variants. The reference model checks
                                                    the load value and the flush requests are logged.
@@ -526,8 +534,9 @@ The items below are not covered by any test or model yet.
 * A snoop that waits on the drain lock at the top level. A snoop of the set
   now refuses the drain as it enters the coherence pipe, so no top-level run
   has a snoop retried on the lock. The retry path runs in tb_mshr and tb_sb.
-* Random top-level and four-hart runs never refuse an ownership grant. Only
-  the directed tests do.
+* Four-hart runs never refuse a grant, because the four-hart core model
+  takes no exception. Random top-level runs refuse an ownership grant only
+  where the dropped stores are known exactly (section 3).
 
 6 Four harts
 ================================================================================
@@ -763,7 +772,9 @@ The last full run printed 12 caught, 1 not caught, 0 not applied and 2 with
 no effect, so the target fails on b7. The reasons for the rows that are not
 caught are listed below.
 
-* b7: the AMO's read, operation and write fit in the post-fill hold that the
+* b7: the row now runs mp_amo_owned_snoop, whose AMO line is held in M long
+  past its fill, and has not been run since. Under mp_counter_amo it was
+  missed, because the AMO's read, operation and write fit in the post-fill hold that the
   MSHRs start when the AMO's line is installed, during which snoops of the line
   wait. With the hold switched off for snoops in a scratch copy, the row fails
   at once with an AMO atomicity violation. No single line removes both the lock

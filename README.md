@@ -190,7 +190,10 @@ reason. Work may land with these; a release may not.
   branches, but Verilator counts only procedural code (1,853 lines), and three
   cover points of the drain tests were missed. Those points were rewritten
   with the fixes and have not been measured since (test plan, section 9).
-- `make mp-checker-bugs` fails on one row: an atomic that drops its line lock
+- Row b7 of `make mp-checker-bugs` now runs `mp_amo_owned_snoop`, in which
+  the AMO's line is held in M long past its fill. Neither the run nor the row
+  has been run yet. In the last full run of the target the row ran
+  `mp_counter_amo` and was missed: an atomic that drops its line lock
   between read and write (b7) is missed, because the post-fill hold of the
   MSHRs covers the AMO's read, operation and write. Two rows (b9, b13) change
   lines that a second mechanism makes redundant and are counted as having no
@@ -199,9 +202,12 @@ reason. Work may land with these; a release may not.
 - No top-level run has a snoop retried on the store-buffer drain lock, because
   a snoop of a set now refuses the drain as it enters the coherence pipe. The
   retry path runs only in the unit testbenches of the MSHRs and store buffer.
-- Random top-level and four-hart runs never refuse an ownership grant. Only
-  the directed tests (`top_store_error`, `top_drain_from_s_refused`) and
-  `tb_mshr` do.
+- Four-hart runs never refuse a grant, because the four-hart core model takes
+  no exception. Random top-level runs refuse an ownership grant at 10 per
+  mille, but only where the stores that the refusal drops are known exactly
+  (the test plan, section 3). These random runs, `top_lr_head_flush`,
+  `top_lr_read_end` and `mp_amo_owned_snoop` have not been run on this
+  revision.
 - One planted fault is waived in `dv/mutants/mutants.tsv`: an extra RAM enable
   in the predictor. eqy proved 1,293 of its partitions equivalent and stopped at
   its 30-minute limit with the replica enables unproved.
