@@ -2906,6 +2906,8 @@ class tnl_tb_tests extends tnl_tb_env;
   // the SC fails when the LR's ReadUnique left before the flush. Flushed
   // earlier, the LR may or may not have drained, so either result is taken.
   // No flushed op is fetched again, so the SC follows the flush directly.
+  // The flushed AMO's read still completes before the SC can run, so its
+  // rounds use an L2 latency of 3 to keep the SC inside the window.
   task test_lr_head_flush();
     logic [XLEN-1:0] base = 64'h81e0_0000;
     int unsigned     window = cfg.lrsc_window;
@@ -2931,12 +2933,14 @@ class tnl_tb_tests extends tnl_tb_env;
         1:       head = core.new_fence(4'b0010, 4'b0010, 0, "flushed at the head");
         default: head = core.new_atomic(UOP_LR, other_va, SIZE_8, AMO_ADD, 0, 0, "flushed at the head");
       endcase
+      cfg.l2_latency_min = (kind == 0) ? 3 : 12;
+      cfg.l2_latency_max = cfg.l2_latency_min;
       load_settled(held_va, "lr_head_flush warm");
-      core.push(lr);
-      wait_committed(lr, 2000, "lr_head_flush");
       start = cycle;
       head.no_refetch = 1'b1;
+      core.push(lr);
       core.push(head);
+      wait_committed(lr, 2000, "lr_head_flush");
       while (!(core.rob.size() != 0 && core.rob[0] == head) && !failed) begin
         tick();
         if (++waited > 500) tb_fail("lr_head_flush: the flushed op never reached the ROB head");
