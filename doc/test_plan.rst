@@ -122,23 +122,27 @@ listed in dv/known_failures.txt with its reason.
 2.1 Results
 --------------------------------------------------------------------------------
 
-On the integrated design every run of ``make test`` passes, and
-dv/known_failures.txt lists none.
+On the integrated design every run of ``make test`` passes except
+top_sb_parallel, which dv/known_failures.txt lists with its reason.
 
 The measured figures are listed below.
 
-==========  ====================================================  ===============
-Run         Measured                                              Target
-==========  ====================================================  ===============
-latency     4 cycles load-to-use on both pipes, plain and         4
-            forwarded
-tput_hit    2.00 loads and 1.00 stores per cycle                  1.9 and 0.95
-tput_miss   0.297 line fills per cycle (missed). REQ to first     0.3
-            beat 40.5 cycles, last beat to GrantAck 3.0,
-            GrantAck to the next REQ of the same MSHR ID 9.4,
-            on average
-tput_dense  0.139 line fills per cycle                            none
-==========  ====================================================  ===============
+===========  ====================================================  ===============
+Run          Measured                                              Target
+===========  ====================================================  ===============
+latency      4 cycles load-to-use on both pipes, plain and         4
+             forwarded
+tput_hit     2.00 loads and 1.00 stores per cycle                  1.9 and 0.95
+tput_miss    0.297 line fills per cycle (missed). REQ to first     0.3
+             beat 40.5 cycles, last beat to GrantAck 3.0,
+             GrantAck to the next REQ of the same MSHR ID 9.4,
+             on average
+tput_dense   0.139 line fills per cycle                            none
+sb_parallel  12 ownership requests outstanding together and a      12, and the
+             drain of 87 cycles, from an idle block and with the   drain time of
+             MSHRs held by loads. 1 of 11 and 631 cycles after     the interface
+             another hart took the lines (fails)                   specification
+===========  ====================================================  ===============
 
 3 Tests
 ================================================================================

@@ -205,9 +205,11 @@ reason. Work may land with these; a release may not.
 - Four-hart runs never refuse a grant, because the four-hart core model takes
   no exception. Random top-level runs refuse an ownership grant at 10 per
   mille, but only where the stores that the refusal drops are known exactly
-  (the test plan, section 3). These random runs, `top_lr_head_flush`,
-  `top_lr_read_end` and `mp_amo_owned_snoop` have not been run on this
-  revision.
+  (the test plan, section 3). With seed 1, `top_random` refused 1 such grant,
+  `top_reset` 1, `top_io_random` 10 and `top_random_atomic` 12, and all
+  passed. `top_lr_head_flush` (whose AMO rounds were changed after its one
+  run, which failed on a round that missed the window) and
+  `mp_amo_owned_snoop` have not been run on this revision.
 - One planted fault is waived in `dv/mutants/mutants.tsv`: an extra RAM enable
   in the predictor. eqy proved 1,293 of its partitions equivalent and stopped at
   its 30-minute limit with the replica enables unproved.
