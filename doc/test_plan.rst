@@ -124,23 +124,27 @@ listed in dv/known_failures.txt with its reason.
 2.1 Results
 --------------------------------------------------------------------------------
 
-On the integrated design every run of ``make test`` passes, and
-dv/known_failures.txt lists none.
+On the integrated design every run of ``make test`` passes except
+top_sb_parallel, which dv/known_failures.txt lists with its reason.
 
 The measured figures are listed below.
 
-==========  ====================================================  ===============
-Run         Measured                                              Target
-==========  ====================================================  ===============
-latency     4 cycles load-to-use on both pipes, plain and         4
-            forwarded
-tput_hit    2.00 loads and 1.00 stores per cycle                  1.9 and 0.95
-tput_miss   0.297 line fills per cycle (missed). REQ to first     0.3
-            beat 40.5 cycles, last beat to GrantAck 3.0,
-            GrantAck to the next REQ of the same MSHR ID 9.4,
-            on average
-tput_dense  0.139 line fills per cycle                            none
-==========  ====================================================  ===============
+===========  ====================================================  ===============
+Run          Measured                                              Target
+===========  ====================================================  ===============
+latency      4 cycles load-to-use on both pipes, plain and         4
+             forwarded
+tput_hit     2.00 loads and 1.00 stores per cycle                  1.9 and 0.95
+tput_miss    0.297 line fills per cycle (missed). REQ to first     0.3
+             beat 40.5 cycles, last beat to GrantAck 3.0,
+             GrantAck to the next REQ of the same MSHR ID 9.4,
+             on average
+tput_dense   0.139 line fills per cycle                            none
+sb_parallel  12 ownership requests outstanding together and a      12, and the
+             drain of 87 cycles, from an idle block and with the   drain time of
+             MSHRs held by loads. 1 of 11 and 631 cycles after     the interface
+             another hart took the lines (fails)                   specification
+===========  ====================================================  ===============
 
 3 Tests
 ================================================================================
@@ -229,7 +233,15 @@ tb_top latency         +test=latency               Wakeup at issue+3 and writeba
                                                    the measured load-to-use.
 tb_top random          +test=random, +ops, +seed   Sv39 random traffic with flushes, kills, L2 latency from 3 to 60
                                                    cycles, channel stalls, grant errors, other-hart traffic, spurious
-                                                   snoops, walker stalls and page remaps.
+                                                   snoops, walker stalls and page remaps. One ownership grant in 100
+                                                   is refused when every pending store of the line is in the one SB
+                                                   entry that asked: no FENCE, atomic or uncached op committed between
+                                                   them, no atomic write among them, and no committed store left in
+                                                   the SQ (the SQ free count covers every uncommitted store). Stores to
+                                                   the line then wait at commit until bus_error_o pulses, and the
+                                                   reference model drops the entry's stores. A load dispatched before
+                                                   the drop may still return a dropped store's bytes. The same rate
+                                                   applies to every run that uses the random traffic settings.
 tb_top reset           +test=reset, +ops, +seed    As random, with resets in mid-traffic.
 tb_top dr1             +test=dr1                   The DR-1 sequence in three variants. The reference model checks
                                                    the load value and the flush requests are logged.
@@ -539,8 +551,9 @@ The items below are not covered by any test or model yet.
   of its words, the rest being refused by a fill beat to their half of the
   line. No top-level run has done so yet. The retry path runs in tb_mshr and
   tb_sb.
-* Random top-level and four-hart runs never refuse an ownership grant. Only
-  the directed tests do.
+* Four-hart runs never refuse a grant, because the four-hart core model
+  takes no exception. Random top-level runs refuse an ownership grant only
+  where the dropped stores are known exactly (section 3).
 
 6 Four harts
 ================================================================================
@@ -776,7 +789,9 @@ The last full run printed 12 caught, 1 not caught, 0 not applied and 2 with
 no effect, so the target fails on b7. The reasons for the rows that are not
 caught are listed below.
 
-* b7: the AMO's read, operation and write fit in the post-fill hold that the
+* b7: the row now runs mp_amo_owned_snoop, whose AMO line is held in M long
+  past its fill, and has not been run since. Under mp_counter_amo it was
+  missed, because the AMO's read, operation and write fit in the post-fill hold that the
   MSHRs start when the AMO's line is installed, during which snoops of the line
   wait. With the hold switched off for snoops in a scratch copy, the row fails
   at once with an AMO atomicity violation. No single line removes both the lock

@@ -199,7 +199,10 @@ reason. Work may land with these; a release may not.
   snoop fixes have not been measured either. On one unit run (`lq_64_48_2`,
   on a loaded machine) the instrumentation took the build from 93 to 117 CPU
   seconds and the run from 17 to 28.
-- `make mp-checker-bugs` fails on one row: an atomic that drops its line lock
+- Row b7 of `make mp-checker-bugs` now runs `mp_amo_owned_snoop`, in which
+  the AMO's line is held in M long past its fill. Neither the run nor the row
+  has been run yet. In the last full run of the target the row ran
+  `mp_counter_amo` and was missed: an atomic that drops its line lock
   between read and write (b7) is missed, because the post-fill hold of the
   MSHRs covers the AMO's read, operation and write. Two rows (b9, b13) change
   lines that a second mechanism makes redundant and are counted as having no
@@ -210,9 +213,14 @@ reason. Work may land with these; a release may not.
   lock only when it enters in the cycle after the head entry was granted part
   of its words, the rest refused by a fill beat. The retry path runs only in
   the unit testbenches of the MSHRs and store buffer.
-- Random top-level and four-hart runs never refuse an ownership grant. Only
-  the directed tests (`top_store_error`, `top_drain_from_s_refused`) and
-  `tb_mshr` do.
+- Four-hart runs never refuse a grant, because the four-hart core model takes
+  no exception. Random top-level runs refuse an ownership grant at 10 per
+  mille, but only where the stores that the refusal drops are known exactly
+  (the test plan, section 3). With seed 1, `top_random` refused 1 such grant,
+  `top_reset` 1, `top_io_random` 10 and `top_random_atomic` 12, and all
+  passed. `top_lr_head_flush` (whose AMO rounds were changed after its one
+  run, which failed on a round that missed the window) and
+  `mp_amo_owned_snoop` have not been run on this revision.
 - One planted fault is waived in `dv/mutants/mutants.tsv`: an extra RAM enable
   in the predictor. eqy proved 1,293 of its partitions equivalent and stopped at
   its 30-minute limit with the replica enables unproved.
