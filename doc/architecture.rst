@@ -889,6 +889,47 @@ its S copy, which stays reserved if a snoop invalidates it. Loads leave one
 MSHR free, which any ownership request of the SB may take, because every such
 request comes from a committed store or the ROB head.
 
+A miss that finds no MSHR it may take waits in the miss queue of
+``tnl_mshr`` (MISS_QUEUE_ENTRIES entries, 8 by default) instead of going back
+to the LQ. A queue entry holds the line, the SB entries that asked for it, and
+the LQ index of its oldest load. The load is told to wait on the entry, under
+an ID whose top bit is set. Later misses to the line join the entry, as they
+join an MSHR. In every cycle that is not a flush cycle the oldest entry with SB
+owners takes a free MSHR, or else the oldest load entry takes one when two are
+free, so a waiting speculative load never takes the MSHR kept for committed
+stores. The entry is the first requester of that cycle, so the one allocation
+per set and the victim rules apply to it as to a new miss. Its REQ is loaded
+into the REQ register in the same cycle when the register is idle and an
+early-grant slot is free. An MSHR frees in the cycle its install is accepted,
+the next cycle carries its GrantAck and the allocation of a waiting entry, and
+the entry's REQ is on the channel one cycle after that. In that cycle the unit
+also announces the entry and its MSHR ID to the LQ, whose loads waiting on the
+entry then wait on the MSHR and are woken by its fill like merged loads. A miss to a line whose entry allocates in the same
+cycle is answered with the MSHR ID, so no result can be written with an entry
+ID that has already been announced. Loads may hold all queue entries but two.
+With the queue full a load is refused as before and replays on a release,
+which also pulses when a queue entry leaves.
+
+A flush removes a suffix of program order, so a queue entry whose oldest load
+is flushed has lost all its loads. It leaves the queue in the flush cycle,
+using the kill vector of the LQ, and keeps only its SB owners if it has any.
+No entry takes an MSHR in a flush cycle.
+
+Every ownership request of the SB enters the queue and first looks its line up
+in the coherence tag copy, at the lowest priority of the coherence port. The
+coherence pipe answers a fixed number of cycles after it accepts an operation,
+so the answer is matched to its queue entry by position. A miss cannot become
+wrong while the entry waits, because a line enters the cache only through an
+MSHR fill and every request to the line joins the entry. Such an entry takes
+its MSHR straight into victim choice with its ReadUnique, so a store line's
+MSHR is taken when its REQ can leave. A line that was present is looked up
+again by the MSHR, which handles S, E and M as before, since the first answer
+may have gone stale. A load entry is known to be absent at once. A victim
+response or WbAck for a queued line updates the entry's victim guard, and the
+MSHR takes the guard with it, including an update in the cycle of the move.
+Only with the queue full does an ownership request take an MSHR directly and
+probe from there.
+
 A victim choice needs a free WBB entry and a free victim entry. The victim's
 data is read into the WBB and its state cleared in one coherence operation, so
 a snoop finds the line either in the cache or in the WBB. The line then takes
@@ -973,7 +1014,8 @@ then walks with the store type and sets D.
 A flush removes each op whose ROB tag is the given one or younger, in the
 cycle it arrives, in all units. ``tnl_alloc`` restores the LQ and SQ tails two
 cycles later and holds the free counts at zero meanwhile. Ops in the pipes,
-waiting loads and their wakeups are cancelled. MSHRs, fills, evictions and the
+waiting loads and their wakeups are cancelled. A miss queue entry whose loads
+are all flushed leaves the queue (section 6.3). MSHRs, fills, evictions and the
 SB are never cancelled. A kill is a flush at the commit pointer, so committed
 stores survive it. Reset clears the control registers, valid bits, MESI states
 and locks, and leaves the RAM contents as they are.
@@ -1107,9 +1149,12 @@ ceiling is the fill rate at which the resource would be busy in every cycle.
 =======================  ===========================================  =======
 Resource                 Use per fill                                 Ceiling
 =======================  ===========================================  =======
-MSHRs (16)               reuse of 47 cycles: REQ to first beat 40.5,  0.34
-                         beats 1, last beat to GrantAck 3, GrantAck
-                         to the next REQ 2.5. Loads may use 15.
+MSHRs (16)               reuse of 50 cycles: REQ to first beat 40.4,  0.32
+                         beats 1, last beat to GrantAck 3.0,
+                         GrantAck to the next REQ 5.9 (free to
+                         allocation 5.0, allocation to REQ
+                         1.4 for a load line and 1.9 for a
+                         store line). Loads may use 15.
 Victim entries (32)      about 46 cycles from eviction to WbAck       0.70
 WBB (4 lines)            about 7 cycles per dirty victim, 1 in 3      1.7
 Bank write ports (8)     one fill beat write per bank, and one drain  0.96
@@ -1135,9 +1180,13 @@ SB occupancy (16)        a store line held about 50 cycles, early     0.96
 =======================  ===========================================  =======
 
 Only the MSHRs are below 0.4, as planned, and the coherence tag port is next at
-0.43. The MSHR reuse time is the one measured by the mshr_stream test, which
-drives the MSHRs alone with two load streams at an L2 latency of 40 and reports
-0.319 line fills per cycle with 15 MSHRs open to loads. The other ceilings are
-computed from the use per fill and are not measured. The kernel has not been
-run at the top level on this revision, because the top level is not yet wired
-to the new channels.
+0.43. The MSHR figures are measured by ``make test`` in the top_tput_miss run,
+which prints each part of the reuse and reaches 0.319 line fills per cycle.
+The MSHR freed by an install is taken by a waiting miss in the next cycle, and
+the waiting miss's REQ leaves one cycle later, so GrantAck to the next REQ is 1
+cycle when a miss waits that may take the MSHR. Most of the rest is the one
+MSHR that loads leave to the SB: it stays free while only loads wait, and its
+idle cycles count in the reuse of whichever MSHR it is. The MSHRs alone reach
+0.334 line fills per cycle in the mshr_stream run of ``make test``, with
+GrantAck to the next REQ 1.0 cycles. The other ceilings are computed
+from the use per fill and are not measured.

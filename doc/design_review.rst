@@ -304,3 +304,38 @@ DR-37  A Grant with its error bit set, which     hang           The MSHR marks t
        an assertion, while the interface                        waiting SB entries and pulses             GrantAck, every bus error seen).
        allows it.                                               bus_error_o.
 =====  ========================================  =============  ========================================  ========================================
+
+7 Review of the miss queue
+================================================================================
+
+The miss queue of ``tnl_mshr`` (misses and ownership requests that find no
+MSHR wait inside the unit, and an ownership request is looked up before it
+takes an MSHR) was reviewed before it was built by working cases through its
+proposal. The four findings and their fixes as built are listed below.
+
+=====  ========================================  =============  ========================================  ========================================
+ID     Failing case                              Severity       Fix                                       Covered by
+=====  ========================================  =============  ========================================  ========================================
+MQ-1   Allocation from the queue was triggered   hang           The oldest eligible entry allocates in    tb_mshr queue_idle_sb (SB request into
+       by an MSHR freeing. An SB request queued                 every cycle that is not a flush cycle     an idle MSHR file) and queue_flush_free
+       for its lookup while every MSHR was                      whenever the free count allows it, 1 for  (flush in the cycle after a free),
+       idle, or a load whose allocation cycle                   an entry with SB owners and 2 for a load  random flushes of tb_mshr, assertions
+       after the last free was a flush cycle,                   entry. No free event is involved.         a_queue_level_own and a_queue_level_load.
+       then waited for a free that never came.
+MQ-2   A victim response for the line of a       coherence      The moving entry takes blocked and        tb_mshr random runs (victims of queued
+       queued SB request came in the cycle the   violation      blocker from its queue entry with the     SB lines), assertion a_req_not_victim_line
+       entry moved to an MSHR. The queue entry's                victim response and the WbAck of that     and the REQ-before-WbAck check of the
+       update was lost and the MSHR was not                     cycle applied, as a new ownership         unit's home.
+       blocked, so its ReadUnique could leave                   allocation does.
+       before the Evict's WbAck.
+MQ-3   The WbAck of a queued SB request's        hang           As MQ-2: a WbAck of the blocker in the    tb_mshr wback_late runs and random runs,
+       blocker came in the cycle it moved. The                  cycle of the move clears blocked.         the SB watchdog of tb_mshr.
+       MSHR copied blocked and waited for a
+       WbAck that had already passed.
+MQ-4   The direct REQ path sent every direct     wrong outcome  The queue head is the first requester of  tb_mshr random runs (refused grants of
+       REQ as ReadShared and did not look at     on an error    the direct path, with its own op and its  queued SB lines), assertion
+       blocked, so a queued SB line would leave  grant          blocked bit.                              a_req_direct_op.
+       as ReadShared while its MSHR held
+       ReadUnique, and a refused grant dropped
+       committed stores.
+=====  ========================================  =============  ========================================  ========================================

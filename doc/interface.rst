@@ -20,24 +20,36 @@ defined in the package ``tnl_pkg``.
 Every size is a parameter of ``tnl_top``. The default build and the supported
 range of each are listed below.
 
-============  =======  =========  =======================================================
-Parameter     Default  Range      Meaning
-============  =======  =========  =======================================================
-LQ_ENTRIES    64       16 to 128  load queue entries, any integer
-SQ_ENTRIES    48       12 to 96   store queue entries, any integer
-SB_ENTRIES    16       4 to 16    store buffer entries of one 64-byte line
-LOAD_PIPES    2        1 to 3     load pipes, and writeback and wakeup ports
-MSHR_ENTRIES  16       2 to 32    miss status holding registers
-WBB_ENTRIES   4        2 to 4     write-back buffer lines
-DCACHE_WAYS   8        4 to 16    cache ways of 4 KiB, so the cache holds 16 to 64 KiB
-DCACHE_SETS   64       64         sets of 64-byte lines
-DTLB_ENTRIES  48       16 to 64   fully associative DTLB entries
-PTW_WALKS     4        1 to 4     walks outstanding at the walker
-ROB_ENTRIES   256      32 to 512  ROB size, which sets the ROB tag range
-PMP_ENTRIES   16       0 to 64    PMP entries
-PMA_REGIONS   8        1 to 16    PMA regions
-LRSC_WINDOW   64       32 to 255  cycles an LR reservation is held         
-============  =======  =========  =======================================================
+==================  =======  =========  =======================================================
+Parameter           Default  Range      Meaning
+==================  =======  =========  =======================================================
+LQ_ENTRIES          64       16 to 128  load queue entries, any integer
+SQ_ENTRIES          48       12 to 96   store queue entries, any integer
+SB_ENTRIES          16       4 to 16    store buffer entries of one 64-byte line
+LOAD_PIPES          2        1 to 3     load pipes, and writeback and wakeup ports
+MSHR_ENTRIES        16       2 to 32    miss status holding registers
+MISS_QUEUE_ENTRIES  8        2 to 16    misses and ownership requests waiting for an MSHR
+WBB_ENTRIES         4        2 to 4     write-back buffer lines
+DCACHE_WAYS         8        4 to 16    cache ways of 4 KiB, so the cache holds 16 to 64 KiB
+DCACHE_SETS         64       64         sets of 64-byte lines
+DTLB_ENTRIES        48       16 to 64   fully associative DTLB entries
+PTW_WALKS           4        1 to 4     walks outstanding at the walker
+ROB_ENTRIES         256      32 to 512  ROB size, which sets the ROB tag range
+PMP_ENTRIES         16       0 to 64    PMP entries
+PMA_REGIONS         8        1 to 16    PMA regions
+LRSC_WINDOW         64       32 to 255  cycles an LR reservation is held         
+==================  =======  =========  =======================================================
+
+The default of MISS_QUEUE_ENTRIES is sized from the streaming miss kernel of
+the architecture specification (section 11.2). At 0.3 fills per cycle an MSHR
+frees about every 3 cycles, and a request that may take it must already wait
+in the queue. A load refused for a full queue comes back after its release,
+its replay and three pipe stages, about 6 cycles or two frees. An ownership
+request waits about 5 cycles for its lookup before it may take an MSHR, and
+two pipes and the store buffer can add three requests in one cycle. 4 entries
+cover one replay, one lookup and one cycle of arrivals, and 8 cover two. Loads
+may hold all entries but two (but one in a queue of 2 or 3), which are kept
+for ownership requests.
 
 The proofs use LQ_ENTRIES 4, SQ_ENTRIES 4, LOAD_PIPES 1, MSHR_ENTRIES 2,
 DCACHE_SETS 2 and DCACHE_WAYS 2, which is not a shipped build. Elaboration
@@ -771,6 +783,25 @@ Snoop and WriteBack or Evict                       A snoop, SnpShared or SnpInva
 Fill and the flush of its only waiter              The fill completes, the line is installed in the granted state and
                                                    GrantAck is sent. The flushed load writes back no data and does not
                                                    complete. A wakeup it had already sent is closed by a cancel.
+Misses with every MSHR busy                        A load miss or ownership request that finds no MSHR it may take waits
+                                                   in the miss queue of the MSHR unit, and a later miss to the same line
+                                                   joins it. In every cycle that is not a flush cycle the oldest waiting
+                                                   ownership request takes a free MSHR, or else the oldest waiting load
+                                                   miss takes one when two are free. Its request leaves in the cycle
+                                                   after. Every ownership request waits in the queue until a lookup of
+                                                   the coherence tag copy has answered, and takes its MSHR only then.
+                                                   Loads leave two queue entries to ownership requests (section 1.1). A
+                                                   load refused for a full queue replays when an MSHR or a queue entry
+                                                   frees. With the queue full an ownership request takes a free MSHR
+                                                   directly.
+Flush of a load waiting for an MSHR                A queue entry whose oldest load is flushed leaves the queue in the
+                                                   flush cycle and sends nothing, and an entry that also holds ownership
+                                                   requests keeps them. The flushed loads are never woken.
+Snoop to a line waiting for an MSHR                A line in the miss queue has no state, way or lock in the block for
+                                                   it, so the snoop is answered from the cache as for any line. An
+                                                   ownership request whose line a snoop or eviction takes while it waits
+                                                   looks the line up again when it takes its MSHR, and waits for the
+                                                   WbAck of an eviction as in section 3.8.
 Dispatch into a partly full queue                  A group that fits the free counts is accepted whole, and its tags are
                                                    returned in the same cycle.
 Flush during recovery                              The free counts read 0 during recovery, so there is no dispatch.

@@ -193,11 +193,21 @@ tb_dcache              DCACHE_WAYS, DCACHE_SETS,   Loads, fill beats, drains, lo
 tb_mshr                MSHR_ENTRIES, WBB_ENTRIES,  Misses, ownership requests, snoops and other-hart traffic against
                        LOAD_PIPES, DCACHE_WAYS,    the L2 home and cache models. Every request is answered and every
                        LATENCY, STREAM, CYCLES,    MSHR and WBB entry freed, and cache and home memory agree with the
-                       +seed, +trace               reference. Counts of snoop races are printed. STREAM 1 measures
-                                                   the fill rate. Upgrades of lines in S are refused with a Grant
-                                                   carrying the error bit. The line must still be in S at its
+                       QUEUE_ENTRIES, +seed,       reference. Counts of snoop races are printed. STREAM 1 measures
+                       +trace, +case,              the fill rate. Upgrades of lines in S are refused with a Grant
+                       +fixed_latency              carrying the error bit. The line must still be in S at its
                                                    GrantAck, and every refused ownership grant must pulse
-                                                   bus_error_o.
+                                                   bus_error_o. Loads take LQ tags in program order and random
+                                                   flushes kill them from a random one on. A load told to wait on a
+                                                   miss queue entry must be announced with its MSHR before its wake,
+                                                   and an announcement that names no live load fails. +case runs a
+                                                   directed case of the miss queue: queue_idle_sb (SB requests with
+                                                   every MSHR idle), queue_reserved_sb (an SB request takes the
+                                                   reserved MSHR ahead of queued loads), queue_flush_free (a flush in
+                                                   the cycle after a free, and one in the wake cycle of a formerly
+                                                   queued load) and queue_snoop (snoops to a queued load line and to
+                                                   the S line of a queued SB request). QUEUE_ENTRIES 2 behind 4
+                                                   MSHRs fills the queue.
 home_check             (no design)                 The L2 home against two scripted caches: a read, a snoop of the
                                                    other cache, a WriteBack and uncached accesses, an Upgrade from S,
                                                    two sharers and an Upgrade, with no error, then 15 breaches (a

@@ -266,7 +266,7 @@ $(eval $(call dcache_build,4,2,2))
 # Unit: MSHRs
 # -----------------------------------------------------------------------------
 MSHR_SRC := $(PKG) rtl/tnl_mshr_pkg.sv rtl/tnl_rr_arb.sv rtl/tnl_wbb.sv rtl/tnl_mshr_victim.sv \
-            rtl/tnl_mshr_snoop.sv rtl/tnl_mshr_intake.sv rtl/tnl_mshr_entry.sv rtl/tnl_mshr_l2.sv \
+            rtl/tnl_mshr_snoop.sv rtl/tnl_mshr_queue.sv rtl/tnl_mshr_intake.sv rtl/tnl_mshr_entry.sv rtl/tnl_mshr_l2.sv \
             rtl/tnl_mshr_coh.sv rtl/tnl_mshr_wake.sv rtl/tnl_mshr.sv dv/unit/mshr/tb_mshr.sv
 
 # Run name, then sizes: MSHRs, WBB lines, load pipes, sets, ways
@@ -298,6 +298,23 @@ mshr_rsp_held_BUILD       := mshr_16_4_2_64
 mshr_rsp_held_ARGS        := +seed=3 +rsp_ready=5 +grant_latency=4
 mshr_rsp_held_min_BUILD   := mshr_2_1_1_64
 mshr_rsp_held_min_ARGS    := +seed=3 +rsp_ready=5 +grant_latency=4
+
+# Miss queue: a queue of 2 behind 4 MSHRs, so that it fills and refuses, and
+# the directed cases of the queue on the default and smallest sizes
+BUILDS += mshr_4_2_2_64_q2
+mshr_4_2_2_64_q2_TOP    := tb_mshr
+mshr_4_2_2_64_q2_SRC    := $(MSHR_SRC)
+mshr_4_2_2_64_q2_PARAMS := -GMSHR_ENTRIES=4 -GWBB_ENTRIES=2 -GLOAD_PIPES=2 -GDCACHE_SETS=64 \
+                           -GDCACHE_WAYS=4 -GQUEUE_ENTRIES=2
+RUNS += mshr_4_2_2_64_q2
+mshr_4_2_2_64_q2_BUILD  := mshr_4_2_2_64_q2
+mshr_4_2_2_64_q2_ARGS   := +seed=1
+$(foreach case,queue_idle_sb queue_reserved_sb queue_flush_free queue_snoop, \
+  $(eval RUNS += mshr_$(case) mshr_$(case)_min) \
+  $(eval mshr_$(case)_BUILD := mshr_16_4_2_64) \
+  $(eval mshr_$(case)_ARGS := +seed=1 +case=$(case) +fixed_latency) \
+  $(eval mshr_$(case)_min_BUILD := mshr_2_1_1_64) \
+  $(eval mshr_$(case)_min_ARGS := +seed=1 +case=$(case) +fixed_latency))
 
 # Fill rate of the MSHRs alone on a streaming miss pattern, 40-cycle L2
 BUILDS += mshr_stream

@@ -302,6 +302,8 @@ module fv_ll_snoop
       .walk_slot_free_i   (1'b0),
       .mshr_wake_i        ('0),
       .mshr_release_i     (1'b0),
+      .miss_grant_i       ('0),
+      .kill_o             (),
       .line_event_i       (line_event_i),
       .mdp_pred_i         ('0),
       .pred_lq_i          ('0),

@@ -33,6 +33,7 @@ rtl/tnl_dcache_coh.sv
 rtl/tnl_dcache.sv
 rtl/tnl_wbb.sv
 rtl/tnl_mshr_snoop.sv
+rtl/tnl_mshr_queue.sv
 rtl/tnl_mshr_intake.sv
 rtl/tnl_mshr_entry.sv
 rtl/tnl_mshr_victim.sv

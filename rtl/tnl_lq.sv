@@ -41,6 +41,8 @@ module tnl_lq
     input logic        walk_slot_free_i,
     input mshr_wake_t  mshr_wake_i,
     input logic        mshr_release_i,
+    input miss_grant_t miss_grant_i,
+    output logic [LQ_ENTRIES-1:0] kill_o,
     input line_event_t line_event_i,
 
     // Store-set prediction
@@ -152,6 +154,7 @@ module tnl_lq
   logic    [LQ_ENTRIES-1:0] urgent;
   logic    [LOAD_PIPES-1:0] result_woken;
   logic    [LOAD_PIPES-1:0] result_error;
+  logic    [LQ_ENTRIES-1:0] retarget;
 
   // FENCE entries never replay; AMO, LR and SC replay until they wait at the head
   always_comb begin
@@ -187,6 +190,7 @@ module tnl_lq
       .walk_slot_free_i(walk_slot_free_i),
       .mshr_wake_i     (mshr_wake_i),
       .mshr_release_i  (mshr_release_i),
+      .miss_grant_i    (miss_grant_i),
       .result_i        (result_i),
       .wake_o          (wake_now),
       .wake_error_o    (wake_error),
@@ -194,8 +198,11 @@ module tnl_lq
       .ready_o         (ready),
       .urgent_o        (urgent),
       .result_woken_o  (result_woken),
-      .result_error_o  (result_error)
+      .result_error_o  (result_error),
+      .retarget_o      (retarget)
   );
+
+  assign kill_o = kill_now;
 
   // ===========================================================================
   // Replay select
@@ -341,8 +348,12 @@ module tnl_lq
     fence_pred_d  = fence_pred_q;
     fence_succ_d  = fence_succ_q;
 
-    // Woken waiters become ready until picked
+    // Woken waiters become ready until picked. Loads on a miss queue entry
+    // move to its MSHR.
     for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
+      if (retarget[i]) begin
+        wait_id_d[i] = 7'(miss_grant_i.id);
+      end
       if (wake_now[i]) begin
         reason_d[i] = WAIT_RETRY;
       end

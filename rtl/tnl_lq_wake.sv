@@ -35,8 +35,9 @@ module tnl_lq_wake
     input sq_tag_t    sta_sq_i,
     input walk_done_t walk_done_i,
     input logic       walk_slot_free_i,
-    input mshr_wake_t mshr_wake_i,
-    input logic       mshr_release_i,
+    input mshr_wake_t  mshr_wake_i,
+    input logic        mshr_release_i,
+    input miss_grant_t miss_grant_i,
 
     // Outcome of a pass
     input lq_result_t [LOAD_PIPES-1:0] result_i,
@@ -47,7 +48,8 @@ module tnl_lq_wake
     output logic [LQ_ENTRIES-1:0] ready_o,
     output logic [LQ_ENTRIES-1:0] urgent_o,
     output logic [LOAD_PIPES-1:0] result_woken_o,
-    output logic [LOAD_PIPES-1:0] result_error_o
+    output logic [LOAD_PIPES-1:0] result_error_o,
+    output logic [LQ_ENTRIES-1:0] retarget_o
 );
 
   localparam int unsigned SQ_PTR_BITS = $clog2(SQ_ENTRIES);
@@ -179,7 +181,8 @@ module tnl_lq_wake
         wake_now[i] = walk_event[0].valid && walk_event[0].id == wait_id_i[i][WALK_ID_BITS-1:0];
         WAIT_WALK_SLOT: wake_now[i] = slot_event[0];
         WAIT_MSHR: begin
-          wake_now[i]   = mshr_event[0].valid && mshr_event[0].id == wait_id_i[i][MSHR_ID_BITS-1:0];
+          wake_now[i]   = mshr_event[0].valid && !wait_id_i[i][MSHR_ID_BITS] &&
+                          mshr_event[0].id == wait_id_i[i][MSHR_ID_BITS-1:0];
           wake_error[i] = mshr_event[0].error;
         end
         WAIT_MSHR_FULL: wake_now[i] = release_event[0];
@@ -240,7 +243,7 @@ module tnl_lq_wake
       end
       for (int unsigned age = 0; age <= MISS_WINDOW; age++) begin
         if (result_i[pipe].wait_reason == WAIT_MSHR && mshr_event[age].valid
-            && mshr_event[age].id == mshr_id) begin
+            && !result_i[pipe].wait_id[MSHR_ID_BITS] && mshr_event[age].id == mshr_id) begin
           result_woken[pipe] = 1'b1;
           // The ID may already name a later miss, so a refused fill only
           // faults a load of its own line
@@ -251,6 +254,21 @@ module tnl_lq_wake
           result_woken[pipe] = 1'b1;
         end
       end
+    end
+  end
+
+  // ===========================================================================
+  // Queued misses that took an MSHR
+  // ===========================================================================
+  // A load that waits on a miss queue entry waits on the MSHR that the entry
+  // took from the cycle after. A result written now cannot name an entry
+  // announced earlier, because the intake answers a miss to an entry that
+  // allocates in the same cycle with the MSHR ID itself.
+  always_comb begin
+    for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
+      retarget_o[i] = miss_grant_i.valid && waiting_i[i] && reason_i[i] == WAIT_MSHR &&
+                      wait_id_i[i][MSHR_ID_BITS] &&
+                      wait_id_i[i][MSHR_ID_BITS-1:0] == miss_grant_i.entry;
     end
   end
 
@@ -265,6 +283,10 @@ module tnl_lq_wake
   // Only the index is compared, because the store is live in the SQ
   logic unused_store_wrap;
   assign unused_store_wrap = std_sq_i.wrap ^ sta_sq_i.wrap;
+
+  // The LQ writes the MSHR ID itself
+  logic unused_grant_id;
+  assign unused_grant_id = ^miss_grant_i.id;
 
   // Loads wait on the MSHR ID alone
   logic unused_mshr_line;

@@ -11,7 +11,9 @@ module tnl_mshr
     parameter int unsigned LOAD_PIPES   = DEF_LOAD_PIPES,
     parameter int unsigned DCACHE_WAYS  = DEF_DCACHE_WAYS,
     parameter int unsigned DCACHE_SETS  = DEF_DCACHE_SETS,
-    parameter int unsigned SB_ENTRIES   = DEF_SB_ENTRIES
+    parameter int unsigned SB_ENTRIES   = DEF_SB_ENTRIES,
+    parameter int unsigned LQ_ENTRIES   = DEF_LQ_ENTRIES,
+    parameter int unsigned QUEUE_ENTRIES = DEF_MISS_QUEUE_ENTRIES
 ) (
     input logic clk_i,
     // Assertions sample rst_ni in disable iff as well as the flops
@@ -19,9 +21,12 @@ module tnl_mshr
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // Load misses
-    input  miss_req_t [LOAD_PIPES-1:0] miss_req_i,
-    output miss_rsp_t [LOAD_PIPES-1:0] miss_rsp_o,
+    // Load misses, and queued loads that took an MSHR or were flushed
+    input  miss_req_t   [LOAD_PIPES-1:0] miss_req_i,
+    output miss_rsp_t   [LOAD_PIPES-1:0] miss_rsp_o,
+    output miss_grant_t                  miss_grant_o,
+    input  logic                         flush_i,
+    input  logic        [LQ_ENTRIES-1:0] lq_kill_i,
 
     // Store-buffer ownership
     input  own_req_t own_req_i,
@@ -71,6 +76,7 @@ module tnl_mshr
   // Sizes
   // ===========================================================================
   localparam int unsigned ID_W = $clog2(MSHR_ENTRIES);
+  localparam int unsigned QUEUE_W = $clog2(QUEUE_ENTRIES);
   localparam int unsigned WBB_W = (WBB_ENTRIES > 1) ? $clog2(WBB_ENTRIES) : 1;
   localparam int unsigned SET_W = $clog2(DCACHE_SETS);
   localparam int unsigned REQUESTERS = LOAD_PIPES + 1;
@@ -133,8 +139,11 @@ module tnl_mshr
   victim_entry_t [VICTIM_ENTRIES-1:0]                     victim_table;
 
   // Installs and Upgrade state changes never retry, so their responses are
-  // not waited for
-  assign rsp_mshr = coh_rsp_i.valid && (coh_rsp_i.op == COH_PROBE || coh_rsp_i.op == COH_VICTIM);
+  // not waited for. Lookups of queued requests answer the queue.
+  logic pre_rsp;
+
+  assign rsp_mshr = coh_rsp_i.valid && (coh_rsp_i.op == COH_PROBE || coh_rsp_i.op == COH_VICTIM) &&
+                    !pre_rsp;
   assign rsp_id = coh_rsp_i.id[ID_W-1:0];
   assign victim_now      = rsp_mshr && (coh_rsp_i.op == COH_VICTIM) && !coh_rsp_i.retry &&
                            (coh_rsp_i.state != MESI_I);
@@ -220,13 +229,96 @@ module tnl_mshr
   assign io_rsp_o = io_rsp_q;
 
   // ===========================================================================
+  // Miss queue
+  // ===========================================================================
+  queue_entry_t [QUEUE_ENTRIES-1:0]                     queue;
+  logic                                                 head_valid;
+  logic         [      QUEUE_W-1:0]                     head_index;
+  logic                                                 head_take;
+  logic         [         ID_W-1:0]                     head_id;
+  queue_entry_t                                         head_entry;
+  logic         [   REQUESTERS-1:0]                     queue_write;
+  logic         [   REQUESTERS-1:0]                     queue_new;
+  logic         [   REQUESTERS-1:0][       QUEUE_W-1:0] queue_index;
+  lq_tag_t      [   REQUESTERS-1:0]                     queue_lq;
+  logic                                                 queue_leave;
+  logic                                                 pre_want;
+  logic         [      QUEUE_W-1:0]                     pre_index;
+  logic         [LINE_ADDR_BITS-1:0]                    pre_line;
+  logic                                                 pre_take;
+  logic         [      QUEUE_W-1:0]                     pre_rsp_index;
+
+  // The head takes the victim state of this cycle with it, as the queue entry
+  // would have
+  always_comb begin
+    head_entry = queue[head_index];
+    if (wback_now && head_entry.blocked && head_entry.blocker == wback_id) begin
+      head_entry.blocked = 1'b0;
+    end
+    if (victim_now && victim_now_line == head_entry.line) begin
+      head_entry.blocked = 1'b1;
+      head_entry.blocker = victim_now_id;
+    end
+  end
+
+  always_comb begin
+    queue_lq[0] = '0;
+    for (int unsigned p = 0; p < LOAD_PIPES; p++) begin
+      queue_lq[p+1] = miss_req_i[p].lq;
+    end
+  end
+
+  tnl_mshr_queue #(
+      .QUEUE_ENTRIES(QUEUE_ENTRIES),
+      .MSHR_ENTRIES (MSHR_ENTRIES),
+      .LQ_ENTRIES   (LQ_ENTRIES),
+      .LOAD_PIPES   (LOAD_PIPES),
+      .SB_ENTRIES   (SB_ENTRIES)
+  ) u_queue (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .entry_o          (queue),
+      .write_i          (queue_write),
+      .write_new_i      (queue_new),
+      .write_index_i    (queue_index),
+      .write_line_i     (intake_line),
+      .write_lq_i       (queue_lq),
+      .own_entry_i      (own_req_entry),
+      .own_blocked_i    (own_blocked),
+      .own_blocker_i    (own_blocker),
+      .flush_i          (flush_i),
+      .free_count_i     (free_count),
+      .head_valid_o     (head_valid),
+      .head_index_o     (head_index),
+      .head_take_i      (head_take),
+      .head_id_i        (head_id),
+      .grant_o          (miss_grant_o),
+      .leave_o          (queue_leave),
+      .lq_kill_i        (lq_kill_i),
+      .probe_want_o     (pre_want),
+      .probe_index_o    (pre_index),
+      .probe_line_o     (pre_line),
+      .probe_take_i     (pre_take),
+      .probe_rsp_i      (pre_rsp),
+      .probe_rsp_index_i(pre_rsp_index),
+      .probe_retry_i    (coh_rsp_i.retry),
+      .probe_hit_i      (coh_rsp_i.hit),
+      .victim_now_i     (victim_now),
+      .victim_now_line_i(victim_now_line),
+      .victim_now_id_i  (victim_now_id),
+      .wback_i          (wback_now),
+      .wback_id_i       (wback_id)
+  );
+
+  // ===========================================================================
   // Request intake
   // ===========================================================================
   tnl_mshr_intake #(
       .MSHR_ENTRIES(MSHR_ENTRIES),
       .LOAD_PIPES(LOAD_PIPES),
       .DCACHE_SETS(DCACHE_SETS),
-      .VICTIM_ENTRIES(VICTIM_ENTRIES)
+      .VICTIM_ENTRIES(VICTIM_ENTRIES),
+      .QUEUE_ENTRIES(QUEUE_ENTRIES)
   ) u_intake (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -238,6 +330,14 @@ module tnl_mshr
       .entry_i          (entry_q),
       .merge_ok_i       (merge_ok),
       .free_count_i     (free_count),
+      .queue_i          (queue),
+      .head_valid_i     (head_valid),
+      .head_index_i     (head_index),
+      .head_take_o      (head_take),
+      .head_id_o        (head_id),
+      .queue_write_o    (queue_write),
+      .queue_new_o      (queue_new),
+      .queue_index_o    (queue_index),
       .hold_valid_i     (hold_valid_q),
       .hold_line_i      (hold_line_q),
       .victim_now_i     (victim_now),
@@ -413,7 +513,8 @@ module tnl_mshr
       .MSHR_ENTRIES(MSHR_ENTRIES),
       .DCACHE_WAYS (DCACHE_WAYS),
       .DCACHE_SETS (DCACHE_SETS),
-      .SNOOP_DEPTH (SNOOP_DEPTH)
+      .SNOOP_DEPTH (SNOOP_DEPTH),
+      .QUEUE_ENTRIES(QUEUE_ENTRIES)
   ) u_coh (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -423,6 +524,12 @@ module tnl_mshr
       .victim_free_i   (victim_free),
       .take_o          (coh_take),
       .victim_reserve_o(wbb_reserve),
+      .pre_want_i      (pre_want),
+      .pre_index_i     (pre_index),
+      .pre_line_i      (pre_line),
+      .pre_take_o      (pre_take),
+      .pre_rsp_o       (pre_rsp),
+      .pre_rsp_index_o (pre_rsp_index),
       .hold_valid_i    (hold_valid_q),
       .hold_line_i     (hold_line_q),
       .hold_way_i      (hold_way_q),
@@ -476,6 +583,9 @@ module tnl_mshr
       .intake_kind_i            (intake_kind),
       .intake_id_i              (intake_id),
       .intake_line_i            (intake_line),
+      .head_take_i              (head_take),
+      .head_id_i                (head_id),
+      .head_entry_i             (head_entry),
       .l2_req_valid_o           (l2_req_valid_o),
       .l2_req_ready_i           (l2_req_ready_i),
       .l2_req_o                 (l2_req_o),
@@ -542,6 +652,7 @@ module tnl_mshr
       .entry_i       (entry_q),
       .free_i        (free_now),
       .install_next_i(install_next),
+      .queue_leave_i (queue_leave),
       .install_done_i(install_done),
       .install_id_i  (install_id),
       .wake_take_o   (wake_take),
@@ -587,6 +698,9 @@ module tnl_mshr
       .own_entry_i        (own_req_entry),
       .own_blocked_i      (own_blocked),
       .own_blocker_i      (own_blocker),
+      .head_take_i        (head_take),
+      .head_id_i          (head_id),
+      .head_entry_i       (head_entry),
       .coh_take_i         (coh_take),
       .wbb_free_index_i   (wbb_free_index),
       .victim_free_index_i(VICTIM_ID_BITS'(victim_free_index)),
@@ -641,5 +755,7 @@ module tnl_mshr
   `TNL_ASSERT(a_io_id_unused, MSHR_ENTRIES <= int'(IO_ID))
   `TNL_ASSERT_HANDSHAKE(a_io_req_stable, io_req_i.valid, io_req_ready_o, io_req_i)
   `TNL_ASSERT(a_gnt_id_range, gnt_data |-> ({{(TXN_ID_BITS - ID_W) {1'b0}}, gnt_id} == l2_gnt_i.id))
+  `TNL_ASSERT(a_pre_rsp_probe, pre_rsp |-> (coh_rsp_i.valid && coh_rsp_i.op == COH_PROBE))
+  `TNL_ASSERT(a_queue_size, QUEUE_ENTRIES >= 2 && QUEUE_ENTRIES <= (1 << MSHR_ID_BITS))
 
 endmodule

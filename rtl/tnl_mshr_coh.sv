@@ -10,7 +10,9 @@ module tnl_mshr_coh
     parameter  int unsigned DCACHE_WAYS  = DEF_DCACHE_WAYS,
     parameter  int unsigned DCACHE_SETS  = DEF_DCACHE_SETS,
     parameter  int unsigned SNOOP_DEPTH  = 2,
-    localparam int unsigned ID_W         = $clog2(MSHR_ENTRIES)
+    parameter  int unsigned QUEUE_ENTRIES = DEF_MISS_QUEUE_ENTRIES,
+    localparam int unsigned ID_W         = $clog2(MSHR_ENTRIES),
+    localparam int unsigned QUEUE_W      = $clog2(QUEUE_ENTRIES)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -22,6 +24,14 @@ module tnl_mshr_coh
     input  logic                           victim_free_i,
     output logic        [MSHR_ENTRIES-1:0] take_o,
     output logic                           victim_reserve_o,
+
+    // Lookups of queued ownership requests, answered by queue index
+    input  logic                      pre_want_i,
+    input  logic [       QUEUE_W-1:0] pre_index_i,
+    input  logic [LINE_ADDR_BITS-1:0] pre_line_i,
+    output logic                      pre_take_o,
+    output logic                      pre_rsp_o,
+    output logic [       QUEUE_W-1:0] pre_rsp_index_o,
 
     // Lines held after a fill
     input logic [HOLD_CYCLES-1:0]                     hold_valid_i,
@@ -208,10 +218,11 @@ module tnl_mshr_coh
     offer_hit = offer_hit && snp_valid_i;
   end
 
-  // Snoops go first
+  // Snoops go first, lookups of queued requests last
   assign snoop_take_o = coh_load && snoop_valid_i;
   assign mshr_take = coh_load && !snoop_valid_i && arb_valid && !offer_hit;
   assign take_o = mshr_take ? arb_grant : '0;
+  assign pre_take_o = coh_load && !snoop_valid_i && !arb_valid && pre_want_i;
   assign victim_reserve_o = mshr_take && (entry_i[arb_index].phase == PHASE_VICTIM);
 
   // Victim choice skips ways reserved in the set and ways still on hold
@@ -242,6 +253,11 @@ module tnl_mshr_coh
       coh_q <= '0;
     end else if (coh_load) begin
       coh_q <= '0;
+      if (pre_take_o) begin
+        coh_q.valid <= 1'b1;
+        coh_q.op    <= COH_PROBE;
+        coh_q.line  <= pre_line_i;
+      end
       if (snoop_take_o) begin
         coh_q.valid <= 1'b1;
         coh_q.op    <= snoop_op_i;
@@ -271,6 +287,36 @@ module tnl_mshr_coh
 
   assign coh_req_o = coh_q;
 
+  // ===========================================================================
+  // Lookups of queued requests
+  // ===========================================================================
+  // The coherence pipe answers exactly COH_LATENCY cycles after it accepts an
+  // operation, so the answer to a lookup is matched by position and its ID
+  // field is not used.
+  logic                                  pre_q;
+  logic [      QUEUE_W-1:0]              pre_index_q;
+  logic [  COH_LATENCY-1:0]              pre_pipe_valid_q;
+  logic [  COH_LATENCY-1:0][QUEUE_W-1:0] pre_pipe_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pre_q            <= 1'b0;
+      pre_index_q      <= '0;
+      pre_pipe_valid_q <= '0;
+      pre_pipe_index_q <= '0;
+    end else begin
+      if (coh_load) begin
+        pre_q       <= pre_take_o;
+        pre_index_q <= pre_index_i;
+      end
+      pre_pipe_valid_q <= {pre_pipe_valid_q[COH_LATENCY-2:0], coh_q.valid && coh_ready_i && pre_q};
+      pre_pipe_index_q <= {pre_pipe_index_q[COH_LATENCY-2:0], pre_index_q};
+    end
+  end
+
+  assign pre_rsp_o       = pre_pipe_valid_q[COH_LATENCY-1];
+  assign pre_rsp_index_o = pre_pipe_index_q[COH_LATENCY-1];
+
   // An install is complete once the dcache takes it: its loads are woken and
   // GrantAck leaves from the same cycle, and the MSHR is free the next. Every
   // later snoop or load sees the line, because the coherence pipe is in order
@@ -284,5 +330,7 @@ module tnl_mshr_coh
   // ===========================================================================
   `TNL_ASSERT_HANDSHAKE(a_coh_stable, coh_req_o.valid, coh_ready_i, coh_req_o)
   `TNL_ASSERT(a_take_one_hot, $onehot0(take_o))
+  `TNL_ASSERT(a_pre_alone, pre_take_o |-> (!snoop_take_o && !mshr_take))
+  `TNL_ASSERT(a_pre_is_probe, pre_q |-> (coh_q.valid && coh_q.op == COH_PROBE))
 
 endmodule

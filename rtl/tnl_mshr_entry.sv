@@ -38,6 +38,9 @@ module tnl_mshr_entry
     input logic         [   SB_IDX_BITS-1:0]                     own_entry_i,
     input logic                                                  own_blocked_i,
     input logic         [VICTIM_ID_BITS-1:0]                     own_blocker_i,
+    input logic                                                  head_take_i,
+    input logic         [          ID_W-1:0]                     head_id_i,
+    input queue_entry_t                                          head_entry_i,
 
     // Coherence port
     input logic  [  MSHR_ENTRIES-1:0] coh_take_i,
@@ -369,9 +372,32 @@ module tnl_mshr_entry
             end
           end
         end
+
+        // Queue head. A line known to be absent goes to victim choice with its
+        // REQ, an ownership request whose line was present probes again.
+        if (head_take_i && head_id_i == ID_W'(i)) begin
+          entry_d[i]         = '0;
+          entry_d[i].valid   = 1'b1;
+          entry_d[i].line    = head_entry_i.line;
+          entry_d[i].owners  = head_entry_i.owners;
+          entry_d[i].blocked = head_entry_i.blocked;
+          entry_d[i].blocker = head_entry_i.blocker;
+          entry_d[i].op      = (head_entry_i.owners != '0) ? REQ_READ_UNIQUE : REQ_READ_SHARED;
+          entry_d[i].phase   = (head_entry_i.probe == QUEUE_PROBE_ABSENT) ? PHASE_VICTIM :
+                                                                            PHASE_PROBE;
+          if (req_direct_i && req_direct_id_i == ID_W'(i)) begin
+            entry_d[i].sent       = 1'b1;
+            entry_d[i].slot_valid = 1'b1;
+            entry_d[i].slot       = SLOT_BITS'(slot_free_index);
+          end
+        end
       end
     end
   end
+
+  // The loads of a queue entry wait on the MSHR ID, not in the entry
+  logic unused_head_loads;
+  assign unused_head_loads = ^{head_entry_i.loads, head_entry_i.oldest};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -435,6 +461,8 @@ module tnl_mshr_entry
       a_install_expected,
       install_done_i |-> (entry_q[install_id_i].valid && entry_q[install_id_i].phase == PHASE_INSTALL_BUSY))
   `TNL_ASSERT(a_direct_slot_free, req_direct_i |-> slot_free_o)
+  `TNL_ASSERT(a_head_probed, head_take_i |->
+              (head_entry_i.valid && head_entry_i.probe inside {QUEUE_PROBE_PRESENT, QUEUE_PROBE_ABSENT}))
   `TNL_ASSERT(a_free_busy_entry, (free_o & ~valid_vector) == '0)
   for (genvar g = 0; g < MSHR_ENTRIES; g++) begin : g_early
     `TNL_ASSERT(a_early_slot_free,

@@ -10,7 +10,12 @@ module tnl_mshr_intake
     parameter  int unsigned LOAD_PIPES     = DEF_LOAD_PIPES,
     parameter  int unsigned DCACHE_SETS    = DEF_DCACHE_SETS,
     parameter  int unsigned VICTIM_ENTRIES = 2 * DEF_MSHR_ENTRIES,
+    parameter  int unsigned QUEUE_ENTRIES  = DEF_MISS_QUEUE_ENTRIES,
     localparam int unsigned ID_W           = $clog2(MSHR_ENTRIES),
+    localparam int unsigned QUEUE_W        = $clog2(QUEUE_ENTRIES),
+    // Queue entries loads may hold, the rest are kept for ownership requests
+    localparam int unsigned QUEUE_LOADS    = (QUEUE_ENTRIES >= 4) ? QUEUE_ENTRIES - 2 :
+                                                                    QUEUE_ENTRIES - 1,
     localparam int unsigned REQUESTERS     = LOAD_PIPES + 1
 ) (
     input logic clk_i,
@@ -29,6 +34,16 @@ module tnl_mshr_intake
     input mshr_entry_t [MSHR_ENTRIES-1:0] entry_i,
     input logic        [MSHR_ENTRIES-1:0] merge_ok_i,
     input logic        [          ID_W:0] free_count_i,
+
+    // Miss queue and its head, which allocates ahead of every requester
+    input  queue_entry_t [QUEUE_ENTRIES-1:0]               queue_i,
+    input  logic                                           head_valid_i,
+    input  logic         [      QUEUE_W-1:0]               head_index_i,
+    output logic                                           head_take_o,
+    output logic         [         ID_W-1:0]               head_id_o,
+    output logic         [   REQUESTERS-1:0]               queue_write_o,
+    output logic         [   REQUESTERS-1:0]               queue_new_o,
+    output logic         [   REQUESTERS-1:0][QUEUE_W-1:0]  queue_index_o,
 
     // Lines held after a fill, and victims not yet acknowledged
     input logic          [   HOLD_CYCLES-1:0]                     hold_valid_i,
@@ -108,35 +123,84 @@ module tnl_mshr_intake
   end
 
   // ===========================================================================
-  // Allocate or merge
+  // Allocate, merge or queue
   // ===========================================================================
-  // Earlier requesters allocate first, and a later one to the same line joins
-  // their outcome. One allocation per set is made per cycle.
-  always_comb begin
-    logic [MSHR_ENTRIES-1:0] avail;
-    logic [          ID_W:0] free_left;
-    logic [  REQUESTERS-1:0] took_set;
-    logic                    hit;
-    logic [        ID_W-1:0] hit_id;
-    logic                    held;
-    logic                    same;
-    logic                    same_joined;
-    logic [        ID_W-1:0] same_id;
-    logic                    set_taken;
-    logic                    found;
+  // The queue head allocates first, then earlier requesters, and a later one
+  // to the same line joins their outcome. One allocation per set is made per
+  // cycle. A miss that finds no MSHR it may take waits in the queue, where
+  // loads leave two entries (one in a queue of two or three) to ownership
+  // requests. Every ownership request
+  // is queued first, so that its lookup runs before it holds an MSHR.
+  logic [REQUESTERS-1:0]                     queued;
+  logic [REQUESTERS-1:0][QUEUE_W-1:0]        queue_slot;
+  logic [LINE_ADDR_BITS-1:0]                 head_line;
 
-    free_left   = free_count_i;
-    took_set    = '0;
-    hit         = 1'b0;
-    hit_id      = '0;
-    held        = 1'b0;
-    same        = 1'b0;
-    same_joined = 1'b0;
-    same_id     = '0;
-    set_taken   = 1'b0;
-    found       = 1'b0;
+  assign head_line   = queue_i[head_index_i].line;
+  assign head_take_o = head_valid_i;
+
+  always_comb begin
+    logic [MSHR_ENTRIES-1:0]  avail;
+    logic [ID_W:0]            free_left;
+    logic [QUEUE_ENTRIES-1:0] queue_avail;
+    int unsigned              queue_left;
+    int unsigned              queue_loads;
+    logic [REQUESTERS-1:0]    took_set;
+    logic                     head_set;
+    logic                     hit;
+    logic [ID_W-1:0]          hit_id;
+    logic                     queue_hit;
+    logic [QUEUE_W-1:0]       queue_hit_index;
+    logic                     held;
+    logic                     same;
+    logic                     same_joined;
+    logic                     same_queued;
+    logic [ID_W-1:0]          same_id;
+    logic [QUEUE_W-1:0]       same_slot;
+    logic                     set_taken;
+    logic                     found;
+
+    free_left       = free_count_i;
+    took_set        = '0;
+    hit             = 1'b0;
+    hit_id          = '0;
+    queue_hit       = 1'b0;
+    queue_hit_index = '0;
+    held            = 1'b0;
+    same            = 1'b0;
+    same_joined     = 1'b0;
+    same_queued     = 1'b0;
+    same_id         = '0;
+    same_slot       = '0;
+    set_taken       = 1'b0;
+    found           = 1'b0;
+    queue_left      = 0;
+    queue_loads     = 0;
     for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
       avail[i] = !entry_i[i].valid;
+    end
+    for (int unsigned k = 0; k < QUEUE_ENTRIES; k++) begin
+      queue_avail[k] = !queue_i[k].valid;
+      if (!queue_i[k].valid) begin
+        queue_left++;
+      end else if (queue_i[k].owners == '0) begin
+        queue_loads++;
+      end
+    end
+
+    // Queue head
+    head_id_o = '0;
+    head_set  = 1'b0;
+    if (head_valid_i) begin
+      found = 1'b0;
+      for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
+        if (avail[i] && !found) begin
+          found     = 1'b1;
+          head_id_o = ID_W'(i);
+        end
+      end
+      avail[head_id_o] = 1'b0;
+      free_left        = free_left - 1'b1;
+      head_set         = 1'b1;
     end
 
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
@@ -144,6 +208,9 @@ module tnl_mshr_intake
       id_o[r]          = '0;
       kind_o[r]        = INTAKE_NONE;
       victim_hit[r]    = 1'b0;
+      queued[r]        = 1'b0;
+      queue_slot[r]    = '0;
+      queue_new_o[r]   = 1'b0;
 
       hit              = 1'b0;
       hit_id           = '0;
@@ -151,6 +218,15 @@ module tnl_mshr_intake
         if (entry_i[i].valid && entry_i[i].line == line_o[r]) begin
           hit    = 1'b1;
           hit_id = ID_W'(i);
+        end
+      end
+      queue_hit       = 1'b0;
+      queue_hit_index = '0;
+      for (int unsigned k = 0; k < QUEUE_ENTRIES; k++) begin
+        if (queue_i[k].valid && queue_i[k].line == line_o[r] &&
+            !(head_valid_i && head_index_i == QUEUE_W'(k))) begin
+          queue_hit       = 1'b1;
+          queue_hit_index = QUEUE_W'(k);
         end
       end
       for (int unsigned v = 0; v < VICTIM_ENTRIES; v++) begin
@@ -169,13 +245,17 @@ module tnl_mshr_intake
 
       same        = 1'b0;
       same_joined = 1'b0;
+      same_queued = 1'b0;
       same_id     = '0;
-      set_taken   = 1'b0;
+      same_slot   = '0;
+      set_taken   = head_set && set_of(head_line) == set_of(line_o[r]);
       for (int unsigned q = 0; q < r; q++) begin
         if (intake_valid[q] && line_o[q] == line_o[r] && !same) begin
           same        = 1'b1;
-          same_joined = kind_o[q] != INTAKE_NONE;
+          same_joined = kind_o[q] inside {INTAKE_ALLOC, INTAKE_MERGE};
+          same_queued = queued[q];
           same_id     = id_o[q];
+          same_slot   = queue_slot[q];
         end
         if (took_set[q] && set_of(line_o[q]) == set_of(line_o[r])) begin
           set_taken = 1'b1;
@@ -183,10 +263,22 @@ module tnl_mshr_intake
       end
 
       if (intake_valid[r]) begin
-        if (same) begin
+        if (head_valid_i && line_o[r] == head_line) begin
+          // The queue entry of the line allocates now. The SB request merges
+          // into its MSHR in the next cycle.
+          if (r != 0) begin
+            intake_status[r] = MISS_WAIT;
+            id_o[r]          = head_id_o;
+          end
+        end else if (same) begin
           if (same_joined) begin
             intake_status[r] = MISS_WAIT;
             id_o[r]          = same_id;
+          end else if (same_queued) begin
+            intake_status[r] = MISS_WAIT;
+            kind_o[r]        = INTAKE_QUEUE;
+            queued[r]        = 1'b1;
+            queue_slot[r]    = same_slot;
           end
         end else if (hit) begin
           if (merge_ok_i[hit_id]) begin
@@ -194,13 +286,17 @@ module tnl_mshr_intake
             id_o[r]          = hit_id;
             kind_o[r]        = INTAKE_MERGE;
           end
+        end else if (queue_hit) begin
+          intake_status[r] = MISS_WAIT;
+          kind_o[r]        = INTAKE_QUEUE;
+          queued[r]        = 1'b1;
+          queue_slot[r]    = queue_hit_index;
         end else if (r != 0 && (victim_hit[r] || held)) begin
           intake_status[r] = MISS_RETRY;
-        end else if (set_taken) begin
+        end else if (r != 0 && set_taken) begin
           intake_status[r] = MISS_RETRY;
-        end else if (free_left < (ID_W + 1)'(intake_need[r])) begin
-          intake_status[r] = MISS_FULL;
-        end else begin
+        end else if ((r != 0 && free_left >= (ID_W + 1)'(intake_need[r])) ||
+                     (r == 0 && queue_left == 0 && !set_taken && free_left != '0)) begin
           found = 1'b0;
           for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
             if (avail[i] && !found) begin
@@ -213,10 +309,32 @@ module tnl_mshr_intake
           took_set[r]      = 1'b1;
           intake_status[r] = MISS_WAIT;
           kind_o[r]        = INTAKE_ALLOC;
+        end else if (queue_left != 0 && (r == 0 || queue_loads < QUEUE_LOADS)) begin
+          found = 1'b0;
+          for (int unsigned k = 0; k < QUEUE_ENTRIES; k++) begin
+            if (queue_avail[k] && !found) begin
+              found         = 1'b1;
+              queue_slot[r] = QUEUE_W'(k);
+            end
+          end
+          queue_avail[queue_slot[r]] = 1'b0;
+          queue_left                 = queue_left - 1;
+          if (r != 0) begin
+            queue_loads++;
+          end
+          intake_status[r]           = MISS_WAIT;
+          kind_o[r]                  = INTAKE_QUEUE;
+          queued[r]                  = 1'b1;
+          queue_new_o[r]             = 1'b1;
+        end else if (r != 0) begin
+          intake_status[r] = MISS_FULL;
         end
       end
     end
   end
+
+  assign queue_write_o = queued;
+  assign queue_index_o = queue_slot;
 
   // An ownership request whose line is still a victim allocates, but sends
   // nothing until that WbAck
@@ -240,7 +358,8 @@ module tnl_mshr_intake
   always_comb begin
     for (int unsigned p = 0; p < LOAD_PIPES; p++) begin
       miss_rsp_o[p].status = intake_status[p+1];
-      miss_rsp_o[p].id     = MSHR_ID_BITS'(id_o[p+1]);
+      miss_rsp_o[p].id     = queued[p+1] ? {1'b1, MSHR_ID_BITS'(queue_slot[p+1])} :
+                                           {1'b0, MSHR_ID_BITS'(id_o[p+1])};
     end
   end
 
@@ -249,6 +368,17 @@ module tnl_mshr_intake
   // ===========================================================================
 `ifndef SYNTHESIS
   logic [MSHR_ENTRIES-1:0] alloc_mask;
+  logic [MSHR_ENTRIES-1:0] head_line_mshr;
+  logic [QUEUE_ENTRIES-1:0][MSHR_ENTRIES-1:0] queue_line_mshr;
+
+  always_comb begin
+    for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
+      head_line_mshr[i] = entry_i[i].valid && entry_i[i].line == head_line;
+      for (int unsigned k = 0; k < QUEUE_ENTRIES; k++) begin
+        queue_line_mshr[k][i] = entry_i[i].valid && entry_i[i].line == queue_i[k].line;
+      end
+    end
+  end
 
   always_comb begin
     alloc_mask = '0;
@@ -261,6 +391,12 @@ module tnl_mshr_intake
 
   for (genvar g = 0; g < MSHR_ENTRIES; g++) begin : g_alloc_free
     `TNL_ASSERT(a_alloc_free_entry, alloc_mask[g] |-> !entry_i[g].valid)
+    `TNL_ASSERT(a_head_not_twice, (head_take_o && head_id_o == ID_W'(g)) |-> !alloc_mask[g])
+  end
+  `TNL_ASSERT(a_head_free_entry, head_take_o |-> !entry_i[head_id_o].valid)
+  `TNL_ASSERT(a_head_line_no_mshr, head_take_o |-> (head_line_mshr == '0))
+  for (genvar k = 0; k < QUEUE_ENTRIES; k++) begin : g_queue_line
+    `TNL_ASSERT(a_queue_line_no_mshr, queue_i[k].valid |-> (queue_line_mshr[k] == '0))
   end
   `TNL_ASSERT(a_own_consumed_valid, own_consume |-> own_q.valid)
 `endif

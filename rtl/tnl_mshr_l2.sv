@@ -29,6 +29,9 @@ module tnl_mshr_l2
     input mshr_intake_e [  REQUESTERS-1:0]                     intake_kind_i,
     input logic         [  REQUESTERS-1:0][          ID_W-1:0] intake_id_i,
     input logic         [  REQUESTERS-1:0][LINE_ADDR_BITS-1:0] intake_line_i,
+    input logic                                                head_take_i,
+    input logic         [        ID_W-1:0]                     head_id_i,
+    input queue_entry_t                                        head_entry_i,
 
     // REQ channel
     output logic                       l2_req_valid_o,
@@ -110,6 +113,7 @@ module tnl_mshr_l2
   logic    [  MSHR_ENTRIES-1:0] req_arb_grant;
   logic                         req_take_any;
   logic    [LINE_ADDR_BITS-1:0] req_direct_line;
+  l2_req_op_e                   req_direct_op;
 
   assign req_load = !req_valid_q || l2_req_ready_i;
 
@@ -145,12 +149,21 @@ module tnl_mshr_l2
   assign req_take_any = req_load && req_arb_valid && !io_i.valid;
   assign req_take_o   = req_take_any ? req_arb_grant : '0;
 
-  // A load allocation with the REQ register idle sends its REQ at once
+  // An allocation of a line known to be absent sends its REQ at once when the
+  // REQ register is idle: the queue head first, then load misses
   always_comb begin
     req_direct_o    = 1'b0;
     req_direct_id_o = '0;
     req_direct_line = '0;
+    req_direct_op   = REQ_READ_SHARED;
     if (req_load && !req_arb_valid && !io_i.valid && slot_free_i) begin
+      if (head_take_i && head_entry_i.probe == QUEUE_PROBE_ABSENT && !head_entry_i.blocked &&
+          !victim_busy_i[set_of(head_entry_i.line)]) begin
+        req_direct_o    = 1'b1;
+        req_direct_id_o = head_id_i;
+        req_direct_line = head_entry_i.line;
+        req_direct_op   = (head_entry_i.owners != '0) ? REQ_READ_UNIQUE : REQ_READ_SHARED;
+      end
       for (int unsigned r = 1; r < REQUESTERS; r++) begin
         if (!req_direct_o && intake_kind_i[r] == INTAKE_ALLOC && !victim_busy_i[set_of(
                 intake_line_i[r]
@@ -182,12 +195,17 @@ module tnl_mshr_l2
         req_q.id   <= TXN_ID_BITS'(req_arb_index);
         req_q.addr <= {entry_i[req_arb_index].line, {LINE_OFF_BITS{1'b0}}};
       end else begin
-        req_q.op   <= REQ_READ_SHARED;
+        req_q.op   <= req_direct_op;
         req_q.id   <= TXN_ID_BITS'(req_direct_id_o);
         req_q.addr <= {req_direct_line, {LINE_OFF_BITS{1'b0}}};
       end
     end
   end
+
+  // The head's loads and owners are not part of its REQ
+  logic unused_head_fields;
+  assign unused_head_fields = ^{head_entry_i.valid, head_entry_i.loads, head_entry_i.oldest,
+                                head_entry_i.blocker};
 
   assign l2_req_valid_o = req_valid_q;
   assign l2_req_o       = req_q;
@@ -467,6 +485,33 @@ module tnl_mshr_l2
   `TNL_ASSERT_HANDSHAKE(a_req_stable, l2_req_valid_o, l2_req_ready_i, l2_req_o)
   `TNL_ASSERT_HANDSHAKE(a_rsp_stable, l2_rsp_valid_o, l2_rsp_ready_i, l2_rsp_o)
   `TNL_ASSERT(a_req_direct_alone, req_direct_o |-> !req_take_any)
+
+`ifndef SYNTHESIS
+  logic req_direct_q;
+  logic victim_line_sent;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_direct_q <= 1'b0;
+    end else if (req_load) begin
+      req_direct_q <= req_direct_o && !io_take_o && !req_take_any;
+    end
+  end
+
+  always_comb begin
+    victim_line_sent = 1'b0;
+    for (int unsigned v = 0; v < VICTIM_ENTRIES; v++) begin
+      victim_line_sent |= victim_i[v].valid && victim_i[v].state != VICTIM_NONE &&
+                          {victim_i[v].line, {LINE_OFF_BITS{1'b0}}} == req_q.addr;
+    end
+  end
+
+  `TNL_ASSERT(a_req_direct_op,
+              (req_valid_q && req_direct_q) |-> (req_q.op == entry_i[req_q.id[ID_W-1:0]].op))
+  `TNL_ASSERT(a_req_not_victim_line,
+              (req_valid_q && l2_req_ready_i && req_q.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE})
+              |-> !victim_line_sent)
+`endif
   `TNL_ASSERT(a_park_has_slot, gnt_park_o |-> entry_i[gnt_id_i].slot_valid)
 
 endmodule

@@ -39,8 +39,29 @@ package tnl_mshr_pkg;
   typedef enum logic [1:0] {
     INTAKE_NONE  = 2'd0,
     INTAKE_ALLOC = 2'd1,
-    INTAKE_MERGE = 2'd2
+    INTAKE_MERGE = 2'd2,
+    INTAKE_QUEUE = 2'd3   // new miss queue entry or merged into one
   } mshr_intake_e;
+
+  // Lookup of a queued ownership request ahead of its MSHR
+  typedef enum logic [1:0] {
+    QUEUE_PROBE_NONE    = 2'd0,
+    QUEUE_PROBE_BUSY    = 2'd1,
+    QUEUE_PROBE_PRESENT = 2'd2,  // line was in the cache: the MSHR probes again
+    QUEUE_PROBE_ABSENT  = 2'd3   // line is not in the cache: REQ at allocation
+  } queue_probe_e;
+
+  // A miss or ownership request waiting for an MSHR
+  typedef struct packed {
+    logic                      valid;
+    logic [LINE_ADDR_BITS-1:0] line;
+    logic [MAX_OWNERS-1:0]     owners;
+    logic                      loads;    // loads wait on this entry
+    lq_tag_t                   oldest;   // oldest of those loads
+    queue_probe_e              probe;
+    logic                      blocked;  // line is a victim until its WbAck
+    logic [VICTIM_ID_BITS-1:0] blocker;
+  } queue_entry_t;
 
   typedef struct packed {
     logic                      valid;

@@ -17,6 +17,7 @@ module tnl_mshr_wake
     input  mshr_entry_t [MSHR_ENTRIES-1:0] entry_i,
     input  logic        [MSHR_ENTRIES-1:0] free_i,
     input  logic        [MSHR_ENTRIES-1:0] install_next_i,
+    input  logic                           queue_leave_i,
     input  logic                           install_done_i,
     input  logic        [        ID_W-1:0] install_id_i,
     output logic        [MSHR_ENTRIES-1:0] wake_take_o,
@@ -161,8 +162,9 @@ module tnl_mshr_wake
     end else begin
       // Release is announced when a fill takes its last beat, about three
       // cycles before the MSHR frees, so that a replayed miss reaches S3 as it
-      // frees. The free pulses again for a miss that came too early.
-      release_q <= |free_i || |install_next_i;
+      // frees. The free pulses again for a miss that came too early, and so
+      // does a miss queue entry that leaves.
+      release_q <= |free_i || |install_next_i || queue_leave_i;
 
       wake_q <= '0;
       if (install_done_i || wake_arb_valid) begin

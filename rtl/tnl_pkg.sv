@@ -62,6 +62,7 @@ package tnl_pkg;
   localparam int unsigned DEF_LOAD_PIPES = 2;
   localparam int unsigned DEF_MSHR_ENTRIES = 16;
   localparam int unsigned DEF_WBB_ENTRIES = 4;
+  localparam int unsigned DEF_MISS_QUEUE_ENTRIES = 8;
   localparam int unsigned DEF_DCACHE_WAYS = 8;
   localparam int unsigned DEF_DCACHE_SETS = 64;
   localparam int unsigned DEF_DTLB_ENTRIES = 48;
@@ -731,9 +732,10 @@ package tnl_pkg;
     lq_tag_t                   lq;
   } miss_req_t;
 
+  // MISS_WAIT on an ID with its top bit set waits on a miss queue entry
   typedef struct packed {
-    miss_status_e            status;
-    logic [MSHR_ID_BITS-1:0] id;
+    miss_status_e          status;
+    logic [MSHR_ID_BITS:0] id;
   } miss_rsp_t;
 
   // Fill finished (or failed): wake loads waiting on id
@@ -745,6 +747,13 @@ package tnl_pkg;
     mesi_e                     state;
     logic [WAY_BITS-1:0]       way;
   } mshr_wake_t;
+
+  // A miss queue entry took an MSHR: loads waiting on the entry wait on id
+  typedef struct packed {
+    logic                    valid;
+    logic [MSHR_ID_BITS-1:0] entry;
+    logic [MSHR_ID_BITS-1:0] id;
+  } miss_grant_t;
 
   // Ownership request of a store-buffer entry
   typedef struct packed {

@@ -11,6 +11,7 @@ module tnl_top
     parameter int unsigned LOAD_PIPES   = DEF_LOAD_PIPES,
     parameter int unsigned MSHR_ENTRIES = DEF_MSHR_ENTRIES,
     parameter int unsigned WBB_ENTRIES  = DEF_WBB_ENTRIES,
+    parameter int unsigned MISS_QUEUE_ENTRIES = DEF_MISS_QUEUE_ENTRIES,
     parameter int unsigned DCACHE_WAYS  = DEF_DCACHE_WAYS,
     parameter int unsigned DCACHE_SETS  = DEF_DCACHE_SETS,
     parameter int unsigned DTLB_ENTRIES = DEF_DTLB_ENTRIES,
@@ -152,6 +153,8 @@ module tnl_top
   // Misses
   miss_req_t        [    LOAD_PIPES-1:0]               miss_req;
   miss_rsp_t        [    LOAD_PIPES-1:0]               miss_rsp;
+  miss_grant_t                                           miss_grant;
+  logic             [    LQ_ENTRIES-1:0]               lq_kill;
   mshr_wake_t                                          mshr_wake;
   logic                                                mshr_release;
 
@@ -411,6 +414,8 @@ module tnl_top
       .walk_slot_free_i   (walk_slot_free),
       .mshr_wake_i        (mshr_wake),
       .mshr_release_i     (mshr_release),
+      .miss_grant_i       (miss_grant),
+      .kill_o             (lq_kill),
       .line_event_i       (line_event),
       .mdp_pred_i         (mdp_pred),
       .pred_lq_i          (pred_lq),
@@ -598,12 +603,17 @@ module tnl_top
       .LOAD_PIPES  (LOAD_PIPES),
       .DCACHE_WAYS (DCACHE_WAYS),
       .DCACHE_SETS (DCACHE_SETS),
-      .SB_ENTRIES  (SB_ENTRIES)
+      .SB_ENTRIES  (SB_ENTRIES),
+      .LQ_ENTRIES  (LQ_ENTRIES),
+      .QUEUE_ENTRIES(MISS_QUEUE_ENTRIES)
   ) u_mshr (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .miss_req_i        (miss_req),
       .miss_rsp_o        (miss_rsp),
+      .miss_grant_o      (miss_grant),
+      .flush_i           (flush.valid),
+      .lq_kill_i         (lq_kill),
       .own_req_i         (own_req),
       .own_req_ready_o   (own_req_ready),
       .own_rsp_o         (own_rsp),
@@ -652,6 +662,8 @@ module tnl_top
     else $fatal(1, "MSHR_ENTRIES out of range");
     assert (WBB_ENTRIES >= 1 && WBB_ENTRIES <= 4)
     else $fatal(1, "WBB_ENTRIES out of range");
+    assert (MISS_QUEUE_ENTRIES >= 2 && MISS_QUEUE_ENTRIES <= 16)
+    else $fatal(1, "MISS_QUEUE_ENTRIES out of range");
     assert (DCACHE_WAYS >= 2 && DCACHE_WAYS <= MAX_WAYS)
     else $fatal(1, "DCACHE_WAYS out of range");
     assert (DCACHE_SETS >= 2 && DCACHE_SETS <= 64)

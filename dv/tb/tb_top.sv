@@ -122,6 +122,43 @@ module tb_top
   );
 
   // ===========================================================================
+  // MSHR events for the reuse breakdown
+  // ===========================================================================
+  always_comb begin
+    bus.mshr_free        = 32'(u_dut.u_mshr.free_now);
+    bus.mshr_alloc       = '0;
+    bus.mshr_alloc_store = '0;
+    if (u_dut.u_mshr.head_take) begin
+      bus.mshr_alloc[u_dut.u_mshr.head_id]       = 1'b1;
+      bus.mshr_alloc_store[u_dut.u_mshr.head_id] = u_dut.u_mshr.head_entry.owners != '0;
+    end
+    for (int unsigned r = 0; r <= LOAD_PIPES; r++) begin
+      if (u_dut.u_mshr.intake_kind[r] == tnl_mshr_pkg::INTAKE_ALLOC) begin
+        bus.mshr_alloc[u_dut.u_mshr.intake_id[r]]       = 1'b1;
+        bus.mshr_alloc_store[u_dut.u_mshr.intake_id[r]] = (r == 0);
+      end
+    end
+  end
+
+  // Resets that met a miss or ownership request waiting in the miss queue
+  int unsigned resets_with_queue = 0;
+  logic        queue_busy_q      = 1'b0;
+
+  always @(posedge clk) begin
+    logic busy;
+    busy = 1'b0;
+    for (int unsigned k = 0; k < DEF_MISS_QUEUE_ENTRIES; k++) busy |= u_dut.u_mshr.queue[k].valid;
+    if (bus.rst_ni) begin
+      queue_busy_q <= busy;
+    end else if (queue_busy_q) begin
+      resets_with_queue++;
+      queue_busy_q <= 1'b0;
+    end
+  end
+
+  final if (resets_with_queue != 0) $display("cover: %0d resets with requests in the miss queue", resets_with_queue);
+
+  // ===========================================================================
   // Test selection
   // ===========================================================================
   initial begin

@@ -204,6 +204,20 @@ class tnl_l2_home;
   int unsigned      reuse_gap_count;
   longint           last_ack_by_id[int unsigned];
 
+  // Finer split of the reuse gap from MSHR events: GrantAck to free, free to
+  // allocation, and allocation to REQ for load lines and store lines
+  longint           ack_free_sum;
+  longint           free_alloc_sum;
+  longint           alloc_req_sum[2];
+  int unsigned      ack_free_count;
+  int unsigned      free_alloc_count;
+  int unsigned      alloc_req_count[2];
+  longint           free_by_id[int unsigned];
+  longint           alloc_by_id[int unsigned];
+  bit               alloc_store_by_id[int unsigned];
+  bit               acked_by_id[int unsigned];
+  bit               freed_by_id[int unsigned];
+
   function new(tnl_tb_cfg cfg, tnl_ref_model ref_model, int unsigned ports = 1);
     if (ports == 0 || ports > MAX_HARTS) $fatal(1, "tnl_l2_home: %0d ports, the home serves 1 to %0d", ports, MAX_HARTS);
     this.cfg       = cfg;
@@ -332,6 +346,48 @@ class tnl_l2_home;
     first_beat_count = 0;
     install_count    = 0;
     reuse_gap_count  = 0;
+    ack_free_sum     = 0;
+    free_alloc_sum   = 0;
+    alloc_req_sum    = '{0, 0};
+    ack_free_count   = 0;
+    free_alloc_count = 0;
+    alloc_req_count  = '{0, 0};
+  endfunction
+
+  // Split of the gap, from the MSHR events the testbench samples
+  function string reuse_split();
+    real ack_free   = (ack_free_count != 0) ? real'(ack_free_sum) / ack_free_count : 0.0;
+    real free_alloc = (free_alloc_count != 0) ? real'(free_alloc_sum) / free_alloc_count : 0.0;
+    real load_req   = (alloc_req_count[0] != 0) ? real'(alloc_req_sum[0]) / alloc_req_count[0] : 0.0;
+    real store_req  = (alloc_req_count[1] != 0) ? real'(alloc_req_sum[1]) / alloc_req_count[1] : 0.0;
+    return $sformatf("GrantAck to free %0.1f, free to allocation %0.1f, allocation to REQ %0.1f for load lines and %0.1f for store lines, cycles on average (%0d, %0d, %0d, %0d samples)",
+                     ack_free, free_alloc, load_req, store_req, ack_free_count, free_alloc_count,
+                     alloc_req_count[0], alloc_req_count[1]);
+  endfunction
+
+  function void sample_mshr_events(virtual tnl_tb_if vif);
+    for (int unsigned id = 0; id < cfg.mshr_entries; id++) begin
+      if (vif.mshr_free[id]) begin
+        if (acked_by_id.exists(id)) begin
+          ack_free_sum += cycle - last_ack_by_id[id];
+          ack_free_count++;
+          acked_by_id.delete(id);
+        end else begin
+          freed_by_id[id] = 1'b1;
+        end
+        free_by_id[id] = cycle;
+      end
+      if (vif.mshr_alloc[id]) begin
+        if (free_by_id.exists(id)) begin
+          free_alloc_sum += cycle - free_by_id[id];
+          free_alloc_count++;
+        end
+        freed_by_id.delete(id);
+        acked_by_id.delete(id);
+        alloc_by_id[id]       = cycle;
+        alloc_store_by_id[id] = vif.mshr_alloc_store[id];
+      end
+    end
   endfunction
 
   function string reuse_stats();
@@ -618,6 +674,7 @@ class tnl_l2_home;
   function void sample_port(tnl_l2_port bus);
     virtual tnl_tb_if vif = bus.vif;
     if (vif.l2_ack_out_valid) accept_grant_ack(bus, vif.l2_ack_out);
+    if (ports == 1) sample_mshr_events(vif);
     while (bus.ack_transit.size() != 0 && bus.ack_transit_due[0] <= cycle) begin
       finish_grant_ack(bus, bus.ack_transit.pop_front());
       void'(bus.ack_transit_due.pop_front());
@@ -721,6 +778,14 @@ class tnl_l2_home;
     install_sum += cycle - txn.phase_cycle;
     install_count++;
     last_ack_by_id[ack.id] = cycle;
+    // The MSHR may free in the cycle before its GrantAck leaves
+    if (freed_by_id.exists(ack.id)) begin
+      ack_free_sum += free_by_id[ack.id] - cycle;
+      ack_free_count++;
+      freed_by_id.delete(ack.id);
+    end else begin
+      acked_by_id[ack.id] = 1'b1;
+    end
     bus.ack_transit.push_back(txn);
     bus.ack_transit_due.push_back(cycle + cfg.ack_out_delay);
   endfunction
@@ -793,6 +858,11 @@ class tnl_l2_home;
     if (ports == 1 && last_ack_by_id.exists(request.id)) begin
       reuse_gap_sum += cycle - last_ack_by_id[request.id];
       reuse_gap_count++;
+    end
+    if (ports == 1 && alloc_by_id.exists(request.id)) begin
+      alloc_req_sum[alloc_store_by_id[request.id]] += cycle - alloc_by_id[request.id];
+      alloc_req_count[alloc_store_by_id[request.id]]++;
+      alloc_by_id.delete(request.id);
     end
     state = line_state(line);
     if (state.wback_ack_cycle >= 0 && cycle - state.wback_ack_cycle <= 8) requests_after_wback++;

@@ -1422,6 +1422,7 @@ class tnl_tb_env;
     $display("MEASURE tput_miss line fills %0.3f per cycle over %0d cycles after %0d ops of warm-up, %0d dirty victims (target 0.30)",
              fill_rate, WINDOW, WARMUP_OPS, home.writebacks - writebacks_at_start);
     $display("MEASURE tput_miss MSHR reuse: %s", home.reuse_stats());
+    $display("MEASURE tput_miss MSHR reuse split: %s", home.reuse_split());
     if (fill_rate < 0.3) $display("TARGET MISSED tput_miss line fills %0.3f per cycle, target 0.30", fill_rate);
   endtask
 

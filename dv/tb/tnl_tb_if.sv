@@ -92,4 +92,9 @@ interface tnl_tb_if
   // Imprecise errors
   bus_error_t                              bus_error;
 
+  // MSHR events for the reuse breakdown, one bit per MSHR ID
+  logic           [31:0]                   mshr_free;
+  logic           [31:0]                   mshr_alloc;
+  logic           [31:0]                   mshr_alloc_store;
+
 endinterface

@@ -89,6 +89,8 @@ module tb_lq;
       .walk_slot_free_i(walk_slot_free),
       .mshr_wake_i     (mshr_wake),
       .mshr_release_i  (mshr_release),
+      .miss_grant_i    ('0),
+      .kill_o          (),
       .line_event_i    (line_event),
       .mdp_pred_i         (mdp_pred),
       .pred_lq_i          (pred_lq),

@@ -13,6 +13,7 @@ module tb_mshr;
   parameter int unsigned STREAM = 0;  // 1: streaming fill-rate measurement
   parameter int unsigned CYCLES = 30000;
   parameter int unsigned DCACHE_SETS = 64;  // below 64 only for the proof configuration
+  parameter int unsigned QUEUE_ENTRIES = DEF_MISS_QUEUE_ENTRIES;
 
   localparam int unsigned SB_ENTRIES = 16;
   localparam int unsigned LINE_BITS = LINE_BYTES * 8;
@@ -23,6 +24,7 @@ module tb_mshr;
   localparam int unsigned HOME_I = 0;
   localparam int unsigned HOME_S = 1;
   localparam int unsigned HOME_OWNER = 2;
+  localparam int unsigned TB_LQ = 64;  // LQ entries of the load model
 
   typedef logic [LINE_ADDR_BITS-1:0] line_t;
   typedef logic [LINE_BITS-1:0] data_t;
@@ -39,6 +41,9 @@ module tb_mshr;
 
   miss_req_t   [LOAD_PIPES-1:0] miss_req;
   miss_rsp_t   [LOAD_PIPES-1:0] miss_rsp;
+  miss_grant_t                  grant;
+  logic                         flush;
+  logic        [     TB_LQ-1:0] lq_kill;
   own_req_t                     own_req;
   logic                         own_req_ready;
   own_rsp_t                     own_rsp;
@@ -75,12 +80,17 @@ module tb_mshr;
       .LOAD_PIPES  (LOAD_PIPES),
       .DCACHE_WAYS (DCACHE_WAYS),
       .DCACHE_SETS (DCACHE_SETS),
-      .SB_ENTRIES  (SB_ENTRIES)
+      .SB_ENTRIES  (SB_ENTRIES),
+      .LQ_ENTRIES  (TB_LQ),
+      .QUEUE_ENTRIES(QUEUE_ENTRIES)
   ) dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .miss_req_i        (miss_req),
       .miss_rsp_o        (miss_rsp),
+      .miss_grant_o      (grant),
+      .flush_i           (flush),
+      .lq_kill_i         (lq_kill),
       .own_req_i         (own_req),
       .own_req_ready_o   (own_req_ready),
       .own_rsp_o         (own_rsp),
@@ -371,10 +381,16 @@ module tb_mshr;
   // ===========================================================================
   // Load and store-buffer models
   // ===========================================================================
+  // A load waits on an MSHR ID, or on a miss queue entry until the entry
+  // is announced with its MSHR
   typedef struct {
     line_t       line;
     int unsigned id;
     int unsigned since;
+    lq_tag_t     lq;
+    logic        queued;
+    logic        dying;    // flushed in this cycle
+    logic        was_queued;
   } waiter_t;
 
   waiter_t     waiters          [         $];
@@ -384,6 +400,35 @@ module tb_mshr;
   int unsigned pipe_since       [LOAD_PIPES];
   int unsigned pipe_ready       [LOAD_PIPES];
   line_t       stream_next;
+  lq_tag_t     pipe_lq          [LOAD_PIPES];
+
+  // Loads take LQ entries in program order and free them out of order
+  logic        lq_live          [TB_LQ];
+  lq_tag_t     lq_tail;
+  int unsigned flushes;
+  logic        flush_asked;  // directed flush from flush_from on, next cycle
+  lq_tag_t     flush_from;
+  int unsigned loads_flushed;
+  int unsigned grants_seen;
+  int unsigned queued_loads;
+
+  function automatic logic lq_take(output lq_tag_t tag);
+    if (lq_live[lq_tail.idx[5:0]]) return 1'b0;
+    tag                       = lq_tail;
+    lq_live[lq_tail.idx[5:0]] = 1'b1;
+    if (lq_tail.idx == LQ_IDX_BITS'(TB_LQ - 1)) begin
+      lq_tail.idx  = '0;
+      lq_tail.wrap = !lq_tail.wrap;
+    end else begin
+      lq_tail.idx = lq_tail.idx + 1'b1;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void lq_free(lq_tag_t tag);
+    if (!lq_live[tag.idx[5:0]]) fail($sformatf("LQ entry %0d freed twice", tag.idx));
+    lq_live[tag.idx[5:0]] = 1'b0;
+  endfunction
 
   logic        sb_busy          [SB_ENTRIES];
   line_t       sb_line          [SB_ENTRIES];
@@ -420,6 +465,8 @@ module tb_mshr;
   int unsigned rsp_ready_pct;  // RSP accepted in this share of cycles
   int unsigned grant_latency;  // the home answers a REQ within this many cycles
   int unsigned wback_extra;  // WbAck held this much longer than LATENCY
+  logic        fixed_latency;  // every grant LATENCY cycles after its REQ
+  line_t       req_log[$];  // lines of cacheable REQs in the order taken
 
   // MSHR reuse, per ID: REQ, first and last GrantData beat, GrantAck, next REQ
   int unsigned req_at[int unsigned];
@@ -542,7 +589,7 @@ module tb_mshr;
       // ---- wake ----
       if (wake.valid) begin
         for (int k = waiters.size() - 1; k >= 0; k--) begin
-          if (waiters[k].id == int'(wake.id)) begin
+          if (!waiters[k].queued && waiters[k].id == int'(wake.id)) begin
             if (waiters[k].line != wake.line) begin
               fail($sformatf(
                    "wake id %0d for line %h, load waits on %h", wake.id, wake.line, waiters[k].line
@@ -551,6 +598,7 @@ module tb_mshr;
             if (cycle < waiters[k].since + 2) begin
               fail($sformatf("wake id %0d less than 2 cycles after WAIT", wake.id));
             end
+            lq_free(waiters[k].lq);
             waiters.delete(k);
             loads_woken++;
           end
@@ -577,13 +625,45 @@ module tb_mshr;
         end
       end
 
+      // ---- miss queue entries announced with their MSHR ----
+      if (grant.valid) begin
+        int unsigned moved;
+        moved = 0;
+        grants_seen++;
+        for (int k = 0; k < waiters.size(); k++) begin
+          if (waiters[k].queued && waiters[k].id == int'(grant.entry)) begin
+            waiters[k].queued = 1'b0;
+            waiters[k].id     = int'(grant.id);
+            if (!waiters[k].dying) moved++;
+          end
+        end
+        if (moved == 0 && !flush) begin
+          fail($sformatf("queue entry %0d announced with MSHR %0d but no live load waits on it",
+                         grant.entry, grant.id));
+        end
+      end
+
+      // ---- loads flushed in this cycle leave ----
+      for (int k = waiters.size() - 1; k >= 0; k--) begin
+        if (waiters[k].dying) begin
+          lq_free(waiters[k].lq);
+          waiters.delete(k);
+        end
+      end
+      flush   <= 1'b0;
+      lq_kill <= '0;
+
       // ---- load pipes: responses, then next requests ----
       for (int p = 0; p < LOAD_PIPES; p++) begin
         if (miss_req[p].valid) begin
           case (miss_rsp[p].status)
             MISS_WAIT: begin
-              waiters.push_back('{line: miss_req[p].line, id: int'(miss_rsp[p].id), since: cycle
-                                });
+              waiters.push_back('{line: miss_req[p].line,
+                                  id: int'(miss_rsp[p].id[MSHR_ID_BITS-1:0]),
+                                  since: cycle, lq: pipe_lq[p],
+                                  queued: miss_rsp[p].id[MSHR_ID_BITS], dying: 1'b0,
+                                  was_queued: miss_rsp[p].id[MSHR_ID_BITS]});
+              if (miss_rsp[p].id[MSHR_ID_BITS]) queued_loads++;
               pipe_pending[p] = 1'b0;
               loads_sent++;
             end
@@ -602,14 +682,16 @@ module tb_mshr;
         miss_req[p] <= '0;
         if (!pipe_pending[p] && stimulus_on) begin
           if (STREAM != 0) begin
-            pipe_line[p]    = stream_next;
-            stream_next     = stream_next + 1;
-            pipe_pending[p] = 1'b1;
-            pipe_since[p]   = cycle;
+            if (lq_take(pipe_lq[p])) begin
+              pipe_line[p]    = stream_next;
+              stream_next     = stream_next + 1;
+              pipe_pending[p] = 1'b1;
+              pipe_since[p]   = cycle;
+            end
           end else if (chance(30) != 0) begin
             pipe_line[p] = pool_line();
             // a load misses only when the line is absent one cycle before S3
-            if (find_way(pipe_line[p]) < 0) begin
+            if (find_way(pipe_line[p]) < 0 && lq_take(pipe_lq[p])) begin
               pipe_pending[p] = 1'b1;
               pipe_since[p]   = cycle;
             end
@@ -618,14 +700,60 @@ module tb_mshr;
         // a replayed load that now finds its line hits and leaves
         if (pipe_pending[p] && find_way(pipe_line[p]) >= 0) begin
           pipe_pending[p] = 1'b0;
+          lq_free(pipe_lq[p]);
         end
         if (pipe_pending[p] && !pipe_full[p] && cycle >= pipe_ready[p]) begin
           miss_req[p].valid <= 1'b1;
           miss_req[p].line  <= pipe_line[p];
+          miss_req[p].lq    <= pipe_lq[p];
         end
         if (pipe_pending[p] && cycle > pipe_since[p] + WATCHDOG) begin
           fail($sformatf("load to %h never accepted", pipe_line[p]));
           pipe_pending[p] = 1'b0;
+        end
+      end
+
+      // ---- flush: every load from a random live one on, next cycle ----
+      if ((STREAM == 0 && stimulus_on && chance(1) != 0) || flush_asked) begin
+        lq_tag_t          from;
+        logic             have;
+        logic [TB_LQ-1:0] kill;
+        have = 1'b0;
+        from = '0;
+        kill = '0;
+        if (flush_asked) begin
+          from        = flush_from;
+          have        = 1'b1;
+          flush_asked = 1'b0;
+        end else begin
+          foreach (waiters[k]) begin
+            if (!have || chance(30) != 0) begin
+              from = waiters[k].lq;
+              have = 1'b1;
+            end
+          end
+        end
+        if (have) begin
+          flushes++;
+          foreach (waiters[k]) begin
+            if (!lq_older(waiters[k].lq, from)) begin
+              waiters[k].dying = 1'b1;
+              kill[waiters[k].lq.idx[5:0]] = 1'b1;
+              loads_flushed++;
+            end
+          end
+          for (int p = 0; p < LOAD_PIPES; p++) begin
+            if (pipe_pending[p] && !lq_older(pipe_lq[p], from)) begin
+              pipe_pending[p] = 1'b0;
+              pipe_full[p]    = 1'b0;
+              miss_req[p]    <= '0;
+              kill[pipe_lq[p].idx[5:0]] = 1'b1;
+              lq_free(pipe_lq[p]);
+              loads_flushed++;
+            end
+          end
+          flush   <= 1'b1;
+          lq_kill <= kill;
         end
       end
 
@@ -781,7 +909,8 @@ module tb_mshr;
 
         home_reqs.push_back(
             '{op: req.op, id: int'(req.id), line: req.addr[PA_BITS-1:LINE_OFF_BITS],
-            due: cycle + ((STREAM != 0) ? LATENCY - 1 : ($urandom % grant_latency))});
+            due: cycle + ((STREAM != 0 || fixed_latency) ? LATENCY - 1 : ($urandom % grant_latency))});
+        req_log.push_back(req.addr[PA_BITS-1:LINE_OFF_BITS]);
       end
       req_ready <= (STREAM != 0) ? 1'b1 : logic'(chance(75));
 
@@ -1192,6 +1321,204 @@ module tb_mshr;
   end
 
   // ===========================================================================
+  // Directed cases of the miss queue (+case=name)
+  // ===========================================================================
+  string       case_name;
+  int unsigned fresh_next;
+
+  // A line that is in no cache model and no pool, in the given set
+  function automatic line_t fresh_line(int unsigned set);
+    line_t line;
+    line        = '0;
+    line[5:0]   = 6'(set % DCACHE_SETS);
+    line[17:6]  = 12'(fresh_next);
+    line[24]    = 1'b1;
+    fresh_next++;
+    void'(ref_of(line));
+    return line;
+  endfunction
+
+  // A line of the starting cache contents: way 0 is in M, way 3 in S
+  function automatic line_t initial_line(int unsigned set, int unsigned way);
+    line_t line;
+    line      = '0;
+    line[5:0] = 6'(set);
+    line[9:6] = 4'(way);
+    line[30]  = 1'b1;
+    return line;
+  endfunction
+
+  task automatic load_at(int unsigned p, line_t line);
+    @(negedge clk);
+    while (pipe_pending[p]) @(negedge clk);
+    while (!lq_take(pipe_lq[p])) @(negedge clk);
+    pipe_line[p]    = line;
+    pipe_pending[p] = 1'b1;
+    pipe_full[p]    = 1'b0;
+    pipe_since[p]   = cycle;
+    pipe_ready[p]   = cycle;
+  endtask
+
+  task automatic own_at(int unsigned entry, line_t line);
+    @(negedge clk);
+    while (own_req.valid || sb_busy[entry]) @(negedge clk);
+    void'(ref_of(line));
+    own_req.valid   = 1'b1;
+    own_req.entry   = SB_IDX_BITS'(entry);
+    own_req.line    = line;
+    own_req.head    = !sb_any_busy();
+    sb_busy[entry]  = 1'b1;
+    sb_line[entry]  = line;
+    sb_since[entry] = cycle;
+  endtask
+
+  task automatic wait_own(int unsigned entry, int unsigned bound, string what);
+    int unsigned start;
+    start = cycle;
+    while (sb_busy[entry] && cycle < start + bound) @(negedge clk);
+    if (sb_busy[entry]) fail($sformatf("%s: SB entry %0d not answered within %0d cycles", what, entry, bound));
+  endtask
+
+  // Another hart's request that snoops the line here, whatever the home holds
+  task automatic home_snoop(line_t line, logic write);
+    @(negedge clk);
+    while (line_busy[line] != 0 || other_txn[next_snoop_id].open) @(negedge clk);
+    line_busy[line] = 2;
+    other_txn[next_snoop_id] = '{write: write, line: line, snoop_id: next_snoop_id, open: 1'b1};
+    snp_queue.push_back('{op: write ? SNP_INVALIDATE : SNP_SHARED, snoop_id: next_snoop_id,
+                          line: line});
+    next_snoop_id++;
+    snoops_sent++;
+  endtask
+
+  // Loads to absent lines until the MSHRs open to loads are busy and some wait
+  // in the queue
+  task automatic fill_with_loads(int unsigned extra, ref line_t lines[$]);
+    for (int unsigned k = 0; k < MSHR_ENTRIES - 1 + extra; k++) begin
+      line_t line;
+      line = fresh_line(k);
+      lines.push_back(line);
+      load_at(k % LOAD_PIPES, line);
+    end
+    repeat (4) @(negedge clk);
+  endtask
+
+  function automatic int req_position(line_t line);
+    foreach (req_log[k]) if (req_log[k] == line) return k;
+    return -1;
+  endfunction
+
+  function automatic int queued_count();
+    int n;
+    n = 0;
+    foreach (waiters[k]) if (waiters[k].queued) n++;
+    return n;
+  endfunction
+
+  task automatic run_case();
+    line_t lines[$];
+    line_t line;
+    int    start;
+    case (case_name)
+      // MQ-1: an SB request with every MSHR idle goes through the queue and
+      // its lookup, and must still be answered
+      "queue_idle_sb": begin
+        own_at(0, fresh_line(1));
+        wait_own(0, 3 * LATENCY, "SB request into an idle MSHR file (absent line)");
+        own_at(1, initial_line(1, 3));
+        wait_own(1, 3 * LATENCY, "SB request into an idle MSHR file (line in S)");
+        own_at(2, initial_line(2, 0));
+        wait_own(2, 3 * LATENCY, "SB request into an idle MSHR file (line in M)");
+        if (stores_done + own_errors != 3) fail("not every SB request of the idle case was answered");
+      end
+
+      // A queued SB request takes the reserved MSHR ahead of queued loads
+      "queue_reserved_sb": begin
+        fill_with_loads(3, lines);
+        if (queued_count() == 0) fail("no load waits in the queue");
+        start = cycle;
+        line  = fresh_line(7);
+        own_at(0, line);
+        while (req_position(line) < 0 && cycle < start + 3 * LATENCY) @(negedge clk);
+        if (req_position(line) < 0) begin
+          fail("queued SB request never sent its REQ");
+        end else begin
+          for (int unsigned k = MSHR_ENTRIES - 1; k < lines.size(); k++) begin
+            if (req_position(lines[k]) >= 0 && req_position(lines[k]) < req_position(line)) begin
+              fail($sformatf("queued load of %h took an MSHR ahead of the SB request", lines[k]));
+            end
+          end
+        end
+        wait_own(0, 4 * LATENCY, "SB request with only the reserved MSHR free");
+      end
+
+      // MQ-1: a flush in the cycle after a free skips that allocation, and
+      // the queue still allocates later. Then a flush in the wake cycle of a
+      // load that waited in the queue.
+      "queue_flush_free": begin
+        fill_with_loads(3, lines);
+        if (queued_count() == 0) fail("no load waits in the queue");
+        start = cycle;
+        while (!(dut.free_now != '0 && queued_count() != 0) && cycle < start + 4 * LATENCY) begin
+          @(negedge clk);
+        end
+        if (dut.free_now == '0) begin
+          fail("no MSHR freed while loads were queued");
+        end else begin
+          foreach (waiters[k]) begin
+            if (waiters[k].queued && (!flush_asked || lq_older(waiters[k].lq, flush_from))) begin
+              flush_from  = waiters[k].lq;
+              flush_asked = 1'b1;
+            end
+          end
+        end
+        repeat (2) @(negedge clk);
+        if (queued_count() != 0) fail("flushed loads still wait in the queue");
+        load_at(0, fresh_line(9));
+
+        lines.delete();
+        fill_with_loads(3, lines);
+        start = cycle;
+        while (cycle < start + 6 * LATENCY) begin
+          logic done;
+          done = 1'b0;
+          if (dut.install_done) begin
+            foreach (waiters[k]) begin
+              if (!done && waiters[k].was_queued && !waiters[k].queued &&
+                  waiters[k].id == int'(dut.install_id)) begin
+                flush_from  = waiters[k].lq;
+                flush_asked = 1'b1;
+                done        = 1'b1;
+              end
+            end
+          end
+          if (done) break;
+          @(negedge clk);
+        end
+        repeat (2) @(negedge clk);
+        if (flushes < 2) fail("no wake of a formerly queued load to flush at");
+      end
+
+      // Snoops to a queued load line and to the S line of a queued SB request
+      "queue_snoop": begin
+        fill_with_loads(0, lines);
+        own_at(0, fresh_line(11));
+        repeat (4) @(negedge clk);
+        line = fresh_line(12);
+        load_at(0, line);
+        own_at(1, initial_line(3, 3));
+        repeat (8) @(negedge clk);
+        if (queued_count() == 0) fail("the load did not wait in the queue");
+        home_snoop(initial_line(3, 3), 1'b1);
+        home_snoop(line, 1'b0);
+        wait_own(1, 6 * LATENCY, "SB request whose S line was snooped while queued");
+      end
+
+      default: fail($sformatf("unknown case %s", case_name));
+    endcase
+  endtask
+
+  // ===========================================================================
   // Sequence and final checks
   // ===========================================================================
   initial begin
@@ -1200,6 +1527,11 @@ module tb_mshr;
     if (!$value$plusargs("rsp_ready=%d", rsp_ready_pct)) rsp_ready_pct = 70;
     if (!$value$plusargs("grant_latency=%d", grant_latency)) grant_latency = LATENCY;
     if (!$value$plusargs("wback_extra=%d", wback_extra)) wback_extra = 0;
+    if (!$value$plusargs("case=%s", case_name)) case_name = "";
+    fixed_latency = $test$plusargs("fixed_latency");
+    fresh_next    = 1;
+    flush_asked   = 1'b0;
+    flush_from    = '0;
     wbacks_done         = 0;
     ack_then_rsp        = 0;
     cover_wbb_claim     = 0;
@@ -1215,6 +1547,14 @@ module tb_mshr;
     errors         = 0;
     stimulus_on    = 1'b0;
     miss_req       = '0;
+    flush          = 1'b0;
+    lq_kill        = '0;
+    lq_tail        = '0;
+    flushes        = 0;
+    loads_flushed  = 0;
+    grants_seen    = 0;
+    queued_loads   = 0;
+    for (int k = 0; k < TB_LQ; k++) lq_live[k] = 1'b0;
     own_req        = '0;
     coh_ready      = 1'b0;
     coh_rsp        = '0;
@@ -1278,10 +1618,15 @@ module tb_mshr;
 
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
-    stimulus_on = 1'b1;
-    wait (cycle >= CYCLES);
-    stimulus_on = 1'b0;
-    wait (cycle >= CYCLES + DRAIN);
+    if (case_name == "") begin
+      stimulus_on = 1'b1;
+      wait (cycle >= CYCLES);
+      stimulus_on = 1'b0;
+      wait (cycle >= CYCLES + DRAIN);
+    end else begin
+      run_case();
+      repeat (DRAIN) @(negedge clk);
+    end
 
     // Everything answered and freed
     if (waiters.size() != 0) fail($sformatf("%0d loads never woken", waiters.size()));
@@ -1326,6 +1671,8 @@ module tb_mshr;
 
     $display("loads %0d woken %0d stores %0d own errors %0d snoops %0d (data %0d)", loads_sent,
              loads_woken, stores_done, own_errors, snoops_sent, snoop_data);
+    $display("miss queue: %0d loads queued, %0d entries announced, %0d flushes of %0d loads",
+             queued_loads, grants_seen, flushes, loads_flushed);
     $display(
         "fills %0d writebacks %0d evicts %0d error grants %0d (refused Upgrades %0d) upgrades-with-data %0d grants %0d",
         fills, writebacks, evicts, error_grants, refused_upgrades, upgrades, grants_nodata);
@@ -1342,8 +1689,8 @@ module tb_mshr;
         "coherence tag port: %0d fills, %0.2f accesses per fill, at most %0d with probes and retries",
         port_fills, (port_fills != 0) ? real'(port_total) / real'(port_fills) : 0.0, port_max);
     $display("uncached reads %0d writes %0d errors %0d", io_reads, io_writes, io_errors);
-    if (STREAM == 0 && io_reads + io_writes == 0) fail("no uncached access completed");
-    if (STREAM == 0 && refused_upgrades == 0) fail("no Upgrade was refused");
+    if (STREAM == 0 && case_name == "" && io_reads + io_writes == 0) fail("no uncached access completed");
+    if (STREAM == 0 && case_name == "" && refused_upgrades == 0) fail("no Upgrade was refused");
     if (STREAM != 0) begin
       real part[4];
       for (int k = 0; k < 4; k++) begin
@@ -1357,7 +1704,7 @@ module tb_mshr;
       $display("fill rate %0.3f line fills per cycle (cycles 2000 to 12000, L2 latency %0d)",
                real'(fills_window) / 10000.0, LATENCY);
     end
-    if (errors == 0 && loads_woken == 0) fail("no load completed");
+    if (errors == 0 && case_name == "" && loads_woken == 0) fail("no load completed");
     if (errors == 0) begin
       $display("TEST PASSED tb_mshr");
     end else begin

@@ -36,7 +36,7 @@ testbench.
 | `tnl_mdp` | Store-set predictor: 1,024-entry SSIT in four replicated RAMs, 64-entry LFST, training on every ordering violation, periodic clear |
 | `tnl_sb` | Line write-combining, in-order drain of up to one word per bank per cycle, early ownership requests, forwarding, atomic read-modify-write, in-order I/O stores |
 | `tnl_dcache` | 4 banks split into 8 one-read one-write halves, tag copy per load pipe plus a coherence copy, MESI, PLRU, coherence pipe, line locks |
-| `tnl_mshr` | MSHRs with load merging, victim entries with their own IDs, write-back buffer, early-grant slots, snoop races, uncached requests, L2 channels |
+| `tnl_mshr` | MSHRs with load merging, a miss queue for misses and ownership requests that find no MSHR free, victim entries with their own IDs, write-back buffer, early-grant slots, snoop races, uncached requests, L2 channels |
 | `tnl_amo` | AMO (all RV64A operations, .w and .d), LR and SC with a bounded reservation hold, FENCE, the non-interruptible flag |
 | `tnl_io` | Uncached loads at the ROB head, sent exactly once, and uncached stores from the store-buffer head in program order |
 
@@ -95,9 +95,10 @@ requirements.
 |---|---|---|---|
 | Load-to-use, aligned DTLB and L1 hit, plain and SQ-forwarded, both pipes | 4 cycles | 4 cycles | `make test` (`top_latency`) |
 | L1-resident stream, default sizes | at least 1.9 loads + 0.95 stores per cycle | 2.00 loads + 1.00 stores per cycle | `make test` (`top_tput_hit`) |
-| Streaming miss kernel, L2 at 40 cycles | at least 0.3 line fills per cycle | 0.297 line fills per cycle (missed) | `make test` (`top_tput_miss`) |
+| Streaming miss kernel, L2 at 40 cycles | at least 0.3 line fills per cycle | 0.319 line fills per cycle | `make test` (`top_tput_miss`) |
+| MSHR reuse on the streaming miss kernel, GrantAck to the next REQ of the same MSHR | at most 3 cycles on average | 5.9 cycles (missed): free to allocation 5.0, allocation to REQ 1.4 for load lines and 1.9 for store lines | `make test` (`top_tput_miss`) |
 | Dense streaming kernel (8-byte accesses to every word), L2 at 40 cycles | none (bound in the architecture specification) | 0.139 line fills per cycle | `make test` (`top_tput_dense`) |
-| The MSHRs alone on a streaming miss pattern, L2 at 40 cycles | | 0.319 line fills per cycle | `make test` (`mshr_stream`) |
+| The MSHRs alone on a streaming miss pattern, L2 at 40 cycles | | 0.334 line fills per cycle | `make test` (`mshr_stream`) |
 | RVWMO axiom checker over four harts, random runs on the default, smallest and largest builds, and shared counters by AMO and by LR/SC | no violation | no violation; counters reach 100 of 100 | `make test` (`mp_random*`, `mp_counter_*`) |
 | Litmus tests, four harts, random latencies and line placement | no forbidden outcome | none seen in 41 tests of 30 instances each and a 2+2W run of 48; relaxed outcomes seen in MP, R and SB | `make test` (`mp_litmus_*`) |
 | Trace replay against the instruction-set simulator, with AMO, LR, SC and FENCE | no mismatch | 0 mismatches in 18 runs of 9 programs (29,664 loads and 354 atomics compared) | `make test` (`trace_*`) |
@@ -155,13 +156,16 @@ each of its ports. The default build has not been synthesized again since.
 Each line is a missing feature, a missed target or a failing test, with its
 reason. Work may land with these; a release may not.
 
-- Streaming miss kernel reaches 0.297 line fills per cycle against 0.3
-  (`top_tput_miss`), after the fill-path revision (0.135 before it). The MSHR
-  reuse printed by the run is REQ to first beat 40.5 cycles, last beat to
-  GrantAck 3.0 and GrantAck to the next REQ of the same MSHR 9.4, about 55
-  cycles against the 49 of the budget. Most of the gap is the victim choice
-  and the probe of a store line before its ReadUnique leaves. The MSHRs alone
-  reach 0.319 (`mshr_stream`). The dense kernel (`top_tput_dense`, 0.139) is
+- On the streaming miss kernel (`top_tput_miss`) GrantAck to the next REQ of
+  the same MSHR averages 5.9 cycles against the target of 3, while the kernel
+  reaches 0.319 line fills per cycle. The printed reuse is REQ to first beat
+  40.4, last beat to GrantAck 3.0, then free to allocation 5.0 and
+  allocation to REQ 1.4 for load lines and 1.9 for store lines.
+  A freed MSHR is taken by a waiting miss in the next cycle, but the MSHR that
+  loads leave to ownership requests stays free while only loads wait, and its
+  idle cycles make up most of the rest. Lending it to waiting loads would break
+  the rule that committed stores and ROB-head requests take it ahead of the
+  miss queue, so it is kept. The dense kernel (`top_tput_dense`, 0.139) is
   bound by LQ and SQ occupancy, as the architecture specification explains.
 - Timing misses 400 MHz before placement on the default build: -1,100 ps in
   to register from `kill_i` and `commit_ptr_i` through the LQ store-address
