@@ -1149,11 +1149,11 @@ ceiling is the fill rate at which the resource would be busy in every cycle.
 =======================  ===========================================  =======
 Resource                 Use per fill                                 Ceiling
 =======================  ===========================================  =======
-MSHRs (16)               reuse of 50 cycles: REQ to first beat 40.4,  0.32
+MSHRs (16)               reuse of 51 cycles: REQ to first beat 40.5,  0.32
                          beats 1, last beat to GrantAck 3.0,
-                         GrantAck to the next REQ 5.9 (free to
-                         allocation 5.0, allocation to REQ
-                         1.4 for a load line and 1.9 for a
+                         GrantAck to the next REQ 6.3 (free to
+                         allocation 5.1, allocation to REQ
+                         1.4 for a load line and 3.1 for a
                          store line). Loads may use 15.
 Victim entries (32)      about 46 cycles from eviction to WbAck       0.70
 WBB (4 lines)            about 7 cycles per dirty victim, 1 in 3      1.7
@@ -1181,7 +1181,7 @@ SB occupancy (16)        a store line held about 50 cycles, early     0.96
 
 Only the MSHRs are below 0.4, as planned, and the coherence tag port is next at
 0.43. The MSHR figures are measured by ``make test`` in the top_tput_miss run,
-which prints each part of the reuse and reaches 0.319 line fills per cycle.
+which prints each part of the reuse and reaches 0.315 line fills per cycle.
 The MSHR freed by an install is taken by a waiting miss in the next cycle, and
 the waiting miss's REQ leaves one cycle later, so GrantAck to the next REQ is 1
 cycle when a miss waits that may take the MSHR. Most of the rest is the one

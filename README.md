@@ -95,8 +95,8 @@ requirements.
 |---|---|---|---|
 | Load-to-use, aligned DTLB and L1 hit, plain and SQ-forwarded, both pipes | 4 cycles | 4 cycles | `make test` (`top_latency`) |
 | L1-resident stream, default sizes | at least 1.9 loads + 0.95 stores per cycle | 2.00 loads + 1.00 stores per cycle | `make test` (`top_tput_hit`) |
-| Streaming miss kernel, L2 at 40 cycles | at least 0.3 line fills per cycle | 0.319 line fills per cycle | `make test` (`top_tput_miss`) |
-| MSHR reuse on the streaming miss kernel, GrantAck to the next REQ of the same MSHR | at most 3 cycles on average | 5.9 cycles (missed): free to allocation 5.0, allocation to REQ 1.4 for load lines and 1.9 for store lines | `make test` (`top_tput_miss`) |
+| Streaming miss kernel, L2 at 40 cycles | at least 0.3 line fills per cycle | 0.315 line fills per cycle | `make test` (`top_tput_miss`) |
+| MSHR reuse on the streaming miss kernel, GrantAck to the next REQ of the same MSHR | at most 3 cycles on average | 6.3 cycles (missed): free to allocation 5.1, allocation to REQ 1.4 for load lines and 3.1 for store lines | `make test` (`top_tput_miss`) |
 | Dense streaming kernel (8-byte accesses to every word), L2 at 40 cycles | none (bound in the architecture specification) | 0.139 line fills per cycle | `make test` (`top_tput_dense`) |
 | The MSHRs alone on a streaming miss pattern, L2 at 40 cycles | | 0.334 line fills per cycle | `make test` (`mshr_stream`) |
 | RVWMO axiom checker over four harts, random runs on the default, smallest and largest builds, and shared counters by AMO and by LR/SC | no violation | no violation; counters reach 100 of 100 | `make test` (`mp_random*`, `mp_counter_*`) |
@@ -157,10 +157,10 @@ Each line is a missing feature, a missed target or a failing test, with its
 reason. Work may land with these; a release may not.
 
 - On the streaming miss kernel (`top_tput_miss`) GrantAck to the next REQ of
-  the same MSHR averages 5.9 cycles against the target of 3, while the kernel
-  reaches 0.319 line fills per cycle. The printed reuse is REQ to first beat
-  40.4, last beat to GrantAck 3.0, then free to allocation 5.0 and
-  allocation to REQ 1.4 for load lines and 1.9 for store lines.
+  the same MSHR averages 6.3 cycles against the target of 3, while the kernel
+  reaches 0.315 line fills per cycle. The printed reuse is REQ to first beat
+  40.5, last beat to GrantAck 3.0, then free to allocation 5.1 and
+  allocation to REQ 1.4 for load lines and 3.1 for store lines.
   A freed MSHR is taken by a waiting miss in the next cycle, but the MSHR that
   loads leave to ownership requests stays free while only loads wait, and its
   idle cycles make up most of the rest. Lending it to waiting loads would break
