@@ -36,7 +36,7 @@ testbench.
 | `tnl_mdp` | Store-set predictor: 1,024-entry SSIT in four replicated RAMs, 64-entry LFST, training on every ordering violation, periodic clear |
 | `tnl_sb` | Line write-combining, in-order drain of up to one word per bank per cycle, early ownership requests, forwarding, atomic read-modify-write, in-order I/O stores |
 | `tnl_dcache` | 4 banks split into 8 one-read one-write halves, tag copy per load pipe plus a coherence copy, MESI, PLRU, coherence pipe, line locks |
-| `tnl_mshr` | MSHRs with load merging, victim entries with their own IDs, write-back buffer, early-grant slots, snoop races, uncached requests, L2 channels |
+| `tnl_mshr` | MSHRs with load merging, a miss queue for misses and ownership requests that find no MSHR free, victim entries with their own IDs, write-back buffer, early-grant slots, snoop races, uncached requests, L2 channels |
 | `tnl_amo` | AMO (all RV64A operations, .w and .d), LR and SC with a bounded reservation hold, FENCE, the non-interruptible flag |
 | `tnl_io` | Uncached loads at the ROB head, sent exactly once, and uncached stores from the store-buffer head in program order |
 
@@ -97,9 +97,10 @@ requirements.
 |---|---|---|---|
 | Load-to-use, aligned DTLB and L1 hit, plain and SQ-forwarded, both pipes | 4 cycles | 4 cycles | `make test` (`top_latency`) |
 | L1-resident stream, default sizes | at least 1.9 loads + 0.95 stores per cycle | 2.00 loads + 1.00 stores per cycle | `make test` (`top_tput_hit`) |
-| Streaming miss kernel, L2 at 40 cycles | at least 0.3 line fills per cycle | 0.297 line fills per cycle (missed) | `make test` (`top_tput_miss`) |
+| Streaming miss kernel, L2 at 40 cycles | at least 0.3 line fills per cycle | 0.315 line fills per cycle | `make test` (`top_tput_miss`) |
+| MSHR reuse on the streaming miss kernel, GrantAck to the next REQ of the same MSHR | at most 3 cycles on average | 6.3 cycles (missed): free to allocation 5.1, allocation to REQ 1.4 for load lines and 3.1 for store lines | `make test` (`top_tput_miss`) |
 | Dense streaming kernel (8-byte accesses to every word), L2 at 40 cycles | none (bound in the architecture specification) | 0.139 line fills per cycle | `make test` (`top_tput_dense`) |
-| The MSHRs alone on a streaming miss pattern, L2 at 40 cycles | | 0.319 line fills per cycle | `make test` (`mshr_stream`) |
+| The MSHRs alone on a streaming miss pattern, L2 at 40 cycles | | 0.334 line fills per cycle | `make test` (`mshr_stream`) |
 | `tnl_lq` alone at the layout sizes (LQ 16, SQ 12, one load pipe) | | 49,265 cells (51,444 before the replay read, head-result read and result address write were narrowed); the three largest parts per entry are in the architecture specification, section 5.1 | `make synth-unit UNIT=tnl_lq UNIT_PARAMS="LQ_ENTRIES 16 SQ_ENTRIES 12 LOAD_PIPES 1"` |
 | Ordering flush requests on the aliasing store-set mix | none | 5.3 per 1,000 committed loads (8 requests), none naming a load without data; 56.7 (85 requests, 74 of them naming a load that had written back no data) before the search saw the end of the pass | `make test` (`top_storeset_mix`) |
 | RVWMO axiom checker over four harts, random runs on the default, smallest and largest builds, and shared counters by AMO and by LR/SC | no violation | no violation; counters reach 100 of 100 | `make test` (`mp_random*`, `mp_counter_*`) |
@@ -161,13 +162,16 @@ each of its ports. The default build has not been synthesized again since.
 Each line is a missing feature, a missed target or a failing test, with its
 reason. Work may land with these; a release may not.
 
-- Streaming miss kernel reaches 0.297 line fills per cycle against 0.3
-  (`top_tput_miss`), after the fill-path revision (0.135 before it). The MSHR
-  reuse printed by the run is REQ to first beat 40.5 cycles, last beat to
-  GrantAck 3.0 and GrantAck to the next REQ of the same MSHR 9.4, about 55
-  cycles against the 49 of the budget. Most of the gap is the victim choice
-  and the probe of a store line before its ReadUnique leaves. The MSHRs alone
-  reach 0.319 (`mshr_stream`). The dense kernel (`top_tput_dense`, 0.139) is
+- On the streaming miss kernel (`top_tput_miss`) GrantAck to the next REQ of
+  the same MSHR averages 6.3 cycles against the target of 3, while the kernel
+  reaches 0.315 line fills per cycle. The printed reuse is REQ to first beat
+  40.5, last beat to GrantAck 3.0, then free to allocation 5.1 and
+  allocation to REQ 1.4 for load lines and 3.1 for store lines.
+  A freed MSHR is taken by a waiting miss in the next cycle, but the MSHR that
+  loads leave to ownership requests stays free while only loads wait, and its
+  idle cycles make up most of the rest. Lending it to waiting loads would break
+  the rule that committed stores and ROB-head requests take it ahead of the
+  miss queue, so it is kept. The dense kernel (`top_tput_dense`, 0.139) is
   bound by LQ and SQ occupancy, as the architecture specification explains.
 - Timing misses 400 MHz before placement on the default build: -1,100 ps in
   to register from `kill_i` and `commit_ptr_i` through the LQ store-address
