@@ -503,9 +503,16 @@ Module                           Before      After       Per entry (after)  Cont
 Total                            51,444      49,265      3,079
 ===============================  ==========  ==========  =================  ===============
 
-The three largest contributors are the entry state with its ports, the head-op
-read and the load-load CAM. Three structures cost more than their function
-needed and were changed.
+At the default sizes (``make synth-unit UNIT=tnl_lq``, LQ 64, SQ 48, two
+load pipes), synthesized only before these changes and before the ordering
+change of this section, the unit came to 262,127 cells. The entry state took
+148,138 (2,315 per entry, of which 253 are flops), ``tnl_lq_order`` 37,958
+(593 per entry), ``tnl_lq_head`` 32,577 (509 per entry), ``tnl_lq_cam``
+22,411 (350 per entry), ``tnl_lq_pred`` 11,385 and ``tnl_lq_wake`` 8,692.
+
+The three largest contributors are the entry state with its ports, the
+load-load CAM and the head-op read. Three structures cost more than their
+function needed and were changed.
 
 * The head result slot read the address and size of its entry a second time,
   although a live result always belongs to the entry shown at the head. It
