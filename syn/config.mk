@@ -30,3 +30,6 @@ export CORE_UTILIZATION    = 40
 export PLACE_DENSITY       = 0.55
 export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
+
+# Slack per corner, cells and routing for make pnr
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))corners.tcl

@@ -15,13 +15,20 @@ set io_min_pct    0.02
 create_clock -name $clk_name -period $clk_period [get_ports $clk_port_name]
 set_clock_uncertainty 50 [get_clocks $clk_name]
 
+# Port delays are counted from the clock at a register of the block, which
+# stands for the register at the other end in a neighbouring unit on the same
+# balanced tree. After clock tree synthesis the port clock edge is ideal while
+# every register sees the tree's insertion delay, so delays counted from the
+# port would skew every input path by the whole tree delay.
+set clk_reference [lindex [all_registers -clock_pins] 0]
+
 # Reset deassertion is synchronized outside the block
 set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_ni]]
 
-set_input_delay  -max [expr {$clk_period * $io_max_pct}] -clock $clk_name $data_inputs
-set_input_delay  -min [expr {$clk_period * $io_min_pct}] -clock $clk_name $data_inputs
-set_output_delay -max [expr {$clk_period * $io_max_pct}] -clock $clk_name [all_outputs]
-set_output_delay -min [expr {$clk_period * $io_min_pct}] -clock $clk_name [all_outputs]
+set_input_delay  -max [expr {$clk_period * $io_max_pct}] -clock $clk_name -reference_pin $clk_reference $data_inputs
+set_input_delay  -min [expr {$clk_period * $io_min_pct}] -clock $clk_name -reference_pin $clk_reference $data_inputs
+set_output_delay -max [expr {$clk_period * $io_max_pct}] -clock $clk_name -reference_pin $clk_reference [all_outputs]
+set_output_delay -min [expr {$clk_period * $io_min_pct}] -clock $clk_name -reference_pin $clk_reference [all_outputs]
 
-set_input_delay  -max [expr {$clk_period * $io_max_pct}] -clock $clk_name [get_ports rst_ni]
-set_input_delay  -min [expr {$clk_period * $io_min_pct}] -clock $clk_name [get_ports rst_ni]
+set_input_delay  -max [expr {$clk_period * $io_max_pct}] -clock $clk_name -reference_pin $clk_reference [get_ports rst_ni]
+set_input_delay  -min [expr {$clk_period * $io_min_pct}] -clock $clk_name -reference_pin $clk_reference [get_ports rst_ni]

@@ -42,7 +42,136 @@ UNIT_PARAMS ?=
 synth-unit:
 	$(call synth_steps,unit,$(BUILD)/synth-$(UNIT),$(UNIT_PARAMS),$(UNIT))
 
-# Smallest shipped build through layout
+# =============================================================================
+# Layout, unit by unit
+# =============================================================================
+# Every unit of tnl_top at the layout build's sizes, each its own flow design.
+# Units above 40,000 cells after synthesis run at the reduced sizes below,
+# and the README gives the reason for each.
+PNR_HOME  ?= $(BUILD)/pnr
+PNR_JOBS  ?= 2
+PNR_CORES ?= 3
+PNR_RUNS  := io amo alloc pipe sta_pipe mdp dtlb dcache sq lq sb mshr
+
+PNR_UNIT_io       := tnl_io
+PNR_UNIT_amo      := tnl_amo
+PNR_UNIT_alloc    := tnl_alloc
+PNR_UNIT_pipe     := tnl_pipe
+PNR_UNIT_sta_pipe := tnl_pipe
+PNR_UNIT_mdp      := tnl_mdp
+PNR_UNIT_dtlb     := tnl_dtlb
+PNR_UNIT_dcache   := tnl_dcache
+PNR_UNIT_sq       := tnl_sq
+PNR_UNIT_lq       := tnl_lq
+PNR_UNIT_sb       := tnl_sb
+PNR_UNIT_mshr     := tnl_mshr
+
+PNR_PARAMS_io       :=
+PNR_PARAMS_amo      :=
+PNR_PARAMS_alloc    := LQ_ENTRIES 16 SQ_ENTRIES 12
+PNR_PARAMS_pipe     := PIPE_ID 0 IS_STORE 0
+PNR_PARAMS_sta_pipe := PIPE_ID 1 IS_STORE 1
+PNR_PARAMS_mdp      := LQ_ENTRIES 16 SQ_ENTRIES 12
+PNR_PARAMS_dtlb     := PORTS 2
+PNR_PARAMS_dcache   := DCACHE_WAYS 4 LOAD_PIPES 1
+PNR_PARAMS_sq       := SQ_ENTRIES 12 LOAD_PIPES 1
+PNR_PARAMS_lq       := LQ_ENTRIES 16 SQ_ENTRIES 12 LOAD_PIPES 1
+PNR_PARAMS_sb       := LOAD_PIPES 1
+PNR_PARAMS_mshr     := LOAD_PIPES 1 DCACHE_WAYS 4
+
+# $(1) run name; the flow's own folders hold each run under its name
+pnr_flow = $(ORFS) $(SYN_CONFIG) DESIGN_NAME=$(PNR_UNIT_$(1)) FLOW_VARIANT=$(1) \
+  WORK_HOME=$(abspath $(PNR_HOME)) TNL_PARAMS="$(PNR_PARAMS_$(1))" NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr-unit pnr-report pnr-synth
+
 pnr:
-	@mkdir -p $(BUILD)/pnr
-	$(ORFS) $(SYN_CONFIG) FLOW_VARIANT=small WORK_HOME=$(abspath $(BUILD)/pnr) TNL_PARAMS="$(PNR_SIZES)"
+	@mkdir -p $(PNR_HOME)
+	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(foreach run,$(PNR_RUNS),$(PNR_HOME)/$(run).done) || true
+	python3 syn/pnr_report.py $(PNR_HOME) $(PNR_RUNS)
+
+# One run alone (PNR_RUN=dtlb)
+PNR_RUN ?= io
+pnr-unit:
+	@mkdir -p $(PNR_HOME)
+	@rm -f $(PNR_HOME)/$(PNR_RUN).done
+	@$(MAKE) --no-print-directory $(PNR_HOME)/$(PNR_RUN).done
+	python3 syn/pnr_report.py $(PNR_HOME) $(PNR_RUN)
+
+pnr-report:
+	python3 syn/pnr_report.py $(PNR_HOME) $(PNR_RUNS)
+
+# Synthesis alone of one run, for its cells per sub-module
+pnr-synth:
+	@mkdir -p $(PNR_HOME)
+	TMPDIR=/tmp $(call pnr_flow,$(PNR_RUN)) synth > $(PNR_HOME)/$(PNR_RUN).synth.log 2>&1
+	python3 syn/unit_cells.py $(PNR_HOME)/reports/asap7/$(PNR_UNIT_$(PNR_RUN))/$(PNR_RUN)/synth_stat.txt \
+	  $(PNR_UNIT_$(PNR_RUN))
+
+$(PNR_HOME)/%.done:
+	TMPDIR=/tmp $(call pnr_flow,$*) > $(PNR_HOME)/$*.log 2>&1
+	touch $@
+
+# =============================================================================
+# Netlist checks
+# =============================================================================
+# GATE_NETLIST is the layout build's netlist from make synth-small. A unit's
+# netlist can stand in for its RTL instead (GATE_MODULE=tnl_io), which tries
+# the checks on a small netlist.
+GATE_NETLIST ?= $(BUILD)/synth-small/results/asap7/tnl_top/small/1_2_yosys.v
+GATE_MODULE  ?= tnl_top
+GATE_OPS     ?= 400
+GATE_SEED    ?= 1
+GATE_DIR      = $(BUILD)/gate
+GATE_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+IVERILOG     ?= iverilog
+VVP          ?= vvp
+
+# The netlist's top is renamed, and dv/gate/tnl_top_gate.sv takes its place
+# under the tnl_top name with the parameters of the testbench
+GATE_DESIGN = $(if $(filter tnl_top,$(GATE_MODULE)), \
+                rtl/tnl_pkg.sv dv/gate/tnl_top_gate.sv $(GATE_DIR)/netlist.v, \
+                $(filter-out rtl/$(GATE_MODULE).sv,$(RTL_FILES)) $(GATE_DIR)/netlist.v)
+
+.PHONY: gate-test gate-reset
+
+$(GATE_DIR)/netlist.v: $(GATE_NETLIST)
+	@mkdir -p $(@D)
+	@test -s $< || { echo "gate: netlist $< missing"; exit 1; }
+	sed 's/^module tnl_top(/module tnl_top_netlist(/' $< > $@
+
+# One random top-level run with the reference model on the netlist
+gate-test: $(GATE_DIR)/netlist.v
+	$(VERILATOR) $(VFLAGS) -j $(JOBS) --top-module tb_top $(PNR_PARAMS) -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
+	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" -Mdir $(GATE_DIR)/top -o Vgate \
+	  $(GATE_DESIGN) $(GATE_CELLS) $(MACRO_FILES) \
+	  dv/tb/tnl_tb_if.sv dv/tb/tnl_tb_pkg.sv dv/tb/tnl_tb_sva.sv dv/tb/tb_top.sv > $(GATE_DIR)/top.build.log 2>&1 || \
+	  { tail -n 30 $(GATE_DIR)/top.build.log; exit 1; }
+	$(GATE_DIR)/top/Vgate +verilator+rand+reset+2 +verilator+seed+$(GATE_SEED) +test=random \
+	  +seed=$(GATE_SEED) +ops=$(GATE_OPS) > $(GATE_DIR)/top.log 2>&1; \
+	grep -E "^(MEASURE|TEST)" $(GATE_DIR)/top.log | tail -n 5; \
+	grep -q "^TEST PASSED" $(GATE_DIR)/top.log && ! grep -q "TEST FAILED" $(GATE_DIR)/top.log
+
+# Reset from unknown state in Icarus: every control output known after it.
+# The run without reset must find unknown outputs, or the check proves nothing.
+gate_port_bits = $$(awk '/^module tnl_top\(/ {top = 1} top && /^endmodule/ {exit} \
+                   top && /^ *output \[[0-9]+:0\] $(1);/ {gsub(/[^0-9:]/, "", $$2); split($$2, range, ":"); \
+                   print range[1] + 1; exit}' $(GATE_NETLIST))
+gate-reset:
+	@test "$(GATE_MODULE)" = tnl_top || { echo "gate-reset: the whole netlist only"; exit 1; }
+	@test -s $(GATE_NETLIST) || { echo "gate: netlist $(GATE_NETLIST) missing"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	$(IVERILOG) -g2012 -o $(GATE_DIR)/reset.vvp -s tb_gate_reset \
+	  -Ptb_gate_reset.WAKEUP_BITS=$(call gate_port_bits,wakeup_o) \
+	  -Ptb_gate_reset.WRITEBACK_BITS=$(call gate_port_bits,writeback_o) \
+	  -Ptb_gate_reset.COMPLETION_BITS=$(call gate_port_bits,completion_o) \
+	  -Ptb_gate_reset.FLUSH_BITS=$(call gate_port_bits,flush_request_o) \
+	  -Ptb_gate_reset.ERROR_BITS=$(call gate_port_bits,bus_error_o) \
+	  -Ptb_gate_reset.LQ_FREE_BITS=$(call gate_port_bits,lq_free_o) \
+	  -Ptb_gate_reset.SQ_FREE_BITS=$(call gate_port_bits,sq_free_o) \
+	  dv/gate/tb_gate_reset.sv $(GATE_NETLIST) $(GATE_CELLS) $(MACRO_FILES) > $(GATE_DIR)/reset.build.log 2>&1 || \
+	  { tail -n 30 $(GATE_DIR)/reset.build.log; exit 1; }
+	$(VVP) $(GATE_DIR)/reset.vvp > $(GATE_DIR)/reset.log 2>&1; tail -n 1 $(GATE_DIR)/reset.log
+	$(VVP) $(GATE_DIR)/reset.vvp +no_reset > $(GATE_DIR)/reset_none.log 2>&1; tail -n 1 $(GATE_DIR)/reset_none.log
+	grep -q "^TEST PASSED" $(GATE_DIR)/reset.log && grep -q "^TEST FAILED" $(GATE_DIR)/reset_none.log

@@ -79,7 +79,9 @@ time.
 | `make model` | rumur on the two Murphi models in `model/` (outside CI; needs the Debian package `rumur`) |
 | `make synth` | OpenROAD flow synthesis and pre-placement timing of the default build (outside CI); `make synth-small` the same for the layout build |
 | `make synth-unit UNIT=tnl_lq` | The same for one unit alone at its default sizes, with 30 % of the period on each of its ports (outside CI) |
-| `make pnr` | OpenROAD flow layout of the smallest shipped build (outside CI) |
+| `make pnr` | OpenROAD flow layout of every unit of the layout build, each its own design, then `syn/pnr_report.py` (outside CI); `make pnr-unit PNR_RUN=dtlb` one unit alone |
+| `make gate-test` | One random top-level run with the reference model on the layout build's netlist, with the ASAP7 cell models (outside CI) |
+| `make gate-reset` | The same netlist in Icarus from unknown state: every control output known after reset (outside CI) |
 
 Trace replay uses QEMU's RISC-V CPU through the PyPI package unicorn in place
 of Spike, which is not packaged here. The programs are built with Debian's
