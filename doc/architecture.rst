@@ -1141,3 +1141,34 @@ drives the MSHRs alone with two load streams at an L2 latency of 40 and reports
 computed from the use per fill and are not measured. The kernel has not been
 run at the top level on this revision, because the top level is not yet wired
 to the new channels.
+
+12 Area
+================================================================================
+
+The layout build places each unit as its own design (``make pnr``), and a unit
+above 40,000 cells after synthesis cannot be laid out whole. The cell counts
+below come from the hierarchical synthesis statistics of the unit runs, which
+keep every sub-module apart (``make pnr-synth PNR_RUN=<run>``, which prints
+cells and flip-flops per sub-module with ``syn/unit_cells.py``).
+
+12.1 Store queue
+--------------------------------------------------------------------------------
+
+At the layout build's sizes (SQ 12, one load pipe), ``tnl_sq`` synthesized to
+27,671 cells (``make pnr-synth PNR_RUN=sq``). Its three largest contributors
+are listed below. The cost per entry is the contributor divided by the 12
+entries, so it also carries the share of the head and completion logic.
+
+=================  ======  =========  ==============================================
+Contributor        Cells   Per entry  Content
+=================  ======  =========  ==============================================
+Entry logic        20,259  1,688      Write and hold selection of the payload bits,
+                                      tag compares of STA, STD, done and commit,
+                                      2,837 buffers
+Forwarding search  4,044   337        ``tnl_sq_fwd``, one per load pipe
+Entry registers    3,368   281        2,904 payload flip-flops without reset, 464
+                                      with reset
+=================  ======  =========  ==============================================
+
+The entry logic is about six cells per register bit. No per-entry figure was
+measured at a second size.

@@ -172,6 +172,6 @@ gate-reset:
 	  -Ptb_gate_reset.SQ_FREE_BITS=$(call gate_port_bits,sq_free_o) \
 	  dv/gate/tb_gate_reset.sv $(GATE_NETLIST) $(GATE_CELLS) $(MACRO_FILES) > $(GATE_DIR)/reset.build.log 2>&1 || \
 	  { tail -n 30 $(GATE_DIR)/reset.build.log; exit 1; }
-	$(VVP) $(GATE_DIR)/reset.vvp > $(GATE_DIR)/reset.log 2>&1; tail -n 1 $(GATE_DIR)/reset.log
-	$(VVP) $(GATE_DIR)/reset.vvp +no_reset > $(GATE_DIR)/reset_none.log 2>&1; tail -n 1 $(GATE_DIR)/reset_none.log
+	$(VVP) $(GATE_DIR)/reset.vvp > $(GATE_DIR)/reset.log 2>&1; grep "^TEST" $(GATE_DIR)/reset.log
+	$(VVP) $(GATE_DIR)/reset.vvp +no_reset > $(GATE_DIR)/reset_none.log 2>&1; grep "^TEST" $(GATE_DIR)/reset_none.log
 	grep -q "^TEST PASSED" $(GATE_DIR)/reset.log && grep -q "^TEST FAILED" $(GATE_DIR)/reset_none.log

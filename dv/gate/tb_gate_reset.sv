@@ -131,7 +131,7 @@ module tb_gate_reset #(
   task automatic check(input string name, input [1023:0] value, input int width);
     if (unknown(value, width) != 0) begin
       errors++;
-      if (errors <= 20) $display("tb_gate_reset: %0t %s is %b", $time, name, value[width-1:0]);
+      if (errors <= 20) $display("tb_gate_reset: %0t %s has %0d unknown bits", $time, name, unknown(value, width));
     end
   endtask
 

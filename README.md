@@ -152,6 +152,70 @@ each of its ports. The default build has not been synthesized again since.
 | `tnl_dcache` | one gate per mask byte driving the write mask of every way (now one gate per way) | -52.6 ps | +707.7 ps |
 | `tnl_mshr` | SNP input through the coherence-port arbiter (now compared with the chosen install only) | -91.1 ps | +30.8 ps (in to register), register to register +108.9 ps |
 
+### Layout
+
+`make pnr` takes every unit that `tnl_top` instantiates through the stock
+OpenROAD flow as its own design, from `syn/config.mk` and
+`syn/constraint.sdc`. The unit's name and sizes are make variables
+(`PNR_UNIT_<run>` and `PNR_PARAMS_<run>` in `syn/syn.mk`), and the flow folders
+go to `PNR_HOME` (`build/pnr` by default). The sizes are those of the layout
+build (LQ 16, SQ 12, one load pipe, 16 KiB in 4 ways), and the load pipe and
+the store-address pipe are two runs of `tnl_pipe`. At the end of each run,
+`syn/corners.tcl` writes the worst and total negative setup and hold slack at
+WC and BC, the cells, their area and the unrouted nets, and
+`syn/pnr_report.py` prints them per unit with the router's violation count.
+The script fails when a run, a report or a figure is missing, when a line does
+not parse, and when a unit misses.
+
+Every port of a unit carries 30 % of the period as its maximum delay and 2 %
+as its minimum, counted from the clock at a register of the unit. The
+register stands for the one at the other end of the path in the neighbouring
+unit, on the same balanced tree. Delays counted from the ideal clock at the
+port failed hold on every input after clock-tree synthesis, because the
+registers see the tree's insertion delay and the port does not. A trial on
+`tnl_io` left 533 input endpoints up to 139 ps short of hold, and the flow gave
+up after 694 hold buffers.
+
+The units and their state are listed below. The cells are those after
+synthesis, from the run's `synth_stat.txt`. None of the runs reached routing in
+this revision, because the machine was shared with other builds and every
+flow step ran at about a tenth of one core.
+
+| Run | Unit | Sizes | Cells | Layout |
+|---|---|---|---|---|
+| `io` | `tnl_io` | none | 2,291 | placement |
+| `alloc` | `tnl_alloc` | LQ 16, SQ 12 | 7,785 | placement |
+| `amo` | `tnl_amo` | LRSC window 64 | 6,849 | stopped at placement to free the machine |
+| `pipe` | `tnl_pipe` | load pipe 0 | 7,408 | stopped at floorplan |
+| `sta_pipe` | `tnl_pipe` | store-address pipe | 7,210 | stopped at floorplan |
+| `mdp` | `tnl_mdp` | LQ 16, SQ 12 | 25,130 | stopped after synthesis |
+| `dtlb` | `tnl_dtlb` | 48 entries, 2 ports | synthesis | synthesis |
+| `dcache` | `tnl_dcache` | 4 ways, one load pipe | synthesis | synthesis |
+| `sq` | `tnl_sq` | SQ 12, one load pipe | 27,671 | synthesis only |
+| `lq` | `tnl_lq` | LQ 16, SQ 12, one load pipe | 51,525 | not started, above 40,000 cells at the smallest LQ of the range |
+| `sb` | `tnl_sb` | 16 entries, one load pipe | synthesis stopped | not started |
+| `mshr` | `tnl_mshr` | 16 MSHRs, 4 ways, one load pipe | synthesis | not started |
+
+### Netlist checks
+
+`make gate-test` runs the top-level random test (`+test=random`, 400 ops, seed
+1) with the reference model on the layout build's netlist
+(`GATE_NETLIST`, by default the one of `make synth-small`), with the ASAP7
+cell models of the flow and the macro models of `dv/macros`.
+`dv/gate/tnl_top_gate.sv` puts the netlist under the `tnl_top` name with the
+testbench's parameters and stops when they are not the layout build's.
+`GATE_MODULE=tnl_io` lets one unit's netlist stand in for its RTL instead,
+which tried the bench on a small netlist: the random run passed with the
+`tnl_io` netlist of its layout run. The whole netlist (471,542 cells) was not
+simulated in Verilator, because its build did not fit in the memory and time
+left on the shared machine.
+
+`make gate-reset` starts the same netlist in Icarus from unknown state, holds
+reset for 8 cycles with the core, walker and L2 idle, and checks every valid,
+ready and request output of `tnl_top` (and the free counts) for X or Z in each
+of the 200 cycles after it (`dv/gate/tb_gate_reset.sv`). The same run without
+reset must find unknown outputs, so the check is shown to fail. RESULT_RESET
+
 ## Known issues
 
 Each line is a missing feature, a missed target or a failing test, with its
@@ -179,9 +243,12 @@ reason. Work may land with these; a release may not.
   with 30 % port budgets at both ends, about +329 ps when re-timed with
   arrival times assumed from the driving registers) and the DTLB walk ID into
   the pipe are the longest known.
-- `make pnr` has not been run. The layout build synthesizes to 457,770 cells,
-  far above the 40,000 cells one layout run takes, so layout must go unit by
-  unit or at smaller sizes, and neither configuration exists yet.
+- `make pnr` has run no unit to routing yet (see Layout). `tnl_lq` is 51,525
+  cells at LQ 16, the smallest of the range, so it must be laid out as its
+  sub-modules or made smaller. The sizes of `tnl_sb` and `tnl_mshr` for layout
+  are not chosen yet.
+- `make gate-test` has not run on the whole layout-build netlist (471,542
+  cells). Only a run with the `tnl_io` netlist in the RTL passed.
 - The MSHR snoop-race proof of the requirements is not written. Three proofs
   are bounded (`fv_free` at depth 9, `fv_sb_order` at 11, `fv_ll_snoop` at
   16), because the unbounded engine did not finish within 15 to 20 minutes,
