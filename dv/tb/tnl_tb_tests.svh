@@ -2754,9 +2754,12 @@ class tnl_tb_tests extends tnl_tb_env;
           end
         end
         tick(20);
+
+        // An entry asks again as soon as its line is taken, so its request
+        // can leave before the last take completes
+        requests_after = cycle;
         for (int i = 1; i < int'(lines); i++) takes.push_back(home.add_virtual(TXN_VIRTUAL_WRITE, va_line(stores[i].vaddr), 1));
         foreach (takes[i]) wait_txn(takes[i], 2000, "sb_parallel");
-        requests_after = cycle;
         head_line.hold_grant = 1'b0;
         start = cycle;
         core.push(fence);
