@@ -183,6 +183,7 @@ def main():
     parser.add_argument("--known", required=True)
     parser.add_argument("--exclusions", default=os.path.join(HERE, "exclusions"))
     parser.add_argument("--cover-points", default=os.path.join(HERE, "cover_points"))
+    parser.add_argument("--known-misses", default=os.path.join(HERE, "known_misses"))
     parser.add_argument("--top", type=int, default=6, help="uncovered ranges printed per unit")
     parser.add_argument("runs", nargs="+")
     args = parser.parse_args()
@@ -190,6 +191,14 @@ def main():
     known = set()
     if os.path.exists(args.known):
         known = {line.strip() for line in open(args.known) if line.strip() and not line.startswith("#")}
+
+    # Targets known to be missed: a unit below a figure or a cover point not hit
+    known_misses = {}
+    for number, cells in read_list(args.known_misses, 3):
+        if cells[0] not in ("unit", "cover"):
+            sys.exit(f"coverage: {args.known_misses}:{number}: kind must be unit or cover")
+        known_misses[(cells[0], cells[1])] = cells[2]
+    met_misses = set(known_misses)
 
     # Runs and data files
     data_files, failures = read_runs_state(args.build, args.runs, known)
@@ -298,10 +307,16 @@ def main():
         total_lines = [total_lines[0] + lines[0], total_lines[1] + lines[1]]
         total_branches = [total_branches[0] + arms[0], total_branches[1] + arms[1]]
         print(f"{unit:<8} {figure(lines)} {figure(arms)}")
+        below = []
         if percent(lines) < LINE_TARGET:
-            failures.append(f"unit {unit}: line coverage {percent(lines):.1f}% below {LINE_TARGET:.0f}%")
+            below.append(f"line coverage {percent(lines):.1f}% below {LINE_TARGET:.0f}%")
         if percent(arms) < BRANCH_TARGET:
-            failures.append(f"unit {unit}: branch coverage {percent(arms):.1f}% below {BRANCH_TARGET:.0f}%")
+            below.append(f"branch coverage {percent(arms):.1f}% below {BRANCH_TARGET:.0f}%")
+        if below and ("unit", unit) in known_misses:
+            met_misses.discard(("unit", unit))
+            print(f"known miss: unit {unit}: {', '.join(below)} ({known_misses[('unit', unit)]})")
+        else:
+            failures.extend(f"unit {unit}: {text}" for text in below)
     print(f"{'total':<8} {figure(total_lines)} {figure(total_branches)}")
     if percent(total_lines) < LINE_TARGET:
         failures.append(f"line coverage {percent(total_lines):.1f}% below {LINE_TARGET:.0f}%")
@@ -387,7 +402,15 @@ def main():
             hit_count += 1
             print(f"cover {name:<24} section {section:<4} hit {sum(matches)}")
     for name in missed_names:
-        failures.append(f"cover point {name} missed")
+        if ("cover", name) in known_misses:
+            met_misses.discard(("cover", name))
+            print(f"known miss: cover point {name} ({known_misses[('cover', name)]})")
+        else:
+            failures.append(f"cover point {name} missed")
+
+    # A known miss that is now met must leave the list
+    for kind, name in sorted(met_misses):
+        failures.append(f"{kind} {name} is listed in {args.known_misses} but is no longer missed")
 
     # Cover points of the design itself, for information
     design = defaultdict(int)
