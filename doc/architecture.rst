@@ -1155,20 +1155,42 @@ cells and flip-flops per sub-module with ``syn/unit_cells.py``).
 --------------------------------------------------------------------------------
 
 At the layout build's sizes (SQ 12, one load pipe), ``tnl_sq`` synthesized to
-27,671 cells (``make pnr-synth PNR_RUN=sq``). Its three largest contributors
-are listed below. The cost per entry is the contributor divided by the 12
-entries, so it also carries the share of the head and completion logic.
+27,671 cells (``make pnr-synth PNR_RUN=sq``), and at SQ 24 to 56,888 cells
+(``make pnr-synth PNR_RUN=sq24``). Its three largest contributors are listed
+below, with their cells at SQ 12 and their cost per entry, which is the growth
+from SQ 12 to SQ 24 divided by the 12 added entries.
 
 =================  ======  =========  ==============================================
 Contributor        Cells   Per entry  Content
 =================  ======  =========  ==============================================
-Entry logic        20,259  1,688      Write and hold selection of the payload bits,
+Entry logic        20,259  1,834      Write and hold selection of the payload bits,
                                       tag compares of STA, STD, done and commit,
-                                      2,837 buffers
-Forwarding search  4,044   337        ``tnl_sq_fwd``, one per load pipe
-Entry registers    3,368   281        2,904 payload flip-flops without reset, 464
-                                      with reset
+                                      and buffers (248 per entry)
+Forwarding search  4,044   348        ``tnl_sq_fwd``, one per load pipe
+Entry registers    3,368   253        Payload flip-flops without reset, and the
+                                      entry state with reset
 =================  ======  =========  ==============================================
 
-The entry logic is about six cells per register bit. No per-entry figure was
-measured at a second size.
+The entry logic costs about seven cells per register bit, and it grows faster
+than the entries, because 12 more entries added 22,007 cells to a logic of
+20,259 at SQ 12.
+
+12.2 MSHRs
+--------------------------------------------------------------------------------
+
+At the layout build's sizes (16 MSHRs, a WBB of 4 lines, 4 ways, one load
+pipe), ``tnl_mshr`` synthesized to 153,982 cells (``make pnr-synth
+PNR_RUN=mshr``). Its three largest contributors are listed below. The cost per
+entry is the sub-module divided by its 16 MSHRs, or by its 4 lines for the WBB.
+No second size was synthesized, so the figures do not separate the fixed part.
+
+====================  ======  ==========  ======  ============================
+Contributor           Cells   Flip-flops  Per     Per entry
+====================  ======  ==========  ======  ============================
+``tnl_mshr_coh``      73,864  8,765       MSHR    4,617 cells, 548 flip-flops
+``tnl_mshr_l2``       25,914  2,832       MSHR    1,620 cells, 177 flip-flops
+``tnl_wbb``           14,917  2,216       line    3,729 cells, 554 flip-flops
+====================  ======  ==========  ======  ============================
+
+The entry table (``tnl_mshr_entry``, 13,434 cells) comes next. The coherence
+block alone is above the 40,000 cells of one layout run.

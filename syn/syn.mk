@@ -72,12 +72,16 @@ PNR_PARAMS_alloc    := LQ_ENTRIES 16 SQ_ENTRIES 12
 PNR_PARAMS_pipe     := PIPE_ID 0 IS_STORE 0
 PNR_PARAMS_sta_pipe := PIPE_ID 1 IS_STORE 1
 PNR_PARAMS_mdp      := LQ_ENTRIES 16 SQ_ENTRIES 12
-PNR_PARAMS_dtlb     := PORTS 2
+PNR_PARAMS_dtlb     := DTLB_ENTRIES 32 PORTS 2
 PNR_PARAMS_dcache   := DCACHE_WAYS 4 LOAD_PIPES 1
 PNR_PARAMS_sq       := SQ_ENTRIES 12 LOAD_PIPES 1
 PNR_PARAMS_lq       := LQ_ENTRIES 16 SQ_ENTRIES 12 LOAD_PIPES 1
 PNR_PARAMS_sb       := LOAD_PIPES 1
 PNR_PARAMS_mshr     := LOAD_PIPES 1 DCACHE_WAYS 4
+
+# Second size of a unit, for its cost per entry (make pnr-synth only)
+PNR_UNIT_sq24       := tnl_sq
+PNR_PARAMS_sq24     := SQ_ENTRIES 24 LOAD_PIPES 1
 
 # $(1) run name; the flow's own folders hold each run under its name
 pnr_flow = $(ORFS) $(SYN_CONFIG) DESIGN_NAME=$(PNR_UNIT_$(1)) FLOW_VARIANT=$(1) \

@@ -79,7 +79,7 @@ time.
 | `make model` | rumur on the two Murphi models in `model/` (outside CI; needs the Debian package `rumur`) |
 | `make synth` | OpenROAD flow synthesis and pre-placement timing of the default build (outside CI); `make synth-small` the same for the layout build |
 | `make synth-unit UNIT=tnl_lq` | The same for one unit alone at its default sizes, with 30 % of the period on each of its ports (outside CI) |
-| `make pnr` | OpenROAD flow layout of every unit of the layout build, each its own design, then `syn/pnr_report.py` (outside CI); `make pnr-unit PNR_RUN=dtlb` one unit alone |
+| `make pnr` | OpenROAD flow layout of every unit of the layout build, each its own design, then `syn/pnr_report.py` (outside CI); `make pnr-unit PNR_RUN=dtlb` one unit alone, `make pnr-synth PNR_RUN=sq` its synthesis alone with cells per sub-module |
 | `make gate-test` | One random top-level run with the reference model on the layout build's netlist, with the ASAP7 cell models (outside CI) |
 | `make gate-reset` | The same netlist in Icarus from unknown state: every control output known after reset (outside CI) |
 
@@ -160,7 +160,9 @@ OpenROAD flow as its own design, from `syn/config.mk` and
 (`PNR_UNIT_<run>` and `PNR_PARAMS_<run>` in `syn/syn.mk`), and the flow folders
 go to `PNR_HOME` (`build/pnr` by default). The sizes are those of the layout
 build (LQ 16, SQ 12, one load pipe, 16 KiB in 4 ways), and the load pipe and
-the store-address pipe are two runs of `tnl_pipe`. At the end of each run,
+the store-address pipe are two runs of `tnl_pipe`. The flow's macro placer
+places the 32 data register files and 2 tag RAMs of `tnl_dcache` with a halo
+of 2 um on each side (`MACRO_PLACE_HALO`). At the end of each run,
 `syn/corners.tcl` writes the worst and total negative setup and hold slack at
 WC and BC, the cells, their area and the unrouted nets, and
 `syn/pnr_report.py` prints them per unit with the router's violation count.
@@ -177,24 +179,38 @@ registers see the tree's insertion delay and the port does not. A trial on
 up after 694 hold buffers.
 
 The units and their state are listed below. The cells are those after
-synthesis, from the run's `synth_stat.txt`. None of the runs reached routing in
-this revision, because the machine was shared with other builds and every
-flow step ran at about a tenth of one core.
+synthesis, from the run's `synth_stat.txt`. No run reached the end of the flow
+in this revision, because the machine was shared with other builds and for an
+hour every flow step ran at about a tenth of one core. The table gives the step
+each run had reached when these figures were taken, and `make pnr-report`
+prints the figures of the runs that end. `tnl_io` had no setup or hold
+violation at either corner after global routing.
 
-| Run | Unit | Sizes | Cells | Layout |
+| Run | Unit | Sizes | Cells | Reached |
 |---|---|---|---|---|
-| `io` | `tnl_io` | none | 2,291 | placement |
-| `alloc` | `tnl_alloc` | LQ 16, SQ 12 | 7,785 | placement |
-| `amo` | `tnl_amo` | LRSC window 64 | 6,849 | stopped at placement to free the machine |
-| `pipe` | `tnl_pipe` | load pipe 0 | 7,408 | stopped at floorplan |
-| `sta_pipe` | `tnl_pipe` | store-address pipe | 7,210 | stopped at floorplan |
-| `mdp` | `tnl_mdp` | LQ 16, SQ 12 | 25,130 | stopped after synthesis |
-| `dtlb` | `tnl_dtlb` | 48 entries, 2 ports | synthesis | synthesis |
-| `dcache` | `tnl_dcache` | 4 ways, one load pipe | synthesis | synthesis |
-| `sq` | `tnl_sq` | SQ 12, one load pipe | 27,671 | synthesis only |
-| `lq` | `tnl_lq` | LQ 16, SQ 12, one load pipe | 51,525 | not started, above 40,000 cells at the smallest LQ of the range |
-| `sb` | `tnl_sb` | 16 entries, one load pipe | synthesis stopped | not started |
-| `mshr` | `tnl_mshr` | 16 MSHRs, 4 ways, one load pipe | synthesis | not started |
+| `io` | `tnl_io` | none | 2,291 | detailed route (running) |
+| `alloc` | `tnl_alloc` | LQ 16, SQ 12 | 7,785 | global route (running) |
+| `amo` | `tnl_amo` | LRSC window 64 | 6,849 | clock tree (running) |
+| `pipe` | `tnl_pipe` | load pipe 0 | 7,408 | clock tree (running) |
+| `sta_pipe` | `tnl_pipe` | store-address pipe | 7,210 | clock tree (running) |
+| `mdp` | `tnl_mdp` | LQ 16, SQ 12 | 25,130 | placement (running) |
+| `dcache` | `tnl_dcache` | 4 ways, one load pipe | 34,115 | placement (running) |
+| `dtlb` | `tnl_dtlb` | 32 entries (reduced), 2 ports | | synthesis (running) |
+| `sq` | `tnl_sq` | SQ 12, one load pipe | 27,671 | synthesis (`make pnr-synth`) |
+| `lq` | `tnl_lq` | LQ 16, SQ 12, one load pipe | 51,525 | synthesis (`make pnr-synth`) |
+| `sb` | `tnl_sb` | 16 entries, one load pipe | | synthesis stopped to free the machine |
+| `mshr` | `tnl_mshr` | 16 MSHRs, 4 ways, one load pipe | 153,982 | synthesis (`make pnr-synth`) |
+
+`tnl_dtlb` came to 43,214 cells at its default 48 entries, so it is laid out
+at 32 entries, inside the range of 16 to 64. `tnl_mshr` is 153,982 cells at
+16 MSHRs, and its coherence block alone (`tnl_mshr_coh`, 73,864 cells) is above
+40,000 (architecture specification, section 12.2), so its reduced size is not
+chosen yet. `tnl_lq` is above 40,000 cells at
+LQ 16, the smallest size of its range, so it must be laid out as its
+sub-modules (`tnl_lq_cam` 6,044 cells, `tnl_lq_head` 8,273, `tnl_lq_order`
+7,950, `tnl_lq_pred` 2,489, `tnl_lq_wake` 2,009, and 24,760 of its own), which
+the flow configuration does not do yet. The runs of `tnl_lq`, `tnl_sq`,
+`tnl_sb` and `tnl_mshr` go after the revision that changes their RTL.
 
 ### Netlist checks
 
@@ -214,7 +230,10 @@ left on the shared machine.
 reset for 8 cycles with the core, walker and L2 idle, and checks every valid,
 ready and request output of `tnl_top` (and the free counts) for X or Z in each
 of the 200 cycles after it (`dv/gate/tb_gate_reset.sv`). The same run without
-reset must find unknown outputs, so the check is shown to fail. RESULT_RESET
+reset must find unknown outputs, so the check is shown to fail. On the layout-build
+netlist of `make synth-small` at this revision (471,542 cells), every control
+output was known in each of the 200 cycles after reset, and the run without
+reset found 3,417 unknown control outputs, as it must.
 
 ## Known issues
 
@@ -243,10 +262,11 @@ reason. Work may land with these; a release may not.
   with 30 % port budgets at both ends, about +329 ps when re-timed with
   arrival times assumed from the driving registers) and the DTLB walk ID into
   the pipe are the longest known.
-- `make pnr` has run no unit to routing yet (see Layout). `tnl_lq` is 51,525
-  cells at LQ 16, the smallest of the range, so it must be laid out as its
-  sub-modules or made smaller. The sizes of `tnl_sb` and `tnl_mshr` for layout
-  are not chosen yet.
+- `make pnr` has taken no unit to the end of the flow yet (see Layout), so no
+  unit has a routed figure. `tnl_lq` is 51,525 cells at LQ 16, the smallest of
+  its range, and must be laid out as its sub-modules or made smaller.
+  `tnl_mshr` is 153,982 cells at 16 MSHRs, and the size of `tnl_sb` is not
+  known, so neither has a layout size yet.
 - `make gate-test` has not run on the whole layout-build netlist (471,542
   cells). Only a run with the `tnl_io` netlist in the RTL passed.
 - The MSHR snoop-race proof of the requirements is not written. Three proofs
