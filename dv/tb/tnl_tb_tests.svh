@@ -2793,7 +2793,18 @@ class tnl_tb_tests extends tnl_tb_env;
     measured = int'(fence.complete_cycle - start);
     $display("MEASURE sb_parallel %s: %0d store lines, L2 at %0d, at most %0d ownership requests outstanding together (expected %0d), drained in %0d cycles (bound %0d: %0d x %0d + %0d x %0d + %0d)",
              name, lines, latency, peak, expected, measured, bound, rounds, latency, lines, per_line, fixed);
-    if (peak < expected) begin
+    // The takes reach the lines one after another, so the lost lines are
+    // asked for again as each is taken. Each must be asked for while the
+    // head still waits, not once it reaches the head.
+    if (variant == 2) begin
+      foreach (request_at[i]) begin
+        if (request_at[i] >= start) begin
+          tb_fail($sformatf("sb_parallel %s: a lost line was asked for again only in cycle %0d, after the head's grant in cycle %0d",
+                            name, request_at[i], start));
+          break;
+        end
+      end
+    end else if (peak < expected) begin
       tb_fail($sformatf("sb_parallel %s: at most %0d of the %0d ownership requests were outstanding together, expected %0d (MSHRs open to the SB %0d, SB entries %0d)",
                         name, peak, request_at.size(), expected, open_mshrs, cfg.sb_entries));
     end
