@@ -229,6 +229,7 @@ module fv_free
   // ===========================================================================
   logic [SQ_ENTRIES-1:0] sq_live;
   logic [SQ_ENTRIES-1:0] sq_new;
+  logic [SQ_ENTRIES-1:0] sq_late;
   logic                  tag_in_range;
   logic                  lq_alloc_free;
   logic                  sq_alloc_free;
@@ -255,6 +256,7 @@ module fv_free
       .sq_release_i    (release_entry),
       .sq_live_o       (sq_live),
       .sq_new_o        (sq_new),
+      .sq_late_o       (sq_late),
       .tag_in_range_o  (tag_in_range),
       .lq_alloc_free_o (lq_alloc_free),
       .sq_alloc_free_o (sq_alloc_free),
@@ -274,7 +276,7 @@ module fv_free
       a_release_oldest : assert (release_ok);
       a_lq_free : assert (lq_free_ok);
       a_sq_free : assert (sq_free_ok);
-      a_sq_entries : assert (u_sq.valid_q == (sq_live & ~sq_new));
+      a_sq_entries : assert (u_sq.valid_q == ((sq_live & ~sq_new) | sq_late));
     end
   end
 

@@ -25,6 +25,7 @@ module fv_free_ref
 
     output logic [SQ_ENTRIES-1:0] sq_live_o,
     output logic [SQ_ENTRIES-1:0] sq_new_o,
+    output logic [SQ_ENTRIES-1:0] sq_late_o,
     output logic                  tag_in_range_o,
     output logic                  lq_alloc_free_o,
     output logic                  sq_alloc_free_o,
@@ -66,6 +67,7 @@ module fv_free_ref
   rob_tag_t    [SQ_ENTRIES-1:0]              sq_rob_q;
   logic        [SQ_ENTRIES-1:0][SQ_BITS-1:0] sq_rank_q;
   logic        [SQ_ENTRIES-1:0]              sq_new_q;
+  logic        [SQ_ENTRIES-1:0]              sq_late_q;
   logic                                      running_q;
   logic                                      flush_1_q;
   logic                                      flush_2_q;
@@ -140,6 +142,7 @@ module fv_free_ref
       sq_live_q <= '0;
       sq_done_q <= '0;
       sq_new_q  <= '0;
+      sq_late_q <= '0;
       running_q <= 1'b0;
       flush_1_q <= 1'b0;
       flush_2_q <= 1'b0;
@@ -148,6 +151,7 @@ module fv_free_ref
       flush_1_q <= flush;
       flush_2_q <= flush_1_q;
       sq_new_q  <= sq_take;
+      sq_late_q <= sq_kill;
 
       for (int e = 0; e < LQ_ENTRIES; e++) begin
         if (lq_kill[e] || lq_retire[e]) begin
@@ -204,6 +208,8 @@ module fv_free_ref
   assign counts_valid = running_q && !flush_1_q && !flush_2_q;
   assign sq_live_o = sq_live_q;
   assign sq_new_o = sq_new_q;
+  // The SQ takes the flush a cycle late, from the registered copy
+  assign sq_late_o = sq_late_q;
   assign tag_in_range_o = tag_in_range;
   assign lq_alloc_free_o = !lq_taken_live && !lq_taken_twice;
   assign sq_alloc_free_o = !sq_taken_live && !sq_taken_twice;

@@ -31,6 +31,7 @@ module tnl_alloc
     input logic sq_release_i,
 
     // To the queues
+    output flush_t                         flush_now_o,
     output flush_t                         flush_o,
     output lq_alloc_t [DISPATCH_WIDTH-1:0] lq_alloc_o,
     output sq_alloc_t [DISPATCH_WIDTH-1:0] sq_alloc_o,
@@ -173,6 +174,8 @@ module tnl_alloc
   logic     [SQ_ENTRIES-1:0] sq_kill_q;
   rob_tag_t                  sq_rob_q   [SQ_ENTRIES];
 
+  flush_t                    flush_now;
+  flush_t                    flush_q;
   logic                      restore_q;
   logic                      restored_q;
 
@@ -182,8 +185,11 @@ module tnl_alloc
   // ===========================================================================
   // Merged flush
   // ===========================================================================
-  assign flush_o.valid = flush_valid_i || kill_i;
-  assign flush_o.rob   = kill_i ? commit_ptr_i : flush_rob_i;
+  // The queues, pipes and predictor take the registered copy, so the flush
+  // inputs never reach their searches. Dispatch, the kill vectors and the
+  // free counts here use the inputs in the flush cycle itself.
+  assign flush_now.valid = flush_valid_i || kill_i;
+  assign flush_now.rob   = kill_i ? commit_ptr_i : flush_rob_i;
 
   // ===========================================================================
   // Dispatch
@@ -200,7 +206,7 @@ module tnl_alloc
   lq_tag_t     [  DISPATCH_WIDTH:0] lq_tail_plus;
   sq_tag_t     [  DISPATCH_WIDTH:0] sq_tail_plus;
 
-  assign dispatch_accept = !flush_o.valid;
+  assign dispatch_accept = !flush_now.valid;
 
   always_comb begin
     lq_taken = '0;
@@ -282,10 +288,11 @@ module tnl_alloc
 
   always_comb begin
     for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
-      lq_kill_now[i] = flush_o.valid && lq_valid_q[i] && !rob_older(lq_rob_q[i], flush_o.rob);
+      lq_kill_now[i] = flush_now.valid && lq_valid_q[i] && !rob_older(lq_rob_q[i], flush_now.rob);
     end
     for (int unsigned i = 0; i < SQ_ENTRIES; i++) begin
-      sq_kill_now[i] = flush_o.valid && sq_pending_vec_q[i] && !rob_older(sq_rob_q[i], flush_o.rob);
+      sq_kill_now[i] = flush_now.valid && sq_pending_vec_q[i]
+                       && !rob_older(sq_rob_q[i], flush_now.rob);
     end
   end
 
@@ -312,7 +319,7 @@ module tnl_alloc
     sq_count_d   = sq_count_q + sq_added - SQ_CNT_BITS'(sq_release_i) - sq_killed;
     sq_pending_d = sq_pending_q + sq_added - sq_advance_count - sq_killed;
 
-    if (flush_o.valid || restore_q) begin
+    if (flush_now.valid || restore_q) begin
       lq_free_d = '0;
       sq_free_d = '0;
     end else begin
@@ -380,6 +387,7 @@ module tnl_alloc
       sq_free_q        <= '0;
       sq_pending_vec_q <= '0;
       sq_kill_q        <= '0;
+      flush_q          <= '0;
       restore_q        <= 1'b0;
       restored_q       <= 1'b0;
       lq_alloc_q       <= '0;
@@ -399,7 +407,8 @@ module tnl_alloc
       sq_free_q        <= sq_free_d;
       sq_pending_vec_q <= sq_pending_vec_d;
       sq_kill_q        <= sq_kill_now;
-      restore_q        <= flush_o.valid;
+      flush_q          <= flush_now;
+      restore_q        <= flush_now.valid;
       restored_q       <= restore_q;
       lq_alloc_q       <= lq_alloc_d;
       sq_alloc_q       <= sq_alloc_d;
@@ -409,6 +418,8 @@ module tnl_alloc
   // ===========================================================================
   // Outputs
   // ===========================================================================
+  assign flush_now_o = flush_now;
+  assign flush_o     = flush_q;
   assign lq_free_o   = lq_free_q;
   assign sq_free_o   = sq_free_q;
   assign lq_alloc_o  = lq_alloc_q;
@@ -443,7 +454,7 @@ module tnl_alloc
   for (genvar k = 0; k < DISPATCH_WIDTH; k++) begin : g_dispatch_checks
     `TNL_ASSUME(
         m_flush_kills_new_group,
-        (dispatch_valid_i[k] && flush_o.valid) |-> !rob_older(dispatch_uop_i[k].rob, flush_o.rob))
+        (dispatch_valid_i[k] && flush_now.valid) |-> !rob_older(dispatch_uop_i[k].rob, flush_now.rob))
   end
 
 endmodule

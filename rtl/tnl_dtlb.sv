@@ -19,6 +19,7 @@ module tnl_dtlb
 ) (
     input logic     clk_i,
     input logic     rst_ni,
+    input flush_t   flush_now_i,
     input flush_t   flush_i,
     input rob_tag_t commit_ptr_i,
 
@@ -342,10 +343,12 @@ module tnl_dtlb
 
   // A flush or kill of the op that asked for a store-type walk turns its walk
   // that has not left yet into a load-type walk, so the walker never sets D
-  // for a store that will not commit.
+  // for a store that will not commit. The pipes see the registered flush, so
+  // a removed store can still ask in the cycle after the flush, and no walk
+  // gets the store type in that cycle either.
   always_comb begin
     for (int s = 0; s < PTW_WALKS; s++) begin
-      slot_killed[s] = flush_i.valid && !rob_older(slot_q[s].rob, flush_i.rob);
+      slot_killed[s] = flush_now_i.valid && !rob_older(slot_q[s].rob, flush_now_i.rob);
     end
   end
 
@@ -375,7 +378,8 @@ module tnl_dtlb
             slot_d[s].rob  = req_i[p].rob;
             // Only the oldest uncommitted op may walk with a store type. An AMO
             // walks as a store, because the walker sets D for both alike.
-            if (req_store[p] && req_i[p].rob == commit_ptr_i && !flush_i.valid) begin
+            if (req_store[p] && req_i[p].rob == commit_ptr_i && !flush_now_i.valid
+                && !flush_i.valid) begin
               slot_d[s].access = ACCESS_STORE;
             end
           end
@@ -593,7 +597,7 @@ module tnl_dtlb
 
   // The walker reads the root PPN itself
   logic unused_state;
-  assign unused_state = ^{satp_i.ppn, rsp_slot.state, rsp_slot.access, rsp_slot.rob};
+  assign unused_state = ^{satp_i.ppn, rsp_slot.state, rsp_slot.access, rsp_slot.rob, flush_i.rob};
 
 endmodule
 // verilator lint_on SYNCASYNCNET

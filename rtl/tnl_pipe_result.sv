@@ -214,7 +214,9 @@ module tnl_pipe_result
     lq_result_t             result_q;
     lq_result_t             result_d;
 
-    assign wakeup_o.valid = s3_q.wake;
+    // The registered flush can find a removed load already past S2 with its
+    // wakeup raised, so the wakeup is dropped here with its writeback.
+    assign wakeup_o.valid = s3_q.wake && !kill3;
     assign wakeup_o.dest  = s3.dest;
 
     // Align and extend
@@ -278,7 +280,7 @@ module tnl_pipe_result
         completion_q <= '0;
         result_q     <= '0;
       end else begin
-        writeback_q.valid  <= s3_q.wake;
+        writeback_q.valid  <= s3_q.wake && !kill3;
         writeback_q.cancel <= !done_ok;
         writeback_q.dest   <= s3.dest;
         writeback_q.rob    <= s3.rob;

@@ -107,6 +107,7 @@ module tnl_top
   // Wires
   // ===========================================================================
   flush_t                                              flush;
+  flush_t                                              flush_now;
   lq_alloc_t        [DISPATCH_WIDTH-1:0]               lq_alloc;
   sq_alloc_t        [DISPATCH_WIDTH-1:0]               sq_alloc;
   lq_tag_t                                             lq_head;
@@ -122,6 +123,12 @@ module tnl_top
   lq_issue_upd_t    [    LOAD_PIPES-1:0]               issue_upd;
   lq_probe_t        [    LOAD_PIPES-1:0]               probe;
   lq_result_t       [    LOAD_PIPES-1:0]               result;
+
+  // Results before the flush filter
+  writeback_t       [    LOAD_PIPES-1:0]               writeback;
+  completion_t      [      LOAD_PIPES:0]               completion;
+  flush_request_t                                      flush_request;
+  logic             [DISPATCH_WIDTH-1:0]               mdp_dispatch_valid;
 
   // Store-address pipe
   sta_update_t                                         sta_update;
@@ -239,6 +246,7 @@ module tnl_top
       .flush_rob_i     (flush_rob_i),
       .kill_i          (kill_i),
       .sq_release_i    (sq_release),
+      .flush_now_o     (flush_now),
       .flush_o         (flush),
       .lq_alloc_o      (lq_alloc),
       .sq_alloc_o      (sq_alloc),
@@ -289,8 +297,8 @@ module tnl_top
         .miss_rsp_i    (miss_rsp[pipe]),
         .sta_o         (),
         .wakeup_o      (wakeup_o[pipe]),
-        .writeback_o   (writeback_o[pipe]),
-        .completion_o  (completion_o[pipe])
+        .writeback_o   (writeback[pipe]),
+        .completion_o  (completion[pipe])
     );
   end
 
@@ -349,6 +357,7 @@ module tnl_top
   ) u_dtlb (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
+      .flush_now_i         (flush_now),
       .flush_i             (flush),
       .commit_ptr_i        (commit_ptr_i),
       .satp_i              (satp_i),
@@ -404,7 +413,7 @@ module tnl_top
       .result_i           (result),
       .sta_i              (sta_update),
       .sta_done_o         (sta_done),
-      .flush_request_o    (flush_request_o),
+      .flush_request_o    (flush_request),
       .std_valid_i        (std_fire),
       .std_sq_i           (issue_std_i.sq),
       .walk_done_i        (walk_done),
@@ -443,7 +452,7 @@ module tnl_top
       .std_ready_o      (issue_std_ready_o),
       .sta_i            (sta_update),
       .sta_done_i       (sta_done),
-      .completion_o     (completion_o[STA_PORT]),
+      .completion_o     (completion[STA_PORT]),
       .commit_ptr_i     (commit_ptr_i),
       .reissue_claim_o  (sta_reissue_claim),
       .reissue_o        (sta_reissue),
@@ -503,7 +512,7 @@ module tnl_top
       .rst_ni             (rst_ni),
       .commit_ptr_i       (commit_ptr_i),
       .kill_i             (kill_i),
-      .flush_i            (flush),
+      .flush_i            (flush_now),
       .nonint_o           (amo_nonint),
       .head_op_i          (head_op),
       .head_result_o      (amo_result),
@@ -530,7 +539,7 @@ module tnl_top
       .rst_ni           (rst_ni),
       .head_op_i        (head_op),
       .commit_ptr_i     (commit_ptr_i),
-      .flush_i          (flush),
+      .flush_i          (flush_now),
       .drained_i        (drained),
       .nonint_o         (io_nonint),
       .drain_wait_o     (io_drain_wait),
@@ -546,13 +555,17 @@ module tnl_top
   // ===========================================================================
   // Store-set predictor
   // ===========================================================================
+  // A group offered in a flush cycle is dropped by the allocation, so the
+  // predictor must not record it either.
+  assign mdp_dispatch_valid = flush_now.valid ? '0 : dispatch_valid_i;
+
   tnl_mdp #(
       .LQ_ENTRIES(LQ_ENTRIES),
       .SQ_ENTRIES(SQ_ENTRIES)
   ) u_mdp (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .dispatch_valid_i(dispatch_valid_i),
+      .dispatch_valid_i(mdp_dispatch_valid),
       .dispatch_uop_i  (dispatch_uop_i),
       .dispatch_lq_i   (dispatch_lq_o),
       .dispatch_sq_i   (dispatch_sq_o),
@@ -634,6 +647,32 @@ module tnl_top
       .io_rsp_o          (io_rsp),
       .bus_error_o       (bus_error_o)
   );
+
+  // ===========================================================================
+  // Result filter in the cycle after a flush
+  // ===========================================================================
+  // The units see the registered flush, so their result registers of that
+  // cycle were loaded before they knew of it. A removed load's data becomes a
+  // cancel, which still closes its wakeup, and its completion and flush
+  // request are dropped.
+  always_comb begin
+    for (int unsigned pipe = 0; pipe < LOAD_PIPES; pipe++) begin
+      writeback_o[pipe] = writeback[pipe];
+      if (pipe_killed(writeback[pipe].valid, writeback[pipe].rob, flush)) begin
+        writeback_o[pipe].cancel = 1'b1;
+      end
+    end
+    for (int unsigned port = 0; port <= LOAD_PIPES; port++) begin
+      completion_o[port] = completion[port];
+      if (pipe_killed(completion[port].valid, completion[port].rob, flush)) begin
+        completion_o[port].valid = 1'b0;
+      end
+    end
+    flush_request_o = flush_request;
+    if (pipe_killed(flush_request.valid, flush_request.rob, flush)) begin
+      flush_request_o.valid = 1'b0;
+    end
+  end
 
   // ===========================================================================
   // Parameter range

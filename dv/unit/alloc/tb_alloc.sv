@@ -28,6 +28,7 @@ module tb_alloc;
   rob_tag_t                           flush_rob;
   logic                               kill;
   logic                               sq_release;
+  flush_t                             flush_now;
   flush_t                             flush;
   lq_alloc_t     [DISPATCH_WIDTH-1:0] lq_alloc;
   sq_alloc_t     [DISPATCH_WIDTH-1:0] sq_alloc;
@@ -54,6 +55,7 @@ module tb_alloc;
       .flush_rob_i     (flush_rob),
       .kill_i          (kill),
       .sq_release_i    (sq_release),
+      .flush_now_o     (flush_now),
       .flush_o         (flush),
       .lq_alloc_o      (lq_alloc),
       .sq_alloc_o      (sq_alloc),
@@ -98,6 +100,7 @@ module tb_alloc;
 
   lq_alloc_t [DISPATCH_WIDTH-1:0] expected_lq_alloc;
   sq_alloc_t [DISPATCH_WIDTH-1:0] expected_sq_alloc;
+  flush_t                         expected_flush;
 
   function automatic rob_tag_t rob_of(longint seq);
     rob_tag_t tag;
@@ -271,6 +274,11 @@ module tb_alloc;
       sq_commit_count--;
     end
 
+    // Registered flush of the next cycle
+    expected_flush       = '0;
+    expected_flush.valid = flushing;
+    if (flushing) expected_flush.rob = kill ? commit_ptr : flush_rob;
+
     // Flush marks
     if (flushing) begin
       foreach (lq_model[i]) begin
@@ -344,8 +352,10 @@ module tb_alloc;
     check(sq_head == sq_of(sq_head_pos), "sq_head");
     check(sq_tail == sq_of(sq_head_pos + sq_model.size()), "sq_tail");
     check(sq_commit == sq_of(sq_head_pos + sq_commit_count), "sq_commit");
-    check(flush.valid == (flush_valid || kill), "flush valid");
-    if (flush_valid || kill) check(flush.rob == (kill ? commit_ptr : flush_rob), "flush rob");
+    check(flush_now.valid == (flush_valid || kill), "flush valid");
+    if (flush_valid || kill) check(flush_now.rob == (kill ? commit_ptr : flush_rob), "flush rob");
+    check(flush.valid == expected_flush.valid, "registered flush valid");
+    if (expected_flush.valid) check(flush.rob == expected_flush.rob, "registered flush rob");
     for (int k = 0; k < DISPATCH_WIDTH; k++) begin
       check(
           lq_alloc[k].valid == expected_lq_alloc[k].valid
@@ -379,6 +389,7 @@ module tb_alloc;
     flush_cycle_2     = -10;
     expected_lq_alloc = '0;
     expected_sq_alloc = '0;
+    expected_flush    = '0;
   endtask
 
   // ===========================================================================

@@ -71,7 +71,8 @@ module tb_dtlb;
   ) u_dut (
       .clk_i               (clk),
       .rst_ni              (rst_n),
-      .flush_i             (flush),
+      .flush_now_i         (flush),
+      .flush_i             ('0),
       .commit_ptr_i        (commit_ptr),
       .satp_i              (satp),
       .priv_i              (priv),

@@ -689,9 +689,9 @@ module tb_pipe;
       if (probe.valid) fail("probe without translation");
     end
 
-    // S3: wakeup and miss request
-    if (wakeup.valid != s3.woken)
-      fail($sformatf("wakeup %0d, expected %0d", wakeup.valid, s3.woken));
+    // S3: wakeup and miss request, a flush in S3 dropping both wakeup and writeback
+    if (wakeup.valid != (s3.woken && !killed(s3, f)))
+      fail($sformatf("wakeup %0d, expected %0d", wakeup.valid, s3.woken && !killed(s3, f)));
     if (wakeup.valid && wakeup.dest != s3.dest) fail("wakeup dest");
     if (wakeup.valid) wakeups++;
     o3 = outcome(s3);
@@ -780,7 +780,7 @@ module tb_pipe;
         ok3  = 0;
         exc3 = 0;
       end
-      exp_wb.valid  = s3.woken;
+      exp_wb.valid  = s3.woken && !k3;
       exp_wb.cancel = !ok3;
       exp_wb.dest   = s3.dest;
       exp_wb.data   = s3.done ? s3.data : ref_format(raw, s3.offset, s3.size, s3.sign, s3.fp);
