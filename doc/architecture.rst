@@ -970,13 +970,38 @@ then walks with the store type and sets D.
 8 Flush, kill and reset
 ================================================================================
 
-A flush removes each op whose ROB tag is the given one or younger, in the
-cycle it arrives, in all units. ``tnl_alloc`` restores the LQ and SQ tails two
-cycles later and holds the free counts at zero meanwhile. Ops in the pipes,
+A flush removes each op whose ROB tag is the given one or younger. A kill is a
+flush at the commit pointer, so committed stores survive it. ``tnl_alloc``
+merges ``flush_valid_i``, ``flush_rob_i`` and ``kill_i`` and registers the
+result once. The load pipes, the store-address pipe, the LQ, the SQ and the
+store-set predictor act on this registered flush, in the cycle after the core
+presented it, so the flush inputs never reach their searches. Ops in the pipes,
 waiting loads and their wakeups are cancelled. MSHRs, fills, evictions and the
-SB are never cancelled. A kill is a flush at the commit pointer, so committed
-stores survive it. Reset clears the control registers, valid bits, MESI states
-and locks, and leaves the RAM contents as they are.
+SB are never cancelled.
+
+The rules of the interface specification that take effect in the flush cycle
+itself are kept by short paths that use the inputs directly:
+
+* ``tnl_alloc`` drops the dispatch group, takes its own kill vectors and sets
+  the free counts to zero. It restores the LQ and SQ tails two cycles after
+  the flush and holds the free counts at zero meanwhile.
+* ``tnl_amo`` and ``tnl_io`` check the head op and the op in their window.
+* ``tnl_dtlb`` turns a pending store-type walk of a removed store into a
+  load-type walk. No walk gets the store type in the flush cycle or the cycle
+  after it, because a removed store can still reach S1 in that cycle.
+* ``tnl_top`` keeps the dispatch group of the flush cycle from the predictor.
+
+The result registers of the load pipes, the SQ completion and the LQ flush
+request are loaded in the flush cycle, before the units know of the flush, so
+in the next cycle they may still name a removed op. ``tnl_top`` compares them
+with the registered flush. A removed load's data writeback becomes a cancel,
+which still closes its wakeup, and its completion or flush request is dropped.
+A wakeup that a removed load carries into S3 in that cycle is dropped in S3
+together with its writeback. The block therefore shows the port behaviour of
+the interface specification, section 3.3, unchanged.
+
+Reset clears the control registers, valid bits, MESI states and locks, and
+leaves the RAM contents as they are.
 
 9 Errors
 ================================================================================
@@ -1018,7 +1043,8 @@ S2 SQ PPN confirm and per-byte youngest-older select over 48 entries            
 S3 byte merge from SQ, SB and cache, align and extend                                                       1.2 ns
 STA search over 64 LQ entries, then oldest select in the next cycle                                         1.0 ns + 1.0 ns  met with 0.63 ns to spare, register     synth-unit tnl_lq
                                                                                                                              to register
-Flush (trap kill) from the ROB through the flush merge into the LQ searches                                 none             -1.10 ns slack before the fix below     synth
+Flush (trap kill) from the ROB through the flush merge into the LQ searches                                 none             -1.10 ns slack before the fixes below   synth
+Flush (trap kill) through the flush merge, the STA pipe's S3 kill and the LQ wait update, layout build       none             -188.8 ps before the registered flush   synth-small
 Data-bank write mask, fill register to the macro pins of every way                                          none             -0.8 ps slack before the fix below,     synth, synth-unit
                                                                                                                              +0.71 ns after, unit alone              tnl_dcache
 MSHR response to a miss, from the coherence response register to the pipe's S3 register                     none             about 0.33 ns to spare, with arrival    synth-unit tnl_mshr
@@ -1027,15 +1053,19 @@ MSHR response to a miss, from the coherence response register to the pipe's S3 r
 ==========================================================================================================  ===============  ======================================  ====================
 
 The flush of a trap kill arrives late in the cycle (``kill_i`` with 30 % of the
-period as input delay) and reaches every queue. Each oldest-entry search in the
-LQ and the SQ is therefore made on the set without the flush, and only its
-winner is checked against the flush. A flush always removes the youngest ops
-from its ROB index on, so a killed winner means that every candidate is
-killed. Measured on ``tnl_lq`` alone, this took the flush path from -251.9 ps
-to -17.8 ps, and the last of it (a flush term in the urgent replay path) was
-then taken out of the logic. The default build has not been synthesized again
-with these fixes, so the flush merge of ``tnl_alloc`` and the fan-out of the
-flush to every unit are not yet timed together with them.
+period as input delay) and used to reach every queue in that cycle. Each
+oldest-entry search in the LQ and the SQ is made on the set without the flush,
+and only its winner is checked against the flush. A flush always removes the
+youngest ops from its ROB index on, so a killed winner means that every
+candidate is killed. Measured on ``tnl_lq`` alone, this took the flush path
+from -251.9 ps to -17.8 ps. On the layout build (``make synth-small``) the
+path from ``kill_i`` still failed by 188.8 ps. It ran through the flush merge
+of ``tnl_alloc`` (a high-fanout inverter of 251 ps), the kill compare of the
+store-address pipe's S3 and the LQ wait-reason update into an LQ entry state
+register, and ``commit_ptr_i`` failed by 178.0 ps through the same merge, the
+LQ head op and ``tnl_amo``. The units other than ``tnl_alloc``, ``tnl_amo``,
+``tnl_io`` and ``tnl_dtlb`` now take the registered flush of section 8, so
+these paths start at a register and no input reaches an LQ or SQ search.
 
 The data-bank write mask was driven by one gate per byte for every way of a
 bank, which loads the gate with about 320 fF of macro pins. Each way now gets
