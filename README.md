@@ -150,6 +150,19 @@ each of its ports. The default build has not been synthesized again since.
 | `tnl_dcache` | one gate per mask byte driving the write mask of every way (now one gate per way) | -52.6 ps | +707.7 ps |
 | `tnl_mshr` | SNP input through the coherence-port arbiter (now compared with the chosen install only) | -91.1 ps | +30.8 ps (in to register), register to register +108.9 ps |
 
+The layout build was synthesized again on the revision before the registered
+flush (`make synth-small`, 471,504 cells). Its worst setup slack at the slow
+corner was -188.8 ps in to register, from `kill_i` through the flush merge of
+`tnl_alloc`, the kill compare of the store-address pipe's S3 and the LQ
+wait-reason update into an LQ entry state, and -178.0 ps from `commit_ptr_i`
+through the same merge, the LQ head op and `tnl_amo`. Register to register met
+with +29.8 ps (`tnl_mshr`, write-back buffer claim), register to out with
++1,056 ps and in to out with +444 ps, and every setup group met at the fast
+corner. Since then the merged flush is registered once in `tnl_alloc`, and the
+pipes, the LQ, the SQ and the predictor take the registered copy (architecture
+specification, section 8). The layout build has not yet been timed with this
+change.
+
 ## Known issues
 
 Each line is a missing feature, a missed target or a failing test, with its
@@ -163,13 +176,13 @@ reason. Work may land with these; a release may not.
   and the probe of a store line before its ReadUnique leaves. The MSHRs alone
   reach 0.319 (`mshr_stream`). The dense kernel (`top_tput_dense`, 0.139) is
   bound by LQ and SQ occupancy, as the architecture specification explains.
-- Timing misses 400 MHz before placement on the default build: -1,100 ps in
-  to register from `kill_i` and `commit_ptr_i` through the LQ store-address
-  search, and -0.8 ps into a data-bank write mask. Both are fixed in the RTL
-  and measured on the unit alone (`make synth-unit`), but the default build
-  has not been synthesized again, and its path from `kill_i` also crosses the
-  flush merge of `tnl_alloc` and the fan-out of the flush to every unit, which
-  the unit runs do not time. One LQ path (-17.8 ps, unit alone) was taken out
+- Timing misses 400 MHz before placement. The default build last failed by
+  -1,100 ps in to register (on the revision before the unit fixes), and its
+  synthesis has not completed since. The layout build failed by -188.8 ps in
+  to register from `kill_i` and -178.0 ps from `commit_ptr_i`, both through
+  the flush merge of `tnl_alloc` (`make synth-small`). The flush is now
+  registered once before it reaches the units, but neither build has been
+  timed with that change. One LQ path (-17.8 ps, unit alone) was taken out
   of the logic and not timed again. Unit runs at the largest sizes were made only for tnl_dcache.
   Paths that cross units are timed only by the full synthesis: the SQ
   forwarding response into the pipe's S2 logic (1.41 ns inside tnl_sq), the
@@ -177,6 +190,11 @@ reason. Work may land with these; a release may not.
   with 30 % port budgets at both ends, about +329 ps when re-timed with
   arrival times assumed from the driving registers) and the DTLB walk ID into
   the pipe are the longest known.
+- `top_storeset_mix` fails since the flush is registered before the units
+  (listed in `dv/known_failures.txt`). Its ordering flush requests went from
+  44 in the first half to 50 in the second, where the run needs a fall. The
+  revision before passed with 49 and then 36, so the predictor's gain in this
+  run was already small, and the cause of the change has not been analysed.
 - `make pnr` has not been run. The layout build synthesizes to 457,770 cells,
   far above the 40,000 cells one layout run takes, so layout must go unit by
   unit or at smaller sizes, and neither configuration exists yet.
