@@ -9,7 +9,10 @@ SBY ?= sby
 # Every formal/*.sby is one proof, named after its file
 FORMAL_PROOFS  := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
 FORMAL_RESULTS := $(foreach proof,$(FORMAL_PROOFS),$(BUILD)/formal/$(proof).result)
-FORMAL_LIMIT   ?= 900
+# Wall-clock limit of one proof. In make ci the proofs share the cores with
+# the simulation builds, and there fv_lrsc (about 250 CPU seconds) took over
+# 900 s of wall time.
+FORMAL_LIMIT   ?= 2400
 
 formal:
 	@test -n "$(FORMAL_PROOFS)" || { echo "formal: no proofs in formal/"; exit 1; }
