@@ -125,6 +125,7 @@ module fv_mshr_snoop
   // ===========================================================================
   miss_req_t   [0:0] miss_req;
   miss_rsp_t   [0:0] miss_rsp;
+  miss_grant_t       miss_grant;
   own_req_t          own_req;
   logic              own_req_ready;
   own_rsp_t          own_rsp;
@@ -158,12 +159,17 @@ module fv_mshr_snoop
       .LOAD_PIPES  (1),
       .DCACHE_WAYS (DCACHE_WAYS),
       .DCACHE_SETS (DCACHE_SETS),
-      .SB_ENTRIES  (SB_ENTRIES)
+      .SB_ENTRIES  (SB_ENTRIES),
+      .LQ_ENTRIES  (4),
+      .QUEUE_ENTRIES(2)
   ) u_mshr (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
       .miss_req_i        (miss_req),
       .miss_rsp_o        (miss_rsp),
+      .miss_grant_o      (miss_grant),
+      .flush_i           (1'b0),
+      .lq_kill_i         ('0),
       .own_req_i         (own_req),
       .own_req_ready_o   (own_req_ready),
       .own_rsp_o         (own_rsp),

@@ -11,7 +11,7 @@ depth 13
 smtbmc boolector
 
 [script]
-read_slang -D SYNTHESIS -D FV_COVER -I . --top fv_mshr_snoop tnl_pkg.sv tnl_mshr_pkg.sv tnl_rr_arb.sv tnl_wbb.sv tnl_mshr_victim.sv tnl_mshr_snoop.sv tnl_mshr_intake.sv tnl_mshr_entry.sv tnl_mshr_l2.sv tnl_mshr_coh.sv tnl_mshr_wake.sv tnl_mshr.sv fv_mshr_snoop_ref.sv fv_mshr_snoop.sv
+read_slang -D SYNTHESIS -D FV_COVER -I . --top fv_mshr_snoop tnl_pkg.sv tnl_mshr_pkg.sv tnl_rr_arb.sv tnl_wbb.sv tnl_mshr_victim.sv tnl_mshr_snoop.sv tnl_mshr_intake.sv tnl_mshr_entry.sv tnl_mshr_l2.sv tnl_mshr_coh.sv tnl_mshr_wake.sv tnl_mshr_queue.sv tnl_mshr.sv fv_mshr_snoop_ref.sv fv_mshr_snoop.sv
 prep -top fv_mshr_snoop
 # Part-selects out of range give x, which is left free
 flatten
@@ -32,6 +32,7 @@ setundef -anyseq
 ../rtl/tnl_mshr_l2.sv
 ../rtl/tnl_mshr_coh.sv
 ../rtl/tnl_mshr_wake.sv
+../rtl/tnl_mshr_queue.sv
 ../rtl/tnl_mshr.sv
 fv_mshr_snoop_ref.sv
 fv_mshr_snoop.sv

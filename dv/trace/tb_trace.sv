@@ -202,11 +202,13 @@ module tb_trace
     $display("tb_trace: %s seed %0d, LQ %0d SQ %0d pipes %0d MSHR %0d ways %0d", path, cfg.seed, LQ_ENTRIES,
              SQ_ENTRIES, LOAD_PIPES, MSHR_ENTRIES, DCACHE_WAYS);
 
-    // Random core and L2 timing, with no other-hart writes, grant errors or
-    // resets, because each of them changes what the program reads
+    // Random core and L2 timing, with no other-hart writes, grant errors,
+    // refused ownership or resets, because each of them changes what the
+    // program reads
     cfg.set_random_traffic();
-    cfg.virtual_rate = 0;
-    cfg.grant_error  = 0;
+    cfg.virtual_rate    = 0;
+    cfg.grant_error     = 0;
+    cfg.ownership_error = 0;
     if ($value$plusargs("kill_rate=%d", value)) cfg.kill_rate = value;
     if ($value$plusargs("commit_rate=%d", value)) cfg.commit_rate = value;
 
