@@ -2760,6 +2760,10 @@ class tnl_tb_tests extends tnl_tb_env;
         requests_after = cycle;
         for (int i = 1; i < int'(lines); i++) takes.push_back(home.add_virtual(TXN_VIRTUAL_WRITE, va_line(stores[i].vaddr), 1));
         foreach (takes[i]) wait_txn(takes[i], 2000, "sb_parallel");
+
+        // The MSHRs take one store-buffer request every 2 cycles, so every
+        // lost line has been asked for again well before this
+        tick(2 * lines + 20);
         head_line.hold_grant = 1'b0;
         start = cycle;
         core.push(fence);
