@@ -167,10 +167,13 @@ $(BUILD)/test/$(1)/V$(1): $$($(1)_SRC) $$($(1)_DEPS) $(RTL_FILES) $(MACRO_FILES)
 endef
 
 # Each run writes its coverage data next to its log
+# The wall-clock limit only guards the machine. A hang is caught by the
+# testbench's cycle watchdog, and the coverage instrumentation makes the
+# longest four-hart runs take over 300 s on a loaded machine.
 define run_rule
 $(BUILD)/test/$(1).result: $(BUILD)/test/$$($(1)_BUILD)/V$$($(1)_BUILD)
 	@rm -f $(BUILD)/test/$(1).dat
-	@$(call timed,$(BUILD)/test/$(1).run) timeout $$(or $$($(1)_TIMEOUT),300) $$< +verilator+rand+reset+2 +verilator+seed+$$(or $$($(1)_SEED),1) \
+	@$(call timed,$(BUILD)/test/$(1).run) timeout $$(or $$($(1)_TIMEOUT),1200) $$< +verilator+rand+reset+2 +verilator+seed+$$(or $$($(1)_SEED),1) \
 	  +verilator+coverage+file+$(BUILD)/test/$(1).dat $$($(1)_ARGS) > $(BUILD)/test/$(1).log 2>&1; \
 	if grep -q "^TEST PASSED" $(BUILD)/test/$(1).log && ! grep -q "TEST FAILED" $(BUILD)/test/$(1).log; \
 	then echo PASS > $$@; else echo FAIL > $$@; fi

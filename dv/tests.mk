@@ -475,7 +475,7 @@ $(foreach test,smoke latency random reset dr1 split_fault snoop_loadload fill_fl
   fr1 fr2 ack_victim io_basic io_error io_random io_reset storeset storeset_mix reset_first \
   random_atomic, \
   $(eval $(call top_run,$(test))))
-top_tput_miss_TIMEOUT := 900
+top_tput_miss_TIMEOUT := 1200
 
 RUNS += top_random_seed2 top_random_seed3 top_min_random top_max_random top_odd_random
 top_random_seed2_BUILD := top
@@ -505,7 +505,7 @@ $(foreach test,snoop_sent_evict snoop_unsent_wb upgrade_takes_data upgrade_way_k
   amo_sc_search sfence_after_stores draining_line_loads, \
   $(eval $(call top_run,$(test))))
 $(foreach test,snoop_sent_evict upgrade_way_kept corr_s2_invalidate drain_spin_snoop lock_between_entries, \
-  $(eval top_$(test)_TIMEOUT := 900))
+  $(eval top_$(test)_TIMEOUT := 1200))
 
 # Store-buffer ownership in parallel, a refused LR, and the LR/SC window rules
 $(foreach test,sb_parallel lr_error lr_head_flush lr_read_end,$(eval $(call top_run,$(test))))
@@ -664,8 +664,8 @@ $(foreach program,$(TRACE_PROGRAMS),$(eval $(call trace_run,trace_$(program),tra
 $(foreach program,misaligned list,$(eval $(call trace_run,trace_$(program)_seed2,trace,$(program),2)))
 $(foreach program,misaligned sort memcpy atomics,$(eval $(call trace_run,trace_min_$(program),trace_min,$(program),1)))
 $(foreach program,misaligned list evict,$(eval $(call trace_run,trace_max_$(program),trace_max,$(program),1)))
-trace_evict_TIMEOUT     := 600
-trace_max_evict_TIMEOUT := 600
+trace_evict_TIMEOUT     := 1200
+trace_max_evict_TIMEOUT := 1200
 
 # Kills between an LR and its SC make the SC fail, which replay answers with a retry
 trace_atomics_ARGS     += +kill_rate=8
