@@ -1273,7 +1273,7 @@ replay              the LQ replays a load whose last pass waited with each of th
                     the reason of each entry is kept by the cover module)
 replay_sta_reissue  the store-address pipe reissues a store                           1
 flush               a flush request with cause FLUSH_ORDER or FLUSH_LOAD_LOAD         2
-amo_head            tnl_amo is in each of its 12 head states                          12
+amo_head            tnl_amo is in each of its 11 head states                          11
 mshr                some valid MSHR is in each of its 9 phases                        9
 victim              some valid victim entry is in each of its 4 states                4
 snoop               the snoop queue head is active in each of its 3 states            3
@@ -1284,14 +1284,10 @@ mesi                the coherence pipe writes I, S, E or M, and a drained word t
                     an E line into M (mesi_drain_to_m)
 ==================  ================================================================  ======
 
-Which of these points are hit is not measured yet. Three runs of the default
-top-level build (smoke, random and io_error) missed, among others, every
-amo_head state but idle, lq_wait_store_addr, lq_wait_barrier and the replays
-after them, l2_ack_grant_error and l2_ack_wb_ack_error, which the directed
-atomic, store-set, fence and refused-Upgrade tests are expected to reach. The
-home sent no WbAck with its error bit before every 16th WbAck of a run with
-grant errors was given one, and those three runs were made before that
-change.
+Every point of the list was hit in the make ci run that preceded this
+revision. The head state enum then held a twelfth value that tnl_amo never
+entered, and its cover point was the only one missed, so the value was taken
+out of the package.
 
 9.4 Toggle coverage of the control state
 --------------------------------------------------------------------------------

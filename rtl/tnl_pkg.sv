@@ -1015,7 +1015,6 @@ package tnl_pkg;
     HEAD_ARM        = 4'd4,   // non-interruptible from here on
     HEAD_SEND       = 4'd5,
     HEAD_READ_WAIT  = 4'd6,
-    HEAD_COMPUTE    = 4'd7,
     HEAD_WRITE      = 4'd8,
     HEAD_WRITE_WAIT = 4'd9,
     HEAD_RESULT     = 4'd10,

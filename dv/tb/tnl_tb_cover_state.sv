@@ -182,7 +182,6 @@ module tnl_tb_cover_state
   `TB_COVER(amo_head_arm,         tnl_top.u_amo.state_q == HEAD_ARM)
   `TB_COVER(amo_head_send,        tnl_top.u_amo.state_q == HEAD_SEND)
   `TB_COVER(amo_head_read_wait,   tnl_top.u_amo.state_q == HEAD_READ_WAIT)
-  `TB_COVER(amo_head_compute,     tnl_top.u_amo.state_q == HEAD_COMPUTE)
   `TB_COVER(amo_head_write,       tnl_top.u_amo.state_q == HEAD_WRITE)
   `TB_COVER(amo_head_write_wait,  tnl_top.u_amo.state_q == HEAD_WRITE_WAIT)
   `TB_COVER(amo_head_result,      tnl_top.u_amo.state_q == HEAD_RESULT)
