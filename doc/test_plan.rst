@@ -1181,13 +1181,34 @@ runs.
 9.1 Line and branch coverage
 --------------------------------------------------------------------------------
 
-The figures of this revision are not measured yet, because no whole run of
-``make test`` with the instrumentation has finished. The last full run, made
-with a separate coverage build on the revision before the store-buffer
-ownership, snoop refusal and refused-Upgrade changes, gave the figures listed
-below. Every line and branch it missed is a function arm whose statement is a
-return (tnl_io, tnl_lq, tnl_lq_order, tnl_pipe_xlate), and the cover point
-c_queue_full of tnl_mdp was not reached.
+The figures listed below are those of the make ci run that preceded this
+revision, in which every build of make test carried the instrumentation. The
+runs that failed in it (five, each for a test or limit reason since fixed or
+listed as a known failure) wrote no data file, so their coverage is missing
+from these figures. Every unit is at 100 % of lines, and the branches missed
+are in tnl_lq_order (3), tnl_mshr_entry and tnl_mshr_queue (one each) and
+tnl_pipe_xlate and tnl_pipe_agu (3).
+
+=======  ==================  ==================
+Unit     Lines               Branches
+=======  ==================  ==================
+alloc    114/114 (100 %)     40/40 (100 %)
+amo      114/114 (100 %)     100/100 (100 %)
+dcache   154/154 (100 %)     96/96 (100 %)
+dtlb     146/146 (100 %)     88/88 (100 %)
+io       17/17 (100 %)       20/20 (100 %)
+lq       382/382 (100 %)     105/108 (97.2 %)
+mdp      78/78 (100 %)       42/42 (100 %)
+mshr     480/480 (100 %)     377/379 (99.5 %)
+pipe     178/178 (100 %)     89/92 (96.7 %)
+sb       161/161 (100 %)     94/94 (100 %)
+sq       159/159 (100 %)     70/70 (100 %)
+top      6/6 (100 %)         8/8 (100 %)
+total    1989/1989 (100 %)   1129/1137 (99.3 %)
+=======  ==================  ==================
+
+The older figures of the last separate coverage build are kept below for
+comparison.
 
 =======  ==================  ==================
 Unit     Lines               Branches
@@ -1320,9 +1341,10 @@ mshr    valid bit and phase of every MSHR, valid bit and state of every victim e
         state and active flag, the uncached busy flag
 ======  ==================================================================================
 
-The toggle figures are not measured yet. Three runs of the default top-level
-build toggled 3,619 of 4,312 edges (83.9 %). The edges they missed are those
-of bits that exist only at larger sizes (the high pointer and count bits),
-atomics, which those runs do not issue, most LFST entries and the training
-queue of the predictor, and cache lines and victim entries that the runs did
-not reach.
+The make ci run that preceded this revision toggled 7,731 of 8,030 edges
+(96.3 %). Every edge of alloc, pipe, lq, sq, sb, amo, io, mdp and dcache
+toggled. tnl_dtlb toggled 124 of 146 (its valid bits 53 and up exist only at
+larger sizes than the runs reach in use), and tnl_mshr 467 of 744: the phases
+and valid bits of the highest MSHRs and most victim entries of the largest
+build, and the fall of the snoop queue's active flag, were not toggled. The
+whole list is written to build/coverage/untoggled.txt.

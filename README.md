@@ -105,72 +105,69 @@ requirements.
 | The MSHRs alone on a streaming miss pattern, L2 at 40 cycles | | 0.334 line fills per cycle | `make test` (`mshr_stream`) |
 | `tnl_lq` alone at the layout sizes (LQ 16, SQ 12, one load pipe) | | 49,265 cells (51,444 before the replay read, head-result read and result address write were narrowed); the three largest parts per entry are in the architecture specification, section 5.1 | `make synth-unit UNIT=tnl_lq UNIT_PARAMS="LQ_ENTRIES 16 SQ_ENTRIES 12 LOAD_PIPES 1"` |
 | Ordering flush requests on the aliasing store-set mix | none | 5.3 per 1,000 committed loads (8 requests), none naming a load without data; 56.7 (85 requests, 74 of them naming a load that had written back no data) before the search saw the end of the pass | `make test` (`top_storeset_mix`) |
+| Drain of 12 committed stores to lines not in the cache, one line and set each, L2 at 40 cycles | ownership requests outstanding together, drain within the interface specification's bound (section 9) | 12 requests outstanding together and a drain of 88 cycles (bound 104) from an idle block, 12 and 88 cycles (bound 144) with 15 MSHRs held by load misses, and every line that another hart took behind a held head asked for again before the head's grant, then drained in 26 cycles | `make test` (`top_sb_parallel`) |
 | RVWMO axiom checker over four harts, random runs on the default, smallest and largest builds, and shared counters by AMO and by LR/SC | no violation | no violation; counters reach 100 of 100 | `make test` (`mp_random*`, `mp_counter_*`) |
 | Litmus tests, four harts, random latencies and line placement | no forbidden outcome | none seen in 41 tests of 30 instances each and a 2+2W run of 48; relaxed outcomes seen in MP, R and SB | `make test` (`mp_litmus_*`) |
 | Trace replay against the instruction-set simulator, with AMO, LR, SC and FENCE | no mismatch | 0 mismatches in 18 runs of 9 programs (29,664 loads and 354 atomics compared) | `make test` (`trace_*`) |
 | Deliberate test bugs against the four-hart runs | every row caught | 12 of 15 caught; 1 missed (b7); 2 with no effect, each with its reason in the test plan, section 6.6 | `make mp-checker-bugs` |
-| Line and branch coverage of `rtl/` per unit, over every run of `make test` (Verilator counts only procedural code, 1,859 lines, and no continuous assignment) | 90 % of lines and of branches in each unit | not measured on this revision; 99.1 % of lines and 99.5 % of branches overall on the revision before the store-buffer and snoop fixes | `make coverage` |
-| Toggle coverage of the control state (valid bits, states, pointers), rise and fall of each bit in the top-level, four-hart and trace replay runs, with the list of untoggled bits (test plan, section 9.4) | none set | not measured on this revision | `make coverage` |
-| Cover points of the test plan (sections 4.1, 4.2 and 9.3: every state of every state machine, every LQ wait reason and replay cause, every L2 message type with and without error) | every point hit | not measured on this revision | `make coverage` |
-| SymbiYosys proofs at LQ 4, SQ 4, one load pipe (test plan, section 8) | every proof passes | 15 of 15 pass: 5 unbounded, 5 bounded at their stated depth and 5 cover runs; no MSHR snoop-race proof | `make formal` |
+| Line and branch coverage of `rtl/` per unit, over every run of `make test` (Verilator counts only procedural code, 1,859 lines, and no continuous assignment) | 90 % of lines and of branches in each unit | 100 % of lines in every unit and 99.3 % of branches overall, the lowest unit at 96.7 % (pipe), in the `make ci` run before this revision's last test fixes; five failed runs of it wrote no data (test plan, section 9.1) | `make coverage` |
+| Toggle coverage of the control state (valid bits, states, pointers), rise and fall of each bit in the top-level, four-hart and trace replay runs, with the list of untoggled bits (test plan, section 9.4) | none set | 96.3 % of 8,030 edges; tnl_dtlb 84.9 % and tnl_mshr 62.8 %, every other unit 100 % | `make coverage` |
+| Cover points of the test plan (sections 4.1, 4.2 and 9.3: every state of every state machine, every LQ wait reason and replay cause, every L2 message type with and without error) | every point hit | 115 hit and 1 missed (a head state that `tnl_amo` never enters, since taken out of the package) | `make coverage` |
+| SymbiYosys proofs at LQ 4, SQ 4, one load pipe, and the MSHR snoop races at 2 MSHRs and 2 sets (test plan, section 8) | every proof passes | 15 of 17 passed in the `make ci` run before this revision's last fixes: `fv_lrsc` hit the 900 s wall limit (243 CPU s) and the two MSHR snoop-race runs did not elaborate against the miss queue's ports. With the limit at 2,400 s and the ports connected, `fv_mshr_snoop` (depth 13) and its cover run passed alone; 4 proofs are unbounded, 6 bounded at their stated depth and 7 are cover runs | `make formal` |
 | L1-L2 message model with split acknowledgment channels, 3 caches, 1 line | no error | 120,836 states, no error | `make model` |
 | Load, store-buffer and snoop pipeline model | no error | 166,032 states, no error | `make model` |
 | Planted faults caught (deliberate test bugs of `dv/mutants/mutants.tsv`) | every row, at most 2 waived | 38 of 39 caught, 1 waived with its reason | `make mutants` |
 
 `make synth` and `make synth-small` synthesize with the OpenROAD flow and time
 the netlist before placement at the slow and fast corners (`syn/timing.tcl`,
-ideal clocks, no wires). The default build, synthesized at the revision just
-before the timing fixes listed further below, came to 877,125 cells, shared
-among the units as listed below.
+ideal clocks, no wires). Hold is not judged before clock-tree synthesis.
+
+The layout build (LQ 16, SQ 12, one load pipe, 16 KiB) was synthesized twice
+with `make synth-small`. The first run took the revision before the flush was
+registered, the second the same revision with the registered flush of the
+architecture specification, section 8, and without the miss queue, the
+store-buffer re-request and the LQ changes that joined it later. The worst
+setup slack per path group at the slow corner is listed below. Every setup
+group met at the fast corner in both runs.
+
+| Path group | Before the registered flush | With the registered flush | Worst path before |
+|---|---|---|---|
+| in to register | -188.8 ps | +439.5 ps | `kill_i` through the flush merge of `tnl_alloc`, the kill compare of the store-address pipe's S3 and the LQ wait update into an LQ entry state (and -178.0 ps from `commit_ptr_i` through the LQ head op into `tnl_amo`) |
+| register to register | +29.8 ps | +42.3 ps | write-back buffer claim in `tnl_mshr` |
+| register to out | +1,056 ps | +901 ps | `flush_request_o` |
+| in to out | +444 ps | +404 ps | `dispatch_uop_i` to `dispatch_sq_o` |
+
+The second run came to 470,034 cells, shared among the units as listed below.
 
 | Unit | Cells |
 |---|---|
-| `tnl_lq` | 260,545 |
-| `tnl_mshr` (with the WBB) | 158,315 |
-| `tnl_sq` | 126,161 |
-| `tnl_sb` | 120,393 |
-| `tnl_dcache` | 68,684 |
-| `tnl_dtlb` | 53,852 |
-| `tnl_mdp` | 33,802 |
-| `tnl_alloc` | 23,999 |
-| `tnl_pipe`, three instances | 22,211 |
-| `tnl_amo` | 6,946 |
-| `tnl_io` | 2,229 |
+| `tnl_mshr` (with the WBB) | 153,402 |
+| `tnl_sb` | 99,687 |
+| `tnl_lq` | 52,937 |
+| `tnl_dtlb` | 43,128 |
+| `tnl_dcache` | 34,273 |
+| `tnl_sq` | 27,771 |
+| `tnl_mdp` | 26,682 |
+| `tnl_pipe`, two instances | 14,950 |
+| `tnl_alloc` | 7,984 |
+| `tnl_amo` | 7,022 |
+| `tnl_io` | 2,057 |
 
-The worst setup slack per path group of that netlist at the slow corner is
-listed below. Every setup group met at the fast corner. Hold is not judged
-before clock-tree synthesis.
-
-| Path group | Worst setup slack | Worst path |
-|---|---|---|
-| in to register | -1,100 ps | `kill_i` (and `commit_ptr_i`) through the flush merge of `tnl_alloc` and the LQ store-address search to its flush-request and training registers |
-| register to register | -0.8 ps | into the write mask of a data-bank register file |
-| register to out | +1,073 ps | `flush_request_o` |
-| in to out | +358 ps | `dispatch_uop_i` to `dispatch_sq_o` |
-
-The layout build (LQ 16, SQ 12, one load pipe, 16 KiB) synthesized to 457,770
-cells on an earlier revision (`make synth-small`). The fixes below were
-measured with `make synth-unit` on the unit alone, with 30 % of the period on
-each of its ports. The default build has not been synthesized again since.
+The default build (LQ 64, SQ 48, two load pipes, 32 KiB) was last synthesized
+on an older revision, before the timing fixes, at 877,125 cells, and failed in
+to register by -1,100 ps on the same flush path. A new run of `make synth` was
+started on this revision's predecessor and stopped before the end of its
+technology mapping, because with the other builds of the machine it ran out of
+memory, so the default build has no figure since. The revision as it stands,
+with the miss queue, has not been synthesized. The earlier unit fixes, each
+measured with `make synth-unit` on the unit alone with 30 % of the period on
+each of its ports, are listed below.
 
 | Unit | Path | Before | After |
 |---|---|---|---|
-| `tnl_lq` | flush through the oldest-entry searches (each search now checks only its winner against the flush) | -251.9 ps | -17.8 ps (a flush term of the urgent replay path, then taken out of the logic and not timed again) |
+| `tnl_lq` | flush through the oldest-entry searches (each search now checks only its winner against the flush) | -251.9 ps | -17.8 ps (a flush term of the urgent replay path, since taken out of the logic) |
 | `tnl_dcache` | one gate per mask byte driving the write mask of every way (now one gate per way) | -52.6 ps | +707.7 ps |
 | `tnl_mshr` | SNP input through the coherence-port arbiter (now compared with the chosen install only) | -91.1 ps | +30.8 ps (in to register), register to register +108.9 ps |
-
-The layout build was synthesized again on the revision before the registered
-flush (`make synth-small`, 471,504 cells). Its worst setup slack at the slow
-corner was -188.8 ps in to register, from `kill_i` through the flush merge of
-`tnl_alloc`, the kill compare of the store-address pipe's S3 and the LQ
-wait-reason update into an LQ entry state, and -178.0 ps from `commit_ptr_i`
-through the same merge, the LQ head op and `tnl_amo`. Register to register met
-with +29.8 ps (`tnl_mshr`, write-back buffer claim), register to out with
-+1,056 ps and in to out with +444 ps, and every setup group met at the fast
-corner. Since then the merged flush is registered once in `tnl_alloc`, and the
-pipes, the LQ, the SQ and the predictor take the registered copy (architecture
-specification, section 8). The layout build has not yet been timed with this
-change.
 
 ### Layout
 
@@ -199,23 +196,23 @@ registers see the tree's insertion delay and the port does not. A trial on
 up after 694 hold buffers.
 
 The units and their state are listed below. The cells are those after
-synthesis, from the run's `synth_stat.txt`. No run reached the end of the flow
-in this revision, because the machine was shared with other builds and for an
-hour every flow step ran at about a tenth of one core. The table gives the step
-each run had reached when these figures were taken, and `make pnr-report`
-prints the figures of the runs that end. `tnl_io` had no setup or hold
-violation at either corner after global routing.
+synthesis, from the run's `synth_stat.txt`, on the revision before the miss
+queue. Only `tnl_io` reached the end of the flow. The machine was shared with
+the other builds of this revision, every flow step ran at a fraction of one
+core for about an hour, and the detailed routes of `tnl_alloc`, `tnl_amo` and
+both `tnl_pipe` runs were stopped (one by the kernel's out-of-memory killer)
+to keep memory for the test runs.
 
 | Run | Unit | Sizes | Cells | Reached |
 |---|---|---|---|---|
-| `io` | `tnl_io` | none | 2,291 | detailed route (running) |
-| `alloc` | `tnl_alloc` | LQ 16, SQ 12 | 7,785 | global route (running) |
-| `amo` | `tnl_amo` | LRSC window 64 | 6,849 | clock tree (running) |
-| `pipe` | `tnl_pipe` | load pipe 0 | 7,408 | clock tree (running) |
-| `sta_pipe` | `tnl_pipe` | store-address pipe | 7,210 | clock tree (running) |
-| `mdp` | `tnl_mdp` | LQ 16, SQ 12 | 25,130 | placement (running) |
-| `dcache` | `tnl_dcache` | 4 ways, one load pipe | 34,115 | placement (running) |
-| `dtlb` | `tnl_dtlb` | 32 entries (reduced), 2 ports | | synthesis (running) |
+| `io` | `tnl_io` | none | 2,291 (2,967 after layout, 384.2 um2) | end of flow: no unrouted net, no router violation, setup met at WC (+874.6 ps) and BC (+1,285.3 ps), hold met at WC (+13.0 ps), hold missed at BC (-2.2 ps, total -152.0 ps) |
+| `alloc` | `tnl_alloc` | LQ 16, SQ 12 | 7,785 | detailed route, stopped |
+| `amo` | `tnl_amo` | LRSC window 64 | 6,849 | detailed route, stopped |
+| `pipe` | `tnl_pipe` | load pipe 0 | 7,408 | detailed route, stopped |
+| `sta_pipe` | `tnl_pipe` | store-address pipe | 7,210 | detailed route, stopped |
+| `mdp` | `tnl_mdp` | LQ 16, SQ 12 | 25,130 | placement, stopped |
+| `dcache` | `tnl_dcache` | 4 ways, one load pipe | 34,115 | placement (macros placed with their halo), stopped |
+| `dtlb` | `tnl_dtlb` | 32 entries (reduced), 2 ports | | synthesis, stopped |
 | `sq` | `tnl_sq` | SQ 12, one load pipe | 27,671 | synthesis (`make pnr-synth`) |
 | `lq` | `tnl_lq` | LQ 16, SQ 12, one load pipe | 51,525 | synthesis (`make pnr-synth`) |
 | `sb` | `tnl_sb` | 16 entries, one load pipe | | synthesis stopped to free the machine |
@@ -251,7 +248,8 @@ reset for 8 cycles with the core, walker and L2 idle, and checks every valid,
 ready and request output of `tnl_top` (and the free counts) for X or Z in each
 of the 200 cycles after it (`dv/gate/tb_gate_reset.sv`). The same run without
 reset must find unknown outputs, so the check is shown to fail. On the layout-build
-netlist of `make synth-small` at this revision (471,542 cells), every control
+netlist of `make synth-small` of the revision before the registered flush and
+the miss queue (471,542 cells), every control
 output was known in each of the 200 cycles after reset, and the run without
 reset found 3,417 unknown control outputs, as it must.
 
@@ -263,93 +261,98 @@ reason. Work may land with these; a release may not.
 - On the streaming miss kernel (`top_tput_miss`) GrantAck to the next REQ of
   the same MSHR averages 6.3 cycles against the target of 3, while the kernel
   reaches 0.315 line fills per cycle. The printed reuse is REQ to first beat
-  40.5, last beat to GrantAck 3.0, then free to allocation 5.1 and
-  allocation to REQ 1.4 for load lines and 3.1 for store lines.
-  A freed MSHR is taken by a waiting miss in the next cycle, but the MSHR that
-  loads leave to ownership requests stays free while only loads wait, and its
-  idle cycles make up most of the rest. Lending it to waiting loads would break
-  the rule that committed stores and ROB-head requests take it ahead of the
-  miss queue, so it is kept. The dense kernel (`top_tput_dense`, 0.139) is
-  bound by LQ and SQ occupancy, as the architecture specification explains.
-- Timing misses 400 MHz before placement. The default build last failed by
-  -1,100 ps in to register (on the revision before the unit fixes), and its
-  synthesis has not completed since. The layout build failed by -188.8 ps in
-  to register from `kill_i` and -178.0 ps from `commit_ptr_i`, both through
-  the flush merge of `tnl_alloc` (`make synth-small`). The flush is now
-  registered once before it reaches the units, but neither build has been
-  timed with that change. One LQ path (-17.8 ps, unit alone) was taken out
-  of the logic and not timed again. Unit runs at the largest sizes were made only for tnl_dcache.
-  Paths that cross units are timed only by the full synthesis: the SQ
-  forwarding response into the pipe's S2 logic (1.41 ns inside tnl_sq), the
-  MSHR miss response into the pipe's S3 register (-133.6 ps on tnl_mshr alone
-  with 30 % port budgets at both ends, about +329 ps when re-timed with
-  arrival times assumed from the driving registers) and the DTLB walk ID into
-  the pipe are the longest known.
-- `make pnr` has taken no unit to the end of the flow yet (see Layout), so no
-  unit has a routed figure. `tnl_lq` is 51,525 cells at LQ 16, the smallest of
-  its range, and must be laid out as its sub-modules or made smaller.
-  `tnl_mshr` is 153,982 cells at 16 MSHRs, and the size of `tnl_sb` is not
-  known, so neither has a layout size yet.
+  40.5, last beat to GrantAck 3.0, then free to allocation 5.1 and allocation
+  to REQ 1.4 for load lines and 3.1 for store lines. A freed MSHR is taken by
+  a waiting miss in the next cycle, but the MSHR that loads leave to ownership
+  requests stays free while only loads wait, and its idle cycles make up most
+  of the rest. Lending it to waiting loads would break the rule that committed
+  stores and ROB-head requests take it ahead of the miss queue, so it is kept.
+  The queue size of 8 was chosen by reasoning from the kernel, and 4 was not
+  measured against it. The dense kernel (`top_tput_dense`, 0.139) is bound by
+  LQ and SQ occupancy, as the architecture specification explains.
+- A store-buffer request for a line that is in the cache is looked up twice,
+  once in the miss queue and once by its MSHR, which costs latency and
+  coherence-port cycles on store hits that need ownership.
+- Timing at 400 MHz is not shown for this revision. The layout build met every
+  setup group at both corners before placement with the registered flush, but
+  that run did not contain the miss queue, the store-buffer re-request or the
+  LQ changes. The default build has not been synthesized since the flush fixes
+  (its last run, on an older revision, failed by -1,100 ps). No unit has been
+  timed at the largest sizes of its range except `tnl_dcache`, and the
+  cross-unit paths that only a whole-design run times (SQ forwarding into the
+  pipe's S2, the MSHR miss response into S3, the DTLB walk ID) have no figure.
+- `make pnr` took only `tnl_io` to the end of the flow, and it misses hold at
+  the fast corner by 2.2 ps (total -152 ps) after routing. The other runs were
+  stopped (see Layout). `tnl_lq` is above 40,000 cells at LQ 16, the smallest
+  size of its range, and must be laid out as its sub-modules. `tnl_mshr`
+  (153,982 cells at 16 MSHRs, 73,864 of them in `tnl_mshr_coh`) and `tnl_sb`
+  have no layout size yet. The port delays of the layout runs are counted from
+  the clock at one of the unit's registers, which `make synth` does not change
+  because its clocks are ideal.
 - `make gate-test` has not run on the whole layout-build netlist (471,542
-  cells). Only a run with the `tnl_io` netlist in the RTL passed.
-- `top_storeset_mix` fails since the flush is registered before the units
-  (listed in `dv/known_failures.txt`). Its ordering flush requests went from
-  44 in the first half to 50 in the second, where the run needs a fall. The
-  revision before passed with 49 and then 36, so the predictor's gain in this
-  run was already small, and the cause of the change has not been analysed.
-- The MSHR snoop-race proof of the requirements is not written. Three proofs
-  are bounded (`fv_free` at depth 9, `fv_sb_order` at 11, `fv_ll_snoop` at
-  16), because the unbounded engine did not finish within 15 to 20 minutes,
-  and the test plan (section 8) lists what each leaves out.
-- The coverage of `make ci` has not been measured on this revision. Every
-  test build now carries the coverage instrumentation and `make ci` ends with
-  the merge and report, but no whole run of `make test` with it has finished
-  yet, so the line, branch and toggle figures of each unit and the outcome of
-  the 92 state, replay and message cover points (test plan, section 9.3) are
-  not known. The three drain cover points rewritten with the store-buffer and
-  snoop fixes have not been measured either. On one unit run (`lq_64_48_2`,
-  on a loaded machine) the instrumentation took the build from 93 to 117 CPU
-  seconds and the run from 17 to 28.
+  cells). Only a run with the `tnl_io` netlist in the RTL passed. The RAM models
+  of `dv/macros` start with random contents, so `make gate-reset` starts only
+  the registers from unknown state.
+- `top_lr_head_flush` fails (listed in `dv/known_failures.txt`). It takes the
+  flushed LR's ReadUnique before the flush as the sign that the LR had drained,
+  and since ownership requests are looked up in the miss queue first, that
+  request leaves a few cycles after the flush. In rounds 6 to 15 the SC failed,
+  which the hold rule of the interface specification, section 5.4, allows for
+  an LR that drained before its flush.
+- In the `make ci` run before this revision's last fixes, five runs failed and
+  wrote no coverage data: `top_lr_head_flush` (listed above), `top_sb_parallel`
+  (whose check of lines taken behind a held head was then corrected, and which
+  passed alone), `mp_random` and `mp_max_random`, which the coverage instrumentation
+  took past the old 300 s wall limit of a run (now 1,200 s; `mp_random` then
+  passed alone in 792 s under load), and `trace_max_list`, which the new random
+  ownership refusals of the L2 model had made disagree with the simulator (the
+  trace bench now turns them off). Apart from those, every test, mutant,
+  lint and elaboration job passed. `mp_max_random` and the trace runs have not
+  been run again.
+- `make ci` is far over its aims. The run before this revision's last fixes
+  took 62.3 wall minutes and 317.8 CPU minutes on 8 cores, against half an
+  hour and 150 CPU minutes, and for its first half the machine also ran other
+  builds. The four-hart builds with coverage are the longest jobs (`mp_max`
+  2,004 CPU s, `mp` 1,474 s), because every one of their four `tnl_top`
+  instances carries its own coverage points. A 2-core machine would exceed
+  CI's two hours.
+- Three proofs are bounded. `fv_free` (depth 9) needs depth 12 to cover every
+  lap of its rings and does not yet prove the guard against killing a
+  committed store across a ROB tag wrap. Whether `fv_ll_snoop` (depth 16)
+  covers a lap is not measured. `fv_mshr_snoop` is bounded at depth 13, and
+  three of its covers (a snoop answered from the WBB, a snoop meeting a request
+  of its line in flight, an Upgrade answered with GrantData) are not reached
+  within that depth and run only in its SVA form in the MSHR testbench.
+  `fv_lrsc` assumes that a held op never gets an error, so the refused LR
+  read is outside it.
 - Row b7 of `make mp-checker-bugs` now runs `mp_amo_owned_snoop`, in which
-  the AMO's line is held in M long past its fill. Neither the run nor the row
-  has been run yet. In the last full run of the target the row ran
-  `mp_counter_amo` and was missed: an atomic that drops its line lock
-  between read and write (b7) is missed, because the post-fill hold of the
-  MSHRs covers the AMO's read, operation and write. Two rows (b9, b13) change
-  lines that a second mechanism makes redundant and are counted as having no
-  effect. The SC that ignores its reservation (b5) is caught by the home's
-  protocol check, not by the checker's atomicity rule.
+  the AMO's line is held in M long past its fill, and has not been run with
+  it. In the last full run of the target the row ran `mp_counter_amo` and was
+  missed, because the post-fill hold of the MSHRs covers the AMO's read,
+  operation and write. Two rows (b9, b13) change lines that a second mechanism
+  makes redundant and are counted as having no effect. The SC that ignores its
+  reservation (b5) is caught by the home's protocol check, not by the checker's
+  atomicity rule.
 - No top-level run has a snoop retried on the store-buffer drain lock. A snoop
   of a set refuses the drain as it enters the coherence pipe, so it meets the
   lock only when it enters in the cycle after the head entry was granted part
-  of its words, the rest refused by a fill beat. The retry path runs only in
-  the unit testbenches of the MSHRs and store buffer.
+  of its words, the rest refused by a fill beat. That path can be reached at
+  the top level (a fill beat in the head's first drain cycle, then a snoop of
+  the head's line in the next cycle), but no test makes it yet, and it runs
+  only in the unit testbenches of the MSHRs and store buffer.
 - Four-hart runs never refuse a grant, because the four-hart core model takes
   no exception. Random top-level runs refuse an ownership grant at 10 per
   mille, but only where the stores that the refusal drops are known exactly
-  (the test plan, section 3). With seed 1, `top_random` refused 1 such grant,
-  `top_reset` 1, `top_io_random` 10 and `top_random_atomic` 12, and all
-  passed. `top_lr_head_flush` (whose AMO rounds were changed after its one
-  run, which failed on a round that missed the window) and
-  `mp_amo_owned_snoop` have not been run on this revision.
+  (the test plan, section 3).
+- A store-buffer entry asks again at once for a line it loses after its grant,
+  but only once. A second loss waits until the entry is the head, so two harts
+  writing the same lines can still drain one line per round trip. The drain of
+  `mp_litmus_2p2w_long` has not been measured since the change.
+- Loads that the store-address search cancels in S3 replay and are not named
+  in a flush request, so the store-set predictor does not train on those pairs.
 - One planted fault is waived in `dv/mutants/mutants.tsv`: an extra RAM enable
   in the predictor. eqy proved 1,293 of its partitions equivalent and stopped at
   its 30-minute limit with the replica enables unproved.
 - The CPU of unicorn 2.1.4 has no Zfh, so half-precision loads and stores are
   not traced.
-- Many store-load flush requests on aliasing mixes name loads that were blocked
-  in the pipe when the store's search arrived, because the search does not see
-  how their pass ends.
-- After the last batch of a long 2+2W litmus run, one hart sent 54 ReadUnique
-  requests for 39 lines one at a time, about 85 cycles apart, so its committed
-  stores took about 2,700 cycles to drain. The other writer took the lines
-  that the entries behind the head had been granted early, and such an entry
-  asked again only once it was the head. An entry now asks again at once
-  after its first loss, and only at the head after a second one. The drain of
-  `mp_litmus_2p2w_long` has not been measured since.
 - Snoops are handled one at a time by the MSHR snoop queue.
-- `bash .ci/run` took 1,265 s and 1,480 s (21 and 25 minutes) on 8 cores
-  before the coverage instrumentation, and its time with it is not measured.
-  The requirements allow half an hour on 8 cores, and 150 CPU minutes keep it
-  within the two-hour limit on a 2-core machine. `.ci/run` now prints the wall
-  and CPU minutes of `make ci`.
