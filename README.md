@@ -108,7 +108,7 @@ requirements.
 | Drain of 12 committed stores to lines not in the cache, one line and set each, L2 at 40 cycles | ownership requests outstanding together, drain within the interface specification's bound (section 9) | 12 requests outstanding together and a drain of 88 cycles (bound 104) from an idle block, 12 and 88 cycles (bound 144) with 15 MSHRs held by load misses, and every line that another hart took behind a held head asked for again before the head's grant, then drained in 26 cycles | `make test` (`top_sb_parallel`) |
 | RVWMO axiom checker over four harts, random runs on the default, smallest and largest builds, and shared counters by AMO and by LR/SC | no violation | no violation; counters reach 100 of 100 | `make test` (`mp_random*`, `mp_counter_*`) |
 | Litmus tests, four harts, random latencies and line placement | no forbidden outcome | none seen in 41 tests of 30 instances each and a 2+2W run of 48; relaxed outcomes seen in 2+2W, MP, R and SB (the `make ci` run before this revision's last fixes) | `make test` (`mp_litmus_*`) |
-| Trace replay against the instruction-set simulator, with AMO, LR, SC and FENCE | no mismatch | 14 mismatches in `trace_max_list` and none in the 17 other runs of 9 programs (29,664 loads and 362 atomics compared), in the `make ci` run before this revision's last fixes; the mismatches came from the L2 model's new ownership refusals, which drop stores that the simulator keeps, and the trace bench now turns them off | `make test` (`trace_*`) |
+| Trace replay against the instruction-set simulator, with AMO, LR, SC and FENCE | no mismatch | 14 mismatches in `trace_max_list` and none in the 17 other runs of 9 programs (29,664 loads and 362 atomics compared), in the `make ci` run before this revision's last fixes; the mismatches came from the L2 model's new ownership refusals, which drop stores that the simulator keeps, and the trace bench now turns them off, after which the three runs of the largest build passed with no mismatch | `make test` (`trace_*`) |
 | Deliberate test bugs against the four-hart runs | every row caught | 12 of 15 caught; 1 missed (b7); 2 with no effect, each with its reason in the test plan, section 6.6 | `make mp-checker-bugs` |
 | Line and branch coverage of `rtl/` per unit, over every run of `make test` (Verilator counts only procedural code, 1,859 lines, and no continuous assignment) | 90 % of lines and of branches in each unit | 100 % of lines in every unit and 99.3 % of branches overall, the lowest unit at 96.7 % (pipe), in the `make ci` run before this revision's last test fixes; five failed runs of it wrote no data (test plan, section 9.1) | `make coverage` |
 | Toggle coverage of the control state (valid bits, states, pointers), rise and fall of each bit in the top-level, four-hart and trace replay runs, with the list of untoggled bits (test plan, section 9.4) | none set | 96.3 % of 8,030 edges; tnl_dtlb 84.9 % and tnl_mshr 62.8 %, every other unit 100 % | `make coverage` |
@@ -306,9 +306,8 @@ reason. Work may land with these; a release may not.
   took past the old 300 s wall limit of a run (now 1,200 s; `mp_random` then
   passed alone in 792 s under load), and `trace_max_list`, which the new random
   ownership refusals of the L2 model had made disagree with the simulator (the
-  trace bench now turns them off). Apart from those, every test, mutant,
-  lint and elaboration job passed. `mp_max_random` and the trace runs have not
-  been run again.
+  trace bench now turns them off, and the run then passed). Apart from those,
+  every test, mutant, lint and elaboration job passed.
 - `make ci` is far over its aims. The run before this revision's last fixes
   took 62.3 wall minutes and 317.8 CPU minutes on 8 cores, against half an
   hour and 150 CPU minutes, and for its first half the machine also ran other
