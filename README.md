@@ -315,6 +315,9 @@ reason. Work may land with these; a release may not.
   2,004 CPU s, `mp` 1,474 s), because every one of their four `tnl_top`
   instances carries its own coverage points. A 2-core machine would exceed
   CI's two hours.
+- `top_lr_error` also passes on the RTL before the fix of the refused held LR
+  read, so it does not reach that lock at the top level. The fix is shown by
+  the atomics unit testbench, which fails on the old RTL.
 - Three proofs are bounded. `fv_free` (depth 9) needs depth 12 to cover every
   lap of its rings and does not yet prove the guard against killing a
   committed store across a ROB tag wrap. Whether `fv_ll_snoop` (depth 16)
