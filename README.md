@@ -109,7 +109,7 @@ requirements.
 | RVWMO axiom checker over four harts, random runs on the default, smallest and largest builds, and shared counters by AMO and by LR/SC | no violation | no violation; counters reach 100 of 100 | `make test` (`mp_random*`, `mp_counter_*`) |
 | Litmus tests, four harts, random latencies and line placement | no forbidden outcome | none seen in 41 tests of 30 instances each and a 2+2W run of 48; relaxed outcomes seen in 2+2W, MP, R and SB (the `make ci` run before this revision's last fixes) | `make test` (`mp_litmus_*`) |
 | Trace replay against the instruction-set simulator, with AMO, LR, SC and FENCE | no mismatch | 14 mismatches in `trace_max_list` and none in the 17 other runs of 9 programs (29,664 loads and 362 atomics compared), in the `make ci` run before this revision's last fixes; the mismatches came from the L2 model's new ownership refusals, which drop stores that the simulator keeps, and the trace bench now turns them off, after which the three runs of the largest build passed with no mismatch | `make test` (`trace_*`) |
-| Deliberate test bugs against the four-hart runs | every row caught | 12 of 15 caught; 1 missed (b7); 2 with no effect, each with its reason in the test plan, section 6.6 | `make mp-checker-bugs` |
+| Deliberate test bugs against the four-hart runs | every row caught | 12 of 15 caught in the last full run, 2 with no effect (each with its reason in the test plan, section 6.6) and 1 missed (b7); b7 now runs `mp_amo_owned_snoop` and was caught (an AMO atomicity violation) when its row was run alone, and the full target was not run again | `make mp-checker-bugs` |
 | Line and branch coverage of `rtl/` per unit, over every run of `make test` (Verilator counts only procedural code, 1,859 lines, and no continuous assignment) | 90 % of lines and of branches in each unit | 100 % of lines in every unit and 99.3 % of branches overall, the lowest unit at 96.7 % (pipe), in the `make ci` run before this revision's last test fixes; five failed runs of it wrote no data (test plan, section 9.1) | `make coverage` |
 | Toggle coverage of the control state (valid bits, states, pointers), rise and fall of each bit in the top-level, four-hart and trace replay runs, with the list of untoggled bits (test plan, section 9.4) | none set | 96.3 % of 8,030 edges; tnl_dtlb 84.9 % and tnl_mshr 62.8 %, every other unit 100 % | `make coverage` |
 | Cover points of the test plan (sections 4.1, 4.2 and 9.3: every state of every state machine, every LQ wait reason and replay cause, every L2 message type with and without error) | every point hit | 115 hit and 1 missed (a head state that `tnl_amo` never enters, since taken out of the package) | `make coverage` |
@@ -303,8 +303,8 @@ reason. Work may land with these; a release may not.
   wrote no coverage data: `top_lr_head_flush` (listed above), `top_sb_parallel`
   (whose check of lines taken behind a held head was then corrected, and which
   passed alone), `mp_random` and `mp_max_random`, which the coverage instrumentation
-  took past the old 300 s wall limit of a run (now 1,200 s; `mp_random` then
-  passed alone in 792 s under load), and `trace_max_list`, which the new random
+  took past the old 300 s wall limit of a run (now 1,200 s; both then passed
+  alone, in 792 s and 276 s under load), and `trace_max_list`, which the new random
   ownership refusals of the L2 model had made disagree with the simulator (the
   trace bench now turns them off, and the run then passed). Apart from those,
   every test, mutant, lint and elaboration job passed.
@@ -327,11 +327,12 @@ reason. Work may land with these; a release may not.
   within that depth and run only in its SVA form in the MSHR testbench.
   `fv_lrsc` assumes that a held op never gets an error, so the refused LR
   read is outside it.
-- Row b7 of `make mp-checker-bugs` now runs `mp_amo_owned_snoop`, in which
-  the AMO's line is held in M long past its fill, and has not been run with
-  it. In the last full run of the target the row ran `mp_counter_amo` and was
-  missed, because the post-fill hold of the MSHRs covers the AMO's read,
-  operation and write. Two rows (b9, b13) change lines that a second mechanism
+- `make mp-checker-bugs` was not run whole on this revision. Row b7 (an
+  atomic that drops its line lock between read and write) now runs
+  `mp_amo_owned_snoop`, in which the AMO's line is held in M long past its
+  fill, and was caught when run alone; in the last full run it ran
+  `mp_counter_amo` and was missed, because the post-fill hold of the MSHRs
+  covered the AMO. Two rows (b9, b13) change lines that a second mechanism
   makes redundant and are counted as having no effect. The SC that ignores its
   reservation (b5) is caught by the home's protocol check, not by the checker's
   atomicity rule.
