@@ -800,13 +800,11 @@ no effect, so the target fails on b7. The reasons for the rows that are not
 caught are listed below.
 
 * b7: the row now runs mp_amo_owned_snoop, whose AMO line is held in M long
-  past its fill, and has not been run since. Under mp_counter_amo it was
-  missed, because the AMO's read, operation and write fit in the post-fill hold that the
-  MSHRs start when the AMO's line is installed, during which snoops of the line
-  wait. With the hold switched off for snoops in a scratch copy, the row fails
-  at once with an AMO atomicity violation. No single line removes both the lock
-  and the hold, and no stimulus that delays the write past the hold has been
-  written.
+  past its fill, so no post-fill hold covers the AMO. Run alone with
+  dv/mp/run_checker_bug.sh on the revision that added the miss queue, the row
+  was caught by the checker's AMO atomicity rule. Under mp_counter_amo it was
+  missed, because the AMO's read, operation and write fit in the post-fill
+  hold that the MSHRs start when the AMO's line is installed.
 * b9: rl is read nowhere in the design. Every AMO, LR and SC waits until
   drained whatever its bits, and the store buffer takes an atomic only when it
   is empty, so no one-line change can remove the release order.
