@@ -163,13 +163,13 @@ $(eval $(call sb_build,16,1))
 $(eval $(call sb_build,16,2))
 $(eval $(call sb_build,16,3))
 
-# The drain order and forwarding properties as concurrent SVA, bound into the
-# store buffer bench
+# The drain order, forwarding and freeing properties as concurrent SVA, bound
+# into the store buffer bench
 define sb_fv_sva_build
 BUILDS += sb_fv_sva_$(1)_$(2)
 sb_fv_sva_$(1)_$(2)_TOP    := tb_sb
 sb_fv_sva_$(1)_$(2)_SRC    := $(SB_SRC) formal/fv_sb_order_sva.sv formal/fv_sq_fwd_sb_ref.sv \
-                              formal/fv_sq_fwd_sb_sva.sv
+                              formal/fv_sq_fwd_sb_sva.sv formal/fv_free_sb_sva.sv
 sb_fv_sva_$(1)_$(2)_PARAMS := -GSB_ENTRIES=$(1) -GLOAD_PIPES=$(2)
 RUNS += sb_fv_sva_$(1)_$(2)
 sb_fv_sva_$(1)_$(2)_BUILD  := sb_fv_sva_$(1)_$(2)
