@@ -21,16 +21,23 @@ formal:
 	@$(formal_report)
 
 # One line per proof (name, status, engine, bound, wall and CPU seconds), and
-# a failure unless every proof says PASS
+# a failure unless every proof says PASS. A proof named in
+# dv/known_failures.txt may instead say FAIL, which needs a counterexample,
+# so an error or a time-out still fails.
 define formal_report
-failed=0; \
+failed=0; known=0; \
 for proof in $(FORMAL_PROOFS); do \
   line=$$(cat $(BUILD)/formal/$$proof.result 2>/dev/null || echo "$$proof ERROR - - - -"); \
   echo "formal: $$line"; \
-  set -- $$line; [ "$$2" = PASS ] || failed=$$((failed + 1)); \
+  set -- $$line; \
+  if [ "$$2" = PASS ]; then :; \
+  elif [ "$$2" = FAIL ] && grep -qx "$$proof" dv/known_failures.txt; then \
+    known=$$((known + 1)); echo "formal: known failure: $$proof"; \
+  else failed=$$((failed + 1)); fi; \
 done; \
 if [ -z "$(FORMAL_PROOFS)" ]; then echo "formal: no proofs in formal/"; exit 1; \
-elif [ $$failed -eq 0 ]; then echo "formal: every proof passed"; \
+elif [ $$failed -eq 0 ] && [ $$known -eq 0 ]; then echo "formal: every proof passed"; \
+elif [ $$failed -eq 0 ]; then echo "formal: every other proof passed, $$known known failures"; \
 else echo "formal: $$failed failed"; exit 1; fi
 endef
 
