@@ -1156,6 +1156,8 @@ per-byte SB forwarding              tnl_sb_fwd   fv_sq_fwd_sb      SB 4         
 LQ and SQ entries freed once        tnl_alloc,   fv_free,          LQ 4, SQ 4         yices      unbounded
                                     tnl_sq       fv_free_sq                                          (k 2)
 store buffer drains in order        tnl_sb       fv_sb_order       SB 4               abc bmc3   depth 11
+store-buffer entries freed within   tnl_sb       fv_free_sb        SB 2               abc bmc3   depth 45
+a bound
 same-line load order across a       tnl_lq       fv_ll_snoop       LQ 4, SQ 4, one    abc bmc3   depth 16
 snoop                                                              pipe
 LR/SC reservation check             tnl_amo      fv_lrsc           LRSC_WINDOW 6      abc pdr    unbounded
@@ -1173,7 +1175,8 @@ MSHR snoop races                    tnl_mshr     fv_mshr_snoop     2 MSHRs, 2 se
 Each proof except fv_free_sq, fv_lrsc_block, fv_lrsc_progress and
 fv_lrsc_lock has a cover run of the same name with ``_cover`` (smtbmc with
 yices, boolector for fv_mshr_snoop, at the depth of its proof, depth 4 for
-forwarding, depth 9 for fv_free). The bounds and restrictions below apply.
+forwarding, depth 9 for fv_free, depth 12 for fv_free_sb). The bounds and
+restrictions below apply.
 
 * fv_free is unbounded, by k-induction over two steps (smtbmc with yices).
   Invariants, written as assertions in the harness and checked like the
@@ -1193,7 +1196,8 @@ forwarding, depth 9 for fv_free). The bounds and restrictions below apply.
   cycle and holds at most 256 between commit and tail, and its commit pointer
   may pass ops that have not completed. The store pipes and the SB are free,
   and forwarding requests are tied off. LQ freeing is checked against the
-  counts of tnl_alloc. Store-buffer and MSHR entries are not in the proof.
+  counts of tnl_alloc. Store-buffer entries are proved by fv_free_sb, and
+  MSHR entries are not in a proof of freeing.
   The cover run stays at depth 9 (a full LQ and SQ, LQ reuse across its wrap,
   and an SQ release after a flush).
 * fv_sb_order: depth 11 takes two stores of one byte on either side of a
@@ -1203,6 +1207,54 @@ forwarding, depth 9 for fv_free). The bounds and restrictions below apply.
   from eight lines around the chosen one, and one byte position is tracked.
   The cache grants a line in the way of its last grant until a line event for
   that line, as a real cache holds one line in one way.
+* fv_free_sb: tnl_sb with models of the MSHRs, the cache, the atomics unit
+  and tnl_io, written from the interface and architecture specifications.
+  Checked: every entry waits at most QUEUE_WAIT cycles behind older entries
+  (30 at SB 2), stays the head at most its tenure (29 cycles for a
+  store, 41 for an atomic op, 3 for an I/O store) and is freed in the cycle
+  after it leaves. An entry that the head passes without freeing it keeps
+  counting. The tenure is one wait for a snoop that found the lock of the
+  entry before it, then an ownership round and a drain attempt for the line
+  and for each loss of it. The environment is bounded as listed below.
+
+  ==============================  ==============================================================
+  Input                           Rule
+  ==============================  ==============================================================
+  ownership request               taken after at most 1 cycle of waiting, answered within 2
+                                  cycles with the line in M or E or with a refusal
+  drain grants                    each bank refuses an offered word at most 2 cycles in a row,
+                                  because the drain keeps two cycles in every four
+  line events                     none on a locked set, on the set of a grant in the same cycle
+                                  or on the line of a held atomic entry, and apart from the
+                                  waiting snoop at most one that takes the line of a head entry
+                                  before its first write
+  lock waits                      name the locked line, one snoop at a time, and that snoop is
+                                  performed within 2 cycles in which nothing holds it
+  atomics                         the read word 2 cycles after its grant, the new word of an AMO
+                                  within 2 cycles, an SC always held, no store committed while
+                                  an atomic op is in the buffer
+  I/O stores                      WriteAck within 2 cycles
+  ==============================  ==============================================================
+
+  Lines are drawn from eight (bit 7 selects an I/O page, bits 6 and 0 give
+  two lines in each of two sets), stores write one byte of each word they
+  cover, data is not followed and forwarding is tied off. The proof is
+  bounded at depth 45, which holds the whole tenure of a store head that
+  starts by step 14 and the whole wait of an entry allocated by step 13.
+  abc pdr did not close within 8 minutes on the tenure counters, and each
+  step past 46 took minutes. The proof fails on the present RTL and is
+  listed as a known failure. A snoop that finds the lock in the cycle after
+  the head entry has left is charged to the next head of the same line.
+  When that snoop is performed before the next head leaves, the leaving head
+  still marks the line as waited on, and a later entry of the line does not
+  drain until another snoop or eviction of the line, which nothing owes. The
+  counterexample reaches this at step 10 and fails at step 41. On a copy of
+  the RTL that clears the wait when a line event of the head's line is seen,
+  the proof passed in 562 s of wall time, and on that copy it caught an I/O
+  entry left valid after it leaves the head (step 5) and a head that never
+  asks again after its second loss (step 38). The SVA form checks the
+  bounds only on entries whose environment kept these rules (98 entries in
+  sb_fv_sva_4_1) and the free after leaving on every entry.
 * fv_sq_fwd and fv_sq_fwd_sb prove the forwarding logic alone, with free entry
   state shaped as the queue keeps it. The hand-over between S1 and S2 is not
   modelled.

@@ -123,7 +123,7 @@ requirements.
 | Line and branch coverage of `rtl/` per unit, over every run of `make test` (Verilator counts only procedural code, 2,020 lines, and no continuous assignment) | 90 % of lines and of branches in each unit | 100 % of lines in every unit and 99.3 % of branches overall, the lowest unit at 97.4 % (lq) | `make coverage` |
 | Toggle coverage of the control state (valid bits, states, pointers), rise and fall of each bit in the top-level, four-hart and trace replay runs, with the list of untoggled bits (test plan, section 9.4) | none set | 96.2 % of 8,030 edges; tnl_dtlb 84.9 % and tnl_mshr 61.4 %, every other unit 100 % | `make coverage` |
 | Cover points of the test plan (sections 4.1, 4.2 and 9.3: every state of every state machine, every LQ wait reason and replay cause, every L2 message type with and without error) | every point hit | 117 hit and 1 missed (`held_lr_refused`, which no top-level run can reach, in the known-misses list with its reason) | `make coverage` |
-| SymbiYosys proofs at LQ 4, SQ 4, one load pipe, and the MSHR snoop races at 2 MSHRs and 2 sets (test plan, section 8) | every proof passes | 18 of 18 pass in the `make ci` run of this revision (the longest `fv_sq_fwd` at 570 s of wall time on the loaded machine). The load order jobs run plain `opt_dff`, because `opt_dff -sat` stopped with a Yosys abort at random on the split load queue. 6 proofs are unbounded (the entry proofs `fv_free` and `fv_free_sq` among them), 5 bounded at their stated depth and 7 are cover runs | `make formal` |
+| SymbiYosys proofs at LQ 4, SQ 4, one load pipe, the MSHR snoop races at 2 MSHRs and 2 sets, and store-buffer freeing at SB 2 (test plan, section 8) | every proof passes | 20 proofs. The 18 older ones passed in the `make ci` run of the revision before the store-buffer free proof (the longest `fv_sq_fwd` at 570 s of wall time on the loaded machine) and were not run again. `fv_free_sb` (depth 45) fails with a counterexample at step 41 after 348 s of wall time and is a known failure, and `fv_free_sb_cover` passes in 93 s (`make formal FORMAL_PROOFS="fv_free_sb fv_free_sb_cover"`). The load order jobs run plain `opt_dff`, because `opt_dff -sat` stopped with a Yosys abort at random on the split load queue. 6 proofs are unbounded (the entry proofs `fv_free` and `fv_free_sq` among them), 6 bounded at their stated depth and 8 are cover runs | `make formal` |
 | L1-L2 message model with split acknowledgment channels, 3 caches, 1 line | no error | 120,836 states, no error | `make model` |
 | Load, store-buffer and snoop pipeline model | no error | 166,032 states, no error | `make model` |
 | Planted faults caught (deliberate test bugs of `dv/mutants/mutants.tsv`) | every row, at most 2 waived | 38 of 39 caught, 1 waived with its reason | `make mutants` |
@@ -482,8 +482,21 @@ reason. Work may land with these; a release may not.
   a request of its line in flight. A snoop answered from the WBB (step 15) and
   an Upgrade answered with GrantData (not reached by step 16) run only in the
   SVA form of the proof in the MSHR testbench.
-- The entry proofs (`fv_free`, `fv_free_sq`) cover LQ and SQ entries only.
-  Store-buffer and MSHR entries are not in a formal proof of freeing.
+- The entry proofs cover LQ and SQ entries (`fv_free`, `fv_free_sq`,
+  unbounded) and store-buffer entries (`fv_free_sb`, SB 2, bounded at depth
+  45 with a bounded environment, as the test plan lists in section 8). MSHR
+  entries are not in a formal proof of freeing.
+- `fv_free_sb` fails and is listed in dv/known_failures.txt. A snoop that
+  finds the drain lock in the cycle after the head entry has left is charged
+  to the next head of the same line. When the snoop is performed before that
+  head leaves, the leaving head still marks the line as waited on, and a
+  later entry of the line does not drain until another snoop or eviction of
+  the line, which nothing owes, so the buffer can stay full and a FENCE wait
+  forever. The architecture specification (section 4) lets the later entry
+  wait only until the line event of the snoop has been seen. In the
+  counterexample the snoop is performed in the cycle in which the next
+  head's ownership request is refused, that head leaves at once, and the
+  entry after it waits from step 10 until the bound fails at step 41.
 - `fv_lrsc` assumes that a held op never gets an error. No top-level run gives
   a held LR read an error either: a held read makes no ownership request, and
   a refused ownership request is the only error that an atomic SB entry
