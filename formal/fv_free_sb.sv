@@ -356,13 +356,13 @@ module fv_free_sb
   // The array returns a read word READ_LATENCY cycles after its grant, the
   // new word of an AMO follows within AMO_WAIT cycles, and the WriteAck of an
   // I/O store within IO_WAIT cycles.
-  logic [READ_LATENCY-1:0] read_q;
-  logic                    atomic_rmw_q;
-  logic                    atomic_held_q;
+  logic [  READ_LATENCY-1:0] read_q;
+  logic                      atomic_rmw_q;
+  logic                      atomic_held_q;
   logic [LINE_ADDR_BITS-1:0] atomic_line_q;
-  logic                    write_due_q;
-  logic [             1:0] write_wait_q;
-  logic [             2:0] io_wait_q;
+  logic                      write_due_q;
+  logic [               1:0] write_wait_q;
+  logic [               2:0] io_wait_q;
 
   always_comb begin
     drain_rdata.valid  = read_q[READ_LATENCY-1];
@@ -422,15 +422,12 @@ module fv_free_sb
   // snoop or skips the way. The check is by set, which is stricter than by
   // line.
   logic [LINE_ADDR_BITS-1:0] event_line;
-  logic [  SET_BITS-1:0]     event_set;
-  logic                      event_blocked;
+  logic [      SET_BITS-1:0] event_set;
 
   assign event_line = line_event_i.line;
   assign event_set  = event_line[SET_BITS-1:0];
 
   always_comb begin
-    event_blocked = (lock.valid && (lock.set == event_set)) || (any_grant && (drain.set == event_set))
-                 || (atomic_held_q && (atomic_line_q == event_line));
     if (line_event_i.valid) begin
       assume (!(lock.valid && (lock.set == event_set)));
       assume (!(any_grant && (drain.set == event_set)));
@@ -527,7 +524,7 @@ module fv_free_sb
   // cleared only by the free, so an entry that the head passes without
   // freeing it keeps counting.
   logic [SB_ENTRIES-1:0][AGE_BITS-1:0] wait_q;
-  logic [SB_ENTRIES-1:0][       1:0] left_q;
+  logic [SB_ENTRIES-1:0][         1:0] left_q;
   logic [  AGE_BITS-1:0]               head_age_q;
   logic [  IDX_BITS-1:0]               head_last_q;
   logic                                head_live;
