@@ -1254,7 +1254,9 @@ restrictions below apply.
   entry left valid after it leaves the head (step 5) and a head that never
   asks again after its second loss (step 38). The SVA form checks the
   bounds only on entries whose environment kept these rules (98 entries in
-  sb_fv_sva_4_1) and the free after leaving on every entry.
+  sb_fv_sva_4_1, 41 in sb_fv_sva_16_2) and the free after leaving on every
+  entry, and it stopped sb_fv_sva_4_1 on the copy with the I/O entry left
+  valid.
 * fv_sq_fwd and fv_sq_fwd_sb prove the forwarding logic alone, with free entry
   state shaped as the queue keeps it. The hand-over between S1 and S2 is not
   modelled.
