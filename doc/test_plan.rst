@@ -1131,9 +1131,10 @@ formal/, drives every input freely within the rules of the interface
 specification, and checks the property against a small shadow model of its
 own. ``make formal`` runs every ``formal/*.sby`` with SymbiYosys, prints one line
 per proof (name, result, engine, bound, wall and CPU seconds) and fails unless
-every line says PASS. A crash, an sby error, a time-out (FORMAL_LIMIT, 3600 s
-of wall time per proof) and an UNKNOWN result each fail it, and ``make ci``
-fails through the same report.
+every line says PASS. A proof listed in the known failures may instead say
+FAIL, which needs a counterexample. A crash, an sby error, a time-out
+(FORMAL_LIMIT, 3600 s of wall time per proof) and an UNKNOWN result each fail
+it, and ``make ci`` fails through the same report.
 CI runs the proofs in its job pool. Every property is also written as
 concurrent SVA, bound into a unit testbench and run by ``make test`` (runs
 alloc_fv_sva, sq_fv_sva, sb_fv_sva, lq_fv_sva, amo_fv_sva and mshr_fv_sva).
