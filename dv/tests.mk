@@ -509,8 +509,8 @@ $(foreach test,snoop_sent_evict snoop_unsent_wb upgrade_takes_data upgrade_way_k
 $(foreach test,snoop_sent_evict upgrade_way_kept corr_s2_invalidate drain_spin_snoop lock_between_entries, \
   $(eval top_$(test)_TIMEOUT := 1200))
 
-# Store-buffer ownership in parallel, a refused LR, and the LR/SC window rules
-$(foreach test,sb_parallel lr_error lr_head_flush lr_read_end,$(eval $(call top_run,$(test))))
+# Store-buffer ownership in parallel, a refused LR or AMO, and the LR/SC window rules
+$(foreach test,sb_parallel lr_error amo_error lr_head_flush lr_read_end,$(eval $(call top_run,$(test))))
 
 # A snoop retried on the store-buffer drain lock
 $(eval $(call top_run,sb_lock_snoop))
@@ -568,6 +568,11 @@ mp_max_random_ARGS    := +test=random +seed=1 +ops=1000
 RUNS += mp_random_grant_error
 mp_random_grant_error_BUILD := mp
 mp_random_grant_error_ARGS  := +test=random +seed=3 +ops=1500 +grant_error=20
+
+# Uncached ops with WriteNoSnoops refused at random
+RUNS += mp_random_io_error
+mp_random_io_error_BUILD := mp
+mp_random_io_error_ARGS  := +test=random_io +seed=4 +ops=1000 +io_error=60
 
 RUNS += mp_counter_lrsc mp_counter_amo
 mp_counter_lrsc_BUILD := mp
@@ -757,7 +762,7 @@ mp_max_JOBS := 4
 
 # The longest runs, with their builds, start ahead of every other run of their
 # lane, longest build plus run first.
-LONG_RUNS := mp_random mp_random_plain mp_random_io mp_random_grant_error $(filter mp_litmus_%,$(RUNS)) mp_max_random \
+LONG_RUNS := mp_random mp_random_plain mp_random_io mp_random_io_error mp_random_grant_error $(filter mp_litmus_%,$(RUNS)) mp_max_random \
              mp_min_random top_max_random top_random top_reset top_tput_miss top_random_seed2 \
              top_random_seed3 top_random_atomic trace_max_evict trace_max_list trace_evict \
              top_fence_sets top_sb_lock_snoop

@@ -215,6 +215,7 @@ module tb_mp
       env.refusal_rate  = value;
       env.every_refusal = (value != 0);
     end
+    if ($value$plusargs("io_error=%d", value)) env.io_refusal_rate = value;
     env.run(name, iterations);
   end
 

@@ -27,7 +27,10 @@ class tnl_mp_env;
   bit               every_refusal;
   int unsigned      bus_error_pulses;
   int unsigned      atomic_pulses;
-  bit               atomic_pulse_allowed[MP_HARTS][longint unsigned];
+
+  // Refused uncached writes, in per mille of the WriteNoSnoops
+  int unsigned      io_refusal_rate;
+  int unsigned      io_pulses;
 
   // Address pools
   logic [PA_BITS-1:0] hot_lines[$];
@@ -98,7 +101,6 @@ class tnl_mp_env;
       end
 
       home.drive();
-      take_atomic_refusals();
       #7;
       observe_lines();
       sample_bus_errors();
@@ -160,36 +162,26 @@ class tnl_mp_env;
   // ===========================================================================
   // Refused grants
   // ===========================================================================
-  // The interface specification does not say whether the refused ownership
-  // request of an AMO or LR pulses bus_error_o, so one pulse is allowed for it
-  // and none is required. The allowance ends with the next request of the hart
-  // for that line, because the MSHR holds a refused grant until its pulse.
-  function void take_atomic_refusals();
-    while (ref_model.fresh_refusal_hart.size() != 0) begin
-      int unsigned               h = ref_model.fresh_refusal_hart.pop_front();
-      logic [LINE_ADDR_BITS-1:0] line = ref_model.fresh_refusal_line.pop_front();
-      longint unsigned           key = longint'(line);
-      if (home.bus_errors_due(line, h) == 0) begin
-        tb_fail($sformatf("hart %0d: the refused atomic grant of line %h is not counted by the home", h, {line, 6'b0}));
-        return;
-      end
-      home.port[h].bus_errors_expected[key]--;
-      atomic_pulse_allowed[h][key] = 1'b1;
-    end
-  endfunction
-
-  // A pulse for a refused store-buffer entry drops the stores pending for its
-  // line, which the home then takes out of the reference model
+  // Every refused ownership grant pulses bus_error_o once with its line
+  // address, and every refused WriteNoSnoop once with its own address, which
+  // the home counts. A pulse for a refused store-buffer entry drops the stores
+  // pending for its line, which the home then takes out of the reference
+  // model. One for a refused AMO, LR or uncached write drops nothing.
   function void sample_bus_errors();
     for (int h = 0; h < MP_HARTS; h++) begin
       logic [LINE_ADDR_BITS-1:0] line;
-      longint unsigned           key;
-      if (in_reset) continue;
-      if (vif[h].bus_error.valid && vif[h].bus_error.addr[5:0] == 0) begin
-        line = line_of(vif[h].bus_error.addr);
-        key  = longint'(line);
+      bit                        uncached = 1'b0;
+      if (in_reset || !vif[h].bus_error.valid) continue;
+      foreach (home.port[h].io_errors_expected[i]) if (home.port[h].io_errors_expected[i] == vif[h].bus_error.addr) uncached = 1'b1;
+      if (uncached) begin
+        io_pulses++;
         bus_error_pulses++;
-        if (home.bus_errors_due(line, h) != 0) begin
+      end else if (vif[h].bus_error.addr[5:0] == 0) begin
+        line = line_of(vif[h].bus_error.addr);
+        bus_error_pulses++;
+        if (ref_model.atomic_pulse_due(line, h)) begin
+          atomic_pulses++;
+        end else if (home.bus_errors_due(line, h) != 0) begin
           tnl_line_state state = ref_model.line_state(line);
           foreach (state.pending[h][k]) begin
             int unsigned serial = state.pending[h][k].serial;
@@ -199,14 +191,7 @@ class tnl_mp_env;
             end
             rvwmo.drop_store(hart[h].store_events[serial]);
           end
-        end else if (atomic_pulse_allowed[h].exists(key)) begin
-          atomic_pulse_allowed[h].delete(key);
-          home.port[h].bus_errors_expected[key]++;
-          atomic_pulses++;
         end
-      end
-      if (vif[h].l2_req_valid && vif[h].l2_req_ready && vif[h].l2_req.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE}) begin
-        atomic_pulse_allowed[h].delete(longint'(line_of(vif[h].l2_req.addr)));
       end
     end
   endfunction
@@ -228,6 +213,11 @@ class tnl_mp_env;
              home.grant_errors, refusal_rate, home.grant_errors - ownership, ref_model.random_refusals, ref_model.atomic_refusals,
              rvwmo.dropped_stores, rvwmo.dropped_reads, bus_error_pulses, atomic_pulses, load_faults,
              (causes == "") ? " none" : causes.substr(1, causes.len() - 1));
+    if (io_refusal_rate != 0) begin
+      $display("MEASURE uncached write errors: %0d of %0d WriteNoSnoops refused at %0d per mille, %0d bus error pulses for them",
+               home.device.writes_refused, home.device.writes, io_refusal_rate, io_pulses);
+      if (home.device.writes_refused == 0) tb_fail($sformatf("uncached write errors: no WriteNoSnoop was refused at %0d per mille", io_refusal_rate));
+    end
     if (refusal_rate != 0 && home.grant_errors == 0) tb_fail($sformatf("grant errors: no grant was refused at %0d per mille", refusal_rate));
     if (every_refusal && (home.grant_errors == ownership || ref_model.random_refusals == 0 || ref_model.atomic_refusals == 0 ||
                           rvwmo.dropped_stores == 0)) begin
@@ -537,8 +527,10 @@ class tnl_mp_env;
     set_traffic();
     cfg.grant_error     = refusal_rate;
     cfg.ownership_error = refusal_rate;
+    if (io_ops) home.device.write_error_rate = io_refusal_rate;
     build_pools();
-    $display("mp: random run, %0d ops per hart, atomics %0d, grants refused at %0d per mille", cfg.ops, atomics, refusal_rate);
+    $display("mp: random run, %0d ops per hart, atomics %0d, grants refused at %0d per mille, uncached writes refused at %0d per mille",
+             cfg.ops, atomics, refusal_rate, io_ops ? io_refusal_rate : 0);
     tick(10);
     forever begin
       bit more = 1'b0;

@@ -342,21 +342,27 @@ class tnl_mp_hart;
     return access;
   endfunction
 
-  // An access fault is taken only from a refused grant of the op's line that
-  // reached this hart while the op was in flight. The op leaves no event and
-  // is fetched again after the trap. An AMO or LR whose own ownership request
-  // was refused must fault, and it must not have performed.
+  // A load takes an access fault only from a refused fill of its line that
+  // reached this hart while it was in flight, and an AMO or LR only from the
+  // refused grant of its own ownership request, the AMO with a store access
+  // fault and the LR with a load access fault. The op leaves no event and is
+  // fetched again after the trap. A refused AMO or LR must not have performed.
   function void check_exception(tnl_mp_op op);
     logic [LINE_ADDR_BITS-1:0] line = line_of(op.addr[PA_BITS-1:0]);
     bit                        atomic = op.kind inside {UOP_AMO, UOP_LR};
-    bit                        cause_ok;
-    if (op.kind == UOP_LOAD || op.kind == UOP_LR) cause_ok = (op.cause == EXC_LOAD_ACCESS);
-    else if (op.kind == UOP_AMO) cause_ok = op.cause inside {EXC_LOAD_ACCESS, EXC_STORE_ACCESS};
-    else cause_ok = 1'b0;
-    if (op.io || !cause_ok || op.tval != op.addr ||
-        !ref_model.refused_between(hart, line, op.dispatch_cycle, op.complete_cycle, atomic)) begin
-      tb_fail($sformatf("hart %0d: %s raised cause %0d tval %h, and no grant of its line was refused while it was in flight",
-                        hart, op.describe(), op.cause, op.tval));
+    bit                        refused;
+    exc_cause_e                expected;
+    expected = (op.kind == UOP_AMO) ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
+    if (atomic) refused = op.refused;
+    else refused = op.kind == UOP_LOAD && ref_model.refused_between(hart, line, op.dispatch_cycle, op.complete_cycle);
+    if (op.io || !refused) begin
+      tb_fail($sformatf("hart %0d: %s raised cause %0d tval %h, and no grant %s was refused while it was in flight",
+                        hart, op.describe(), op.cause, op.tval, atomic ? "of its own ownership request" : "of its line"));
+      return;
+    end
+    if (op.cause != expected || op.tval != op.addr) begin
+      tb_fail($sformatf("hart %0d: %s raised cause %0d tval %h after its refused grant, expected cause %0d tval %h",
+                        hart, op.describe(), op.cause, op.tval, expected, op.addr));
       return;
     end
     if (atomic && op.perform_cycle >= 0) begin

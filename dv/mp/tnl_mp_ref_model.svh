@@ -6,11 +6,8 @@ class tnl_mp_ref_model extends tnl_ref_model;
 
   tnl_mp_hart  hart[MP_HARTS];
 
-  // Refused ownership grants of atomics, and those the env has yet to move out
-  // of the home's count of due bus error pulses
+  // Refused ownership grants of atomics
   int unsigned               atomic_refusals;
-  int unsigned               fresh_refusal_hart[$];
-  logic [LINE_ADDR_BITS-1:0] fresh_refusal_line[$];
 
   // A store-buffer entry is refused only where its dropped stores are known,
   // as in the base model, and not in a cycle in which its hart committed a
@@ -34,24 +31,16 @@ class tnl_mp_ref_model extends tnl_ref_model;
     if (!atomic_waits || head.refused || hart[hart_index].atomic_orphan) return 1'b0;
     head.refused = 1'b1;
     atomic_refusals++;
-    fresh_refusal_hart.push_back(hart_index);
-    fresh_refusal_line.push_back(line);
     return 1'b1;
   endfunction
 
-  // A refused grant of the hart for this line reached it in the cycles given.
-  // A load waits only on GrantData, an atomic also on the Grant of an Upgrade.
-  function bit refused_between(int unsigned hart_index, logic [LINE_ADDR_BITS-1:0] line, longint first, longint last,
-                               bit dataless);
+  // A refused fill of the hart for this line reached it in the cycles given
+  function bit refused_between(int unsigned hart_index, logic [LINE_ADDR_BITS-1:0] line, longint first, longint last);
     tnl_line_state state;
     if (!lines.exists(longint'(line))) return 1'b0;
     state = lines[longint'(line)];
     foreach (state.error_cycles[hart_index][e]) begin
       if (state.error_cycles[hart_index][e] >= first && state.error_cycles[hart_index][e] <= last) return 1'b1;
-    end
-    if (!dataless) return 1'b0;
-    foreach (state.dataless_error_cycles[hart_index][e]) begin
-      if (state.dataless_error_cycles[hart_index][e] >= first && state.dataless_error_cycles[hart_index][e] <= last) return 1'b1;
     end
     return 1'b0;
   endfunction

@@ -331,6 +331,9 @@ class tnl_core_model;
   // of the same address, and the AMO result is the value it replaced.
   function void commit_atomic(tnl_op op);
     string error;
+    if (op.kind inside {UOP_AMO, UOP_LR} && ref_model.atomic_refused_between(op)) begin
+      tb_fail($sformatf("%s completed without an exception after the grant of its ownership request was refused", op.describe()));
+    end
     case (op.kind)
       UOP_LR: begin
         error = ref_model.check_load(op);
@@ -378,8 +381,14 @@ class tnl_core_model;
     bit allowed;
     allowed = op.exp_exc && op.cause == op.exp_cause && op.tval == op.exp_tval;
     // A load waiting on a refused fill completes with an access fault
-    if (!allowed && !op.is_store && op.cause == EXC_LOAD_ACCESS && ref_model.grant_error_between(op) &&
+    if (!allowed && op.kind == UOP_LOAD && op.cause == EXC_LOAD_ACCESS && ref_model.grant_error_between(op) &&
         (op.tval == op.vaddr || (op.split && op.tval == op.second_part_vaddr))) begin
+      allowed = 1'b1;
+    end
+
+    // Refused ownership of its own line: store access fault for an AMO, load access fault for an LR
+    if (!allowed && op.kind inside {UOP_AMO, UOP_LR} && !op.io && op.tval == op.vaddr &&
+        op.cause == ((op.kind == UOP_AMO) ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS) && ref_model.atomic_refused_between(op)) begin
       allowed = 1'b1;
     end
     if (!allowed && op.io && op.io_matched && op.io_access.error && op.cause == (op.is_store ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS) &&
@@ -391,8 +400,10 @@ class tnl_core_model;
         tb_fail($sformatf("%s raised cause %0d tval %h, expected cause %0d tval %h",
                           op.describe(), op.cause, op.tval, op.exp_cause, op.exp_tval));
       end else begin
-        tb_fail($sformatf("%s raised cause %0d tval %h, expected no exception (no grant for its lines was refused between its dispatch and completion)",
-                          op.describe(), op.cause, op.tval));
+        tb_fail($sformatf("%s raised cause %0d tval %h, expected no exception (no grant for its lines was refused between its dispatch and completion)%s",
+                          op.describe(), op.cause, op.tval,
+                          ref_model.atomic_refused_between(op) ? $sformatf(", or cause %0d tval %h for its refused ownership grant",
+                                                                           (op.kind == UOP_AMO) ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS, op.vaddr) : ""));
       end
     end
     traps++;

@@ -28,9 +28,12 @@ class tnl_io_device;
   int unsigned     reads;
   int unsigned     writes;
 
-  // Refusals: the next write or read of a port is answered with error
+  // Refusals: the next write or read of a port is answered with error, and
+  // writes at random in per mille
   bit              refuse_next_write[MAX_HARTS];
   bit              refuse_next_read[MAX_HARTS];
+  int unsigned     write_error_rate;
+  int unsigned     writes_refused;
 
   function logic [7:0] read_byte(logic [PA_BITS-1:0] paddr);
     longint unsigned key = longint'(paddr);
@@ -51,8 +54,9 @@ class tnl_io_device;
     entry.data  = '0;
     if (entry.write) begin
       entry.data  = request.data;
-      entry.error = refuse_next_write[port];
+      entry.error = refuse_next_write[port] || (write_error_rate != 0 && chance(write_error_rate));
       refuse_next_write[port] = 1'b0;
+      if (entry.error) writes_refused++;
       if (!entry.error) begin
         for (int k = 0; k < 8; k++) if (request.mask[k]) storage[longint'(word + k)] = request.data[8*k+:8];
       end

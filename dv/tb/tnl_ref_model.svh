@@ -118,6 +118,7 @@ class tnl_store_piece;
   int unsigned     drop_seq;
   longint          drop_cycle;
   longint          commit_cycle;
+  bit              prompt;          // first store of its cycle with no committed store left in the SQ
 endclass
 
 // Committed stores not yet in memory, and refused fills, per hart
@@ -125,13 +126,14 @@ class tnl_line_state;
   tnl_store_piece pending[MAX_HARTS][$];
   tnl_store_piece dropped[MAX_HARTS][$];
   bit             refusing[MAX_HARTS];   // an ownership grant is being refused at random
-  longint         refusal_known[MAX_HARTS][$];  // per refused grant not yet pulsed
   tnl_store_piece doubtful[MAX_HARTS][$];
   int unsigned    doubt_options[MAX_HARTS][$];
   int unsigned    doubt_seq[MAX_HARTS];
   longint         doubt_cycle[MAX_HARTS];
   longint         error_cycles[MAX_HARTS][$];
   longint         dataless_error_cycles[MAX_HARTS][$];
+  int unsigned    atomic_pulses[MAX_HARTS];           // refused AMO or LR grants not yet pulsed
+  longint         atomic_refusal_cycles[MAX_HARTS][$];
   int unsigned    external_seq;   // seq of the latest write by another hart
 endclass
 
@@ -154,6 +156,7 @@ class tnl_ref_model;
   int unsigned   barriers[MAX_HARTS];
   bit            store_backlog[MAX_HARTS];
   longint        backlog_clear_cycle[MAX_HARTS] = '{default: -1};
+  longint        store_commit_cycle[MAX_HARTS] = '{default: -1};
   int unsigned   random_refusals;
   int unsigned   doubts_settled;
 
@@ -198,13 +201,15 @@ class tnl_ref_model;
   // ===========================================================================
   function void commit_store(tnl_op op);
     logic [7:0] value[8];
-    enter_pending(op);
+    bit         prompt = !store_backlog[op.hart] && store_commit_cycle[op.hart] != cycle;
+    store_commit_cycle[op.hart] = cycle;
+    enter_pending(op, prompt);
     for (int i = 0; i < int'(op.bytes); i++) value[i] = op.store_data[8*i+:8];
     stores_committed++;
     void'(log.log_access(op.hart, 1'b1, op.byte_paddr, op.bytes, value, seq));
   endfunction
 
-  function void enter_pending(tnl_op op);
+  function void enter_pending(tnl_op op, bit prompt = 1'b0);
     for (int i = 0; i < int'(op.bytes); i++) begin
       logic [LINE_ADDR_BITS-1:0] line = line_of(op.byte_paddr[i]);
       tnl_line_state             state = line_state(line);
@@ -217,6 +222,7 @@ class tnl_ref_model;
         piece.barriers     = barriers[op.hart];
         piece.atomic       = (op.kind != UOP_STORE);
         piece.commit_cycle = cycle;
+        piece.prompt       = prompt;
         state.pending[op.hart].push_back(piece);
       end
       piece = state.pending[op.hart][$];
@@ -225,33 +231,56 @@ class tnl_ref_model;
     end
   endfunction
 
-  // A refused ownership grant reached the hart. Every pending store of the
-  // line committed by the last cycle in which no committed store was left in
-  // the SQ is in the SB by now. A refused atomic has no pending store of its
-  // line and may send no pulse, so it is not counted.
+  // A refused ownership grant reached the hart. With stores of the line
+  // pending it is the grant of their SB entry. With none it is the request of
+  // an AMO or LR, whose pulse drops nothing.
   function void note_refusal(logic [LINE_ADDR_BITS-1:0] line, int unsigned hart = 0);
     tnl_line_state state = line_state(line);
-    if (state.pending[hart].size() != 0) state.refusal_known[hart].push_back(backlog_clear_cycle[hart]);
+    if (state.pending[hart].size() != 0) return;
+    state.atomic_pulses[hart]++;
+    state.atomic_refusal_cycles[hart].push_back(cycle);
   endfunction
 
-  // A store-buffer entry refused by the L2 is dropped with all its stores. A
-  // load dispatched before the drop may still have forwarded their bytes.
-  // After a random refusal every pending store of the line is in the entry.
-  // Otherwise the entry holds the stores of the line up to the first barrier
-  // that were in the SB when the refusal arrived, and perhaps some of the
-  // stores after them, which may have merged into it before it was dropped.
-  // Those stay pending as doubtful until a load or line data shows how many
-  // of them went.
+  function bit atomic_pulse_due(logic [LINE_ADDR_BITS-1:0] line, int unsigned hart = 0);
+    return lines.exists(longint'(line)) && lines[longint'(line)].atomic_pulses[hart] != 0;
+  endfunction
+
+  // The ownership grant of this AMO or LR was refused while it was in flight
+  function bit atomic_refused_between(tnl_op op);
+    tnl_line_state state;
+    if (!lines.exists(longint'(line_of(op.byte_paddr[0])))) return 1'b0;
+    state = lines[longint'(line_of(op.byte_paddr[0]))];
+    foreach (state.atomic_refusal_cycles[op.hart][e]) begin
+      longint when = state.atomic_refusal_cycles[op.hart][e];
+      if (when >= op.dispatch_cycle && (!op.completed || when <= op.complete_cycle)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A store-buffer entry refused by the L2 is dropped with all its stores in
+  // the cycle of the pulse. A load dispatched before the drop may still have
+  // forwarded their bytes. After a random refusal every pending store of the
+  // line is in the entry. Otherwise the entry holds the stores of the line up
+  // to the first barrier that committed before this cycle, and a store
+  // committed in this cycle or later is in a new entry. That holds for a
+  // store that the SQ handed on as it committed, and for one that the SQ free
+  // count showed gone before this cycle. A store committed behind others
+  // still in the SQ may have reached the SB after the drop, so it stays
+  // pending as doubtful until a load or line data shows whether it went.
   function int unsigned drop_pending(logic [LINE_ADDR_BITS-1:0] line, int unsigned hart = 0);
     tnl_line_state state = line_state(line);
     int unsigned   dropped = 0;
     int unsigned   group = 0;
     longint        known = -1;
+    if (state.atomic_pulses[hart] != 0) begin
+      state.atomic_pulses[hart]--;
+      return 0;
+    end
     if (state.pending[hart].size() == 0) begin
       state.refusing[hart] = 1'b0;
       return 0;
     end
-    if (state.refusal_known[hart].size() != 0) known = state.refusal_known[hart].pop_front();
+    known = backlog_clear_cycle[hart];
     if (state.refusing[hart]) begin
       dropped = state.pending[hart].size();
       foreach (state.pending[hart][k]) begin
@@ -268,10 +297,11 @@ class tnl_ref_model;
       return 0;
     end
 
-    // The entry's stores: up to the first barrier or atomic write
+    // The entry's stores: up to the first barrier, atomic write or commit in this cycle
     while (group < state.pending[hart].size() && !state.pending[hart][group].atomic &&
-           state.pending[hart][group].barriers == state.pending[hart][0].barriers) group++;
-    while (dropped < group && state.pending[hart][0].commit_cycle <= known) begin
+           state.pending[hart][group].barriers == state.pending[hart][0].barriers &&
+           state.pending[hart][group].commit_cycle < cycle) group++;
+    while (dropped < group && (state.pending[hart][0].commit_cycle <= known || state.pending[hart][0].prompt)) begin
       tnl_store_piece gone = state.pending[hart].pop_front();
       gone.drop_seq   = seq;
       gone.drop_cycle = cycle;
@@ -326,7 +356,8 @@ class tnl_ref_model;
   // may still be in the SQ and also rules the refusal out.
   virtual function bit refusal_allowed(logic [LINE_ADDR_BITS-1:0] line, int unsigned hart);
     tnl_line_state state = line_state(line);
-    if (state.pending[hart].size() == 0 || store_backlog[hart] || state.refusing[hart] || state.doubtful[hart].size() != 0) return 1'b0;
+    if (state.pending[hart].size() == 0 || store_backlog[hart] || state.refusing[hart] || state.doubtful[hart].size() != 0 ||
+        state.atomic_pulses[hart] != 0) return 1'b0;
     foreach (state.pending[hart][k]) begin
       if (state.pending[hart][k].atomic || state.pending[hart][k].barriers != state.pending[hart][0].barriers) return 1'b0;
       if (state.pending[hart][k].commit_cycle == cycle) return 1'b0;
@@ -705,7 +736,7 @@ class tnl_ref_model;
     foreach (lines[key]) begin
       lines[key].pending[hart].delete();
       lines[key].refusing[hart] = 1'b0;
-      lines[key].refusal_known[hart].delete();
+      lines[key].atomic_pulses[hart] = 0;
       lines[key].doubtful[hart].delete();
       lines[key].doubt_options[hart].delete();
     end

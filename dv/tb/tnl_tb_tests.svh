@@ -339,6 +339,7 @@ class tnl_tb_tests extends tnl_tb_env;
       "draining_line_loads":  test_draining_line_loads();
       "sb_parallel":          test_sb_parallel();
       "lr_error":             test_lr_error();
+      "amo_error":            test_amo_error();
       "lr_head_flush":        test_lr_head_flush();
       "lr_read_end":          test_lr_read_end();
       "refusal_commit":       test_refusal_commit(0);
@@ -2897,8 +2898,8 @@ class tnl_tb_tests extends tnl_tb_env;
   // In the last two rounds the line is held in S, so the LR sends an Upgrade
   // and the refusal is a Grant with error that leaves the S copy in place.
   // The other hart then only writes, and starts once the Upgrade is sent.
-  // The interface specification does not say whether bus_error_o pulses for
-  // an atomic's refused grant, so one pulse is accepted and none is.
+  // Each refused grant must pulse bus_error_o exactly once with its line
+  // address.
   task test_lr_error();
     logic [XLEN-1:0] base = 64'h81d0_0000;
     int unsigned     spins;
@@ -2984,7 +2985,10 @@ class tnl_tb_tests extends tnl_tb_env;
         return;
       end
       wait_settled(3000, "lr_error");
-      home.port[0].bus_errors_expected.delete(longint'(line));
+      if (home.bus_errors_due(line) != 0) begin
+        tb_fail($sformatf("lr_error round %0d: no bus_error_o pulse for line %h after the refused grant of the LR", round, lock_va & ~64'h3f));
+        return;
+      end
 
       // No reservation or lock is left: a fresh LR/SC pair on the line passes
       core.push(pair_lr);
@@ -3071,7 +3075,67 @@ class tnl_tb_tests extends tnl_tb_env;
     else under_hold++;
     wait_settled(3000, what);
     home_line(held_va).error_next_ownership = 1'b0;
-    home.port[0].bus_errors_expected.delete(longint'(line));
+    if (home.bus_errors_due(line) != 0) tb_fail($sformatf("%s: no bus_error_o pulse for line %h after the refused grant of the second LR", what, held_va & ~64'h3f));
+  endtask
+
+  // ===========================================================================
+  // amo_error: an AMO whose ownership request is refused
+  // ===========================================================================
+  // Four AMOs of both widths find their line missing (ReadUnique) or held in
+  // S (Upgrade), and the home refuses the grant. Each must complete with a
+  // store access fault at its own address, write nothing and pulse
+  // bus_error_o once with its line address. A load of the word and an AMO
+  // that is not refused follow, and the reference model checks both values.
+  task test_amo_error();
+    logic [XLEN-1:0] base = 64'h8230_0000;
+    amo_op_e         ops[4] = '{AMO_ADD, AMO_SWAP, AMO_OR, AMO_MAXU};
+    setup_protocol(20);
+    for (int round = 0; round < 4 && !failed; round++) begin
+      logic [XLEN-1:0]           amo_va = base + 64'(round) * 64'h1040 + 64'(8 * round) + ((round % 2) ? 64'd4 : 64'd0);
+      logic [LINE_ADDR_BITS-1:0] line = va_line(amo_va);
+      mem_size_e                 size = (round % 2) ? SIZE_4 : SIZE_8;
+      bit                        shared = (round >= 2);
+      tnl_op                     amo = core.new_atomic(UOP_AMO, amo_va, size, ops[round], 0, 0, "refused");
+      tnl_op                     after = core.new_atomic(UOP_AMO, amo_va, size, AMO_ADD, 0, 0, "after the error");
+      tnl_l2_event               request;
+      tnl_l2_event               grant;
+      longint                    start;
+
+      if (shared) share_line(amo_va, "amo_error");
+      if (failed) return;
+      start = cycle;
+      home_line(amo_va).error_next_ownership = 1'b1;
+      core.push(amo);
+      wait_op(amo, 2000, "amo_error", 0);
+      if (failed) return;
+      if (!amo.exc || amo.cause != EXC_STORE_ACCESS || amo.tval != amo.vaddr) begin
+        tb_fail($sformatf("amo_error round %0d: %s completed with exc %0d cause %0d tval %h, expected a store access fault at %h after its refused %s",
+                          round, amo.describe(), amo.exc, amo.cause, amo.tval, amo.vaddr, shared ? "Upgrade" : "ReadUnique"));
+        return;
+      end
+      request = watch.first(CHAN_REQ, shared ? REQ_UPGRADE : REQ_READ_UNIQUE, line, start);
+      grant   = (request != null) ? watch.grant_of(request) : null;
+      if (grant == null || !grant.error) begin
+        tb_fail($sformatf("amo_error round %0d: the AMO's %s was not answered with a refused grant%s", round, shared ? "Upgrade" : "ReadUnique",
+                          watch.history(line, start)));
+        return;
+      end
+      wait_settled(3000, "amo_error");
+      if (home.bus_errors_due(line) != 0) begin
+        tb_fail($sformatf("amo_error round %0d: no bus_error_o pulse for line %h after the refused grant of the AMO", round, amo_va & ~64'h3f));
+        return;
+      end
+
+      // The word still holds its old value
+      core.push(core.new_op(0, amo_va, size, 1, 0, "after the error"));
+      core.push(after);
+      wait_settled(3000, "amo_error");
+      after = done_op(after, "amo_error");
+      if (after == null) return;
+      if (after.exc) tb_fail($sformatf("amo_error round %0d: %s raised cause %0d with no refusal", round, after.describe(), after.cause));
+      tb_info($sformatf("amo_error round %0d: %s faulted in cycle %0d, grant refused in cycle %0d, bus_error_o in cycle %0d",
+                        round, amo.describe(), amo.complete_cycle, grant.cycle, home_line(amo_va).bus_error_cycle));
+    end
   endtask
 
   // ===========================================================================
@@ -3476,17 +3540,19 @@ class tnl_tb_tests extends tnl_tb_env;
   // home refuses its grant. A third store commits at an offset from the first
   // cycle of the refused grant at the block, and a fourth in the cycle after
   // bus_error_o pulses. The first two must be dropped and the fourth written.
-  // The third may have merged into the refused entry or not, which the
-  // reference model leaves open until the loads of the line settle it. In the
-  // barrier variant an I/O store and a fifth store of the line follow the
-  // first two, so the third and fifth sit in an entry of their own, which
-  // asked for no line and must be written.
+  // The third commits alone with no other committed store in the SQ, so it
+  // must be dropped when it commits before the pulse cycle and written when
+  // it commits in that cycle or later. In the barrier variant an I/O store
+  // and a fifth store of the line follow the first two, so the third and
+  // fifth sit in an entry of their own, which asked for no line and must be
+  // written.
   task test_refusal_commit(bit barrier);
     string       what = barrier ? "refusal_io" : "refusal_commit";
     int          offsets[$];
     int unsigned index = 0;
     int unsigned third_dropped = 0;
     int unsigned third_kept = 0;
+    int unsigned before_pulse = 0;
     if (barrier) offsets = '{-2, 0, 2};
     else offsets = '{-3, -2, -1, 0, 1, 2, 3, 4, 5};
     setup_protocol(20);
@@ -3494,14 +3560,14 @@ class tnl_tb_tests extends tnl_tb_env;
     for (int kind = 0; kind < 2 && !failed; kind++) begin
       foreach (offsets[i]) begin
         if (failed) break;
-        refusal_round(index++, kind == 1, offsets[i], barrier, third_dropped, third_kept);
+        refusal_round(index++, kind == 1, offsets[i], barrier, third_dropped, third_kept, before_pulse);
       end
     end
     if (failed) return;
     if (core.traps != 0) tb_fail($sformatf("%s: %0d ops trapped, but a refused store raises no exception", what, core.traps));
-    tb_info($sformatf("%s: %0d rounds, the third store dropped in %0d and written in %0d, %0d doubts settled by the reference model",
-                      what, index, third_dropped, third_kept, ref_model.doubts_settled));
-    if (!barrier && ref_model.doubts_settled == 0) tb_fail("refusal_commit: no store was left in doubt by a refusal, so the commit offsets did not reach the refused entry");
+    tb_info($sformatf("%s: %0d rounds, the third store dropped in %0d and written in %0d, committed between the refused grant and the pulse in %0d, %0d doubts settled by the reference model",
+                      what, index, third_dropped, third_kept, before_pulse, ref_model.doubts_settled));
+    if (!barrier && before_pulse == 0) tb_fail("refusal_commit: no third store committed between the refused grant and its pulse, so the commit offsets did not reach the refused entry");
   endtask
 
   function bit store_dropped(tnl_op op);
@@ -3511,7 +3577,7 @@ class tnl_tb_tests extends tnl_tb_env;
   endfunction
 
   task refusal_round(int unsigned index, bit upgrade, int offset, bit barrier, ref int unsigned third_dropped,
-                     ref int unsigned third_kept);
+                     ref int unsigned third_kept, ref int unsigned before_pulse);
     string                     what = $sformatf("%s round %0d (%s, offset %0d)", barrier ? "refusal_io" : "refusal_commit",
                                                 index, upgrade ? "Grant" : "GrantData", offset);
     logic [XLEN-1:0]           line_va = 64'h81e0_0000 + 64'(index) * 64'h1040;
@@ -3605,6 +3671,11 @@ class tnl_tb_tests extends tnl_tb_env;
     gone = store_dropped(third);
     if (gone) third_dropped++;
     else third_kept++;
+    if (!barrier && gone == (third.commit_cycle >= state.bus_error_cycle)) begin
+      tb_fail($sformatf("%s: the third store committed %0d cycles after the pulse and was %s", what,
+                        third.commit_cycle - state.bus_error_cycle, gone ? "dropped" : "written"));
+    end
+    if (third.commit_cycle >= grant.cycle && third.commit_cycle < state.bus_error_cycle) before_pulse++;
     tb_info($sformatf("%s: refused grant in cycle %0d, third store committed at %0d and %s, bus_error_o at %0d, fourth store committed at %0d",
                       what, grant.cycle, offset, gone ? "dropped" : "written", state.bus_error_cycle - grant.cycle,
                       done_op(fourth, what).commit_cycle - grant.cycle));
