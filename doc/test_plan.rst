@@ -79,7 +79,8 @@ tnl_l2_home.svh       L2 home for one to four caches, each with its own channels
                       cycles, or a missing or unexpected bus error.
 tnl_io_device.svh     uncached device behind the home. It logs every ReadNoSnoop and WriteNoSnoop
                       (address, size, mask, data, cycle), advances each byte it reads so that a second
-                      read returns other data, and refuses a chosen read or write.
+                      read returns other data, and refuses a chosen read or write, or writes at a
+                      given rate.
 tnl_walker_model.svh  L2 TLB and walker that answers after a latency, sets A and D, and logs
                       store-type walks
 tnl_xlate_model.svh   Sv39 page tables, PMP and PMA, and the expected translation and fault of every
@@ -277,12 +278,14 @@ tb_top refusal_commit  +test=refusal_commit        Two stores of a line wait in 
                                                    commits from 3 cycles before to 5 after the first cycle of the
                                                    refused grant, one step per round, and a fourth in the cycle
                                                    after bus_error_o. The first two must be dropped and the fourth
-                                                   written. The reference model drops every store of the line that
-                                                   was in the SB when the refusal arrived and leaves the third in
-                                                   doubt, as dropped or written, until the loads of every word of the
-                                                   line after the pulse settle it. Those loads, the snoop data of the
-                                                   line and loads from the L2 are checked. One pulse per refusal, no
-                                                   trap, and the run fails when no store was left in doubt.
+                                                   written. The third commits alone with no other committed store in
+                                                   the SQ, so it must be dropped when it commits before the pulse
+                                                   cycle and written when it commits in that cycle or later. The
+                                                   reference model predicts the same, and the loads of every word of
+                                                   the line after the pulse, the snoop data of the line and loads from
+                                                   the L2 are checked against it. One pulse per refusal, no trap, and
+                                                   the run fails when no third store committed between the refused
+                                                   grant and the pulse.
 tb_top refusal_io      +test=refusal_io            As refusal_commit at offsets -2, 0 and 2, with an I/O store and a
                                                    fifth store of the line after the first two. The third and fifth
                                                    stores sit behind the I/O store in another SB entry, which sent no
@@ -391,15 +394,21 @@ tb_top sb_parallel     +test=sb_parallel,          Twelve committed stores to li
 tb_top lr_error        +test=lr_error,             An LR whose ReadUnique, or in two rounds its Upgrade of an S copy, is
                        +lr_held_from               refused while the home, as another hart, reads or writes the line in
                                                    a loop that snoops this cache. The LR must end in a load access
-                                                   fault, every snoop is answered within 128 cycles, the other hart
-                                                   goes on and performs a write soon after, and a new LR/SC pair on the
-                                                   line passes. One bus error pulse for the refusal is accepted, and
-                                                   none is. Then a second LR of the held line is sent in 12 one-cycle
-                                                   steps from 22 cycles before the end of the first LR's window, with
-                                                   the line's next ownership request refused and the other hart
-                                                   snooping the line in a loop. It must read under the hold or fault
-                                                   after it, and the other hart must go on. The run prints the held
-                                                   reads that got an error (cover point held_lr_refused).
+                                                   fault, every snoop is answered within 128 cycles, the other hart goes
+                                                   on and performs a write soon after, and a new LR/SC pair on the line
+                                                   passes. Each refused grant must pulse bus_error_o exactly once with
+                                                   its line address. Then a second LR of the held line is sent in 12
+                                                   one-cycle steps from 22 cycles before the end of the first LR's
+                                                   window, with the line's next ownership request refused and the other
+                                                   hart snooping the line in a loop. It must read under the hold or
+                                                   fault after it, and the other hart must go on. The run prints the
+                                                   held reads that got an error (cover point held_lr_refused).
+tb_top amo_error       +test=amo_error             Four AMOs of both widths, two whose ReadUnique and two whose Upgrade
+                                                   of an S copy is refused. Each must end in a store access fault with
+                                                   tval its own address, without data, and pulse bus_error_o exactly
+                                                   once with its line address. A load of the word and an AMO that is not
+                                                   refused follow, and the reference model checks that the refused AMO
+                                                   wrote nothing.
 tb_top lr_head_flush   +test=lr_head_flush         Inside an LR/SC window the head op is flushed and not fetched again:
                                                    an AMO of a missing line once its ReadUnique is sent, a FENCE r,r,
                                                    and an LR of another missing line after 0 to 11 cycles at the head.
@@ -610,7 +619,8 @@ The items below are not covered by any test or model yet.
   an error runs in tb_amo only.
 * Random runs, of one hart and of four, refuse a store-buffer ownership grant
   only where the dropped stores are known exactly (sections 3 and 6.3).
-  Four-hart runs refuse no uncached access.
+  Four-hart runs refuse no uncached read, and only mp_random_io_error refuses
+  uncached writes.
 
 6 Four harts
 ================================================================================
@@ -737,26 +747,35 @@ for store-buffer ownership      is in the one entry that asked: no FENCE,     bu
                                 cycle of the refusal                          of the hart dispatched before the pulse may
                                                                               still return its bytes, when it is the
                                                                               youngest older store to the byte.
-GrantData or Grant with error   no store of the hart is pending for the       The op must complete with an access fault,
-for an AMO or LR                line, and the AMO or LR at the ROB head has   without data, without raising nonint_o and
-                                issued and names the line, so the request     without writing the line. It leaves no event
-                                is its own                                    and is fetched again. One bus_error_o pulse
-                                                                              for the line is accepted, and none is.
+GrantData or Grant with error   no store of the hart is pending for the       The op must complete with a store access
+for an AMO or LR                line, no pulse for the line is due, and the   fault (AMO, cause 7) or a load access fault
+                                AMO or LR at the ROB head has issued and      (LR, cause 5), tval its address, without
+                                names the line, so the request is its own     data, without raising nonint_o and without
+                                                                              writing the line. It leaves no event and is
+                                                                              fetched again. bus_error_o must pulse exactly
+                                                                              once with the line address, and the pulse
+                                                                              drops no store.
+WriteAck with error for a       mp_random_io_error only, at the rate of       bus_error_o must pulse exactly once with the
+WriteNoSnoop                    ``+io_error=<per mille>``                     address of the write. The store has
+                                                                              committed, so the device log still holds it
+                                                                              once, in program order, and the device keeps
+                                                                              its old bytes.
 ==============================  ============================================  ==============================================
 
 Any other access fault fails the run. A store-buffer entry is not refused in
 the other cases, because the ports do not show which stores it holds. Stores
 on either side of a barrier sit in two entries of the line, and a committed
 store still in the SQ, or one committed in the cycle of the refusal, may
-reach the refused entry before or after the refusal. The interface
-specification does not give the cause of a refused AMO, so a load or a store
-access fault is taken. An LR must take a load access fault, as in lr_error.
-An SC is never refused, because it writes under the held line and sends no
-request. Uncached accesses are not refused in four-hart runs. Every random
-run prints a ``MEASURE grant errors`` line with the count of each kind, the
-dropped stores, the bytes read from them, the bus error pulses and the faults,
-and fails when no grant was refused. A run given ``+grant_error`` also fails
-unless every kind was made and a store was dropped.
+reach the refused entry before or after the refusal. An AMO or LR faults
+only on the refused grant of its own request, and a refused fill of its line
+for a load gives it no fault. An SC is never refused, because it writes under
+the held line and sends no request. Uncached reads are not refused in
+four-hart runs. Every random run prints a ``MEASURE grant errors`` line with
+the count of each kind, the dropped stores, the bytes read from them, the bus
+error pulses and the faults, and fails when no grant was refused. A run given
+``+grant_error`` also fails unless every kind was made and a store was
+dropped. A run given ``+io_error`` prints a ``MEASURE uncached write errors``
+line and fails when no write was refused.
 
 When a run stops on an error, the checker still judges the events logged so
 far. It then leaves out the lost-store and final-memory rules and every read
@@ -788,6 +807,8 @@ mp_max_random          largest      +test=random +ops=1000          as mp_random
 mp_random_io           default      +test=random_io +ops=1000       as mp_random with one op in twenty an uncached load or
                                                                     store, checked against the device log for exactly once
                                                                     and program order
+mp_random_io_error     default      +test=random_io +seed=4         as mp_random_io with WriteNoSnoops refused at 60 per
+                                    +ops=1000 +io_error=60          mille (section 6.3)
 mp_counter_lrsc        default      +test=counter_lrsc              each hart adds 1 to one counter 25 times with an LR/SC
                                     +iterations=25                  retry loop, without flushes or kills. The counter must
                                                                     end 100 higher, and no increment may fail 100 times in a

@@ -498,18 +498,15 @@ reason. Work may land with these; a release may not.
   rows (b9, b13) change lines that a second mechanism makes redundant and are
   counted as having no effect, and the SC that ignores its reservation (b5) is
   caught by the home's protocol check, not by the checker's atomicity rule.
-- The interface specification gives neither the exception cause of a refused
-  AMO nor whether its refusal pulses `bus_error_o`, so the four-hart core
-  model accepts a load or a store access fault and at most one pulse. Random
-  runs refuse a store-buffer ownership grant only where the dropped stores are
-  known exactly, and four-hart runs refuse no uncached access.
-- The interface specification does not say until which cycle a refused
-  store-buffer entry takes stores. In `top_refusal_commit` every store of the
-  line committed before the `bus_error_o` pulse was dropped and every store
-  committed in the cycle of the pulse or later was written, for GrantData
-  (pulse 3 cycles after its first beat) and for Grant (2 cycles after). The
-  reference model accepts either outcome for a store committed after the
-  refused grant arrived and settles it from the loads that follow.
+- Random runs refuse a store-buffer ownership grant only where the dropped
+  stores are known exactly. Four-hart runs refuse no uncached read, and only
+  `mp_random_io_error` refuses uncached writes.
+- The reference model drops a store that commits before the `bus_error_o`
+  pulse of a refused store-buffer entry of its line and keeps one that commits
+  in the pulse cycle or later. For a store that commits behind other
+  committed stores still in the SQ it cannot tell, because the interface
+  specification does not give the delay from commit to the store buffer. Such
+  a store is left in doubt and settled from the loads that follow.
 - `top_refusal_io` fails and is listed in dv/known_failures.txt. When the
   ownership grant of an entry is refused, the stores of the same line that
   wait behind an I/O store in a later entry, which sent no request of its
