@@ -501,6 +501,12 @@ reason. Work may land with these; a release may not.
 - Random runs refuse a store-buffer ownership grant only where the dropped
   stores are known exactly. Four-hart runs refuse no uncached read, and only
   `mp_random_io_error` refuses uncached writes.
+- The four-hart runs have not been run with the exact checks of a refused AMO
+  or LR (store or load access fault, tval the virtual address, exactly one
+  `bus_error_o` pulse) and of a refused uncached write, and
+  `mp_random_io_error` has never run. The four-hart build was killed for lack
+  of memory on a machine shared with layout runs, so these checks are so far
+  shown only by `top_amo_error` and `top_lr_error`.
 - The reference model drops a store that commits before the `bus_error_o`
   pulse of a refused store-buffer entry of its line and keeps one that commits
   in the pulse cycle or later. For a store that commits behind other
