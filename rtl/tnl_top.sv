@@ -2,6 +2,11 @@
 // tnl_top.sv : Tonbridge-LSU load-store unit and L1 data cache
 // =============================================================================
 
+`include "tnl_assert.svh"
+
+// Assertions disable on rst_ni, which Verilator counts as a synchronous use
+// of the asynchronous reset.
+// verilator lint_off SYNCASYNCNET
 module tnl_top
   import tnl_pkg::*;
 #(
@@ -139,6 +144,13 @@ module tnl_top
   lq_replay_t                                          sta_reissue;
 
   // Translation
+  satp_t                                               satp_q;
+  priv_e                                               priv_q;
+  logic                                                mxr_q;
+  logic                                                sum_q;
+  pmp_cfg_t         [     PMP_SLOTS-1:0]               pmp_cfg_q;
+  logic             [     PMP_SLOTS-1:0][PMP_ADDR_BITS-1:0] pmp_addr_q;
+  pma_region_t      [   PMA_REGIONS-1:0]               pma_q;
   dtlb_req_t        [     TLB_PORTS-1:0]               dtlb_req;
   dtlb_rsp_t        [     TLB_PORTS-1:0]               dtlb_rsp;
   pmp_req_t         [     TLB_PORTS-1:0]               pmp_req;
@@ -352,6 +364,32 @@ module tnl_top
   );
 
   // ===========================================================================
+  // Translation state register
+  // ===========================================================================
+  // The core changes these inputs only with no memory op in flight, and an op
+  // dispatched in the cycle of a change reaches its DTLB lookup three cycles
+  // later at the earliest, so the register is invisible at the ports.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      satp_q     <= '0;
+      priv_q     <= PRIV_M;
+      mxr_q      <= 1'b0;
+      sum_q      <= 1'b0;
+      pmp_cfg_q  <= '0;
+      pmp_addr_q <= '0;
+      pma_q      <= '0;
+    end else begin
+      satp_q     <= satp_i;
+      priv_q     <= priv_i;
+      mxr_q      <= mxr_i;
+      sum_q      <= sum_i;
+      pmp_cfg_q  <= pmp_cfg_i;
+      pmp_addr_q <= pmp_addr_i;
+      pma_q      <= pma_i;
+    end
+  end
+
+  // ===========================================================================
   // Translation
   // ===========================================================================
   tnl_dtlb #(
@@ -366,13 +404,13 @@ module tnl_top
       .flush_now_i         (flush_now),
       .flush_i             (flush),
       .commit_ptr_i        (commit_ptr_i),
-      .satp_i              (satp_i),
-      .priv_i              (priv_i),
-      .mxr_i               (mxr_i),
-      .sum_i               (sum_i),
-      .pmp_cfg_i           (pmp_cfg_i),
-      .pmp_addr_i          (pmp_addr_i),
-      .pma_i               (pma_i),
+      .satp_i              (satp_q),
+      .priv_i              (priv_q),
+      .mxr_i               (mxr_q),
+      .sum_i               (sum_q),
+      .pmp_cfg_i           (pmp_cfg_q),
+      .pmp_addr_i          (pmp_addr_q),
+      .pma_i               (pma_q),
       .sfence_valid_i      (sfence_valid_i),
       .sfence_i            (sfence_i),
       .sfence_ready_o      (sfence_ready_o),
@@ -689,6 +727,30 @@ module tnl_top
   end
 
   // ===========================================================================
+  // Checks
+  // ===========================================================================
+  // A lookup by an op that no flush removes means an op was in flight when the
+  // translation inputs changed. Removed ops may still look up in the cycle of
+  // the flush and the one after it.
+`ifndef SYNTHESIS
+  logic [TLB_PORTS-1:0] live_lookup;
+  logic                 xlate_changed;
+
+  always_comb begin
+    for (int unsigned port = 0; port < TLB_PORTS; port++) begin
+      live_lookup[port] = dtlb_req[port].valid
+          && !pipe_killed(1'b1, dtlb_req[port].rob, flush_now)
+          && !pipe_killed(1'b1, dtlb_req[port].rob, flush);
+    end
+  end
+
+  assign xlate_changed = {satp_q, priv_q, mxr_q, sum_q, pma_q} != {satp_i, priv_i, mxr_i, sum_i, pma_i}
+      || (PMP_ENTRIES != 0 && {pmp_cfg_q, pmp_addr_q} != {pmp_cfg_i, pmp_addr_i});
+`endif
+
+  `TNL_ASSERT(xlate_stable_in_flight, live_lookup != '0 |-> !xlate_changed)
+
+  // ===========================================================================
   // Parameter range
   // ===========================================================================
 `ifndef SYNTHESIS
@@ -724,3 +786,4 @@ module tnl_top
   assign unused_params = ^{ROB_ENTRIES};
 
 endmodule
+// verilator lint_on SYNCASYNCNET
