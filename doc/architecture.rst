@@ -73,7 +73,7 @@ tnl_mshr    MSHRs with load merging, victim choice, write-back buffer       flop
 tnl_mdp     store-set predictor (1,024-entry SSIT, 64-entry LFST)           RAM, flops         yes
 tnl_amo     AMO, LR and SC at the ROB head under a line lock                flops              yes
 tnl_io      uncached and MMIO accesses at the ROB head                      flops              yes
-tnl_top     instances and wiring                                                               yes
+tnl_top     instances and wiring, translation input register                flops              yes
 ==========  ==============================================================  =================  =====
 
 3 Load pipeline
@@ -1100,7 +1100,9 @@ ID. An entry with A clear is not used and the access walks again. A store
 that finds D clear walks with the store type when it is the oldest uncommitted
 op, and is otherwise held as described in section 4. PMP and PMA are compared
 on the physical address in S2 for all accesses, including Bare mode, and
-applied in S3. sfence.vma waits until the block is drained, invalidates the
+applied in S3. Every lookup and PMP check reads ``satp``, the privilege, MXR,
+SUM, PMP and PMA from a register that ``tnl_top`` loads from the ports at each
+edge (section 10). sfence.vma waits until the block is drained, invalidates the
 matching entries (keeping global entries for an ASID-specific fence), marks the
 walks in flight stale so that their responses are dropped, and is forwarded to
 the walker.
@@ -1208,7 +1210,8 @@ Miss-queue allocation: free MSHR count, queue head choice, intake over the reque
                                                                                                                              unit alone, register to register;
                                                                                                                              +96.2 ps in the whole default build
 PMP input through the DTLB's PMP check, the load pipe's miss request and the MSHR intake into the wake-up   none             -30.2 ps, whole default build, the      synth
-release register                                                                                                             only failing endpoint
+release register                                                                                                             only failing endpoint, before the
+                                                                                                                             translation input register
 ==========================================================================================================  ===============  ======================================  ====================
 
 The flush of a trap kill arrives late in the cycle (``kill_i`` with 30 % of the
@@ -1270,11 +1273,19 @@ victim entry from the intake's victim check, and at ``miss_req_i``. The last
 is the miss response of the row above. In the whole default build
 (``make synth``) these ports meet their real paths, register to register
 meets with 96.2 ps to spare, and the only failing endpoint is the wake-up
-release register, 30.2 ps short on a path from ``pmp_cfg_i``. The core
-changes the PMP and PMA inputs only while no memory op is in flight, so a
-register on them at the block's edge would remove that path without a change
-at the ports. It has not been built. The layout build was not synthesized
-again with this change.
+release register, 30.2 ps short on a path from ``pmp_cfg_i``. The layout
+build was not synthesized again with this change.
+
+The core changes the translation inputs only while no memory op is in flight
+(the interface specification, section 3.5), so ``tnl_top`` now registers all
+seven of them at the block's edge and every unit reads the register. A path
+that started at ``pmp_cfg_i`` now starts at that register and has the whole
+cycle. An op dispatched in the cycle of a change makes its first DTLB lookup
+three cycles later at the earliest, so the ports behave as before. ``priv_i``
+is registered with the PMP inputs because it feeds the same priority chain in
+S3, and ``satp_i``, ``mxr_i`` and ``sum_i`` follow so that every lookup sees
+one consistent set. The whole default build has not been synthesized with the
+register, so its timing figure is still open.
 
 The data-bank write mask was driven by one gate per byte for every way of a
 bank, which loads the gate with about 320 fF of macro pins. Each way now gets

@@ -418,6 +418,11 @@ of section 6. NONE raises an access fault. The core changes these inputs only
 while no memory op is in flight between dispatch and completion, as for any
 serializing CSR write.
 
+The block samples the translation inputs into a register at every clock edge,
+so a change takes effect one cycle after it appears at the ports. An op
+dispatched in the cycle of the change or later sees the new values, because
+its first DTLB lookup comes no earlier than three cycles after its dispatch.
+
 3.6 Walker
 --------------------------------------------------------------------------------
 
