@@ -423,15 +423,16 @@ method is as much in question as the netlist. The cause was not found.
 Each line is a missing feature, a missed target or a failing test, with its
 reason. Work may land with these; a release may not.
 
-- The default build (`make synth` on this revision, 789,426 cells) fails
-  setup at 400 MHz on one path group at the slow corner: in to register by
-  30.2 ps, from `pmp_cfg_i` through the PMP check of `tnl_dtlb`, the load
+- The default build (`make synth` before the translation input register,
+  789,426 cells) fails setup at 400 MHz on one path group at the slow
+  corner: in to register by 30.2 ps, from `pmp_cfg_i` through the PMP check of `tnl_dtlb`, the load
   pipe's miss request and the MSHR intake into the release register of
   `tnl_mshr_wake`. Register to register meets with 96.2 ps to spare, and every
-  group meets at the fast corner. The interface specification lets the core
-  change the PMP and PMA inputs only while no memory op is in flight, so a
-  register on them at the block's edge would take the path off without a
-  change at the ports. That was not built. The layout build was not
+  group meets at the fast corner. That run predates the register that now
+  samples the translation inputs at the block's edge (architecture
+  specification, section 10), which starts this path at a register. The
+  default build has not been synthesized with the register, so whether it
+  meets setup awaits the next `make synth` run. The layout build was not
   synthesized again with the miss-queue head change (it failed register to
   register by 148.0 ps before it), but `tnl_mshr` alone meets every group at
   its layout sizes, and at its default sizes misses in to out by 103.5 ps,
