@@ -1284,8 +1284,14 @@ cycle. An op dispatched in the cycle of a change makes its first DTLB lookup
 three cycles later at the earliest, so the ports behave as before. ``priv_i``
 is registered with the PMP inputs because it feeds the same priority chain in
 S3, and ``satp_i``, ``mxr_i`` and ``sum_i`` follow so that every lookup sees
-one consistent set. The whole default build has not been synthesized with the
-register, so its timing figure is still open.
+one consistent set. Reset loads Bare mode, M mode, every PMP entry off and
+every PMA region invalid, and the register takes the port values at the first
+edge after reset, three cycles before the first op can reach a lookup. An op
+removed by a flush can still look up in the cycle of the flush and the one
+after it (section 8), and with the register such a lookup uses the values from
+before a change made in those cycles. Its result is dropped, but a walk it
+starts carries the old ASID. The whole default build has not been synthesized
+with the register, so its timing figure is still open.
 
 The data-bank write mask was driven by one gate per byte for every way of a
 bank, which loads the gate with about 320 fF of macro pins. Each way now gets
