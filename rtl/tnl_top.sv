@@ -729,9 +729,9 @@ module tnl_top
   // ===========================================================================
   // Checks
   // ===========================================================================
-  // A lookup by an op that no flush removes means an op was in flight when the
-  // translation inputs changed. Removed ops may still look up in the cycle of
-  // the flush and the one after it.
+  // An op that looks up and is not removed by a flush is in flight, so the
+  // ports must still equal the register. Removed ops may look up in the cycle
+  // of the flush and the one after it, when the core may already change them.
 `ifndef SYNTHESIS
   logic [TLB_PORTS-1:0] live_lookup;
   logic                 xlate_changed;
