@@ -1066,6 +1066,21 @@ when the MSHR frees, and again when it frees. An MSHR whose install has
 started answers later merges with a retry, so a load never waits on a wake
 that has already passed.
 
+The coherence operation of an MSHR is chosen one cycle before it issues and
+is held in a candidate register, so that the take of the MSHR and the WBB and
+victim reservation leave the choice from registers. Installs are chosen
+first, then probes and victim choices in round-robin order. An install is
+chosen in the cycle of its last beat, from the MSHR's next phase, and issues
+in the next cycle as before. A probe or victim choice is chosen in the first
+cycle of its phase and issues one cycle later. In the issue cycle the
+candidate is checked against what may have changed since its choice. A
+victim choice needs its set free of probes and victim choices in flight and a
+free WBB and victim entry, and an install needs no queued snoop for its
+line. A candidate that fails the check gives up the port and may be chosen
+again from the next cycle. A candidate that only waits for the port, behind a
+snoop or a busy coherence pipe, is kept unless an install asks ahead of a
+probe or victim choice.
+
 6.4 Snoops
 --------------------------------------------------------------------------------
 
@@ -1084,9 +1099,10 @@ channels never wait on REQ. No RSP message for a line leaves before the
 GrantAck of its latest grant.
 
 An install is never issued while a snoop for its line is queued or offered on
-SNP. Queued snoops are excluded in the arbitration of the coherence port. An
-offered snoop is compared with the chosen install only, and a match leaves the
-port idle for that cycle, which keeps the SNP input off the arbiter. A home
+SNP. Queued snoops keep an install out of the choice of the coherence port
+and are checked again in the cycle it issues. An offered snoop is compared
+with the chosen install only, and a match leaves the port idle for that
+cycle, which keeps the SNP input off the choice. A home
 that keeps the rules of the interface specification never makes the two meet,
 so the check guards against a home that breaks them.
 
