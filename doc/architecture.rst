@@ -1225,6 +1225,8 @@ Miss-queue allocation: free MSHR count, queue head choice, intake over the reque
                                                                                                                              +96.2 ps in the whole default build
 PMP input through the DTLB's PMP check, the load pipe's miss request and the MSHR intake into the wake-up   none             -30.2 ps, whole default build, the      synth
 release register                                                                                                             only failing endpoint
+MSHR coherence-port choice from the snoop queue and entry table to the MSHR take and the WBB and victim     none             -192.9 ps in to out before the          synth-unit
+reservation, 16 MSHRs, 4 ways                                                                                                candidate register, +284.4 ps after     tnl_mshr_coh
 ==========================================================================================================  ===============  ======================================  ====================
 
 The flush of a trap kill arrives late in the cycle (``kill_i`` with 30 % of the
@@ -1291,6 +1293,22 @@ changes the PMP and PMA inputs only while no memory op is in flight, so a
 register on them at the block's edge would remove that path without a change
 at the ports. It has not been built. The layout build was not synthesized
 again with this change.
+
+The coherence port of the MSHRs was chosen in the cycle it issued, over the
+entry table and the queued snoops, and its take and WBB and victim
+reservation left ``tnl_mshr_coh`` for registers of the entry table, the WBB
+and the victim table. Laid out as its own design, the module gives that
+path 40 % of the period from port to port, and ``make synth-unit
+UNIT=tnl_mshr_coh UNIT_PARAMS="MSHR_ENTRIES 16 DCACHE_WAYS 4"`` failed it by
+192.9 ps before placement, from a queued snoop's line through the install
+check and the round-robin choice to ``victim_reserve_o``. The choice now
+runs one cycle ahead into a candidate register (section 6.3), and in the
+issue cycle only the candidate is checked against the queued and offered
+snoops, its set and the free WBB and victim entries. With that the same
+target meets every path group at the slow corner, in to out with 284.4 ps
+to spare (``pre_take_o``, and 328.3 ps at the take outputs), in to register
+with 633.3 ps (the candidate's line), register to out with 1,029.2 ps and
+register to register with 1,479.8 ps, for 24,365 cells against 24,722.
 
 The data-bank write mask was driven by one gate per byte for every way of a
 bank, which loads the gate with about 320 fF of macro pins. Each way now gets

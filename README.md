@@ -323,7 +323,21 @@ port to port. The floorplan of
 before its repair), on the path from the entry table through the
 coherence-port arbiter to `victim_reserve_o`, which inside `tnl_mshr` ends at registers of the
 write-back buffer and the victim table. The 3,399 ports of `mshr_coh` took
-3,399 of the 3,624 pin slots of its die at 40 % utilization.
+3,399 of the 3,624 pin slots of its die at 40 % utilization. That layout
+predates the candidate register of the coherence port (architecture
+specification, section 6.3), with which the take and the reservation leave
+`tnl_mshr_coh` from registers behind one check of the candidate. `make
+synth-unit UNIT=tnl_mshr_coh UNIT_PARAMS="MSHR_ENTRIES 16 DCACHE_WAYS 4"`
+gave the table below before placement, at the slow corner, and
+`mshr_coh` has not been laid out again.
+
+| Path group | Before | After |
+|---|---|---|
+| In to out | -192.9 ps (`victim_reserve_o`) | +284.4 ps (`pre_take_o`) |
+| In to register | +378.9 ps | +633.3 ps |
+| Register to out | +659.5 ps (`victim_reserve_o`) | +1,029.2 ps (`pre_take_o`) |
+| Register to register | +1,239.4 ps | +1,479.8 ps |
+| Cells | 24,722 | 24,365 |
 
 Pins are placed two tracks apart on M4 and M5, which gives about 10 slots per
 um of die perimeter. Four sub-modules have more port bits than their die has
@@ -451,7 +465,10 @@ reason. Work may land with these; a release may not.
   untried. The split of `tnl_mshr` gives setup misses at the sub-module ports
   on paths that have a whole cycle inside `tnl_mshr` (`mshr_coh` -156.5 ps at
   `victim_reserve_o` after floorplan), and its own 3,349 cells between them
-  are not laid out.
+  are not laid out. The `mshr_coh` miss was fixed in the RTL with the
+  candidate register of the coherence port, which meets every path group of
+  `make synth-unit UNIT=tnl_mshr_coh` at 16 MSHRs and 4 ways with at least
+  284.4 ps to spare, but has not been laid out.
 - `make gate-test` fails on the whole layout-build netlist of the revision
   before the miss-queue head change (397,976 cells): the first load completes
   with an exception of cause 0, which no RTL run gives, and the cause was not
