@@ -468,7 +468,13 @@ reason. Work may land with these; a release may not.
   are not laid out. The `mshr_coh` miss was fixed in the RTL with the
   candidate register of the coherence port, which meets every path group of
   `make synth-unit UNIT=tnl_mshr_coh` at 16 MSHRs and 4 ways with at least
-  284.4 ps to spare, but has not been laid out.
+  284.4 ps to spare, but has not been laid out. The candidate register issues a
+  probe or victim choice one cycle after its phase begins (installs as
+  before). With it the MSHR unit runs of `make test` pass and `mshr_stream`
+  gives 0.326 line fills per cycle with the same reuse parts as before, but
+  `top_tput_miss` and the other top-level and four-hart runs were not run,
+  so the fill rate and MSHR reuse of `top_tput_miss` above are those of the
+  revision before it.
 - `make gate-test` fails on the whole layout-build netlist of the revision
   before the miss-queue head change (397,976 cells): the first load completes
   with an exception of cause 0, which no RTL run gives, and the cause was not
