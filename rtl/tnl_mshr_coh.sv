@@ -173,7 +173,7 @@ module tnl_mshr_coh
   // ===========================================================================
   // The operation is chosen one cycle ahead into a candidate register, so
   // that the take and the WBB and victim reservation leave this module from
-  // registers. An install is chosen in the cycle its entry asks for it
+  // registers through a short check. An install is chosen in the cycle its entry asks for it
   // (install_next_i), which keeps it in the cycle after the last beat.
   // Probes and victim choices go one cycle after their phase begins.
   logic                      cand_valid_q;

@@ -329,7 +329,8 @@ specification, section 6.3), with which the take and the reservation leave
 `tnl_mshr_coh` from registers behind one check of the candidate. `make
 synth-unit UNIT=tnl_mshr_coh UNIT_PARAMS="MSHR_ENTRIES 16 DCACHE_WAYS 4"`
 gave the table below before placement, at the slow corner, and
-`mshr_coh` has not been laid out again.
+`mshr_coh` has not been laid out again. The change adds the 16 port bits
+of `install_next_i`, 3,415 in all.
 
 | Path group | Before | After |
 |---|---|---|
