@@ -1070,8 +1070,8 @@ The coherence operation of an MSHR is chosen one cycle before it issues and
 is held in a candidate register, so that the take of the MSHR and the WBB and
 victim reservation leave the choice from registers. Installs are chosen
 first, then probes and victim choices in round-robin order. An install is
-chosen in the cycle of its last beat, from the MSHR's next phase, and issues
-in the next cycle as before. A probe or victim choice is chosen in the first
+chosen in the cycle its grant completes, from the MSHR's next phase, and
+issues in the next cycle as before. A probe or victim choice is chosen in the first
 cycle of its phase and issues one cycle later. In the issue cycle the
 candidate is checked against what may have changed since its choice. A
 victim choice needs its set free of probes and victim choices in flight and a
