@@ -618,6 +618,7 @@ module tnl_sb
   logic                   any_grant;
   logic                   keep_known;
   logic                   waited_d;
+  logic                   head_line_event;
   logic                   freeing;
   logic [   CNT_BITS-1:0] count_d;
   logic [REFUSE_BITS-1:0] refused_d;
@@ -626,11 +627,14 @@ module tnl_sb
   assign any_grant = |grant;
 
   // A plain entry that leaves holding its line passes it on
-  assign keep_known = head_done && owned_q[head_q] && !head_io && !head_atomic
-                   && !(line_event_i.valid && (line_event_i.line == line_q[head_q]));
+  assign keep_known = head_done && owned_q[head_q] && !head_io && !head_atomic && !head_line_event;
 
-  // A snoop is waiting on the line of the head entry
-  assign waited_d = head_live && (waited_q || (lock_wait_i.valid && (lock_wait_i.line == line_q[head_q])));
+  // A snoop is waiting on the line of the head entry. The wait ends with the
+  // line event of that line, which can come before the head leaves when the
+  // snoop met the lock of the entry ahead of it.
+  assign head_line_event = line_event_i.valid && (line_event_i.line == line_q[head_q]);
+  assign waited_d = head_live && ((waited_q && !head_line_event)
+                              || (lock_wait_i.valid && (lock_wait_i.line == line_q[head_q])));
   assign freeing = |linger_q;
   assign count_d = count_q + CNT_BITS'(allocs) + CNT_BITS'(atomic_fire) - CNT_BITS'(freeing);
   assign tail_d = (allocs == 2'd2) ? next_idx(
@@ -677,7 +681,7 @@ module tnl_sb
       end
 
       waited_q <= waited_d && !head_done;
-      if (head_done && waited_d && !(line_event_i.valid && (line_event_i.line == line_q[head_q]))) begin
+      if (head_done && waited_d && !head_line_event) begin
         yield_q      <= 1'b1;
         yield_line_q <= line_q[head_q];
       end else if (line_event_i.valid && (line_event_i.line == yield_line_q)) begin
