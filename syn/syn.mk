@@ -163,6 +163,9 @@ GATE_SEED    ?= 1
 GATE_DIR      = $(BUILD)/gate
 GATE_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                 $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+# Verilator takes the flip-flops of dv/gate/asap7_seq.sv, because it lets the
+# UDP flops of the flow's models race on a clock edge
+GATE_VCELLS   = $(filter-out %/asap7sc7p5t_SEQ_RVT_TT_220101.v,$(GATE_CELLS)) dv/gate/asap7_seq.sv
 IVERILOG     ?= iverilog
 VVP          ?= vvp
 
@@ -174,12 +177,21 @@ VVP          ?= vvp
 # memory left beside the other jobs.
 GATE_BLOCK_CELLS ?= 10000
 GATE_SPLIT        = $(GATE_DIR)/netlist/tnl_top_netlist.v
-GATE_DESIGN = $(if $(filter tnl_top,$(GATE_MODULE)), \
+GATE_DESIGN = $(if $(GATE_UNITS), \
+                $(filter-out $(GATE_UNITS:%=rtl/%.sv),$(RTL_FILES)) $(GATE_DIR)/units.v $(GATE_DIR)/units.sv, \
+              $(if $(filter tnl_top,$(GATE_MODULE)), \
                 rtl/tnl_pkg.sv dv/gate/tnl_top_gate.sv $(GATE_SPLIT) $(GATE_WRAPPERS) $(abspath $(GATE_LIBS)) \
                   -y $(GATE_DIR)/netlist, \
-                $(filter-out rtl/$(GATE_MODULE).sv,$(RTL_FILES)) $(GATE_DIR)/netlist.v)
+                $(filter-out rtl/$(GATE_MODULE).sv,$(RTL_FILES)) $(GATE_DIR)/netlist.v))
 
-.PHONY: gate-test gate-reset gate-blocks gate-split gate-top
+# Units of the whole netlist in an otherwise RTL build (GATE_UNITS="tnl_dtlb
+# tnl_sq"), each under its RTL name and parameters, with the modules below it.
+# GATE_UNIT_FLAGS="--monitor" prints the units' ports every cycle, and
+# "--monitor --rtl-copy" prints them from the RTL in the same wrapper, to diff.
+GATE_UNITS      ?=
+GATE_UNIT_FLAGS ?=
+
+.PHONY: gate-test gate-reset gate-blocks gate-split gate-top gate-units
 
 $(GATE_DIR)/netlist.v: $(GATE_NETLIST)
 	@mkdir -p $(@D)
@@ -210,29 +222,35 @@ gate_figures  = awk -F': ' '/Elapsed/ {wall = $$2} /Maximum resident/ {peak = $$
 -include $(GATE_DIR)/netlist/blocks.mk
 GATE_LIBS     = $(foreach block,$(GATE_BLOCKS),$(GATE_DIR)/blocks/$(block)/lib$(block).a)
 GATE_WRAPPERS = $(foreach block,$(GATE_BLOCKS),$(GATE_DIR)/blocks/$(block)/$(block).sv)
+$(GATE_LIBS): dv/gate/asap7_seq.sv
 
 # $(1) block, $(2) the blocks below it, already built
 define gate_block
 @mkdir -p $(GATE_DIR)/blocks
 $(call GATE_TIMED,blocks/$(1)) $(VERILATOR) --cc --build -j 1 $(GATE_XFLAGS) $(GATE_WAIVERS) $(GATE_OPT) \
   --lib-create $(1) --top-module $(1) -Mdir $(GATE_DIR)/blocks/$(1) $(GATE_DIR)/netlist/$(1).v \
-  $(foreach child,$(2),$(GATE_DIR)/blocks/$(child)/$(child).sv) -y $(GATE_DIR)/netlist $(GATE_CELLS) $(MACRO_FILES) \
+  $(foreach child,$(2),$(GATE_DIR)/blocks/$(child)/$(child).sv) -y $(GATE_DIR)/netlist $(GATE_VCELLS) $(MACRO_FILES) \
   > $(GATE_DIR)/blocks/$(1).log 2>&1 || { tail -n 20 $(GATE_DIR)/blocks/$(1).log; exit 1; }
 @$(call gate_figures,blocks/$(1))
 endef
 
 gate-blocks: $(GATE_LIBS)
 
-gate-test: $(if $(filter tnl_top,$(GATE_MODULE)),gate-split,$(GATE_DIR)/netlist.v)
+gate-units:
+	@test -s $(GATE_NETLIST) || { echo "gate: netlist $(GATE_NETLIST) missing"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	python3 dv/gate/unit_netlist.py --rtl rtl $(GATE_UNIT_FLAGS) $(GATE_NETLIST) $(GATE_DIR)/units.v $(GATE_DIR)/units.sv $(GATE_UNITS)
+
+gate-test: $(if $(GATE_UNITS),gate-units,$(if $(filter tnl_top,$(GATE_MODULE)),gate-split,$(GATE_DIR)/netlist.v))
 	@rm -rf $(GATE_DIR)/top
-	$(if $(filter tnl_top,$(GATE_MODULE)),$(call GATE_TIMED,blocks) $(MAKE) --no-print-directory -j $(GATE_JOBS) gate-blocks)
-	@$(if $(filter tnl_top,$(GATE_MODULE)),$(call gate_figures,blocks))
+	$(if $(GATE_UNITS),,$(if $(filter tnl_top,$(GATE_MODULE)),$(call GATE_TIMED,blocks) $(MAKE) --no-print-directory -j $(GATE_JOBS) gate-blocks))
+	@$(if $(GATE_UNITS),,$(if $(filter tnl_top,$(GATE_MODULE)),$(call gate_figures,blocks)))
 	$(MAKE) --no-print-directory gate-top
 
 gate-top:
 	$(call GATE_TIMED,top) $(VERILATOR) $(GATE_VFLAGS) $(GATE_WAIVERS) -j $(GATE_JOBS) $(GATE_OPT) \
 	  --top-module tb_top $(PNR_PARAMS) -Mdir $(GATE_DIR)/top -o Vgate \
-	  $(GATE_DESIGN) $(GATE_CELLS) $(MACRO_FILES) \
+	  $(GATE_DESIGN) $(GATE_VCELLS) $(MACRO_FILES) \
 	  dv/tb/tnl_tb_if.sv dv/tb/tnl_tb_pkg.sv dv/tb/tnl_tb_sva.sv dv/tb/tb_top.sv > $(GATE_DIR)/top.build.log 2>&1 || \
 	  { tail -n 30 $(GATE_DIR)/top.build.log; exit 1; }
 	@$(call gate_figures,top)
