@@ -191,7 +191,7 @@ GATE_DESIGN = $(if $(GATE_UNITS), \
 GATE_UNITS      ?=
 GATE_UNIT_FLAGS ?=
 
-.PHONY: gate-test gate-reset gate-blocks gate-split gate-top gate-units
+.PHONY: gate-test gate-reset gate-blocks gate-split gate-top gate-units gate-cells
 
 $(GATE_DIR)/netlist.v: $(GATE_NETLIST)
 	@mkdir -p $(@D)
@@ -260,6 +260,20 @@ gate-top:
 	@$(call gate_figures,run)
 	@grep -q "^TEST PASSED" $(GATE_DIR)/top.log && ! grep -q "TEST FAILED" $(GATE_DIR)/top.log || \
 	  { tail -n 20 $(GATE_DIR)/top.log; exit 1; }
+
+# The flip-flop models of dv/gate/asap7_seq.sv against a shift register. The
+# flow's own models run the same bench, and their result is only printed.
+gate-cells:
+	@mkdir -p $(GATE_DIR)/cells
+	@for models in ours flow; do \
+	  if [ $$models = ours ]; then cells="$(GATE_VCELLS)"; else cells="$(GATE_CELLS)"; fi; \
+	  $(VERILATOR) --binary --timing -j 1 $(GATE_XFLAGS) $(GATE_WAIVERS) --top-module tb_gate_cells \
+	    -Mdir $(GATE_DIR)/cells/$$models -o Vcells dv/gate/tb_gate_cells.sv $$cells \
+	    > $(GATE_DIR)/cells/$$models.build.log 2>&1 || { tail -n 20 $(GATE_DIR)/cells/$$models.build.log; exit 1; }; \
+	  $(GATE_DIR)/cells/$$models/Vcells +verilator+rand+reset+2 > $(GATE_DIR)/cells/$$models.log 2>&1; \
+	  echo "gate-cells: $$models models: $$(grep -h '^TEST' $(GATE_DIR)/cells/$$models.log || echo no result)"; \
+	done
+	@grep -q "^TEST PASSED" $(GATE_DIR)/cells/ours.log
 
 # Reset from unknown state in Icarus: every control output known after it.
 # The run without reset must find unknown outputs, or the check proves nothing.
