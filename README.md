@@ -377,7 +377,34 @@ testbench runs its final checks and its assertions as in `make test`.
 testbench's parameters and stops when they are not the layout build's. The
 testbench samples no MSHR internals on the netlist (`TNL_GATE_NETLIST`), so
 the MSHR reuse split it prints stays empty there. `GATE_MODULE=tnl_io` lets
-one unit's netlist stand in for its RTL instead.
+a netlist of one unit alone stand in for its RTL instead.
+
+The flip-flops of the flow's models are UDP tables, which Verilator 5.052
+evaluates in the active region of the clock edge. With no delays, a flop can
+then take the value that the flop ahead of it took on the same edge. Every
+Verilator netlist build therefore takes its flip-flops from
+`dv/gate/asap7_seq.sv`, which keeps the function of each cell (the
+asynchronous `SETN` of `DFFASRHQNx1` wins over `RESETN`, as in the flow's
+model) and updates with nonblocking assignments. A sequential cell that is not
+in that file stops the build. `make gate-cells` runs a shift register of every
+cell of the file against the expected shift (`dv/gate/tb_gate_cells.sv`), and
+runs the flow's models in the same testbench, whose result is printed only.
+Icarus (`make gate-reset`) keeps the flow's models.
+
+| Command | Models | Result |
+|---|---|---|
+| `make gate-cells` | `dv/gate/asap7_seq.sv` | passes, 200 cycles on each edge |
+| `make gate-cells` | flow | 102 errors, every one at the `DFFASRHQNx1` stage, which takes the value its predecessor took on the same edge |
+
+`GATE_UNITS` puts units of the whole netlist in place of their RTL in an
+otherwise RTL build (`make gate-test GATE_UNITS="tnl_dtlb tnl_sq"`), for
+finding the unit at fault. `dv/gate/unit_netlist.py` writes the netlist of
+each unit, with the modules below it, and a wrapper under the RTL name with
+the RTL ports and parameters. The load and store-address pipes keep their
+netlists apart and are told apart by `IS_STORE`. With
+`GATE_UNIT_FLAGS=--monitor` the wrapper prints every port of the unit in each
+cycle, and with `GATE_UNIT_FLAGS="--monitor --rtl-copy"` the same wrapper
+holds the RTL instead, so the two logs can be compared line by line.
 
 One Verilator run of the whole netlist does not fit beside the other jobs of
 the machine. On the netlist of 472,244 cells it held 5.0 GB after one minute,
@@ -388,7 +415,9 @@ its own (`GATE_BLOCK_CELLS`) is Verilated and compiled alone into a library
 (`--lib-create`), which the top-level build links. At most `GATE_JOBS`
 (default 2) of these builds run at once, each compiles its C++ at `-O0` in
 one job, and no coverage is collected. A library is rebuilt only when its
-module text changes.
+module text or `dv/gate/asap7_seq.sv` changes. A flop chain that crosses two
+libraries and a combinational path through one of them into a top-level flop
+shifted correctly with these models in a small Verilator check made by hand.
 
 `make gate-reset` starts the same netlist in Icarus from unknown state, holds
 reset for 8 cycles with the core, walker and L2 idle, and checks every valid,
@@ -399,24 +428,30 @@ would then be unable to fail.
 
 The runs below were made on the netlist of `make synth-small` of the
 revision before the miss-queue head change (397,976 cells, 45,672 flops), on
-the shared machine at a load of about 15 on 8 cores. Wall times and peak
-memory are those printed by the targets (`/usr/bin/time`), peak memory being
-that of the largest single process, except for `make gate-reset`, whose times
-were read from its output files and whose peak was sampled during the run.
+the shared machine at a load of about 15 on 8 cores, with the flow's
+flip-flop models in Verilator. Wall times and peak memory are those printed by
+the targets (`/usr/bin/time`), peak memory being that of the largest single
+process, except for `make gate-reset`, whose times were read from its output
+files and whose peak was sampled during the run.
 
 | Command | Result | Wall time | Peak memory |
 |---|---|---|---|
 | `make gate-test GATE_JOBS=3 GATE_NETLIST=<netlist>` | fails: the first load (8 bytes at virtual address 0x40010845) completes at cycle 43 with an exception of cause 0 and tval 0, where the reference model expects no exception | 2.4 to 11.5 min per library, 14.1 min for the top level, 11 s for the run | 2.8 GB (Verilator, top level) |
 | `make gate-reset GATE_NETLIST=<netlist>` | every control output known in each of the 200 cycles after reset, and 3,417 unknown control outputs without reset | 5.1 min build, 2.4 and 2.1 min runs | 4.6 GB (Icarus build) |
 
-The same netlist binary fails with every register started at zero or at one
-(`+verilator+rand+reset+0` and `+1`) in the same way, and with seed 2 on a
-completion for a ROB tag that is not in flight. The same random run passes on the RTL of that revision at the layout
-build's sizes, with only `tnl_io` as a netlist (`make gate-test
-GATE_MODULE=tnl_io`). The libraries are
-made with Verilator's `--lib-create`, and how it orders combinational paths
-that cross from one library into another was not checked, so the build
-method is as much in question as the netlist. The cause was not found.
+That binary fails in the same way with every register started at zero or at
+one (`+verilator+rand+reset+0` and `+1`), and with seed 2 on a completion for
+a ROB tag that is not in flight. The same random run passes on the RTL of that
+revision at the layout build's sizes with only `tnl_io` as a netlist (`make
+gate-test GATE_MODULE=tnl_io`). Every flop with an asynchronous reset of that
+netlist is a `DFFASRHQNx1` (22,731 of 45,672), the cell that loses a stage
+with the flow's models in `make gate-cells`, so the failure is not evidence
+against the netlist. `make gate-test` has not yet been run to its end with the
+models of `dv/gate/asap7_seq.sv`, on that netlist or on the netlist of this
+revision (397,524 cells, 45,714 flops, of which 22,773 `DFFASRHQNx1`). On this
+revision's netlist the library build of `tnl_dtlb` was stopped by an
+out-of-memory kill beside the layout runs, and the memory did not come back
+in time for a rerun. `make gate-reset` was not run on it either.
 
 ## Known issues
 
@@ -452,10 +487,14 @@ reason. Work may land with these; a release may not.
   on paths that have a whole cycle inside `tnl_mshr` (`mshr_coh` -156.5 ps at
   `victim_reserve_o` after floorplan), and its own 3,349 cells between them
   are not laid out.
-- `make gate-test` fails on the whole layout-build netlist of the revision
-  before the miss-queue head change (397,976 cells): the first load completes
-  with an exception of cause 0, which no RTL run gives, and the cause was not
-  found (see Netlist checks). The RAM models
+- `make gate-test` has no passing run. It failed on the whole layout-build
+  netlist of the revision before the miss-queue head change (397,976 cells)
+  with the flow's flip-flop models, whose `DFFASRHQNx1` takes in Verilator the
+  value its predecessor took on the same edge (`make gate-cells`). The run
+  with the flip-flop models of `dv/gate/asap7_seq.sv` on this revision's
+  netlist (397,524 cells) was stopped by an out-of-memory kill in the
+  `tnl_dtlb` library build and not repeated, so whether the race was the whole
+  cause is open (see Netlist checks). The RAM models
   of `dv/macros` start with random contents, so `make gate-reset` starts only
   the registers from unknown state.
 - `make ci` misses its aims of half an hour on 8 cores and 150 CPU minutes.
