@@ -163,8 +163,8 @@ GATE_SEED    ?= 1
 GATE_DIR      = $(BUILD)/gate
 GATE_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                 $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-# Verilator takes the flip-flops of dv/gate/asap7_seq.sv, because it lets the
-# UDP flops of the flow's models race on a clock edge
+# Verilator takes the flip-flops of dv/gate/asap7_seq.sv, because a flop of
+# the flow's models can take the value of its predecessor on the same edge
 GATE_VCELLS   = $(filter-out %/asap7sc7p5t_SEQ_RVT_TT_220101.v,$(GATE_CELLS)) dv/gate/asap7_seq.sv
 IVERILOG     ?= iverilog
 VVP          ?= vvp

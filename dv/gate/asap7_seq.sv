@@ -2,10 +2,10 @@
 // asap7_seq.sv : ASAP7 flip-flops for the Verilator netlist runs
 // =============================================================================
 
-// The UDP tables of the flow's SEQ models are evaluated by Verilator 5.052 in
-// the active region, so a flop can take the value that the flop ahead of it
-// got on the same edge. These models keep the cells' function and update with
-// nonblocking assignments. A sequential cell missing here fails the build.
+// With the flow's SEQ models, a DFFASRHQNx1 in Verilator 5.052 takes the
+// value that the flop ahead of it took on the same edge. These models keep
+// the cells' function and update with nonblocking assignments. A sequential
+// cell missing here fails the build.
 
 // =============================================================================
 // Rising edge

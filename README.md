@@ -379,9 +379,10 @@ testbench samples no MSHR internals on the netlist (`TNL_GATE_NETLIST`), so
 the MSHR reuse split it prints stays empty there. `GATE_MODULE=tnl_io` lets
 a netlist of one unit alone stand in for its RTL instead.
 
-The flip-flops of the flow's models are UDP tables, which Verilator 5.052
-evaluates in the active region of the clock edge. With no delays, a flop can
-then take the value that the flop ahead of it took on the same edge. Every
+The flip-flops of the flow's models are UDP tables behind zero-delay timing
+checks. In Verilator 5.052 a `DFFASRHQNx1` of these models takes the value
+that the flop ahead of it took on the same clock edge, so a pipeline loses a
+stage wherever it passes through a flop with asynchronous reset. Every
 Verilator netlist build therefore takes its flip-flops from
 `dv/gate/asap7_seq.sv`, which keeps the function of each cell (the
 asynchronous `SETN` of `DFFASRHQNx1` wins over `RESETN`, as in the flow's
