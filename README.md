@@ -390,12 +390,13 @@ model) and updates with nonblocking assignments. A sequential cell that is not
 in that file stops the build. `make gate-cells` runs a shift register of every
 cell of the file against the expected shift (`dv/gate/tb_gate_cells.sv`), and
 runs the flow's models in the same testbench, whose result is printed only.
-Icarus (`make gate-reset`) keeps the flow's models.
+Icarus (`make gate-reset`) keeps the flow's models. The check gave the
+results below.
 
 | Command | Models | Result |
 |---|---|---|
 | `make gate-cells` | `dv/gate/asap7_seq.sv` | passes, 200 cycles on each edge |
-| `make gate-cells` | flow | 102 errors, every one at the `DFFASRHQNx1` stage, which takes the value its predecessor took on the same edge |
+| `make gate-cells` | flow | fails with 102 errors, and the ten it prints are all at the `DFFASRHQNx1` stage, which takes the value its predecessor took on the same edge |
 
 `GATE_UNITS` puts units of the whole netlist in place of their RTL in an
 otherwise RTL build (`make gate-test GATE_UNITS="tnl_dtlb tnl_sq"`), for
