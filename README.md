@@ -453,7 +453,12 @@ models of `dv/gate/asap7_seq.sv`, on that netlist or on the netlist of this
 revision (397,524 cells, 45,714 flops, of which 22,773 `DFFASRHQNx1`). On this
 revision's netlist the library build of `tnl_dtlb` was stopped by an
 out-of-memory kill beside the layout runs, and the memory did not come back
-in time for a rerun. `make gate-reset` was not run on it either.
+in time for a rerun. `make gate-reset` was run on this revision's netlist, with
+the flow's models in Icarus, and gave the result below.
+
+| Command | Result | Wall time | Peak memory |
+|---|---|---|---|
+| `make gate-reset GATE_NETLIST=<netlist>` | every control output known in each of the 200 cycles after reset, and 3,417 unknown control outputs without reset | 14.3 min build, 7.9 and 6.9 min runs | 4.5 GB (Icarus build) |
 
 ## Known issues
 
