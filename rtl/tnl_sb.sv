@@ -110,6 +110,8 @@ module tnl_sb
   vec_t                                           io_q;
   vec_t                                           atomic_q;
   vec_t                                           filled_q;
+  vec_t                                           partner_q;
+  logic     [ SB_ENTRIES-1:0][    SB_ENTRIES-1:0] ahead_q;
   logic     [ SB_ENTRIES-1:0][      WAY_BITS-1:0] way_q;
   logic     [ SB_ENTRIES-1:0][LINE_ADDR_BITS-1:0] line_q;
   logic     [ SB_ENTRIES-1:0][    LINE_BYTES-1:0] mask_q;
@@ -375,12 +377,18 @@ module tnl_sb
   logic                own1;
   logic [WAY_BITS-1:0] way0;
   logic [WAY_BITS-1:0] way1;
+  vec_t                plain;
+  vec_t                peer0;
+  vec_t                peer1;
 
-  assign holder = valid_q & ~linger_q & owned_q & ~io_q & ~atomic_q;
+  assign plain  = valid_q & ~linger_q & ~io_q & ~atomic_q;
+  assign holder = plain & owned_q;
 
   for (genvar e = 0; e < SB_ENTRIES; e++) begin : g_held
-    assign held0[e] = holder[e] && (line_q[e] == line0);
-    assign held1[e] = holder[e] && (line_q[e] == line1);
+    assign peer0[e] = plain[e] && (line_q[e] == line0);
+    assign peer1[e] = plain[e] && (line_q[e] == line1);
+    assign held0[e] = peer0[e] && holder[e];
+    assign held1[e] = peer1[e] && holder[e];
   end
 
   always_comb begin
@@ -461,6 +469,8 @@ module tnl_sb
   // ===========================================================================
   vec_t                                  event_hit;
   vec_t                                  rsp_hit;
+  vec_t                                  refused;
+  vec_t                                  spare;
   vec_t                                  lost;
   vec_t                                  atomic_new;
   vec_t                                  new_word;
@@ -477,6 +487,8 @@ module tnl_sb
 
     assign event_hit[e] = line_event_i.valid && valid_q[e] && (line_q[e] == line_event_i.line);
     assign rsp_hit[e] = own_rsp_i.valid && (own_rsp_i.entry[IDX_BITS-1:0] == idx_t'(e));
+    assign refused[e] = rsp_hit[e] && own_rsp_i.error;
+    assign spare[e] = partner_q[e] || ((ahead_q[e] & valid_q & busy_q) != '0);
     assign lost[e] = event_hit[e] && (owned_q[e] || (rsp_hit[e] && own_rsp_i.owned));
     assign write_bytes[e] = (target0[e] ? bytes0 : '0) | (target1[e] ? bytes1 : '0);
     assign write_any[e] = (target0[e] && (bytes0 != '0)) || (target1[e] && (bytes1 != '0));
@@ -488,41 +500,44 @@ module tnl_sb
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        valid_q[e]  <= 1'b0;
-        linger_q[e] <= 1'b0;
-        closed_q[e] <= 1'b0;
-        owned_q[e]  <= 1'b0;
-        busy_q[e]   <= 1'b0;
-        asked_q[e]  <= 1'b0;
-        again_q[e]  <= 1'b0;
-        io_q[e]     <= 1'b0;
-        atomic_q[e] <= 1'b0;
-        filled_q[e] <= 1'b0;
-        mask_q[e]   <= '0;
+        valid_q[e]   <= 1'b0;
+        linger_q[e]  <= 1'b0;
+        closed_q[e]  <= 1'b0;
+        owned_q[e]   <= 1'b0;
+        busy_q[e]    <= 1'b0;
+        asked_q[e]   <= 1'b0;
+        again_q[e]   <= 1'b0;
+        io_q[e]      <= 1'b0;
+        atomic_q[e]  <= 1'b0;
+        filled_q[e]  <= 1'b0;
+        partner_q[e] <= 1'b0;
+        mask_q[e]    <= '0;
       end else if (fresh[e]) begin
-        valid_q[e]  <= 1'b1;
-        linger_q[e] <= 1'b0;
-        closed_q[e] <= (commit_i.attr == PMA_IO);
-        owned_q[e]  <= (commit_i.attr != PMA_IO) && (first_slot ? own0 : own1);
-        busy_q[e]   <= 1'b0;
-        asked_q[e]  <= 1'b0;
-        again_q[e]  <= 1'b0;
-        io_q[e]     <= (commit_i.attr == PMA_IO);
-        atomic_q[e] <= 1'b0;
-        filled_q[e] <= write_any[e];
-        mask_q[e]   <= write_bytes[e];
+        valid_q[e]   <= 1'b1;
+        linger_q[e]  <= 1'b0;
+        closed_q[e]  <= (commit_i.attr == PMA_IO);
+        owned_q[e]   <= (commit_i.attr != PMA_IO) && (first_slot ? own0 : own1);
+        busy_q[e]    <= 1'b0;
+        asked_q[e]   <= 1'b0;
+        again_q[e]   <= 1'b0;
+        io_q[e]      <= (commit_i.attr == PMA_IO);
+        atomic_q[e]  <= 1'b0;
+        filled_q[e]  <= write_any[e];
+        partner_q[e] <= 1'b0;
+        mask_q[e]    <= write_bytes[e];
       end else if (atomic_new[e]) begin
-        valid_q[e]  <= 1'b1;
-        linger_q[e] <= 1'b0;
-        closed_q[e] <= 1'b1;
-        owned_q[e]  <= atomic_req_i.held;
-        busy_q[e]   <= 1'b0;
-        asked_q[e]  <= 1'b0;
-        again_q[e]  <= 1'b0;
-        io_q[e]     <= 1'b0;
-        atomic_q[e] <= 1'b1;
-        filled_q[e] <= (atomic_bytes != '0);
-        mask_q[e]   <= atomic_bytes;
+        valid_q[e]   <= 1'b1;
+        linger_q[e]  <= 1'b0;
+        closed_q[e]  <= 1'b1;
+        owned_q[e]   <= atomic_req_i.held;
+        busy_q[e]    <= 1'b0;
+        asked_q[e]   <= 1'b0;
+        again_q[e]   <= 1'b0;
+        io_q[e]      <= 1'b0;
+        atomic_q[e]  <= 1'b1;
+        filled_q[e]  <= (atomic_bytes != '0);
+        partner_q[e] <= 1'b0;
+        mask_q[e]    <= atomic_bytes;
       end else begin
         if (linger_q[e]) begin
           valid_q[e]  <= 1'b0;
@@ -545,11 +560,21 @@ module tnl_sb
           asked_q[e] <= 1'b1;
         end
 
+        // One refused grant answers every entry whose request merged into
+        // its MSHR. Only the oldest of them is dropped, and a younger one
+        // asks again, because its stores were never part of the refused entry.
+        if (busy_q[e] && ((ahead_q[e] & refused) != '0)) begin
+          partner_q[e] <= 1'b1;
+        end
+
         // A line event in the same cycle as the grant wins, and the head
         // simply asks again.
         if (rsp_hit[e]) begin
-          busy_q[e] <= 1'b0;
-          if (own_rsp_i.error) begin
+          busy_q[e]    <= 1'b0;
+          partner_q[e] <= 1'b0;
+          if (own_rsp_i.error && spare[e]) begin
+            asked_q[e] <= 1'b0;
+          end else if (own_rsp_i.error) begin
             mask_q[e]   <= '0;
             filled_q[e] <= 1'b0;
             closed_q[e] <= 1'b1;
@@ -569,6 +594,20 @@ module tnl_sb
           asked_q[e] <= 1'b0;
           again_q[e] <= 1'b1;
         end
+      end
+    end
+
+    // Older entries of the same line, each column cleared when its entry
+    // is allocated again
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ahead_q[e] <= '0;
+      end else if (fresh[e]) begin
+        ahead_q[e] <= first_slot ? peer0 : peer1;
+      end else if (atomic_new[e]) begin
+        ahead_q[e] <= '0;
+      end else begin
+        ahead_q[e] <= ahead_q[e] & ~(fresh | atomic_new);
       end
     end
 
@@ -780,6 +819,9 @@ module tnl_sb
   for (genvar e = 0; e < SB_ENTRIES; e++) begin : g_held_way
     `TNL_ASSERT(a_held_way, (commit_i.valid && held0[e]) |-> (way_q[e] == way0))
     `TNL_ASSERT(a_filled_mask, filled_q[e] == (mask_q[e] != '0))
+    `TNL_ASSERT(a_ahead_other, !ahead_q[e][e])
+    `TNL_ASSERT(a_partner_busy, partner_q[e] |-> busy_q[e])
+    `TNL_ASSERT(a_spare_plain, (refused[e] && spare[e]) |-> !atomic_q[e])
   end
 
 endmodule

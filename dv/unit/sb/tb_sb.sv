@@ -91,6 +91,7 @@ module tb_sb;
     bit           asked;
     bit           again;
     bit           outstanding;
+    bit           partner;
     logic [3:0]   way;
     logic [63:0]  has;
     logic [7:0]   value [64];
@@ -120,6 +121,7 @@ module tb_sb;
     int          slot;
     logic [37:0] line;
     int          due;
+    bit          refuse;
   } pending_t;
 
   entry_t      ent      [$];
@@ -209,6 +211,7 @@ module tb_sb;
   int n_lost_again;
   int n_again_requests;
   int n_errors;
+  int n_spared;
   int n_urgent;
   int n_splits;
   int n_barriers;
@@ -540,7 +543,7 @@ module tb_sb;
         ent[id].asked = 1;
         ent[id].outstanding = 1;
         pend.push_back('{slot: int'(seen_own_req.entry), line: seen_own_req.line,
-                         due: cycle + 1 + $urandom_range(25)});
+                         due: cycle + 1 + $urandom_range(25), refuse: 0});
       end
     end
 
@@ -571,14 +574,46 @@ module tb_sb;
       last_progress = cycle;
     end
 
-    // Ownership response and line event (never for the same line in one cycle)
+    // Ownership response and line event (never for the same line in one cycle).
+    // Of the entries that one refused grant answers, only the oldest is
+    // dropped. A younger one asks again.
     if (own_rsp.valid) begin
+      int  refused_at;
+      bit  spared;
+      refused_at = -1;
+      spared     = 0;
+      foreach (active[i]) begin
+        int id;
+        id = active[i];
+        if (ent[id].slot == int'(own_rsp.entry)) begin
+          refused_at = i;
+          if (own_rsp.error) begin
+            spared = ent[id].partner;
+            for (int k = 0; k < i; k++) begin
+              int older;
+              older = active[k];
+              if (ent[older].line == ent[id].line && ent[older].outstanding && !ent[older].io && !ent[older].atomic) spared = 1;
+            end
+          end
+        end
+      end
+      if (own_rsp.error && refused_at >= 0) begin
+        for (int k = refused_at + 1; k < active.size(); k++) begin
+          int younger;
+          younger = active[k];
+          if (ent[younger].line == ent[active[refused_at]].line && ent[younger].outstanding) ent[younger].partner = 1;
+        end
+      end
       foreach (active[i]) begin
         int id;
         id = active[i];
         if (ent[id].slot == int'(own_rsp.entry)) begin
           ent[id].outstanding = 0;
-          if (own_rsp.error) begin
+          ent[id].partner     = 0;
+          if (own_rsp.error && spared) begin
+            ent[id].asked = 0;
+            n_spared++;
+          end else if (own_rsp.error) begin
             ent[id].dropped = 1;
             ent[id].closed  = 1;
             ent[id].has     = '0;
@@ -638,6 +673,7 @@ module tb_sb;
       e.asked = 0;
       e.again = 0;
       e.outstanding = 0;
+      e.partner = 0;
       e.way = e.owned ? known_way : '0;
       foreach (active[i]) begin
         int id;
@@ -693,6 +729,7 @@ module tb_sb;
       e.asked = 0;
       e.again = 0;
       e.outstanding = 0;
+      e.partner = 0;
       e.way = '0;
       e.has = 64'(commit.part0.mask) << (8 * commit.part0.word[2:0]);
       e.written = '0;
@@ -746,6 +783,7 @@ module tb_sb;
     e.asked = 0;
     e.again = 0;
     e.outstanding = 0;
+    e.partner = 0;
     e.way = req.held ? req.way : '0;
     e.has = 64'(req.mask) << (8 * w);
     e.written = '0;
@@ -947,14 +985,18 @@ module tb_sb;
       if (w == hot_bank && !drain.urgent) drain_gnt[w] = 1'b0;
     end
 
-    // Ownership answers after their delay, oldest first
+    // Ownership answers after their delay, oldest first. Requests of one line
+    // in flight together share an MSHR, so a refusal answers all of them.
     own_rsp = '0;
     if (pend.size() > 0 && pend[0].due <= cycle) begin
       own_rsp.valid = 1'b1;
       own_rsp.entry = SB_IDX_BITS'(pend[0].slot);
       own_rsp.line  = pend[0].line;
-      own_rsp.error = ($urandom_range(999) < p_error)
+      own_rsp.error = pend[0].refuse || ($urandom_range(999) < p_error)
                    || (atomic_active && pend[0].slot == ent[atomic_id].slot && $urandom_range(99) < 8);
+      if (own_rsp.error) begin
+        for (int k = 1; k < pend.size(); k++) if (pend[k].line == pend[0].line) pend[k].refuse = 1;
+      end
       own_rsp.owned = !own_rsp.error;
       if (!line_way.exists(pend[0].line)) line_way[pend[0].line] = 4'($urandom);
       own_rsp.way   = line_way[pend[0].line];
@@ -1280,7 +1322,8 @@ module tb_sb;
              SB_ENTRIES, LOAD_PIPES, n_stores, n_merges, n_splits, n_barriers, n_words);
     $display("fwd bytes %0d lingering %0d events %0d re-requests %0d errors %0d urgent %0d resets %0d",
              n_fwd_bytes, n_linger_fwd, n_events, n_rerequests, n_errors, n_urgent, n_resets);
-    $display("lines lost after the grant %0d, asked again early %0d", n_lost_again, n_again_requests);
+    $display("lines lost after the grant %0d, asked again early %0d, asked again after a shared refusal %0d",
+             n_lost_again, n_again_requests, n_spared);
     $display("io %0d, atomics rmw %0d read %0d write %0d held %0d refused %0d, lock waits %0d yields %0d held back %0d",
              n_io, n_atomic[ATOMIC_RMW], n_atomic[ATOMIC_READ], n_atomic[ATOMIC_WRITE], n_held, n_atomic_errors,
              n_lock_waits, n_yields, n_yield_holds);
