@@ -263,6 +263,16 @@ otherwise take them from each other without end. After a second loss the
 entry waits until it is the head, which re-requests its line through the MSHR
 kept for the oldest requester.
 
+Requests of one line that are in flight together merge into one MSHR, so a
+refused grant can answer several entries. Only the oldest of them is dropped.
+A younger entry of the line was allocated behind a barrier, an uncached store
+or a draining head, so none of the refused stores are in it, and it asks for
+its line again. Each entry records at allocation which older entries hold its
+line. An entry answered with an error is kept when one of those older entries
+still waits for its answer or was refused while this entry waited. The check
+reads registers only, because a line compare across the entries in the cycle
+of the answer would lengthen the response path.
+
 The head entry drains when its line is in M or E. In each cycle it offers one
 word to every bank it still needs, with the byte mask, and each bank grants or
 refuses its word independently, so a full line can drain in one cycle. The
@@ -1160,7 +1170,8 @@ the loads waiting on that MSHR with a load access fault and leaves the reserved
 way invalid. A Grant with its error bit set refuses an Upgrade and leaves the
 line in S, and the loads waiting on that MSHR replay and hit the S copy. A
 refused ownership request drops its SB entry and pulses the bus error output,
-because the stores in it have already committed. The MSHR entry keeps each
+because the stores in it have already committed. A younger entry of the same
+line answered by the same grant asks again (section 4). The MSHR entry keeps each
 refused ownership grant until its pulse has been sent, and a refused
 WriteNoSnoop takes the pulse first when both fall in one cycle. An L2 message
 that no state expects fails an assertion.
