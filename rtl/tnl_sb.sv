@@ -105,6 +105,7 @@ module tnl_sb
   vec_t                                           closed_q;
   vec_t                                           owned_q;
   vec_t                                           busy_q;
+  vec_t                                           sent_q;
   vec_t                                           asked_q;
   vec_t                                           again_q;
   vec_t                                           io_q;
@@ -469,6 +470,8 @@ module tnl_sb
   // ===========================================================================
   vec_t                                  event_hit;
   vec_t                                  rsp_hit;
+  vec_t                                  taken;
+  vec_t                                  sent;
   vec_t                                  refused;
   vec_t                                  spare;
   vec_t                                  lost;
@@ -487,8 +490,10 @@ module tnl_sb
 
     assign event_hit[e] = line_event_i.valid && valid_q[e] && (line_q[e] == line_event_i.line);
     assign rsp_hit[e] = own_rsp_i.valid && (own_rsp_i.entry[IDX_BITS-1:0] == idx_t'(e));
+    assign taken[e] = own_req_q.valid && own_req_ready_i && (own_req_q.entry[IDX_BITS-1:0] == idx_t'(e));
+    assign sent[e] = sent_q[e] || taken[e];
     assign refused[e] = rsp_hit[e] && own_rsp_i.error;
-    assign spare[e] = partner_q[e] || ((ahead_q[e] & valid_q & busy_q) != '0);
+    assign spare[e] = partner_q[e] || ((ahead_q[e] & valid_q & sent) != '0);
     assign lost[e] = event_hit[e] && (owned_q[e] || (rsp_hit[e] && own_rsp_i.owned));
     assign write_bytes[e] = (target0[e] ? bytes0 : '0) | (target1[e] ? bytes1 : '0);
     assign write_any[e] = (target0[e] && (bytes0 != '0)) || (target1[e] && (bytes1 != '0));
@@ -505,6 +510,7 @@ module tnl_sb
         closed_q[e]  <= 1'b0;
         owned_q[e]   <= 1'b0;
         busy_q[e]    <= 1'b0;
+        sent_q[e]    <= 1'b0;
         asked_q[e]   <= 1'b0;
         again_q[e]   <= 1'b0;
         io_q[e]      <= 1'b0;
@@ -518,6 +524,7 @@ module tnl_sb
         closed_q[e]  <= (commit_i.attr == PMA_IO);
         owned_q[e]   <= (commit_i.attr != PMA_IO) && (first_slot ? own0 : own1);
         busy_q[e]    <= 1'b0;
+        sent_q[e]    <= 1'b0;
         asked_q[e]   <= 1'b0;
         again_q[e]   <= 1'b0;
         io_q[e]      <= (commit_i.attr == PMA_IO);
@@ -531,6 +538,7 @@ module tnl_sb
         closed_q[e]  <= 1'b1;
         owned_q[e]   <= atomic_req_i.held;
         busy_q[e]    <= 1'b0;
+        sent_q[e]    <= 1'b0;
         asked_q[e]   <= 1'b0;
         again_q[e]   <= 1'b0;
         io_q[e]      <= 1'b0;
@@ -559,11 +567,14 @@ module tnl_sb
           busy_q[e]  <= 1'b1;
           asked_q[e] <= 1'b1;
         end
+        if (taken[e]) begin
+          sent_q[e] <= 1'b1;
+        end
 
         // One refused grant answers every entry whose request merged into
         // its MSHR. Only the oldest of them is dropped, and a younger one
         // asks again, because its stores were never part of the refused entry.
-        if (busy_q[e] && ((ahead_q[e] & refused) != '0)) begin
+        if (sent[e] && ((ahead_q[e] & refused) != '0)) begin
           partner_q[e] <= 1'b1;
         end
 
@@ -571,6 +582,7 @@ module tnl_sb
         // simply asks again.
         if (rsp_hit[e]) begin
           busy_q[e]    <= 1'b0;
+          sent_q[e]    <= 1'b0;
           partner_q[e] <= 1'b0;
           if (own_rsp_i.error && spare[e]) begin
             asked_q[e] <= 1'b0;
@@ -820,7 +832,8 @@ module tnl_sb
     `TNL_ASSERT(a_held_way, (commit_i.valid && held0[e]) |-> (way_q[e] == way0))
     `TNL_ASSERT(a_filled_mask, filled_q[e] == (mask_q[e] != '0))
     `TNL_ASSERT(a_ahead_other, !ahead_q[e][e])
-    `TNL_ASSERT(a_partner_busy, partner_q[e] |-> busy_q[e])
+    `TNL_ASSERT(a_partner_sent, partner_q[e] |-> sent_q[e])
+    `TNL_ASSERT(a_sent_busy, sent_q[e] |-> busy_q[e])
     `TNL_ASSERT(a_spare_plain, (refused[e] && spare[e]) |-> !atomic_q[e])
   end
 
