@@ -269,9 +269,12 @@ A younger entry of the line was allocated behind a barrier, an uncached store
 or a draining head, so none of the refused stores are in it, and it asks for
 its line again. Each entry records at allocation which older entries hold its
 line. An entry answered with an error is kept when one of those older entries
-still waits for its answer or was refused while this entry waited. The check
-reads registers only, because a line compare across the entries in the cycle
-of the answer would lengthen the response path.
+has a request taken by the MSHRs and not yet answered, or was refused while
+this entry had such a request. The check reads registers only, because a line
+compare across the entries in the cycle of the answer would lengthen the
+response path. An older entry's request that has been taken but is still
+waiting in the MSHR intake keeps a younger entry as well, so a refusal of the
+younger entry's own MSHR in that window drops no store.
 
 The head entry drains when its line is in M or E. In each cycle it offers one
 word to every bank it still needs, with the byte mask, and each bank grants or
