@@ -510,12 +510,20 @@ reason. Work may land with these; a release may not.
   (pulse 3 cycles after its first beat) and for Grant (2 cycles after). The
   reference model accepts either outcome for a store committed after the
   refused grant arrived and settles it from the loads that follow.
-- `top_refusal_io` fails and is listed in dv/known_failures.txt. When the
-  ownership grant of an entry is refused, the stores of the same line that
-  wait behind an I/O store in a later entry, which sent no request of its
-  own, are dropped as well, with one `bus_error_o` pulse. The interface
-  specification (section 3.9) drops only the stores merged into the refused
-  entry.
+- `top_refusal_io` is listed in dv/known_failures.txt. It failed because a
+  refused grant answers every SB entry whose request merged into its MSHR,
+  and each of them dropped its stores, so the stores of the line behind an
+  I/O store were dropped with the refused entry. The store buffer now drops
+  only the oldest entry that one refusal answers (architecture specification,
+  section 4), which passes the SB unit runs (`sb_*`), but `top_refusal_io`
+  and the other top-level and four-hart runs have not been run on it yet.
+- An older entry whose request the MSHRs have taken but not yet merged keeps
+  a younger entry of its line as well, so a refusal of the younger entry's
+  own MSHR in that window pulses `bus_error_o` and drops no store. No run sets
+  up that window. The reference model drops every pending store of a line on
+  a random refusal, which is right only while those stores sit in one entry,
+  so a random run in which a closed head and the entry behind it, with no
+  barrier between them, ask again together and are refused would fail.
 - On the streaming miss kernel (`top_tput_miss`) GrantAck to the next REQ of
   the same MSHR averages 7.1 cycles against the target of 3, while the kernel
   reaches 0.311 line fills per cycle. Free to allocation takes 5.9 cycles,
