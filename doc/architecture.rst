@@ -325,7 +325,12 @@ entry of that line drains or reads until the line event of the snoop has been
 seen, so the SB never carries its lock from one entry to the next while a
 snoop waits. A held atomic entry is exempt, because its line cannot be snooped
 until the hold ends. Only the most recent such line is remembered, so a second
-one before the first snoop is served lifts the wait on the first.
+one before the first snoop is served lifts the wait on the first. A snoop that
+finds the lock in the cycle after the head has left is charged to the next
+head of its line, and the line event of that snoop ends the wait even when it
+comes before that head leaves. Otherwise a head that is refused in the cycle of
+the snoop would leave the line remembered with no snoop owed, and the next
+entry of the line would wait for a line event that never comes.
 
 5 Forwarding and memory ordering
 ================================================================================

@@ -1264,15 +1264,13 @@ restrictions below apply.
   bounded at depth 45, which holds the whole tenure of a store head that
   starts by step 14 and the whole wait of an entry allocated by step 13.
   abc pdr did not close within 8 minutes on the tenure counters, and each
-  step past 46 took minutes. The proof fails on the present RTL and is
-  listed as a known failure. A snoop that finds the lock in the cycle after
-  the head entry has left is charged to the next head of the same line.
-  When that snoop is performed before the next head leaves, the leaving head
-  still marks the line as waited on, and a later entry of the line does not
-  drain until another snoop or eviction of the line, which nothing owes. The
-  counterexample reaches this at step 10 and fails at step 41. On a copy of
-  the RTL that clears the wait when a line event of the head's line is seen,
-  the proof passed in 562 s of wall time, and on that copy it caught an I/O
+  step past 46 took minutes. The proof found a hang in the store buffer: a
+  snoop that finds the lock in the cycle after the head entry has left is
+  charged to the next head of the same line, and when that snoop was
+  performed before the next head left, a later entry of the line waited for
+  a line event that nothing owed. The store buffer now ends the wait on the
+  line event of the head's line (architecture specification, section 4), and
+  the proof passes (190 s of wall time). On a copy of that RTL it caught an I/O
   entry left valid after it leaves the head (step 5) and a head that never
   asks again after its second loss (step 38). The SVA form checks the
   bounds only on entries whose environment kept these rules (98 entries in

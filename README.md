@@ -557,17 +557,6 @@ reason. Work may land with these; a release may not.
   unbounded) and store-buffer entries (`fv_free_sb`, SB 2, bounded at depth
   45 with a bounded environment, as the test plan lists in section 8). MSHR
   entries are not in a formal proof of freeing.
-- `fv_free_sb` fails and is listed in dv/known_failures.txt. A snoop that
-  finds the drain lock in the cycle after the head entry has left is charged
-  to the next head of the same line. When the snoop is performed before that
-  head leaves, the leaving head still marks the line as waited on, and a
-  later entry of the line does not drain until another snoop or eviction of
-  the line, which nothing owes, so the buffer can stay full and a FENCE wait
-  forever. The architecture specification (section 4) lets the later entry
-  wait only until the line event of the snoop has been seen. In the
-  counterexample the snoop is performed in the cycle in which the next
-  head's ownership request is refused, that head leaves at once, and the
-  entry after it waits from step 10 until the bound fails at step 41.
 - `fv_lrsc` assumes that a held op never gets an error. No top-level run gives
   a held LR read an error either: a held read makes no ownership request, and
   a refused ownership request is the only error that an atomic SB entry
