@@ -132,19 +132,57 @@ requirements.
 the netlist before placement at the slow and fast corners (`syn/timing.tcl`,
 ideal clocks, no wires). Hold is not judged before clock-tree synthesis.
 
-Both builds were synthesized on the revision with the area changes of
-`tnl_sb`, `tnl_mshr` and `tnl_lq` and the miss queue's age compares ahead of
-the intake, before the queue head was chosen a cycle ahead of its allocation
-(below). The worst setup slack per path group is listed below.
+The default build was last synthesized on the revision that added the
+register on the translation inputs (architecture specification, section 10),
+and the layout build on the revision before it, which has the same units
+apart from that register. Neither run has the candidate register of the MSHR
+coherence port or the store-buffer change for refused grants, which came
+later. Those two units were timed alone with `make synth-unit` instead:
+`tnl_mshr_coh` as listed under Layout, and `tnl_sb` at its default sizes
+(`make synth-unit UNIT=tnl_sb`, 81,492 cells) meets every group at the slow
+corner, in to out by 83.4 ps, in to register by 730.5 ps, register to out by
+756.7 ps and register to register by 1,389.5 ps. The worst setup slack per
+path group of the two builds is listed below.
 
 | Path group | Default build, WC | Default build, BC | Layout build, WC | Layout build, BC |
 |---|---|---|---|---|
-| in to register | -34.6 ps | +875.4 ps | +273.8 ps | +1,030.1 ps |
-| register to register | -376.3 ps | +1,106.5 ps | -148.0 ps | +1,230.1 ps |
-| register to out | +809.6 ps | +1,276.1 ps | +877.4 ps | +1,310.1 ps |
-| in to out | +276.3 ps | +628.6 ps | +401.5 ps | +687.6 ps |
+| in to register | +122.1 ps | +948.3 ps | +273.3 ps | +1,019.6 ps |
+| register to register | +118.9 ps | +1,353.9 ps | +229.5 ps | +1,391.1 ps |
+| register to out | +776.9 ps | +1,262.0 ps | +877.4 ps | +1,310.1 ps |
+| in to out | +336.5 ps | +654.8 ps | +404.3 ps | +687.4 ps |
 
-Every failing endpoint of both builds is inside `tnl_mshr`. The ten worst
+Both builds meet setup at 400 MHz at both corners before placement. The
+worst register-to-register and in-to-register endpoint of both is the release
+register of the MSHR wake-up logic (`tnl_mshr_wake`). The cells per unit are
+listed below.
+
+| Unit | Default build | Layout build |
+|---|---|---|
+| `tnl_lq` (both halves) | 228,041 | 48,674 |
+| `tnl_mshr` (with the WBB) | 139,712 | 115,547 |
+| `tnl_sq` | 125,930 | 28,034 |
+| `tnl_sb` | 79,421 | 68,519 |
+| `tnl_dcache` | 74,719 | 33,910 |
+| `tnl_dtlb` | 53,460 | 43,345 |
+| `tnl_mdp` | 35,699 | 26,998 |
+| `tnl_alloc` | 26,070 | 7,984 |
+| `tnl_pipe`, three or two instances | 22,390 | 15,063 |
+| `tnl_amo` | 7,281 | 7,253 |
+| `tnl_io` | 2,043 | 2,057 |
+| `tnl_top` own logic | 2,991 | 140 |
+| Total | 797,757 | 397,524 |
+
+The `tnl_top` logic of the default build holds the translation input
+register (1,404 flip-flops).
+
+The runs before, on older revisions, are kept below for the history of the
+MSHR path. Both builds were synthesized on the revision with the area
+changes of `tnl_sb`, `tnl_mshr` and `tnl_lq` and the miss queue's age
+compares ahead of the intake, before the queue head was chosen a cycle ahead
+of its allocation. The default build came to 787,453 cells and failed
+register to register by 376.3 ps and in to register by 34.6 ps, and the
+layout build came to 397,976 cells and failed register to register by
+148.0 ps. Every failing endpoint of both builds was inside `tnl_mshr`. The ten worst
 register-to-register paths of the default build start at the MSHR entry table
 (`tnl_mshr_entry`) and run through the count of free MSHRs, the head choice
 of the miss queue and the intake's allocation loop into the entries of the
@@ -154,23 +192,7 @@ check and its miss request into the same queue entries (-34.6 ps to
 -23.1 ps). In the layout build the worst path has the same start and ends in
 the release register of the wake-up logic (`tnl_mshr_wake`, -148.0 ps), and
 the next nine end in the entry table (-77.5 ps to -70.1 ps). No failing path
-starts or ends in another unit. The cells per unit are listed below.
-
-| Unit | Default build | Layout build |
-|---|---|---|
-| `tnl_lq` (both halves) | 227,989 | 49,290 |
-| `tnl_mshr` (with the WBB) | 139,860 | 114,945 |
-| `tnl_sq` | 122,495 | 28,145 |
-| `tnl_sb` | 80,303 | 68,519 |
-| `tnl_dcache` | 73,440 | 33,910 |
-| `tnl_dtlb` | 52,745 | 43,345 |
-| `tnl_mdp` | 34,679 | 26,998 |
-| `tnl_alloc` | 24,288 | 8,311 |
-| `tnl_pipe`, three or two instances | 22,434 | 15,063 |
-| `tnl_amo` | 6,985 | 7,253 |
-| `tnl_io` | 2,057 | 2,057 |
-| `tnl_top` own logic | 178 | 140 |
-| Total | 787,453 | 397,976 |
+starts or ends in another unit.
 
 The run before the area changes gave 859,755 cells (default) and 472,244
 (layout), with register to register at -789.7 ps and -96.0 ps on the same
@@ -214,8 +236,9 @@ the slow corner is +96.2 ps register to register, -30.2 ps in to register,
 the fast corner. The failing group has one failing endpoint (the next of
 its ten worst has +47.8 ps), on the path from `pmp_cfg_i` through the PMP check of `tnl_dtlb`,
 the load pipe's result stage and its miss request, the MSHR intake and the
-miss queue into the release register of `tnl_mshr_wake`. The layout build
-was not synthesized again.
+miss queue into the release register of `tnl_mshr_wake`. The register on
+the translation inputs took that path off the port, and the figures at the
+top of this section are of the build with it.
 
 The earlier unit fixes, each measured with `make synth-unit` on the unit alone
 with 30 % of the period on each of its ports, are listed below.
@@ -266,44 +289,41 @@ stopped at the flow's limit of 20 % added buffers with error RSZ-0060:
 `tnl_amo` with 1,796 buffers at +12.2 ps of its 20 ps target, and the
 store-address `tnl_pipe` with 1,621 buffers and -5.9 ps still short on 992
 endpoints. With the present setting the clock-tree repair of `tnl_amo` found
-no hold violation. The `io`, `mshr_snoop` and `mshr_wake` runs below were
-made with the earlier setting and a margin of 4 ps (`io`, `mshr_snoop`) or
-20 ps (`mshr_wake`). The routed wires moved the worst fast-corner hold path of
-`mshr_wake` by 16 ps after its last repair, and that of `tnl_io` by about
-3 ps.
+no hold violation. Every run in the table below that reached the end of the
+flow used the present setting.
 
 The units and their state are listed below. The cells are those after
 synthesis, from the run's `synth_stat.txt`, and the figures after layout are
-those of `syn/pnr_report.py`. The `amo`, `sta_pipe`, `mshr_snoop`,
-`mshr_wake` and `mshr_victim` runs are of this revision (`make pnr-unit PNR_RUN=<run>`), the
-`io` run of the revision before the miss-queue head change, whose `tnl_io` is
-the same. The stages the other runs reached are of older revisions. The runs
-shared the machine with two whole-design syntheses and the simulation builds,
-so their steps ran at a fraction of a core, and wall times are not a guide.
+those of `syn/pnr_report.py` (`make pnr-unit PNR_RUN=<run>`, then `make
+pnr-report`). Each run that reached the end of the flow was made on RTL that
+is the same as this revision's for its unit. The stages that the other runs
+reached are given with the revision they ran on. The runs shared the machine
+with a whole-design synthesis, a netlist build and the simulation builds, so
+their steps ran at a fraction of a core, and wall times are not a guide.
 
-| Run | Unit | Sizes | Cells | Reached |
-|---|---|---|---|---|
-| `io` | `tnl_io` | none | 2,291 (3,185 after layout, 400.0 um2) | end of flow: no unrouted net, no router violation, setup met at WC (+890.6 ps) and BC (+1,305.2 ps), hold met at WC (+13.0 ps) and BC (+2.2 ps) |
-| `alloc` | `tnl_alloc` | LQ 16, SQ 12 | 8,187 | detailed route, stopped (1,850 hold buffers after clock-tree synthesis, area +11.8 %) |
-| `amo` | `tnl_amo` | LRSC window 64 | 7,063 (7,593 after layout, 997.1 um2) | end of flow (`make pnr-unit PNR_RUN=amo`): no unrouted net, no router violation, setup met at WC (+541.7 ps) and BC (+907.1 ps), hold met at WC (+17.0 ps) and BC (+15.6 ps) |
-| `pipe` | `tnl_pipe` | load pipe 0 | 7,437 | synthesis (`make pnr-synth PNR_RUN=pipe`), detailed route on the older revision (7,408 cells), stopped |
-| `sta_pipe` | `tnl_pipe` | store-address pipe | 7,221 (6,058 after layout, 872.3 um2) | end of flow (`make pnr-unit PNR_RUN=sta_pipe`): no unrouted net, no router violation, setup met at WC (+440.7 ps) and BC (+716.9 ps), hold met at WC (+11.0 ps) and BC (+2.0 ps) |
-| `mdp` | `tnl_mdp` | LQ 16, SQ 12 | 25,130 | placement, stopped (older revision) |
-| `dcache` | `tnl_dcache` | 4 ways, one load pipe | 34,115 | placement (macros placed with their halo), stopped (older revision) |
-| `dtlb` | `tnl_dtlb` | 32 entries (reduced), 2 ports | | synthesis, stopped (older revision) |
-| `sq` | `tnl_sq` | SQ 12, one load pipe | 27,671 | synthesis (`make pnr-synth`, older revision) |
-| `lq_ctrl` | `tnl_lq_ctrl` | LQ 16, SQ 12, one load pipe | 26,120 in `make synth-unit` of `tnl_lq` on this revision | not started, because the machine ran one layout at a time and `lq_addr` went first |
-| `lq_addr` | `tnl_lq_addr` | LQ 16, one load pipe | 22,905 on this revision | detailed route, stopped (pins placed, 41 % utilization after detailed placement, clock tree built, global route done) |
-| `sb` | `tnl_sb` | 9 entries (reduced), one load pipe | 38,884 (this revision) | clock-tree synthesis, stopped during its setup repair at -41.5 ps worst slack (-118 ps after detailed placement); no `syn/pnr_report.py` figures |
-| `mshr_coh` | `tnl_mshr_coh` | 16 MSHRs, 4 ways | 24,722 (this revision) | clock-tree synthesis, stopped for lack of time (pins on 3,399 of 3,624 slots; its timing repair after the tree stood at -271.8 ps on 151 setup endpoints, the worst at `victim_reserve_o`) |
-| `mshr_l2` | `tnl_mshr_l2` | 16 MSHRs, one load pipe | | not started, because the sub-module runs went one at a time, smallest first, and time ran out after `mshr_victim` (its die set to 14 % utilization for its pins, untried) |
-| `mshr_entry` | `tnl_mshr_entry` | 16 MSHRs, one load pipe | | not started, because the sub-module runs went one at a time, smallest first, and time ran out after `mshr_victim` |
-| `mshr_intake` | `tnl_mshr_intake` | 16 MSHRs, one load pipe | | not started, because the sub-module runs went one at a time, smallest first, and time ran out after `mshr_victim` (its die set to 9 % utilization for its pins, untried) |
-| `mshr_queue` | `tnl_mshr_queue` | miss queue of 8, LQ 16, one load pipe | | not started, because the sub-module runs went one at a time, smallest first, and time ran out after `mshr_victim` |
-| `mshr_snoop` | `tnl_mshr_snoop` | snoop queue of 2 | 4,261 (5,911 after layout, 679.2 um2) | end of flow at 17 % utilization and a hold margin of 4 ps (`make pnr-unit PNR_RUN=mshr_snoop`): no unrouted net, no router violation, setup met at WC (+702.6 ps) and BC (+836.2 ps), hold met at WC (+26.1 ps) and BC (+3.0 ps), 26 minutes over three starts, 3.2 GB peak |
-| `mshr_victim` | `tnl_mshr_victim` | 32 victim entries | 6,366 | detailed route, stopped for lack of time in its fourth pass with 169 router violations left (`make pnr-unit PNR_RUN=mshr_victim`; pins on 1,480 of 2,044 slots at 40 % utilization, hold margin of 4 ps, 1,415 hold buffers after the clock tree, no setup or hold violation after global route); 69 minutes over two starts, 3.3 GB peak; no `syn/pnr_report.py` figures |
-| `mshr_wake` | `tnl_mshr_wake` | 16 MSHRs | 5,842 (8,473 after layout, 873.4 um2) | end of flow at 20 % utilization (`make pnr-unit PNR_RUN=mshr_wake`): no unrouted net, no router violation, setup met at WC (+41.5 ps) and BC (+515.9 ps), hold met at WC (+32.3 ps) and BC (+3.9 ps), 46 minutes, 3.7 GB peak |
-| `mshr_wbb` | `tnl_wbb` | 4 lines | | not started, because the sub-module runs went one at a time, smallest first, and time ran out after `mshr_victim` |
+| Run | Unit | Sizes | Cells | Area after layout | WC setup / hold | BC setup / hold | Result |
+|---|---|---|---|---|---|---|---|
+| `io` | `tnl_io` | none | 2,291 (2,821 after layout) | 373.5 um2 | +872.4 / +19.1 ps | +1,281.6 / +16.5 ps | met |
+| `amo` | `tnl_amo` | LRSC window 64 | 7,063 (7,593) | 997.1 um2 | +541.7 / +17.0 ps | +907.1 / +15.6 ps | met |
+| `alloc` | `tnl_alloc` | LQ 16, SQ 12 | 8,187 (8,856) | 1,120.0 um2 | +322.6 / +8.7 ps | +666.2 / +14.3 ps | met |
+| `pipe` | `tnl_pipe` | load pipe 0 | 7,437 (7,379) | 1,068.1 um2 | +460.5 / +10.8 ps | +720.3 / +5.1 ps | met |
+| `sta_pipe` | `tnl_pipe` | store-address pipe | 7,221 (6,058) | 872.3 um2 | +440.7 / +11.0 ps | +716.9 / +2.0 ps | met |
+| `mshr_snoop` | `tnl_mshr_snoop` | snoop queue of 2 | 4,261 (5,439) | 644.8 um2 | +695.7 / +32.4 ps | +833.1 / +22.1 ps | met |
+| `mshr_wake` | `tnl_mshr_wake` | 16 MSHRs | 5,842 (7,258) | 784.8 um2 | +42.6 / +29.4 ps | +515.4 / +6.5 ps | met |
+| `mshr_queue` | `tnl_mshr_queue` | miss queue of 8, LQ 16, one load pipe | 6,460 (6,955) | 865.5 um2 | +206.9 / +27.5 ps | +615.4 / +25.9 ps | met |
+| `mshr_victim` | `tnl_mshr_victim` | 32 victim entries | 6,366 (7,126) | 1,035.2 um2 | +1,000.9 / +35.6 ps | +1,375.9 / +17.7 ps | met |
+| `mshr_entry` | `tnl_mshr_entry` | 16 MSHRs, one load pipe | 15,280 | | +115.9 ps after global route | | not finished: detailed route killed for memory in its third pass (8,056 and 1,779 violations after the first two), first attempt on this revision |
+| `mshr_intake` | `tnl_mshr_intake` | 16 MSHRs, one load pipe | 8,767 | | -175.7 ps after global route | | missed: setup after global route at -175.7 ps (total -2,388.8 ps) from `miss_req_i` to `miss_rsp_o`, a path from port to port that has 40 % of the period here and a whole cycle inside `tnl_mshr`; detailed route was killed for memory at 23:08 and not repeated |
+| `lq_addr` | `tnl_lq_addr` | LQ 16, one load pipe | 22,905 | | +344.9 ps after global route, no hold violation | | not finished: detailed route stopped after its third pass (8,153, 1,700 and 1,381 violations; 1 h 50 min at 3 threads, 8.4 GB), second attempt |
+| `lq_ctrl` | `tnl_lq_ctrl` | LQ 16, SQ 12, one load pipe | 26,120 (`make synth-unit` of `tnl_lq`) | | | | not started |
+| `mdp` | `tnl_mdp` | LQ 16, SQ 12 | 25,130 | | | | placement on an older revision, stopped |
+| `sq` | `tnl_sq` | SQ 12, one load pipe | 27,671 | | | | synthesis only (older revision) |
+| `dtlb` | `tnl_dtlb` | 32 entries (reduced), 2 ports | | | | | synthesis on an older revision, stopped |
+| `dcache` | `tnl_dcache` | 4 ways, one load pipe | 34,115 | | | | placement with the macros and their halo on an older revision, stopped |
+| `sb` | `tnl_sb` | 9 entries (reduced), one load pipe | 38,884 (before the refused-grant change) | | -41.5 ps in the clock-tree repair | | clock-tree synthesis on an older revision, stopped |
+| `mshr_coh` | `tnl_mshr_coh` | 16 MSHRs, 4 ways | 24,722 (24,365 with the candidate register) | | -271.8 ps after the clock tree (before the candidate register) | | clock-tree synthesis on an older revision, stopped; not laid out with the candidate register |
+| `mshr_l2` | `tnl_mshr_l2` | 16 MSHRs, one load pipe | 25,313 (in the layout build) | | | | not started |
+| `mshr_wbb` | `tnl_wbb` | 4 lines | 14,625 (in the layout build) | | | | not started |
 
 `tnl_dtlb` came to 43,214 cells at its default 48 entries, so it is laid out
 at 32 entries, inside the range of 16 to 64.
@@ -353,16 +373,15 @@ synthesis.
 |---|---|---|---|---|
 | `tnl_mshr_snoop` | 2,081 | 1,552 | 17 % | 2,368 |
 | `tnl_mshr_wake` | 2,223 | about 1,780 | 20 % | 2,420 |
-| `tnl_mshr_intake` | 4,149 | about 2,210 | 9 % | not run |
+| `tnl_mshr_intake` | 4,194 | about 2,210 | 9 % | 4,788 |
 | `tnl_mshr_l2` | 5,543 | about 3,690 | 14 % | not run |
 
-The hold repair of `tnl_mshr_snoop` at a 20 ps margin stopped at the flow's
-limit of added buffers (1,220, worst hold +5.9 ps) on 631 endpoints, most of
-them bits of the line data register behind the snoop data inputs. That
-sub-module therefore leaves 4 ps, as `tnl_io` does. So does `tnl_mshr_victim`,
-whose repair at 20 ps stopped at the limit (1,791 buffers) with 1,361
-endpoints, the entry bits written from its inputs, and the worst still at
--1.5 ps. At 4 ps it took 1,415 buffers.
+With the earlier hold setting, the hold repair of `tnl_mshr_snoop` stopped at
+the flow's limit of added buffers (1,220, worst hold +5.9 ps) on 631
+endpoints, most of them bits of the line data register behind the snoop data
+inputs, and that of `tnl_mshr_victim` at 1,791 buffers with the worst still
+at -1.5 ps. With the present setting `tnl_mshr_snoop` ran to the end of the
+flow without reaching the limit.
 
 `tnl_lq` came to 50,679 cells at LQ 16, the smallest size of its
 range, so it is built as two halves that are laid out as runs of their own,
@@ -480,45 +499,44 @@ the flow's models in Icarus, and gave the result below.
 Each line is a missing feature, a missed target or a failing test, with its
 reason. Work may land with these; a release may not.
 
-- The default build (`make synth` before the translation input register,
-  789,426 cells) fails setup at 400 MHz on one path group at the slow
-  corner: in to register by 30.2 ps, from `pmp_cfg_i` through the PMP check of `tnl_dtlb`, the load
-  pipe's miss request and the MSHR intake into the release register of
-  `tnl_mshr_wake`. Register to register meets with 96.2 ps to spare, and every
-  group meets at the fast corner. That run predates the register that now
-  samples the translation inputs at the block's edge (architecture
-  specification, section 10), which starts this path at a register. The
-  default build has not been synthesized with the register, so whether it
-  meets setup awaits the next `make synth` run. The layout build was not
-  synthesized again with the miss-queue head change (it failed register to
-  register by 148.0 ps before it), but `tnl_mshr` alone meets every group at
-  its layout sizes, and at its default sizes misses in to out by 103.5 ps,
-  in to register by 4.2 ps and register to out by 26.4 ps under the unit's
-  30 % port budgets (`make synth-unit UNIT=tnl_mshr`).
+- The whole default build has not been synthesized with the candidate
+  register of the MSHR coherence port or the store-buffer change for refused
+  grants. It meets setup at both corners before placement on the revision
+  before them (`make synth`, +118.9 ps register to register, +122.1 ps in to
+  register), and each of the two units meets every group alone (`make
+  synth-unit`). At its default sizes `tnl_mshr` alone still misses in to out
+  by 103.5 ps, in to register by 4.2 ps and register to out by 26.4 ps under
+  the unit's 30 % port budgets (`make synth-unit UNIT=tnl_mshr`), which the
+  whole build does not see.
+- A walk outstanding when `satp_i` changes keeps the ASID of its allocation
+  while the walker reads the new root, so an ASID switch without
+  `sfence.vma` can leave a DTLB entry that pairs the old ASID with a
+  translation of the new page table. The interface specification does not
+  require the core to wait for walks of removed ops before such a change.
 - No unit has been timed at the largest sizes of its range with `make
   synth-unit` except `tnl_dcache`, because the machine's memory was taken by
   the two whole-design runs and the layout runs.
-- `make pnr` took five runs to the end of the flow, each meeting setup and
-  hold at both corners with no unrouted net and no router violation:
-  `tnl_amo` and the store-address `tnl_pipe` with this revision's hold
-  settings, and `tnl_io`,
-  `tnl_mshr_snoop` and `tnl_mshr_wake` with the earlier ones (see Layout).
-  The other runs were stopped in detailed route or not started on this
-  revision, among them six of the nine sub-modules of `tnl_mshr`, whose
-  `tnl_mshr_intake` and `tnl_mshr_l2` have dies sized for their pins but
-  untried. The split of `tnl_mshr` gives setup misses at the sub-module ports
-  on paths that have a whole cycle inside `tnl_mshr` (`mshr_coh` -156.5 ps at
-  `victim_reserve_o` after floorplan), and its own 3,349 cells between them
-  are not laid out. The `mshr_coh` miss was fixed in the RTL with the
-  candidate register of the coherence port, which meets every path group of
-  `make synth-unit UNIT=tnl_mshr_coh` at 16 MSHRs and 4 ways with at least
-  284.4 ps to spare, but has not been laid out. The candidate register issues a
-  probe or victim choice one cycle after its phase begins (installs as
-  before). With it the MSHR unit runs of `make test` pass and `mshr_stream`
-  gives 0.326 line fills per cycle with the same reuse parts as before, but
-  `top_tput_miss` and the other top-level and four-hart runs were not run,
-  so the fill rate and MSHR reuse of `top_tput_miss` above are those of the
-  revision before it.
+- `make pnr` has taken nine of its 21 runs to the end of the flow, each meeting
+  setup and hold at both corners with no unrouted net and no router
+  violation (see Layout): `io`, `amo`, `alloc`, `pipe`, `sta_pipe`,
+  `mshr_snoop`, `mshr_wake`, `mshr_queue` and `mshr_victim`. The other runs are missed, with the best figure of
+  each in the Layout table. `mshr_intake` fails setup after global route by
+  175.7 ps on a path from `miss_req_i` to `miss_rsp_o` that has a whole cycle
+  inside `tnl_mshr` but 40 % of it at the sub-module's ports. `lq_addr` met
+  setup and hold after global route and did not finish detailed route in
+  1 h 50 min over its second attempt, and `mshr_entry` met setup after
+  global route (+115.9 ps) before its detailed route was killed for memory.
+  `lq_ctrl`, `mdp`, `sq`, `dtlb`,
+  `dcache`, `sb`, `mshr_coh`, `mshr_l2` and `mshr_wbb`, each between 14,600
+  and 38,900 cells, were not laid out on this revision, because a run of
+  that size takes several hours on this machine beside the other work
+  (first attempts on older revisions stopped in synthesis, placement or
+  clock-tree synthesis). `mshr_coh` now has the candidate register of the
+  coherence port, which removed its setup miss before placement (`make
+  synth-unit UNIT=tnl_mshr_coh`, -192.9 ps before, +284.4 ps after), but it
+  was not laid out with it. The 3,349 cells of `tnl_mshr` between its
+  sub-modules and the translation input register of `tnl_top` are not laid
+  out.
 - `make gate-test` has no passing run. It failed on the whole layout-build
   netlist of the revision before the miss-queue head change (397,976 cells)
   with the flow's flip-flop models, whose `DFFASRHQNx1` takes in Verilator the
