@@ -1084,21 +1084,6 @@ when the MSHR frees, and again when it frees. An MSHR whose install has
 started answers later merges with a retry, so a load never waits on a wake
 that has already passed.
 
-The coherence operation of an MSHR is chosen one cycle before it issues and
-is held in a candidate register, so that the take of the MSHR and the WBB and
-victim reservation leave the choice from registers. Installs are chosen
-first, then probes and victim choices in round-robin order. An install is
-chosen in the cycle its grant completes, from the MSHR's next phase, and
-issues in the next cycle as before. A probe or victim choice is chosen in the first
-cycle of its phase and issues one cycle later. In the issue cycle the
-candidate is checked against what may have changed since its choice. A
-victim choice needs its set free of probes and victim choices in flight and a
-free WBB and victim entry, and an install needs no queued snoop for its
-line. A candidate that fails the check gives up the port and may be chosen
-again from the next cycle. A candidate that only waits for the port, behind a
-snoop or a busy coherence pipe, is kept unless an install asks ahead of a
-probe or victim choice.
-
 6.4 Snoops
 --------------------------------------------------------------------------------
 
@@ -1117,10 +1102,9 @@ channels never wait on REQ. No RSP message for a line leaves before the
 GrantAck of its latest grant.
 
 An install is never issued while a snoop for its line is queued or offered on
-SNP. Queued snoops keep an install out of the choice of the coherence port
-and are checked again in the cycle it issues. An offered snoop is compared
-with the chosen install only, and a match leaves the port idle for that
-cycle, which keeps the SNP input off the choice. A home
+SNP. Queued snoops are excluded in the arbitration of the coherence port. An
+offered snoop is compared with the chosen install only, and a match leaves the
+port idle for that cycle, which keeps the SNP input off the arbiter. A home
 that keeps the rules of the interface specification never makes the two meet,
 so the check guards against a home that breaks them.
 
@@ -1247,8 +1231,6 @@ Miss-queue allocation: free MSHR count, queue head choice, intake over the reque
 PMP input through the DTLB's PMP check, the load pipe's miss request and the MSHR intake into the wake-up   none             -30.2 ps, whole default build, the      synth
 release register                                                                                                             only failing endpoint, before the
                                                                                                                              translation input register
-MSHR coherence-port choice from the snoop queue and entry table to the MSHR take and the WBB and victim     none             -192.9 ps in to out before the          synth-unit
-reservation, 16 MSHRs, 4 ways                                                                                                candidate register, +284.4 ps after     tnl_mshr_coh
 ==========================================================================================================  ===============  ======================================  ====================
 
 The flush of a trap kill arrives late in the cycle (``kill_i`` with 30 % of the
@@ -1329,22 +1311,6 @@ after it (section 8), and with the register such a lookup uses the values from
 before a change made in those cycles. Its result is dropped, but a walk it
 starts carries the old ASID. The whole default build has not been synthesized
 with the register, so its timing figure is still open.
-
-The coherence port of the MSHRs was chosen in the cycle it issued, over the
-entry table and the queued snoops, and its take and WBB and victim
-reservation left ``tnl_mshr_coh`` for registers of the entry table, the WBB
-and the victim table. Laid out as its own design, the module gives that
-path 40 % of the period from port to port, and ``make synth-unit
-UNIT=tnl_mshr_coh UNIT_PARAMS="MSHR_ENTRIES 16 DCACHE_WAYS 4"`` failed it by
-192.9 ps before placement, from a queued snoop's line through the install
-check and the round-robin choice to ``victim_reserve_o``. The choice now
-runs one cycle ahead into a candidate register (section 6.3), and in the
-issue cycle only the candidate is checked against the queued and offered
-snoops, its set and the free WBB and victim entries. With that the same
-target meets every path group at the slow corner, in to out with 284.4 ps
-to spare (``pre_take_o``, and 328.3 ps at the take outputs), in to register
-with 633.3 ps (the candidate's line), register to out with 1,029.2 ps and
-register to register with 1,479.8 ps, for 24,365 cells against 24,722.
 
 The data-bank write mask was driven by one gate per byte for every way of a
 bank, which loads the gate with about 320 fF of macro pins. Each way now gets

@@ -531,7 +531,6 @@ module tnl_mshr
       .set_busy_i      (set_busy),
       .wbb_free_i      (wbb_free),
       .victim_free_i   (victim_free),
-      .install_next_i  (install_next),
       .take_o          (coh_take),
       .victim_reserve_o(wbb_reserve),
       .pre_want_i      (pre_want),

@@ -22,7 +22,6 @@ module tnl_mshr_coh
     input  logic        [ DCACHE_SETS-1:0] set_busy_i,
     input  logic                           wbb_free_i,
     input  logic                           victim_free_i,
-    input  logic        [MSHR_ENTRIES-1:0] install_next_i,
     output logic        [MSHR_ENTRIES-1:0] take_o,
     output logic                           victim_reserve_o,
 
@@ -153,10 +152,10 @@ module tnl_mshr_coh
   // Snoops ahead of installs
   // ===========================================================================
   // Installs wait until every snoop queued or offered for their line has been
-  // answered, because those snoops were ordered before the grant. Queued
-  // snoops keep an install out of the choice and are checked again against the
-  // candidate. The offered snoop is compared with the candidate alone, and a
-  // match gives up the port for that cycle.
+  // answered, because those snoops were ordered before the grant. Only the
+  // queued snoops take part in the arbitration. The offered snoop is compared
+  // with the chosen install alone, so that the SNP input stays off the
+  // arbiter. A match gives up the port for that cycle.
   logic [MSHR_ENTRIES-1:0] snoop_queued;
 
   always_comb begin
@@ -169,50 +168,36 @@ module tnl_mshr_coh
   end
 
   // ===========================================================================
-  // Candidate choice
+  // Operation choice
   // ===========================================================================
-  // The operation is chosen one cycle ahead into a candidate register, so
-  // that the take and the WBB and victim reservation leave this module from
-  // registers through a short check. An install is chosen in the cycle its entry asks for it
-  // (install_next_i), which keeps it in the cycle after the last beat.
-  // Probes and victim choices go one cycle after their phase begins.
-  logic                      cand_valid_q;
-  logic                      cand_install_q;
-  logic                      cand_victim_q;
-  logic [          ID_W-1:0] cand_index_q;
-  logic [  MSHR_ENTRIES-1:0] cand_grant_q;
-  logic [LINE_ADDR_BITS-1:0] cand_line_q;
-
-  logic                      coh_load;
-  logic [  MSHR_ENTRIES-1:0] coh_want;
-  logic [  MSHR_ENTRIES-1:0] install_want;
-  logic [  MSHR_ENTRIES-1:0] arb_want;
-  logic                      arb_install;
-  logic                      arb_valid;
-  logic [          ID_W-1:0] arb_index;
-  logic [  MSHR_ENTRIES-1:0] arb_grant;
-  logic                      cand_load;
+  logic                    coh_load;
+  logic [MSHR_ENTRIES-1:0] coh_want;
+  logic [MSHR_ENTRIES-1:0] install_want;
+  logic [MSHR_ENTRIES-1:0] arb_want;
+  logic                    arb_valid;
+  logic [        ID_W-1:0] arb_index;
+  logic [MSHR_ENTRIES-1:0] arb_grant;
+  logic                    mshr_take;
+  logic                    offer_hit;
+  logic [    MAX_WAYS-1:0] exclude;
 
   assign coh_load = !coh_q.valid || coh_ready_i;
 
   // Installs go ahead of probes and victim choices, because each one frees
-  // an MSHR. The candidate itself stays out of the choice.
+  // an MSHR
   always_comb begin
     for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
-      install_want[i] = (install_next_i[i] ||
-                         (entry_i[i].valid && entry_i[i].phase == PHASE_INSTALL)) &&
-                        !snoop_queued[i] && !cand_grant_q[i];
+      install_want[i] = entry_i[i].valid && (entry_i[i].phase == PHASE_INSTALL) && !snoop_queued[i];
       case (entry_i[i].phase)
         PHASE_PROBE: coh_want[i] = entry_i[i].valid;
         PHASE_VICTIM:
         coh_want[i] = entry_i[i].valid && !set_busy_i[set_of(entry_i[i].line)] && wbb_free_i &&
             victim_free_i;
+        PHASE_INSTALL: coh_want[i] = entry_i[i].valid && !snoop_queued[i];
         default: coh_want[i] = 1'b0;
       endcase
-      coh_want[i] = coh_want[i] && !install_next_i[i] && !cand_grant_q[i];
     end
-    arb_install = install_want != '0;
-    arb_want    = arb_install ? install_want : coh_want;
+    arb_want = (install_want != '0) ? install_want : coh_want;
   end
 
   tnl_rr_arb #(
@@ -221,74 +206,34 @@ module tnl_mshr_coh
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .req_i  (arb_want),
-      .take_i (cand_load),
+      .take_i (mshr_take),
       .valid_o(arb_valid),
       .index_o(arb_index),
       .grant_o(arb_grant)
   );
 
-  // ===========================================================================
-  // Candidate check and take
-  // ===========================================================================
-  // A candidate is still current, because its phase only leaves through this
-  // port. What it waits on is checked again: the snoops for an install, and
-  // for a victim choice the set, the WBB and the victim table, which a take
-  // of the previous cycle may have used up.
-  logic                cand_queued;
-  logic                cand_ok;
-  logic                mshr_take;
-  logic                offer_hit;
-  logic                cand_keep;
-  logic [MAX_WAYS-1:0] exclude;
-
+  // The offered line is compared with every entry and picked by the one-hot
+  // grant, so that neither the SNP input nor the arbiter waits on the other
   always_comb begin
-    cand_queued = 1'b0;
-    for (int unsigned k = 0; k < SNOOP_DEPTH; k++) begin
-      cand_queued |= queue_valid_i[k] && (queue_line_i[k] == cand_line_q);
+    offer_hit = 1'b0;
+    for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
+      offer_hit |= arb_grant[i] && (entry_i[i].phase == PHASE_INSTALL) &&
+                   (snp_line_i == entry_i[i].line);
     end
+    offer_hit = offer_hit && snp_valid_i;
   end
-
-  assign cand_ok = cand_valid_q &&
-                   (cand_install_q ? !cand_queued :
-                    !cand_victim_q || (!set_busy_i[set_of(cand_line_q)] && wbb_free_i &&
-                                       victim_free_i));
-  assign offer_hit = snp_valid_i && cand_install_q && (snp_line_i == cand_line_q);
 
   // Snoops go first, lookups of queued requests last
-  assign snoop_take_o     = coh_load && snoop_valid_i;
-  assign mshr_take        = coh_load && !snoop_valid_i && cand_ok && !offer_hit;
-  assign take_o           = mshr_take ? cand_grant_q : '0;
-  assign pre_take_o       = coh_load && !snoop_valid_i && !cand_ok && pre_want_i;
-  assign victim_reserve_o = mshr_take && cand_victim_q;
-
-  // A candidate that waits for the port is kept unless an install asks past
-  // a probe or victim choice. One that failed its check is dropped and can
-  // be chosen again from the next cycle.
-  assign cand_keep = cand_ok && !mshr_take && (cand_install_q || !arb_install);
-  assign cand_load = !cand_keep && arb_valid;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cand_valid_q   <= 1'b0;
-      cand_install_q <= 1'b0;
-      cand_victim_q  <= 1'b0;
-      cand_index_q   <= '0;
-      cand_grant_q   <= '0;
-      cand_line_q    <= '0;
-    end else if (!cand_keep) begin
-      cand_valid_q   <= arb_valid;
-      cand_install_q <= arb_install;
-      cand_victim_q  <= !arb_install && (entry_i[arb_index].phase == PHASE_VICTIM);
-      cand_index_q   <= arb_index;
-      cand_grant_q   <= arb_grant;
-      cand_line_q    <= entry_i[arb_index].line;
-    end
-  end
+  assign snoop_take_o = coh_load && snoop_valid_i;
+  assign mshr_take = coh_load && !snoop_valid_i && arb_valid && !offer_hit;
+  assign take_o = mshr_take ? arb_grant : '0;
+  assign pre_take_o = coh_load && !snoop_valid_i && !arb_valid && pre_want_i;
+  assign victim_reserve_o = mshr_take && (entry_i[arb_index].phase == PHASE_VICTIM);
 
   // Victim choice skips ways reserved in the set and ways still on hold
   always_comb begin
     logic [SET_W-1:0] set;
-    set     = set_of(cand_line_q);
+    set     = set_of(entry_i[arb_index].line);
     exclude = '0;
     for (int unsigned w = DCACHE_WAYS; w < MAX_WAYS; w++) begin
       exclude[w] = 1'b1;
@@ -324,19 +269,24 @@ module tnl_mshr_coh
         coh_q.line  <= snoop_line_i;
       end else if (mshr_take) begin
         coh_q.valid <= 1'b1;
-        coh_q.id    <= MSHR_ID_BITS'(cand_index_q);
-        coh_q.line  <= cand_line_q;
-        coh_q.way   <= entry_i[cand_index_q].way;
-        if (cand_install_q) begin
-          coh_q.op    <= entry_i[cand_index_q].no_data ? COH_SET_STATE : COH_INSTALL;
-          coh_q.state <= entry_i[cand_index_q].no_data ? MESI_M : entry_i[cand_index_q].state;
-          coh_q.row[DCACHE_WAYS-1:0] <= forward_row(row_q[cand_index_q], set_of(cand_line_q));
-        end else if (cand_victim_q) begin
-          coh_q.op      <= COH_VICTIM;
-          coh_q.exclude <= exclude;
-        end else begin
-          coh_q.op <= COH_PROBE;
-        end
+        coh_q.id    <= MSHR_ID_BITS'(arb_index);
+        coh_q.line  <= entry_i[arb_index].line;
+        coh_q.way   <= entry_i[arb_index].way;
+        case (entry_i[arb_index].phase)
+          PHASE_PROBE: begin
+            coh_q.op <= COH_PROBE;
+          end
+          PHASE_VICTIM: begin
+            coh_q.op      <= COH_VICTIM;
+            coh_q.exclude <= exclude;
+          end
+          default: begin
+            coh_q.op    <= entry_i[arb_index].no_data ? COH_SET_STATE : COH_INSTALL;
+            coh_q.state <= entry_i[arb_index].no_data ? MESI_M : entry_i[arb_index].state;
+            coh_q.row[DCACHE_WAYS-1:0] <= forward_row(row_q[arb_index],
+                                                      set_of(entry_i[arb_index].line));
+          end
+        endcase
       end
     end
   end
@@ -388,12 +338,5 @@ module tnl_mshr_coh
   `TNL_ASSERT(a_take_one_hot, $onehot0(take_o))
   `TNL_ASSERT(a_pre_alone, pre_take_o |-> (!snoop_take_o && !mshr_take))
   `TNL_ASSERT(a_pre_is_probe, pre_q |-> (coh_q.valid && coh_q.op == COH_PROBE))
-  `TNL_ASSERT(a_cand_current,
-              cand_valid_q |-> (entry_i[cand_index_q].valid &&
-                                entry_i[cand_index_q].line == cand_line_q &&
-                                entry_i[cand_index_q].phase ==
-                                (cand_install_q ? PHASE_INSTALL :
-                                 cand_victim_q ? PHASE_VICTIM : PHASE_PROBE)))
-  `TNL_ASSERT(a_cand_one_hot, cand_valid_q |-> (cand_grant_q == MSHR_ENTRIES'(1) << cand_index_q))
 
 endmodule

@@ -135,11 +135,10 @@ ideal clocks, no wires). Hold is not judged before clock-tree synthesis.
 The default build was last synthesized on the revision that added the
 register on the translation inputs (architecture specification, section 10),
 and the layout build on the revision before it, which has the same units
-apart from that register. Neither run has the candidate register of the MSHR
-coherence port or the store-buffer change for refused grants, which came
-later. Those two units were timed alone with `make synth-unit` instead:
-`tnl_mshr_coh` as listed under Layout, and `tnl_sb` at its default sizes
-(`make synth-unit UNIT=tnl_sb`, 81,492 cells) meets every group at the slow
+apart from that register. Neither run has the store-buffer changes for
+refused grants and for snoops that wait on the drain lock, which came later.
+`tnl_sb` with them was timed alone at its default sizes (`make synth-unit
+UNIT=tnl_sb`, 81,492 cells) and meets every group at the slow
 corner, in to out by 83.4 ps, in to register by 730.5 ps, register to out by
 756.7 ps and register to register by 1,389.5 ps. The worst setup slack per
 path group of the two builds is listed below.
@@ -321,7 +320,7 @@ their steps ran at a fraction of a core, and wall times are not a guide.
 | `dtlb` | `tnl_dtlb` | 32 entries (reduced), 2 ports | | | | | synthesis on an older revision, stopped |
 | `dcache` | `tnl_dcache` | 4 ways, one load pipe | 34,115 | | | | placement with the macros and their halo on an older revision, stopped |
 | `sb` | `tnl_sb` | 9 entries (reduced), one load pipe | 38,884 (before the refused-grant change) | | -41.5 ps in the clock-tree repair | | clock-tree synthesis on an older revision, stopped |
-| `mshr_coh` | `tnl_mshr_coh` | 16 MSHRs, 4 ways | 24,722 (24,365 with the candidate register) | | -271.8 ps after the clock tree (before the candidate register) | | clock-tree synthesis on an older revision, stopped; not laid out with the candidate register |
+| `mshr_coh` | `tnl_mshr_coh` | 16 MSHRs, 4 ways | 24,722 | | -271.8 ps after the clock tree | | clock-tree synthesis on an older revision, stopped |
 | `mshr_l2` | `tnl_mshr_l2` | 16 MSHRs, one load pipe | 25,313 (in the layout build) | | | | not started |
 | `mshr_wbb` | `tnl_wbb` | 4 lines | 14,625 (in the layout build) | | | | not started |
 
@@ -343,22 +342,11 @@ port to port. The floorplan of
 before its repair), on the path from the entry table through the
 coherence-port arbiter to `victim_reserve_o`, which inside `tnl_mshr` ends at registers of the
 write-back buffer and the victim table. The 3,399 ports of `mshr_coh` took
-3,399 of the 3,624 pin slots of its die at 40 % utilization. That layout
-predates the candidate register of the coherence port (architecture
-specification, section 6.3), with which the take and the reservation leave
-`tnl_mshr_coh` from registers behind one check of the candidate. `make
-synth-unit UNIT=tnl_mshr_coh UNIT_PARAMS="MSHR_ENTRIES 16 DCACHE_WAYS 4"`
-gave the table below before placement, at the slow corner, and
-`mshr_coh` has not been laid out again. The change adds the 16 port bits
-of `install_next_i`, 3,415 in all.
-
-| Path group | Before | After |
-|---|---|---|
-| In to out | -192.9 ps (`victim_reserve_o`) | +284.4 ps (`pre_take_o`) |
-| In to register | +378.9 ps | +633.3 ps |
-| Register to out | +659.5 ps (`victim_reserve_o`) | +1,029.2 ps (`pre_take_o`) |
-| Register to register | +1,239.4 ps | +1,479.8 ps |
-| Cells | 24,722 | 24,365 |
+3,399 of the 3,624 pin slots of its die at 40 % utilization. Before
+placement the worst path of `tnl_mshr_coh` alone runs from `queue_line_i`
+through the line compares of the entries, the install choice and the
+round-robin arbiter to `victim_reserve_o` (-192.9 ps in to out, `make
+synth-unit UNIT=tnl_mshr_coh UNIT_PARAMS="MSHR_ENTRIES 16 DCACHE_WAYS 4"`).
 
 Pins are placed two tracks apart on M4 and M5, which gives about 10 slots per
 um of die perimeter. Four sub-modules have more port bits than their die has
@@ -531,10 +519,14 @@ reason. Work may land with these; a release may not.
   and 38,900 cells, were not laid out on this revision, because a run of
   that size takes several hours on this machine beside the other work
   (first attempts on older revisions stopped in synthesis, placement or
-  clock-tree synthesis). `mshr_coh` now has the candidate register of the
-  coherence port, which removed its setup miss before placement (`make
-  synth-unit UNIT=tnl_mshr_coh`, -192.9 ps before, +284.4 ps after), but it
-  was not laid out with it. The 3,349 cells of `tnl_mshr` between its
+  clock-tree synthesis). `mshr_coh` misses setup at its sub-module ports
+  (-192.9 ps from port to port before placement, `make synth-unit
+  UNIT=tnl_mshr_coh UNIT_PARAMS="MSHR_ENTRIES 16 DCACHE_WAYS 4"`) on the path
+  from `queue_line_i` through the coherence-port choice to
+  `victim_reserve_o` and `take_o`, which inside `tnl_mshr` has a whole cycle.
+  A candidate register that chose the coherence operation a cycle ahead
+  removed the miss (+284.4 ps) but made `top_atomic_kill` fail (no kill met
+  the non-interruptible window of an atomic), so it was taken out. The 3,349 cells of `tnl_mshr` between its
   sub-modules and the translation input register of `tnl_top` are not laid
   out.
 - `make gate-test` has no passing run. It failed on the whole layout-build
