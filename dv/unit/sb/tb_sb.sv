@@ -495,7 +495,8 @@ module tb_sb;
     end
 
     // Snoops waiting on the head line
-    waited_d = (h >= 0) && (waited || (lock_wait.valid && lock_wait.line == ent[h].line));
+    waited_d = (h >= 0) && ((waited && !(line_event.valid && line_event.line == ent[h].line))
+                            || (lock_wait.valid && lock_wait.line == ent[h].line));
     if (lock_wait.valid) begin
       n_lock_waits++;
       if (!serve_due.exists(lock_wait.line)) serve_due[lock_wait.line] = cycle + 1 + $urandom_range(10);
