@@ -91,6 +91,7 @@ that cannot be read fails the run.
 | `make pnr` | OpenROAD flow layout of every unit of the layout build, each its own design, then `syn/pnr_report.py` (outside CI); `make pnr-unit PNR_RUN=dtlb` one unit alone, `make pnr-synth PNR_RUN=sq` its synthesis alone with cells per sub-module |
 | `make gate-test` | One random top-level run with the reference model on the layout build's netlist, with the ASAP7 cell models (outside CI) |
 | `make gate-reset` | The same netlist in Icarus from unknown state: every control output known after reset (outside CI) |
+| `make gate-cells` | The flip-flop models of the Verilator netlist runs against an expected shift, and the flow's models beside them (outside CI) |
 
 Trace replay uses QEMU's RISC-V CPU through the PyPI package unicorn in place
 of Spike, which is not packaged here. The programs are built with Debian's
@@ -450,37 +451,30 @@ of the 200 cycles after it (`dv/gate/tb_gate_reset.sv`). The same run without
 reset must report unknown outputs, or the target fails, because the check
 would then be unable to fail.
 
-The runs below were made on the netlist of `make synth-small` of the
-revision before the miss-queue head change (397,976 cells, 45,672 flops), on
-the shared machine at a load of about 15 on 8 cores, with the flow's
-flip-flop models in Verilator. Wall times and peak memory are those printed by
-the targets (`/usr/bin/time`), peak memory being that of the largest single
-process, except for `make gate-reset`, whose times were read from its output
-files and whose peak was sampled during the run.
+On the netlist of `make synth-small` of the revision before the translation
+input register (397,524 cells, 45,714 flops, of which 22,773 are
+`DFFASRHQNx1`), whose units other than `tnl_top`'s own logic and `tnl_sb`
+are those of this revision, the checks gave the results below. Wall times and
+peak memory are those printed by the targets (`/usr/bin/time`), peak memory
+being that of the largest single process, on the shared machine at a load of
+about 13 on 8 cores.
 
 | Command | Result | Wall time | Peak memory |
 |---|---|---|---|
-| `make gate-test GATE_JOBS=3 GATE_NETLIST=<netlist>` | fails: the first load (8 bytes at virtual address 0x40010845) completes at cycle 43 with an exception of cause 0 and tval 0, where the reference model expects no exception | 2.4 to 11.5 min per library, 14.1 min for the top level, 11 s for the run | 2.8 GB (Verilator, top level) |
-| `make gate-reset GATE_NETLIST=<netlist>` | every control output known in each of the 200 cycles after reset, and 3,417 unknown control outputs without reset | 5.1 min build, 2.4 and 2.1 min runs | 4.6 GB (Icarus build) |
-
-That binary fails in the same way with every register started at zero or at
-one (`+verilator+rand+reset+0` and `+1`), and with seed 2 on a completion for
-a ROB tag that is not in flight. The same random run passes on the RTL of that
-revision at the layout build's sizes with only `tnl_io` as a netlist (`make
-gate-test GATE_MODULE=tnl_io`). Every flop with an asynchronous reset of that
-netlist is a `DFFASRHQNx1` (22,731 of 45,672), the cell that loses a stage
-with the flow's models in `make gate-cells`, so the failure is not evidence
-against the netlist. `make gate-test` has not yet been run to its end with the
-models of `dv/gate/asap7_seq.sv`, on that netlist or on the netlist of this
-revision (397,524 cells, 45,714 flops, of which 22,773 `DFFASRHQNx1`). On this
-revision's netlist the library build of `tnl_dtlb` was stopped by an
-out-of-memory kill beside the layout runs, and the memory did not come back
-in time for a rerun. `make gate-reset` was run on this revision's netlist, with
-the flow's models in Icarus, and gave the result below.
-
-| Command | Result | Wall time | Peak memory |
-|---|---|---|---|
+| `make gate-test GATE_JOBS=1 GATE_NETLIST=<netlist>` | passes: 5,017 cycles, 831 ops dispatched, 197 loads checked against the reference model, 562 L2 requests with 4 grant errors, 111 snoops, 63 walks, every final check of the testbench | 1.1 to 21.4 min per library (13 libraries), 7.4 min for the top level, 54 s for the run | 1.8 GB (library of `tnl_dtlb`), 1.9 GB (top level) |
 | `make gate-reset GATE_NETLIST=<netlist>` | every control output known in each of the 200 cycles after reset, and 3,417 unknown control outputs without reset | 14.3 min build, 7.9 and 6.9 min runs | 4.5 GB (Icarus build) |
+
+The libraries were built over several starts, because the memory guard of
+the machine stopped some of them beside the layout runs, and a library is
+kept once it is built. The earlier netlist (397,976 cells, the revision
+before the miss-queue head change) failed `make gate-test` with the flow's
+flip-flop models: the first load (8 bytes at virtual address 0x40010845)
+completed at cycle 43 with an exception of cause 0 and tval 0, where the
+reference model expects none. Every flop with an asynchronous reset of that
+netlist is a `DFFASRHQNx1` (22,731 of 45,672), the cell that loses a stage
+with the flow's models in `make gate-cells`, and the same random run passed
+on the RTL with only `tnl_io` as a netlist. That netlist was not run again
+with the models of `dv/gate/asap7_seq.sv`.
 
 ## Known issues
 
@@ -529,14 +523,11 @@ reason. Work may land with these; a release may not.
   the non-interruptible window of an atomic), so it was taken out. The 3,349 cells of `tnl_mshr` between its
   sub-modules and the translation input register of `tnl_top` are not laid
   out.
-- `make gate-test` has no passing run. It failed on the whole layout-build
-  netlist of the revision before the miss-queue head change (397,976 cells)
-  with the flow's flip-flop models, whose `DFFASRHQNx1` takes in Verilator the
-  value its predecessor took on the same edge (`make gate-cells`). The run
-  with the flip-flop models of `dv/gate/asap7_seq.sv` on this revision's
-  netlist (397,524 cells) was stopped by an out-of-memory kill in the
-  `tnl_dtlb` library build and not repeated, so whether the race was the whole
-  cause is open (see Netlist checks). The RAM models
+- `make gate-test` and `make gate-reset` ran on the netlist of the revision
+  before the translation input register and the store-buffer changes, not on
+  this revision's. The Verilator netlist runs take their flip-flops from
+  `dv/gate/asap7_seq.sv` in place of the flow's models, which race in
+  Verilator (`make gate-cells`). The RAM models
   of `dv/macros` start with random contents, so `make gate-reset` starts only
   the registers from unknown state.
 - `make ci` misses its aims of half an hour on 8 cores and 150 CPU minutes.
