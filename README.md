@@ -587,13 +587,6 @@ reason. Work may land with these; a release may not.
   committed stores still in the SQ it cannot tell, because the interface
   specification does not give the delay from commit to the store buffer. Such
   a store is left in doubt and settled from the loads that follow.
-- `top_refusal_io` is listed in dv/known_failures.txt. It failed because a
-  refused grant answers every SB entry whose request merged into its MSHR,
-  and each of them dropped its stores, so the stores of the line behind an
-  I/O store were dropped with the refused entry. The store buffer now drops
-  only the oldest entry that one refusal answers (architecture specification,
-  section 4), which passes the SB unit runs (`sb_*`), but `top_refusal_io`
-  and the other top-level and four-hart runs have not been run on it yet.
 - An older entry whose request the MSHRs have taken but not yet merged keeps
   a younger entry of its line as well, so a refusal of the younger entry's
   own MSHR in that window pulses `bus_error_o` and drops no store. No run sets
