@@ -124,7 +124,7 @@ requirements.
 | Line and branch coverage of `rtl/` per unit, over every run of `make test` (Verilator counts only procedural code, 2,020 lines, and no continuous assignment) | 90 % of lines and of branches in each unit | 100 % of lines in every unit and 99.3 % of branches overall, the lowest unit at 97.4 % (lq) | `make coverage` |
 | Toggle coverage of the control state (valid bits, states, pointers), rise and fall of each bit in the top-level, four-hart and trace replay runs, with the list of untoggled bits (test plan, section 9.4) | none set | 96.2 % of 8,030 edges; tnl_dtlb 84.9 % and tnl_mshr 61.4 %, every other unit 100 % | `make coverage` |
 | Cover points of the test plan (sections 4.1, 4.2 and 9.3: every state of every state machine, every LQ wait reason and replay cause, every L2 message type with and without error) | every point hit | 117 hit and 1 missed (`held_lr_refused`, which no top-level run can reach, in the known-misses list with its reason) | `make coverage` |
-| SymbiYosys proofs at LQ 4, SQ 4, one load pipe, the MSHR snoop races at 2 MSHRs and 2 sets, and store-buffer freeing at SB 2 (test plan, section 8) | every proof passes | 20 proofs. The 18 older ones passed in the `make ci` run of the revision before the store-buffer free proof (the longest `fv_sq_fwd` at 570 s of wall time on the loaded machine) and were not run again. `fv_free_sb` (depth 45) fails with a counterexample at step 41 after 348 s of wall time and is a known failure, and `fv_free_sb_cover` passes in 93 s (`make formal FORMAL_PROOFS="fv_free_sb fv_free_sb_cover"`). The load order jobs run plain `opt_dff`, because `opt_dff -sat` stopped with a Yosys abort at random on the split load queue. 6 proofs are unbounded (the entry proofs `fv_free` and `fv_free_sq` among them), 6 bounded at their stated depth and 8 are cover runs | `make formal` |
+| SymbiYosys proofs at LQ 4, SQ 4, one load pipe, the MSHR snoop races at 2 MSHRs and 2 sets, and store-buffer freeing at SB 2 (test plan, section 8) | every proof passes | 20 of 20 pass. 19 passed in a `make ci` run of a revision that differed from this one only in `tnl_mshr_coh` (a candidate register since taken out) and in the SB unit testbench, on a loaded machine (the longest `fv_lrsc_block` at 1,771 s of wall time, `fv_free_sb` at 359 s); the 20th, `fv_mshr_snoop_cover`, did not reach its covers on that revision and passed on this one (`make build/formal/fv_mshr_snoop_cover.result`, 212 s). The load order jobs run plain `opt_dff`, because `opt_dff -sat` stopped with a Yosys abort at random on the split load queue. 6 proofs are unbounded (the entry proofs `fv_free` and `fv_free_sq` among them), 6 bounded at their stated depth and 8 are cover runs | `make formal` |
 | L1-L2 message model with split acknowledgment channels, 3 caches, 1 line | no error | 120,836 states, no error | `make model` |
 | Load, store-buffer and snoop pipeline model | no error | 166,032 states, no error | `make model` |
 | Planted faults caught (deliberate test bugs of `dv/mutants/mutants.tsv`) | every row, at most 2 waived | 38 of 39 caught, 1 waived with its reason | `make mutants` |
