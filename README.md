@@ -531,12 +531,13 @@ reason. Work may land with these; a release may not.
   of `dv/macros` start with random contents, so `make gate-reset` starts only
   the registers from unknown state.
 - `make ci` misses its aims of half an hour on 8 cores and 150 CPU minutes.
-  On this revision `bash .ci/run` on a clean clone took 50.9 wall minutes and
-  312.6 CPU minutes, on a machine that also ran a whole-design synthesis, a
-  layout run and a netlist build (an earlier revision took 35.2 and 259.4 on
-  a nearly idle machine). The four-hart builds with coverage are the longest
-  jobs (`mp_max` 2,523 CPU s, `mp` 1,490 s, `mp_min` 814 s), then the largest
-  trace and top-level builds (738 s and 730 s). Unit runs use the property
+  `bash .ci/run` on a clean clone of a revision close to this one took 99.9
+  wall minutes and 318.6 CPU minutes, on a machine that also ran three
+  layout runs, a whole-design synthesis and a netlist build (earlier
+  revisions took 50.9 and 312.6 on a loaded machine, 35.2 and 259.4 on a
+  nearly idle one). The four-hart builds with coverage are the longest jobs
+  (`mp_max` 2,681 CPU s, `mp` 1,714 s, `mp_min` 851 s), then the largest
+  trace and top-level builds (841 s and 837 s). Unit runs use the property
   build of their sizes, and the mutant rows of one run share one build.
   Hierarchical Verilation of one hart, which would compile the four
   identical `tnl_top` instances once, is refused by Verilator 5.052 because
