@@ -520,7 +520,10 @@ reason. Work may land with these; a release may not.
   `victim_reserve_o` and `take_o`, which inside `tnl_mshr` has a whole cycle.
   A candidate register that chose the coherence operation a cycle ahead
   removed the miss (+284.4 ps) but made `top_atomic_kill` fail (no kill met
-  the non-interruptible window of an atomic), so it was taken out. The 3,349 cells of `tnl_mshr` between its
+  the non-interruptible window of an atomic), and on that revision
+  `mp_max_random` found a load that read one byte of another hart's store
+  and the older value of the byte beside it (an RVWMO cycle), so it was
+  taken out. Without it both runs pass. The 3,349 cells of `tnl_mshr` between its
   sub-modules and the translation input register of `tnl_top` are not laid
   out.
 - `make gate-test` and `make gate-reset` ran on the netlist of the revision
