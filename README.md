@@ -579,12 +579,13 @@ reason. Work may land with these; a release may not.
 - Random runs refuse a store-buffer ownership grant only where the dropped
   stores are known exactly. Four-hart runs refuse no uncached read, and only
   `mp_random_io_error` refuses uncached writes.
-- The four-hart runs have not been run with the exact checks of a refused AMO
-  or LR (store or load access fault, tval the virtual address, exactly one
-  `bus_error_o` pulse) and of a refused uncached write, and
-  `mp_random_io_error` has never run. The four-hart build was killed for lack
-  of memory on a machine shared with layout runs, so these checks are so far
-  shown only by `top_amo_error` and `top_lr_error`.
+- The exact checks of a refused AMO or LR (store or load access fault, tval
+  the virtual address, exactly one `bus_error_o` pulse) and of a refused
+  uncached write have not been shown to fail on a planted fault. The
+  four-hart runs with them passed (`mp_random`, `mp_random_grant_error`,
+  `mp_random_io_error` and `mp_amo_owned_snoop` in a `make ci` run of a
+  revision that differed from this one in `tnl_mshr_coh` and the SB unit
+  testbench, `mp_max_random` on this revision).
 - The reference model drops a store that commits before the `bus_error_o`
   pulse of a refused store-buffer entry of its line and keeps one that commits
   in the pulse cycle or later. For a store that commits behind other
