@@ -52,7 +52,7 @@ PNR_HOME  ?= $(BUILD)/pnr
 PNR_JOBS  ?= 2
 PNR_CORES ?= 3
 PNR_RUNS  := io amo alloc pipe sta_pipe mdp dtlb dcache sq lq_ctrl lq_addr sb \
-             mshr_coh mshr_l2 mshr_entry mshr_intake mshr_queue mshr_snoop mshr_victim mshr_wake mshr_wbb
+             mshr mshr_queue mshr_snoop mshr_victim mshr_wake
 
 PNR_UNIT_io       := tnl_io
 PNR_UNIT_amo      := tnl_amo
@@ -81,12 +81,13 @@ PNR_PARAMS_lq       := LQ_ENTRIES 16 SQ_ENTRIES 12 LOAD_PIPES 1
 PNR_PARAMS_lq_ctrl  := LQ_ENTRIES 16 SQ_ENTRIES 12 LOAD_PIPES 1
 PNR_PARAMS_lq_addr  := LQ_ENTRIES 16 LOAD_PIPES 1
 PNR_PARAMS_sb       := SB_ENTRIES 9 LOAD_PIPES 1
-PNR_PARAMS_mshr     := LOAD_PIPES 1 DCACHE_WAYS 4
+PNR_PARAMS_mshr     := MSHR_ENTRIES 2 QUEUE_ENTRIES 2 LQ_ENTRIES 16 LOAD_PIPES 1 DCACHE_WAYS 4
 
-# tnl_mshr stays above 40,000 cells at 2 MSHRs, so make pnr lays out its
-# sub-modules at the layout build's sizes (LQ 16, 16 MSHRs, 4 ways, one load
-# pipe). Their other defaults are the values tnl_mshr passes at 16 MSHRs.
-# The mshr run is kept for the cells per sub-module (make pnr-synth).
+# tnl_mshr is laid out whole at the smallest sizes of its range (2 MSHRs, a
+# miss queue of 2), so that paths between its sub-modules get their whole
+# cycle. Four sub-modules are also laid out alone at the layout build's sizes
+# (LQ 16, 16 MSHRs, 4 ways, one load pipe), with the defaults tnl_mshr passes
+# at 16 MSHRs. The other sub-module runs are kept for make pnr-synth.
 PNR_UNIT_mshr_coh    := tnl_mshr_coh
 PNR_UNIT_mshr_l2     := tnl_mshr_l2
 PNR_UNIT_mshr_entry  := tnl_mshr_entry
