@@ -1570,3 +1570,95 @@ byte-masked writes while all of its words are read for the drain and for
 forwarding. The unit stays above the 40,000 cells of one layout run at 16
 entries. It came to 38,884 cells at 9 entries and 43,179 at 10, so it is laid
 out at 9 entries.
+
+13 Implementation flow
+================================================================================
+
+13.1 Layout runs
+--------------------------------------------------------------------------------
+
+``make pnr`` takes every unit that ``tnl_top`` instantiates through the stock
+OpenROAD flow as its own design, from the project's one flow configuration
+and SDC. A run is named by ``PNR_UNIT_<run>`` and ``PNR_PARAMS_<run>``, and
+runs at the layout build's sizes (LQ 16, SQ 12, one load pipe, 16 KiB in 4
+ways) unless the unit is above 40,000 cells there. The load pipe and the
+store-address pipe are two runs of ``tnl_pipe``. The data register files and
+tag RAMs of ``tnl_dcache`` are placed by the flow's macro placer with a halo of
+2 um on each side.
+
+Every port of a unit carries 30 % of the period as its maximum delay and 2 %
+as its minimum. The delays are counted from the clock at a register of the
+unit, which stands for the register at the other end of the path in the
+neighbouring unit on the same balanced tree. Delays counted from the ideal
+clock at the port failed hold on every input after clock-tree synthesis,
+because the registers see the tree's insertion delay and the port does not.
+A path between two sub-modules of a unit has its whole cycle inside the unit,
+but 70 % of it at a register and 40 % from port to port when the sub-module
+is laid out alone.
+
+The clock carries 50 ps of setup uncertainty and 20 ps of hold uncertainty.
+Jitter does not count between a launch and a capture on the same edge, and
+after clock-tree synthesis the skew is in the propagated clocks. Hold is
+repaired after clock-tree synthesis and again after global route, on
+estimated parasitics, and the flow does not repair it after detailed route.
+Each repair therefore leaves 5 ps beyond the uncertainty
+(``HOLD_SLACK_MARGIN``), because the routed wires moved the worst fast-corner
+hold path of ``tnl_io`` by about 3 ps. With 50 ps of hold uncertainty and a
+margin of 20 ps, nearly every path from an input straight into a register was
+short of hold, and the repair stopped at the flow's limit of added buffers.
+
+Pins sit two tracks apart on M4 and M5, about 10 per um of die perimeter. A
+sub-module with more port bits than its die has pin positions at 40 %
+utilization gets a lower utilization in the flow configuration, which sizes
+the die for its ports with about a tenth of the positions spare. The settings
+are listed below.
+
+==================  =========  ================  ===========
+Sub-module          Port bits  Slots at 40 %     Utilization
+==================  =========  ================  ===========
+``tnl_mshr_snoop``  2,081      1,552             17 %
+``tnl_mshr_wake``   2,223      about 1,780       20 %
+``tnl_mshr_intake`` 4,194      about 2,210       9 %
+``tnl_mshr_l2``     5,543      about 3,690       14 %
+==================  =========  ================  ===========
+
+At the end of each run the flow's final report adds the worst and total
+negative setup and hold slack at WC and BC, the cells, their area and the
+unrouted nets. ``syn/pnr_report.py`` prints them per run with the router's
+violation count, and fails when a run, a report or a figure is missing, when
+a line does not parse, or when a unit misses.
+
+13.2 Netlist simulation
+--------------------------------------------------------------------------------
+
+``make gate-test`` runs the top-level random test on the layout build's
+netlist with the ASAP7 cell models and the macro models of the testbench. The
+netlist is placed under the ``tnl_top`` name by a wrapper that takes the
+testbench's parameters and stops when they are not the layout build's. The
+testbench samples no MSHR internals on a netlist.
+
+The flip-flops of the flow's cell models are UDP tables behind zero-delay
+timing checks. In Verilator 5.052 a ``DFFASRHQNx1`` of these models takes the
+value that the flop ahead of it took on the same clock edge, so a pipeline
+loses a stage at every flop with asynchronous reset. Every Verilator netlist
+build therefore takes its flip-flops from the testbench's own sequential cell
+models, which keep the function of each cell (the asynchronous ``SETN`` of
+``DFFASRHQNx1`` wins over ``RESETN``) and update with nonblocking
+assignments. A sequential cell without such a model stops the build. ``make
+gate-cells`` checks these models against a shift register and runs the flow's
+models beside them. Icarus keeps the flow's models.
+
+One Verilator build of the whole netlist does not fit beside other jobs, so
+the netlist is split into one file per module, and every module with 10,000
+or more cells of its own is Verilated and compiled alone into a library that
+the top-level build links. These builds compile at ``-O0`` with no coverage.
+``GATE_UNITS`` puts single units of the netlist into an otherwise RTL build,
+and a monitor option prints every port of such a unit per cycle, from the
+netlist or from the RTL in the same wrapper, to find a unit at fault.
+
+``make gate-reset`` starts the netlist in Icarus from unknown state, holds
+reset for 8 cycles with the core, walker and L2 idle, and checks every valid,
+ready and request output and the free counts for X or Z in each of the 200
+cycles after it. The same run without reset must report unknown outputs, or
+the target fails. The RAM models start with random contents, so only the
+registers start unknown.
