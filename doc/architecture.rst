@@ -1613,15 +1613,14 @@ utilization gets a lower utilization in the flow configuration, which sizes
 the die for its ports with about a tenth of the positions spare. The settings
 are listed below.
 
-===================  =========  ===========  ===========
-Sub-module           Port bits  Slots at 40  Utilization
-                                % (about)
-===================  =========  ===========  ===========
-``tnl_mshr_snoop``   2,081      1,552        17 %
-``tnl_mshr_wake``    2,223      1,780        20 %
-``tnl_mshr_intake``  4,194      2,210        9 %
-``tnl_mshr_l2``      5,543      3,690        14 %
-===================  =========  ===========  ===========
+===================  =========  =============  ===========
+Sub-module           Port bits  Slots at 40 %  Utilization
+===================  =========  =============  ===========
+``tnl_mshr_snoop``   2,081      1,552          17 %
+``tnl_mshr_wake``    2,223      about 1,780    20 %
+``tnl_mshr_intake``  4,194      about 2,210    9 %
+``tnl_mshr_l2``      5,543      about 3,690    14 %
+===================  =========  =============  ===========
 
 At the end of each run the flow's final report adds the worst and total
 negative setup and hold slack at WC and BC, the cells, their area and the
