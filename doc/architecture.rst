@@ -609,22 +609,23 @@ full cycle.
 
 The registers of the reservation and hold are listed below.
 
-===============  ===============================================================
-Register         Content
-===============  ===============================================================
-hold_q           The reservation is valid and the line is held.
-lock_q           ``amo_lock_o``: set and way of the held line. Valid while the
-                 hold runs and while a held access (passing SC, LR to the held
-                 line) is in the SB.
-hold_line_q      Line of the hold, compared with ``lock_wait_i`` and line events.
-timer_q          Cycles left in the window, loaded with LRSC_WINDOW - 1.
-resv_word_q      Word address and size of the reservation.
-resv_size_q
-waited_q         A snoop found the held line, or the line of the LR in flight,
-                 locked.
-block_q          An LR may not take block_line_q, because a snoop waited on it
-block_line_q     when its hold ended. Cleared by a line event for that line.
-===============  ===============================================================
+============  ===============================================================
+Register      Content
+============  ===============================================================
+hold_q        The reservation is valid and the line is held.
+lock_q        ``amo_lock_o``: set and way of the held line. Valid while the
+              hold runs and while a held access (passing SC, LR to the held
+              line) is in the SB.
+hold_line_q   Line of the hold, compared with ``lock_wait_i`` and line events.
+timer_q       Cycles left in the window, loaded with LRSC_WINDOW - 1.
+resv_word_q   Word address of the reservation.
+resv_size_q   Size of the reservation.
+waited_q      A snoop found the held line, or the line of the LR in flight,
+              locked.
+block_q       An LR may not take ``block_line_q``, because a snoop waited on
+              it when its hold ended. Cleared by a line event for that line.
+block_line_q  Line that ``block_q`` guards.
+============  ===============================================================
 
 The hold ends when the window runs out, on a kill, on any SC check, and before
 an LR to another line. A held access keeps the lock past that point until the
