@@ -59,7 +59,7 @@ tnl_pipe    address add, split at 8-byte boundaries, DTLB and tag lookup    stag
             instance per load pipe and one for store addresses.
 tnl_dtlb    fully associative DTLB with LOAD_PIPES+1 ports, 4 KiB, 2 MiB    flops              yes
             and 1 GiB pages with ASID and global bit, walk table, PMP and
-            PMA, sfence.vma
+            PMA, sfence.vma, translation input register
 tnl_lq      load state and wait reasons, replay scheduling, store-address   flops              yes
             search for ordering violations
 tnl_sq      store address and data, byte-masked youngest-older forwarding,  flops              yes
@@ -73,7 +73,7 @@ tnl_mshr    MSHRs with load merging, victim choice, write-back buffer       flop
 tnl_mdp     store-set predictor (1,024-entry SSIT, 64-entry LFST)           RAM, flops         yes
 tnl_amo     AMO, LR and SC at the ROB head under a line lock                flops              yes
 tnl_io      uncached and MMIO accesses at the ROB head                      flops              yes
-tnl_top     instances and wiring, translation input register                flops              yes
+tnl_top     instances and wiring, result filter after a flush               none               yes
 ==========  ==============================================================  =================  =====
 
 3 Load pipeline
@@ -1119,7 +1119,7 @@ that finds D clear walks with the store type when it is the oldest uncommitted
 op, and is otherwise held as described in section 4. PMP and PMA are compared
 on the physical address in S2 for all accesses, including Bare mode, and
 applied in S3. Every lookup and PMP check reads ``satp``, the privilege, MXR,
-SUM, PMP and PMA from a register that ``tnl_top`` loads from the ports at each
+SUM, PMP and PMA from a register that ``tnl_dtlb`` loads from the ports at each
 edge (section 10). sfence.vma waits until the block is drained, invalidates the
 matching entries (keeping global entries for an ASID-specific fence), marks the
 walks in flight stale so that their responses are dropped, and is forwarded to
@@ -1296,10 +1296,11 @@ release register, 30.2 ps short on a path from ``pmp_cfg_i``. The layout
 build was not synthesized again with this change.
 
 The core changes the translation inputs only while no memory op is in flight
-(the interface specification, section 3.5), so ``tnl_top`` now registers all
-seven of them at the block's edge and every unit reads the register. A path
-that started at ``pmp_cfg_i`` now starts at that register and has the whole
-cycle. An op dispatched in the cycle of a change makes its first DTLB lookup
+(the interface specification, section 3.5), so all seven are registered at the
+block's edge. The register sits in ``tnl_dtlb``, the only unit that reads them,
+so that the unit's layout run holds its 1,404 flip-flops. A unit of its own
+would need two port bits for each of them. A path that started at
+``pmp_cfg_i`` now starts at that register and has the whole cycle. An op dispatched in the cycle of a change makes its first DTLB lookup
 three cycles later at the earliest, so the ports behave as before. ``priv_i``
 is registered with the PMP inputs because it feeds the same priority chain in
 S3, and ``satp_i``, ``mxr_i`` and ``sum_i`` follow so that every lookup sees

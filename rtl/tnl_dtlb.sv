@@ -68,6 +68,40 @@ module tnl_dtlb
   localparam int unsigned DONE_DELAY = 4;
 
   // ===========================================================================
+  // Translation input register
+  // ===========================================================================
+  // The core changes these inputs only with no memory op in flight, and an op
+  // dispatched in the cycle of a change reaches its DTLB lookup three cycles
+  // later at the earliest, so the register is invisible at the block's ports.
+  satp_t                                            satp_q;
+  priv_e                                            priv_q;
+  logic                                             mxr_q;
+  logic                                             sum_q;
+  pmp_cfg_t    [  PMP_SLOTS-1:0]                    pmp_cfg_q;
+  logic        [  PMP_SLOTS-1:0][PMP_ADDR_BITS-1:0] pmp_addr_q;
+  pma_region_t [PMA_REGIONS-1:0]                    pma_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      satp_q     <= '0;
+      priv_q     <= PRIV_M;
+      mxr_q      <= 1'b0;
+      sum_q      <= 1'b0;
+      pmp_cfg_q  <= '0;
+      pmp_addr_q <= '0;
+      pma_q      <= '0;
+    end else begin
+      satp_q     <= satp_i;
+      priv_q     <= priv_i;
+      mxr_q      <= mxr_i;
+      sum_q      <= sum_i;
+      pmp_cfg_q  <= pmp_cfg_i;
+      pmp_addr_q <= pmp_addr_i;
+      pma_q      <= pma_i;
+    end
+  end
+
+  // ===========================================================================
   // Types
   // ===========================================================================
   typedef struct packed {
@@ -113,7 +147,7 @@ module tnl_dtlb
 
   logic translate;
 
-  assign translate = (satp_i.mode == MODE_SV39) && (priv_i != PRIV_M);
+  assign translate = (satp_q.mode == MODE_SV39) && (priv_q != PRIV_M);
 
   // ===========================================================================
   // Lookup
@@ -144,7 +178,7 @@ module tnl_dtlb
     // One compare per entry, one-hot OR of the hit entry
     for (genvar e = 0; e < DTLB_ENTRIES; e++) begin : g_cam
       assign hit_vec[e] = entry_q[e].valid
-          && (entry_q[e].is_global || entry_q[e].asid == satp_i.asid)
+          && (entry_q[e].is_global || entry_q[e].asid == satp_q.asid)
           && vpn_match(
           entry_q[e].vpn, req_vpn[p], entry_q[e].super1, entry_q[e].super2
       );
@@ -166,9 +200,9 @@ module tnl_dtlb
     // Privilege, MXR and SUM
     always_comb begin
       if (req_store[p]) permitted = sel.w;
-      else permitted = sel.r || (mxr_i && sel.x);
-      if (priv_i == PRIV_U && !sel.u) permitted = 1'b0;
-      if (priv_i == PRIV_S && sel.u && !sum_i) permitted = 1'b0;
+      else permitted = sel.r || (mxr_q && sel.x);
+      if (priv_q == PRIV_U && !sel.u) permitted = 1'b0;
+      if (priv_q == PRIV_S && sel.u && !sum_q) permitted = 1'b0;
     end
 
     assign ad_ok = sel.a && (!req_store[p] || sel.d);
@@ -179,7 +213,7 @@ module tnl_dtlb
       slot_hit_id[p] = '0;
       for (int s = PTW_WALKS - 1; s >= 0; s--) begin
         if (slot_q[s].state != SLOT_FREE && slot_q[s].vpn == req_vpn[p]
-            && slot_q[s].asid == satp_i.asid) begin
+            && slot_q[s].asid == satp_q.asid) begin
           slot_hit[p]    = 1'b1;
           slot_hit_id[p] = WALK_ID_BITS'(s);
         end
@@ -374,7 +408,7 @@ module tnl_dtlb
         for (int p = 0; p < PORTS; p++) begin
           if (alloc_port[s][p]) begin
             slot_d[s].vpn  = req_vpn[p];
-            slot_d[s].asid = satp_i.asid;
+            slot_d[s].asid = satp_q.asid;
             slot_d[s].rob  = req_i[p].rob;
             // Only the oldest uncommitted op may walk with a store type. An AMO
             // walks as a store, because the walker sets D for both alike.
@@ -576,10 +610,10 @@ module tnl_dtlb
     ) u_pmp (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
-        .priv_i    (priv_i),
-        .pmp_cfg_i (pmp_cfg_i),
-        .pmp_addr_i(pmp_addr_i),
-        .pma_i     (pma_i),
+        .priv_i    (priv_q),
+        .pmp_cfg_i (pmp_cfg_q),
+        .pmp_addr_i(pmp_addr_q),
+        .pma_i     (pma_q),
         .req_i     (pmp_req_i[p]),
         .rsp_o     (pmp_rsp_o[p])
     );
@@ -597,7 +631,7 @@ module tnl_dtlb
 
   // The walker reads the root PPN itself
   logic unused_state;
-  assign unused_state = ^{satp_i.ppn, rsp_slot.state, rsp_slot.access, rsp_slot.rob, flush_i.rob};
+  assign unused_state = ^{satp_q.ppn, rsp_slot.state, rsp_slot.access, rsp_slot.rob, flush_i.rob};
 
 endmodule
 // verilator lint_on SYNCASYNCNET

@@ -144,13 +144,6 @@ module tnl_top
   lq_replay_t                                          sta_reissue;
 
   // Translation
-  satp_t                                               satp_q;
-  priv_e                                               priv_q;
-  logic                                                mxr_q;
-  logic                                                sum_q;
-  pmp_cfg_t         [     PMP_SLOTS-1:0]               pmp_cfg_q;
-  logic             [     PMP_SLOTS-1:0][PMP_ADDR_BITS-1:0] pmp_addr_q;
-  pma_region_t      [   PMA_REGIONS-1:0]               pma_q;
   dtlb_req_t        [     TLB_PORTS-1:0]               dtlb_req;
   dtlb_rsp_t        [     TLB_PORTS-1:0]               dtlb_rsp;
   pmp_req_t         [     TLB_PORTS-1:0]               pmp_req;
@@ -364,32 +357,6 @@ module tnl_top
   );
 
   // ===========================================================================
-  // Translation state register
-  // ===========================================================================
-  // The core changes these inputs only with no memory op in flight, and an op
-  // dispatched in the cycle of a change reaches its DTLB lookup three cycles
-  // later at the earliest, so the register is invisible at the ports.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      satp_q     <= '0;
-      priv_q     <= PRIV_M;
-      mxr_q      <= 1'b0;
-      sum_q      <= 1'b0;
-      pmp_cfg_q  <= '0;
-      pmp_addr_q <= '0;
-      pma_q      <= '0;
-    end else begin
-      satp_q     <= satp_i;
-      priv_q     <= priv_i;
-      mxr_q      <= mxr_i;
-      sum_q      <= sum_i;
-      pmp_cfg_q  <= pmp_cfg_i;
-      pmp_addr_q <= pmp_addr_i;
-      pma_q      <= pma_i;
-    end
-  end
-
-  // ===========================================================================
   // Translation
   // ===========================================================================
   tnl_dtlb #(
@@ -404,13 +371,13 @@ module tnl_top
       .flush_now_i         (flush_now),
       .flush_i             (flush),
       .commit_ptr_i        (commit_ptr_i),
-      .satp_i              (satp_q),
-      .priv_i              (priv_q),
-      .mxr_i               (mxr_q),
-      .sum_i               (sum_q),
-      .pmp_cfg_i           (pmp_cfg_q),
-      .pmp_addr_i          (pmp_addr_q),
-      .pma_i               (pma_q),
+      .satp_i              (satp_i),
+      .priv_i              (priv_i),
+      .mxr_i               (mxr_i),
+      .sum_i               (sum_i),
+      .pmp_cfg_i           (pmp_cfg_i),
+      .pmp_addr_i          (pmp_addr_i),
+      .pma_i               (pma_i),
       .sfence_valid_i      (sfence_valid_i),
       .sfence_i            (sfence_i),
       .sfence_ready_o      (sfence_ready_o),
@@ -730,11 +697,22 @@ module tnl_top
   // Checks
   // ===========================================================================
   // An op that looks up and is not removed by a flush is in flight, so the
-  // ports must still equal the register. Removed ops may look up in the cycle
-  // of the flush and the one after it, when the core may already change them.
+  // ports must still equal the DTLB's translation input register, which holds
+  // their values of the cycle before. Removed ops may look up in the cycle of
+  // the flush and the one after it, when the core may already change them.
 `ifndef SYNTHESIS
-  logic [TLB_PORTS-1:0] live_lookup;
-  logic                 xlate_changed;
+  typedef struct packed {
+    satp_t                                   satp;
+    priv_e                                   priv;
+    logic                                    mxr;
+    logic                                    sum;
+    pmp_cfg_t [PMP_SLOTS-1:0]                pmp_cfg;
+    logic [PMP_SLOTS-1:0][PMP_ADDR_BITS-1:0] pmp_addr;
+    pma_region_t [PMA_REGIONS-1:0]           pma;
+  } xlate_inputs_t;
+
+  logic          [TLB_PORTS-1:0] live_lookup;
+  xlate_inputs_t                 xlate_inputs;
 
   always_comb begin
     for (int unsigned port = 0; port < TLB_PORTS; port++) begin
@@ -744,11 +722,19 @@ module tnl_top
     end
   end
 
-  assign xlate_changed = {satp_q, priv_q, mxr_q, sum_q, pma_q} != {satp_i, priv_i, mxr_i, sum_i, pma_i}
-      || (PMP_ENTRIES != 0 && {pmp_cfg_q, pmp_addr_q} != {pmp_cfg_i, pmp_addr_i});
+  // The single PMP entry of a build without PMP is ignored
+  always_comb begin
+    xlate_inputs.satp     = satp_i;
+    xlate_inputs.priv     = priv_i;
+    xlate_inputs.mxr      = mxr_i;
+    xlate_inputs.sum      = sum_i;
+    xlate_inputs.pmp_cfg  = (PMP_ENTRIES != 0) ? pmp_cfg_i : '0;
+    xlate_inputs.pmp_addr = (PMP_ENTRIES != 0) ? pmp_addr_i : '0;
+    xlate_inputs.pma      = pma_i;
+  end
 `endif
 
-  `TNL_ASSERT(xlate_stable_in_flight, live_lookup != '0 |-> !xlate_changed)
+  `TNL_ASSERT(xlate_stable_in_flight, live_lookup != '0 |-> $stable(xlate_inputs))
 
   // ===========================================================================
   // Parameter range
