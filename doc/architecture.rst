@@ -1125,6 +1125,14 @@ matching entries (keeping global entries for an ASID-specific fence), marks the
 walks in flight stale so that their responses are dropped, and is forwarded to
 the walker.
 
+A change of ``satp`` also marks every walk in flight stale, because the walker
+may answer it from the new root while its slot holds the old ASID. The change
+is found by comparing the port with the register, so a walk allocated in the
+cycle of the change is stale from the start. The mark stays when ``satp``
+changes back, because the walker may already have read the other root. A
+later miss to the same page may join a stale walk, and then replays on its
+response and walks again.
+
 An AMO or SC needs both read and write permission. The DTLB checks W, which a
 valid leaf never has without R, and the PMP checks both bits. The walker sets
 D for an AMO exactly as for a store, so an AMO that walks as the oldest op is
@@ -1300,8 +1308,9 @@ The core changes the translation inputs only while no memory op is in flight
 block's edge. The register sits in ``tnl_dtlb``, the only unit that reads them,
 so that the unit's layout run holds its 1,404 flip-flops. A unit of its own
 would need two port bits for each of them. A path that started at
-``pmp_cfg_i`` now starts at that register and has the whole cycle. An op dispatched in the cycle of a change makes its first DTLB lookup
-three cycles later at the earliest, so the ports behave as before. ``priv_i``
+``pmp_cfg_i`` now starts at that register and has the whole cycle. An op
+dispatched in the cycle of a change makes its first DTLB lookup three cycles
+later at the earliest, so the ports behave as before. ``priv_i``
 is registered with the PMP inputs because it feeds the same priority chain in
 S3, and ``satp_i``, ``mxr_i`` and ``sum_i`` follow so that every lookup sees
 one consistent set. Reset loads Bare mode, M mode, every PMP entry off and
@@ -1309,9 +1318,9 @@ every PMA region invalid, and the register takes the port values at the first
 edge after reset, three cycles before the first op can reach a lookup. An op
 removed by a flush can still look up in the cycle of the flush and the one
 after it (section 8), and with the register such a lookup uses the values from
-before a change made in those cycles. Its result is dropped, but a walk it
-starts carries the old ASID. The whole default build has not been synthesized
-with the register, so its timing figure is still open.
+before a change made in those cycles. Its result is dropped, and a walk it
+starts carries the old ASID and is stale (section 7). The whole default build
+has not been synthesized with the register, so its timing figure is still open.
 
 The data-bank write mask was driven by one gate per byte for every way of a
 bank, which loads the gate with about 320 fF of macro pins. Each way now gets

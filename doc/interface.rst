@@ -465,6 +465,12 @@ or 30 bits from the virtual address. A misaligned superpage is reported by the
 walker as a page fault. A fault response is not kept in the DTLB, and each op
 waiting on it takes the fault of its own access type.
 
+A change of ``satp_i`` makes every walk that is not answered before the cycle
+of the change stale, including a walk that a lookup made before the change
+requests after it with the earlier ASID. The response of a stale walk frees its
+ID, writes nothing into the DTLB and raises no fault, and each op waiting on it
+looks up again and walks anew.
+
 The walker sets A in the PTE on each successful walk, and D as well when the
 access is a store. A store-type walk is requested only for the oldest
 uncommitted op, whose ROB tag equals ``commit_ptr_i``. A store that misses the

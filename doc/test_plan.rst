@@ -170,7 +170,10 @@ tb_dtlb                DTLB_ENTRIES, PTW_WALKS,    Translation in Bare, M mode a
                                                    kept), global, and with a walk in flight. The D rule: a younger
                                                    store with D clear is translated and flagged with no store-type
                                                    walk, and the oldest store gets a store-type walk that sets D.
-                                                   Walk slots fill to PTW_WALKS.
+                                                   Walk slots fill to PTW_WALKS. A walk outstanding across a satp
+                                                   change from A to B and back, answered from B's table (another
+                                                   frame, or a page fault), after a change of ASID and root or of
+                                                   the root alone, leaves A's translation to a later lookup.
 tb_lq                  LQ_ENTRIES, SQ_ENTRIES,     Replay choice, wake-up on each wait reason, and the store-address
                        LOAD_PIPES, CYCLES, +seed,  search under random traffic and flushes, with the S3 cancel checked
                        +trace                      every cycle and applied to the modelled pass. Half the stores land

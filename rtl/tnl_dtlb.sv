@@ -80,6 +80,7 @@ module tnl_dtlb
   pmp_cfg_t    [  PMP_SLOTS-1:0]                    pmp_cfg_q;
   logic        [  PMP_SLOTS-1:0][PMP_ADDR_BITS-1:0] pmp_addr_q;
   pma_region_t [PMA_REGIONS-1:0]                    pma_q;
+  logic                                             satp_change;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -100,6 +101,8 @@ module tnl_dtlb
       pma_q      <= pma_i;
     end
   end
+
+  assign satp_change = satp_i != satp_q;
 
   // ===========================================================================
   // Types
@@ -386,10 +389,13 @@ module tnl_dtlb
     end
   end
 
+  // A walk still outstanding when satp changes may be answered from the new
+  // root with the old ASID, so it is marked stale. A walk allocated in the
+  // cycle of the change takes the old ASID and is stale from the start.
   always_comb begin
     slot_d = slot_q;
     for (int s = 0; s < PTW_WALKS; s++) begin
-      if (sfence_exec && slot_q[s].state != SLOT_FREE) begin
+      if ((sfence_exec || satp_change) && slot_q[s].state != SLOT_FREE) begin
         slot_d[s].stale = 1'b1;
       end
       if (slot_killed[s]) begin
@@ -403,7 +409,7 @@ module tnl_dtlb
       end
       if (alloc_valid[s]) begin
         slot_d[s].state  = SLOT_PENDING;
-        slot_d[s].stale  = 1'b0;
+        slot_d[s].stale  = satp_change;
         slot_d[s].access = ACCESS_LOAD;
         for (int p = 0; p < PORTS; p++) begin
           if (alloc_port[s][p]) begin
@@ -629,9 +635,8 @@ module tnl_dtlb
   `TNL_ASSERT(sfence_ready_pulse, sfence_ready_o |=> !sfence_ready_o)
   `TNL_ASSERT_KNOWN(walk_req_valid_known, walk_req_valid_o)
 
-  // The walker reads the root PPN itself
   logic unused_state;
-  assign unused_state = ^{satp_q.ppn, rsp_slot.state, rsp_slot.access, rsp_slot.rob, flush_i.rob};
+  assign unused_state = ^{rsp_slot.state, rsp_slot.access, rsp_slot.rob, flush_i.rob};
 
 endmodule
 // verilator lint_on SYNCASYNCNET

@@ -256,6 +256,11 @@ module tb_dtlb;
   int unsigned slot_free_count;
   bit          oldest_vpn            [logic [26:0]];
 
+  // One response replaced, as from a walker that read another root
+  bit          detour_valid;
+  walk_rsp_t   detour_rsp;
+  int unsigned detours;
+
   function automatic walk_rsp_t walk_now(walk_req_t request);
     walk_rsp_t r = '0;
     int        i;
@@ -293,6 +298,11 @@ module tb_dtlb;
       if (walk_queue[k].due <= cycle) begin
         walk_rsp_valid = 1;
         walk_rsp       = walk_queue[k].rsp;
+        if (detour_valid && detour_rsp.id == walk_rsp.id) begin
+          walk_rsp     = detour_rsp;
+          detour_valid = 0;
+          detours++;
+        end
         walk_queue.delete(k);
         break;
       end
@@ -830,6 +840,82 @@ module tb_dtlb;
     run_agents(20, 0, 0);
   endtask
 
+  // ===========================================================================
+  // Walks across a satp change
+  // ===========================================================================
+  // A walk of address space A is answered from the table of B after satp has
+  // gone from A to B and back. Its response must free the walk ID and nothing
+  // else, so a lookup in A gets the translation of A and no fault.
+  task automatic satp_phase();
+    localparam logic [43:0] ROOT_A = 44'h0_0001_0000;
+    localparam logic [43:0] ROOT_B = 44'h0_0002_0000;
+    dtlb_rsp_t r;
+    int        tries;
+    walk_req_t detour_req;
+    satp_t     satp_a;
+    satp_t     satp_b;
+
+    // Page 0 in both spaces with different frames, page 2 in A alone
+    for (int i = 0; i < MAPS; i++) maps[i].valid = 0;
+    for (int i = 0; i < 3; i++) begin
+      random_map(i, 0);
+      maps[i].level = 0;
+      maps[i].r     = 1;
+      maps[i].a     = 1;
+      maps[i].u     = 0;
+      maps[i].g     = 0;
+      maps[i].asid  = 1;
+    end
+    maps[1].vpn  = maps[0].vpn;
+    maps[1].ppn  = maps[0].ppn ^ 32'h3c3c;
+    maps[1].asid = 2;
+    priv         = PRIV_S;
+    satp_a       = '{mode: 4'd8, asid: 16'd1, ppn: ROOT_A};
+
+    // Variants: ASID and root for several cycles with a lookup in B, ASID and
+    // root for one cycle with a fault from B's table, root alone
+    for (int variant = 0; variant < 3; variant++) begin
+      int page = (variant == 1) ? 2 : 0;
+      satp_b = '{mode: 4'd8, asid: (variant == 2) ? 16'd1 : 16'd2, ppn: ROOT_B};
+      satp   = satp_a;
+      do_sfence(0, '0, 0, '0);
+      settle();
+
+      walk_latency_min = 150;
+      walk_latency_max = 150;
+      probe(0, map_va(page), r);
+      if (!r.miss) fail("expected a miss to start the walk across the satp change");
+      while (outstanding == 0) @(posedge clk);
+      walk_latency_min = 2;
+      walk_latency_max = 10;
+      detour_req       = '{vpn: maps[page].vpn, asid: 16'd2, access : ACCESS_LOAD, id: r.walk_id};
+      detour_rsp       = walk_now(detour_req);
+      detour_valid     = 1;
+
+      @(posedge clk);
+      #1;
+      satp = satp_b;
+      if (variant == 1) begin
+        @(posedge clk);
+        #1;
+      end else begin
+        repeat (4) @(posedge clk);
+        if (variant == 0) lookup(1, map_va(0), ACCESS_LOAD, 1, r, tries);
+        #1;
+      end
+      satp = satp_a;
+      if (variant != 0 && !detour_valid) fail("walk across the satp change answered too early");
+
+      lookup(0, map_va(page), ACCESS_LOAD, 1, r, tries);
+      if (detour_valid) fail("walk across the satp change not answered");
+      if (!r.hit) fail($sformatf("satp variant %0d: no translation after the stale walk", variant));
+    end
+    satp = satp_a;
+    settle();
+    if (detours != 3) fail($sformatf("%0d walks answered across a satp change, expected 3", detours));
+    $display("satp: %0d walks answered across a satp change", detours);
+  endtask
+
   // Walk request while the walker holds ready low
   task automatic request_phase();
     dtlb_rsp_t r;
@@ -908,6 +994,8 @@ module tb_dtlb;
     settle();
     pressure_phase();
     sfence_phase();
+    settle();
+    satp_phase();
     settle();
     request_phase();
     settle();
