@@ -59,7 +59,7 @@ tnl_pipe    address add, split at 8-byte boundaries, DTLB and tag lookup    stag
             instance per load pipe and one for store addresses.
 tnl_dtlb    fully associative DTLB with LOAD_PIPES+1 ports, 4 KiB, 2 MiB    flops              yes
             and 1 GiB pages with ASID and global bit, walk table, PMP and
-            PMA, sfence.vma
+            PMA, sfence.vma, translation input register
 tnl_lq      load state and wait reasons, replay scheduling, store-address   flops              yes
             search for ordering violations
 tnl_sq      store address and data, byte-masked youngest-older forwarding,  flops              yes
@@ -73,7 +73,7 @@ tnl_mshr    MSHRs with load merging, victim choice, write-back buffer       flop
 tnl_mdp     store-set predictor (1,024-entry SSIT, 64-entry LFST)           RAM, flops         yes
 tnl_amo     AMO, LR and SC at the ROB head under a line lock                flops              yes
 tnl_io      uncached and MMIO accesses at the ROB head                      flops              yes
-tnl_top     instances and wiring, translation input register                flops              yes
+tnl_top     instances and wiring, result filter after a flush               none               yes
 ==========  ==============================================================  =================  =====
 
 3 Load pipeline
@@ -1120,11 +1120,19 @@ that finds D clear walks with the store type when it is the oldest uncommitted
 op, and is otherwise held as described in section 4. PMP and PMA are compared
 on the physical address in S2 for all accesses, including Bare mode, and
 applied in S3. Every lookup and PMP check reads ``satp``, the privilege, MXR,
-SUM, PMP and PMA from a register that ``tnl_top`` loads from the ports at each
+SUM, PMP and PMA from a register that ``tnl_dtlb`` loads from the ports at each
 edge (section 10). sfence.vma waits until the block is drained, invalidates the
 matching entries (keeping global entries for an ASID-specific fence), marks the
 walks in flight stale so that their responses are dropped, and is forwarded to
 the walker.
+
+A change of ``satp`` also marks every walk in flight stale, because the walker
+may answer it from the new root while its slot holds the old ASID. The change
+is found by comparing the port with the register, so a walk allocated in the
+cycle of the change is stale from the start. The mark stays when ``satp``
+changes back, because the walker may already have read the other root. A
+later miss to the same page may join a stale walk, and then replays on its
+response and walks again.
 
 An AMO or SC needs both read and write permission. The DTLB checks W, which a
 valid leaf never has without R, and the PMP checks both bits. The walker sets
@@ -1297,11 +1305,13 @@ release register, 30.2 ps short on a path from ``pmp_cfg_i``. The layout
 build was not synthesized again with this change.
 
 The core changes the translation inputs only while no memory op is in flight
-(the interface specification, section 3.5), so ``tnl_top`` now registers all
-seven of them at the block's edge and every unit reads the register. A path
-that started at ``pmp_cfg_i`` now starts at that register and has the whole
-cycle. An op dispatched in the cycle of a change makes its first DTLB lookup
-three cycles later at the earliest, so the ports behave as before. ``priv_i``
+(the interface specification, section 3.5), so all seven are registered at the
+block's edge. The register sits in ``tnl_dtlb``, the only unit that reads them,
+so that the unit's layout run holds its 1,404 flip-flops. A unit of its own
+would need two port bits for each of them. A path that started at
+``pmp_cfg_i`` now starts at that register and has the whole cycle. An op
+dispatched in the cycle of a change makes its first DTLB lookup three cycles
+later at the earliest, so the ports behave as before. ``priv_i``
 is registered with the PMP inputs because it feeds the same priority chain in
 S3, and ``satp_i``, ``mxr_i`` and ``sum_i`` follow so that every lookup sees
 one consistent set. Reset loads Bare mode, M mode, every PMP entry off and
@@ -1309,9 +1319,9 @@ every PMA region invalid, and the register takes the port values at the first
 edge after reset, three cycles before the first op can reach a lookup. An op
 removed by a flush can still look up in the cycle of the flush and the one
 after it (section 8), and with the register such a lookup uses the values from
-before a change made in those cycles. Its result is dropped, but a walk it
-starts carries the old ASID. The whole default build has not been synthesized
-with the register, so its timing figure is still open.
+before a change made in those cycles. Its result is dropped, and a walk it
+starts carries the old ASID and is stale (section 7). The whole default build
+has not been synthesized with the register, so its timing figure is still open.
 
 The data-bank write mask was driven by one gate per byte for every way of a
 bank, which loads the gate with about 320 fF of macro pins. Each way now gets
