@@ -364,10 +364,13 @@ tb_top io_reset        +test=io_reset              As io_random, with resets in 
 tb_top storeset        +test=storeset              One load-store pair with fixed PCs that violates, over 40 rounds.
                                                    At most one ordering flush request in the last 10.
 tb_top storeset_mix    +test=storeset_mix          Eight static ops with aliasing addresses, 1,200 ops twice. Fewer
-                                                   ordering flush requests in the second half. Prints the ordering
-                                                   flush requests per 1,000 committed loads. In every top-level and
-                                                   four-hart run, an ordering flush request that names a load which
-                                                   has written back no data is an error.
+                                                   ordering flush requests in the second half. Prints, for each
+                                                   half, the ordering flush requests and the ordering cancels per
+                                                   1,000 committed loads. A cancelled writeback counts as an
+                                                   ordering cancel when it comes 5 or 6 cycles after the address
+                                                   issue of an older store that overlaps the load. In every
+                                                   top-level and four-hart run, an ordering flush request that names
+                                                   a load which has written back no data is an error.
 tb_top storeset_burst  +test=storeset_burst        Bursts of 14 to 32 stores whose addresses issue one per cycle
                                                    after as many younger loads of their words have read the cache,
                                                    every op with a PC hash of its own, while the core holds its flush.

@@ -90,6 +90,8 @@ class tnl_core_model;
   int unsigned flush_requests_order;
   int unsigned flush_requests_loadload;
   int unsigned flush_requests_no_data;
+  int unsigned load_cancels;
+  int unsigned order_cancels;
   tnl_op       committed_ops[int unsigned];   // last committed copy, by program index
   longint      reset_release_cycle = -1;
   longint      first_dispatch_cycle = -1;
@@ -696,6 +698,7 @@ class tnl_core_model;
       end
       if (wb.valid) tb_trace($sformatf("writeback pipe %0d dest %0d cancel %0d data %h", p, wb.dest, wb.cancel, wb.data));
       if (wb.valid && !wb.cancel && wake_pending[p] && wb.dest == wake_dest[p]) data_op[p] = sample_data(p, wb);
+      if (wb.valid && wb.cancel && wake_pending[p] && wb.dest == wake_dest[p]) sample_cancel(wb);
 
       wake_pending[p] = wake.valid;
       wake_dest[p]    = wake.dest;
@@ -927,6 +930,34 @@ class tnl_core_model;
     if (!op.load_issued) tb_fail($sformatf("wakeup on pipe %0d for %s, which has not been issued", p, op.describe()));
     if (op.wb_valid) tb_fail($sformatf("wakeup on pipe %0d for %s, which already wrote back data", p, op.describe()));
     if (op.first_wakeup_cycle < 0) op.first_wakeup_cycle = cycle;
+  endfunction
+
+  // A store searches the LQ in its S3, three cycles after its address issue.
+  // A younger overlapping load in S2 or S1 then is cancelled in S3 and its
+  // writeback carries the cancel five or six cycles after that issue.
+  function void sample_cancel(writeback_t wb);
+    tnl_op load = find_load(wb.dest);
+    if (load == null || load.killed) return;
+    load_cancels++;
+    foreach (rob[i]) begin
+      tnl_op older = rob[i];
+      if (older == load) break;
+      if (older.kind == UOP_STORE && older.sta_issued && cycle - older.sta_cycle inside {[5:6]} &&
+          bytes_overlap(older, load)) begin
+        order_cancels++;
+        tb_trace($sformatf("order cancel %s by %s", load.describe(), older.describe()));
+        break;
+      end
+    end
+  endfunction
+
+  function bit bytes_overlap(tnl_op first, tnl_op second);
+    for (int i = 0; i < int'(first.bytes); i++) begin
+      for (int j = 0; j < int'(second.bytes); j++) begin
+        if (first.byte_paddr[i] == second.byte_paddr[j]) return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   function tnl_op completing_op(int port, completion_t comp);

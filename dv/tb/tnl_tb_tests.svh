@@ -998,18 +998,26 @@ class tnl_tb_tests extends tnl_tb_env;
     else if (late > 1) tb_fail($sformatf("store set: %0d ordering flush requests in the last 10 of 40 rounds of one load-store pair", late));
   endtask
 
+  function real per_thousand(int unsigned count, int unsigned loads);
+    return (loads == 0) ? 0.0 : 1000.0 * count / loads;
+  endfunction
+
   // Eight static ops repeated with aliasing addresses: flush requests fall
   task test_storeset_mix();
     logic [XLEN-1:0] base = 64'h8002_4000;
     int unsigned     halves[2] = '{0, 0};
-    int unsigned     loads_before;
+    int unsigned     cancels[2] = '{0, 0};
+    int unsigned     loads[2] = '{0, 0};
+    int unsigned     wakeups_cancelled;
     setup_atomics(10);
     cfg.issue_rate = 900;
     for (int line = 0; line < 4; line++) core.push(core.new_op(0, base + 64 * line, SIZE_8, 0, 0, "warm"));
     wait_settled(3000, "store set mix warm-up");
-    loads_before = core.committed_loads;
+    wakeups_cancelled = core.load_cancels;
     for (int half = 0; half < 2 && !failed; half++) begin
       int unsigned requests_before = core.flush_requests_order;
+      int unsigned cancels_before = core.order_cancels;
+      int unsigned loads_before = core.committed_loads;
       for (int round = 0; round < 150 && !failed; round++) begin
         for (int slot = 0; slot < 8; slot++) begin
           bit              is_store = (slot % 3 == 0);
@@ -1022,16 +1030,22 @@ class tnl_tb_tests extends tnl_tb_env;
         while (core.fetch_queue.size() > 32) tick();
       end
       wait_settled(6000, "store set mix");
-      halves[half] = core.flush_requests_order - requests_before;
+      halves[half]  = core.flush_requests_order - requests_before;
+      cancels[half] = core.order_cancels - cancels_before;
+      loads[half]   = core.committed_loads - loads_before;
     end
     tb_info($sformatf("store set mix: ordering flush requests %0d in the first 1,200 ops, %0d in the second", halves[0], halves[1]));
-    begin
-      int unsigned loads = core.committed_loads - loads_before;
-      $display("MEASURE storeset_mix ordering flush requests %0.1f per 1,000 committed loads (%0d requests, %0d loads, %0d named a load with no data)",
-               loads == 0 ? 0.0 : 1000.0 * (halves[0] + halves[1]) / loads, halves[0] + halves[1], loads,
-               core.flush_requests_no_data);
-      if (loads == 0) tb_fail("store set mix: no load committed");
+    for (int half = 0; half < 2; half++) begin
+      $display("MEASURE storeset_mix half %0d: %0.1f ordering flush requests and %0.1f ordering cancels per 1,000 committed loads (%0d requests, %0d cancels, %0d loads)",
+               half + 1, per_thousand(halves[half], loads[half]), per_thousand(cancels[half], loads[half]), halves[half], cancels[half],
+               loads[half]);
     end
+    $display("MEASURE storeset_mix ordering flush requests %0.1f per 1,000 committed loads (%0d requests, %0d loads, %0d named a load with no data)",
+             per_thousand(halves[0] + halves[1], loads[0] + loads[1]), halves[0] + halves[1], loads[0] + loads[1],
+             core.flush_requests_no_data);
+    $display("MEASURE storeset_mix cancelled wakeups %0d in all, %0d of them ordering cancels", core.load_cancels - wakeups_cancelled,
+             cancels[0] + cancels[1]);
+    if (loads[0] == 0 || loads[1] == 0) tb_fail("store set mix: no load committed in a half");
     if (halves[0] == 0) tb_fail("store set mix: no ordering violation in the first half, so nothing was learnt");
     else if (halves[1] >= halves[0]) tb_fail($sformatf("store set mix: ordering flush requests did not fall (%0d, then %0d)", halves[0], halves[1]));
   endtask
