@@ -469,6 +469,14 @@ stops for another reason keeps its own wait. The flush request and
 ``mdp_train_o`` therefore name only loads that have written back data, and
 they still come out in cycle c+2 with ``sta_done_o``.
 
+**Cancel training.** The SQ tag of the store behind each S3 cancel is held
+for one cycle, until the pipe writes the result of the cancelled pass. When
+that result is ``WAIT_RETRY`` and the entry is live and not being flushed,
+``mdp_cancel_o`` names the load and the store in the next cycle. For a load in
+S2 in cycle c this is cycle c+3, and for one in S1 it is c+4. A pass that ended
+in another wait sends nothing. When several pipes qualify in one cycle, only
+the lowest is sent, because a pair that keeps colliding is cancelled again.
+
 **Full MSHR file.** A load that ended ``WAIT_MSHR_FULL`` is selected in the
 cycle of ``mshr_release_i``, bypassing the ready register, oldest first on its
 pipe. Its replay is in S0 two cycles after the release and in S3 five cycles
@@ -683,6 +691,7 @@ SSIT live bits       256, one per row                          flops
 LFST                 64 x (valid, SQ tag, ROB tag)             1,216 flops
 PC hashes            10 bits per LQ and per SQ entry           1,120 flops
 Training queue       TRAIN_DEPTH x two 10-bit hashes, intake   357 flops
+Held cancel pair     two 10-bit hashes and a valid bit         21 flops
 Clear counter        20 bits                                   flops
 ===================  ========================================  ===================
 
@@ -720,16 +729,46 @@ same group have not reached the LFST and are taken from the group itself.
 ~~~~~~~~~~~~~~
 
 Every ordering violation sends ``mdp_train_i`` with the LQ tag of the load and
-the SQ tag of the store. The PC hashes of both are read from the flops into an
-intake register. In the next cycle the pair is compared with every queued pair
-and with the pair in the training engine. A pair that is already there is
-dropped, because training it again writes the same rows. Any other pair is
-put into a queue of ``TRAIN_DEPTH`` entries (16 by default). The queue is
-sized for a burst of violations from the store-address pipe, which can raise
-one per cycle while the engine takes two or three cycles per pair. A pair
-that finds the queue full and not moving is lost. This costs a prediction,
-never correctness, and is flagged by an assertion (``a_train_kept``). The
-training engine takes one entry at a time through the cycles listed below.
+the SQ tag of the store. Every load pass that the store-address search
+cancels in S3 sends ``mdp_cancel_i`` with the same two tags. A cancelled load
+costs no flush, but it replays, and without training the pair would collide
+again on every later run of the same code. Both kinds of pair are trained by
+the same engine under the same ID rules.
+
+The PC hashes of the load and the store are read from the flops into an
+intake register. A violation takes the intake, and a cancel takes it only in a
+cycle without a violation. In the next cycle the pair is compared with every
+queued pair, with the held cancel pair and with the pair in the training
+engine. A pair that is already there is dropped, because training it again
+writes the same rows. Any other violation is put into a queue of
+``TRAIN_DEPTH`` entries (16 by default). Any other cancel is put into a single
+held register beside the queue. The engine takes the queue head first and the
+held cancel only when the queue is empty, so cancels never take a queue entry
+or an engine cycle from a violation.
+
+The queue is sized for a burst of violations from the store-address pipe,
+which can raise one per cycle while the engine takes two or three cycles per
+pair. A violation that finds the queue full and not moving is lost. This costs
+a prediction, never correctness, and is flagged by an assertion
+(``a_train_kept``). A dropped cancel costs only time, because a pair that keeps
+colliding is cancelled and sent again. What is kept and what is dropped when
+pairs meet is listed below.
+
+========================================  ==========================================
+Pairs                                     Outcome
+========================================  ==========================================
+violations in consecutive cycles          each is queued, or lost to a full queue
+several cancels in one cycle              the LQ sends the lowest pipe, the others
+                                          are dropped
+a violation and a cancel in one cycle     the violation is taken, the cancel is
+                                          dropped
+a cancel while a cancel is held           dropped, unless the engine takes the held
+                                          pair in that cycle
+a pair already queued, held or in the     dropped
+engine
+========================================  ==========================================
+
+The training engine takes one pair at a time through the cycles listed below.
 
 ======  ==========================================================================
 Cycle   Step
@@ -761,7 +800,10 @@ both                              lower of the two IDs
 
 Because every replica is written in the same cycle and no slot reads in that
 cycle, a lookup returns either the rows before a training or the rows after
-it, or no prediction. When a row that is not live is written, the valid bits of
+it, or no prediction. The read of a pair comes after the last write of the
+pair before it, so a merge never starts from a stale row. A write changes the
+entries of its own pair and, in a row that was not live, the valid bits of
+the others. When a row that is not live is written, the valid bits of
 its other entries are cleared, because they hold whatever the RAM held. A
 store whose lookup was lost to
 the engine is not written into the LFST, so a later load of that set may name
@@ -784,8 +826,8 @@ many times and short enough to shed stale sets soon after a program phase
 changes. The RAM contents are not cleared. A training whose merge cycle meets
 the clear still leaves its load and store valid, and one whose second write
 meets it leaves nothing. A training of a pair already in one set writes
-nothing, so a clear in its merge cycle removes the pair. Reset clears the live bits, the LFST, the queue and
-the counters, so the random contents of the RAM after power-up are never
+nothing, so a clear in its merge cycle removes the pair. Reset clears the live bits, the LFST, the queue, the
+held cancel pair and the counters, so the random contents of the RAM after power-up are never
 used.
 
 5.3.4 Ports
@@ -803,6 +845,7 @@ dispatch_sq_i       in   sq_tag_t [3:0]        SQ tag of a store, AMO or SC in s
 flush_i             in   flush_t               merged flush and kill
 sta_done_i          in   sta_search_done_t     the address of this store has been written
 mdp_train_i         in   mdp_train_t           ordering violation, one-cycle pulse
+mdp_cancel_i        in   mdp_train_t           load cancelled in S3 by the store, one-cycle pulse
 mdp_pred_o          out  mdp_pred_t [3:0]      prediction for the load of slot k, in cycle d+1
 ==================  ===  ====================  =================================================
 

@@ -28,6 +28,7 @@ dv/unit/pipe    tb_pipe    tnl_pipe           pipeline model written from the po
 dv/unit/dtlb    tb_dtlb    tnl_dtlb           page table, translation, PMP and PMA models and a walker
                                               model
 dv/unit/lq      tb_lq      tnl_lq             load state model with scheduled pipe events
+dv/unit/mdp     tb_mdp     tnl_mdp            table model of the SSIT, LFST and training engine
 dv/unit/sq      tb_sq      tnl_sq             byte-level store model
 dv/unit/sb      tb_sb      tnl_sb             line and memory model that keeps retired entries
 dv/unit/dcache  tb_dcache  tnl_dcache         line model with MESI state and a tree PLRU
@@ -178,7 +179,16 @@ tb_lq                  LQ_ENTRIES, SQ_ENTRIES,     Replay choice, wake-up on eac
                                                    cases: the DR-1 sequence, an older store over a load that read the
                                                    cache, a store older than every source, a load in S2 one cycle
                                                    after the S3 of the store (cancelled, no flush), and a flush
-                                                   between search and select.
+                                                   between search and select. A cancelled pass that ends in
+                                                   WAIT_RETRY must be sent on mdp_cancel_o with its store in the
+                                                   next cycle, from the lowest pipe only.
+tb_mdp                 LQ_ENTRIES, SQ_ENTRIES,     Lookups, LFST, releases, clears and training against a model of
+                       CYCLES, +seed               the SSIT, LFST, queue, held cancel pair and engine, under random
+                                                   dispatch, flushes, store addresses, violations and cancels, with a
+                                                   reset in mid-traffic. Directed cases include a pair trained by a
+                                                   cancel alone, a cancel beside a violation (dropped) and a cancel
+                                                   that meets a held pair (dropped). Fails unless each class of
+                                                   stimulus occurred.
 tb_sq                  SQ_ENTRIES, LOAD_PIPES,     Per-byte forwarding from the youngest older store, waits on the
                        CYCLES, +seed               blocking store, store completion only after address, data and
                                                    search, in-order hand-over to the SB, flush and kill, and a reset

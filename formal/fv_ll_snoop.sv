@@ -267,6 +267,7 @@ module fv_ll_snoop
   sta_search_done_t                  sta_done;
   flush_request_t                    flush_request;
   mdp_train_t                        mdp_train;
+  mdp_train_t                        mdp_cancel;
   head_op_t                          head_op;
   lq_barrier_t                       barrier;
   logic                              head_result_ready;
@@ -311,6 +312,7 @@ module fv_ll_snoop
       .pred_lq_i          ('0),
       .pred_o             (pred),
       .mdp_train_o        (mdp_train),
+      .mdp_cancel_o       (mdp_cancel),
       .head_op_o          (head_op),
       .barrier_o          (barrier),
       .head_result_i      ('0),
@@ -320,7 +322,7 @@ module fv_ll_snoop
   );
 
   logic unused_outputs;
-  assign unused_outputs = ^{pred, sta_done, mdp_train, head_op, barrier, head_result_ready,
+  assign unused_outputs = ^{pred, sta_done, mdp_train, mdp_cancel, head_op, barrier, head_result_ready,
                             io_result_ready, order_cancel};
 
   // ===========================================================================

@@ -51,6 +51,7 @@ module tnl_lq
     input  lq_tag_t     [    LOAD_PIPES-1:0] pred_lq_i,
     output store_pred_t [    LOAD_PIPES-1:0] pred_o,
     output mdp_train_t                       mdp_train_o,
+    output mdp_train_t                       mdp_cancel_o,
 
     // Ops at the ROB head
     output head_op_t     head_op_o,
@@ -169,6 +170,7 @@ module tnl_lq
       .sta_i            (sta_i),
       .sta_done_o       (sta_done_o),
       .mdp_train_o      (mdp_train_o),
+      .mdp_cancel_o     (mdp_cancel_o),
       .line_event_i     (line_event_i),
       .flush_request_o  (flush_request_o),
       .flush_index_o    (flush_index)

@@ -44,6 +44,7 @@ module tnl_lq_addr
     input  sta_update_t      sta_i,
     output sta_search_done_t sta_done_o,
     output mdp_train_t       mdp_train_o,
+    output mdp_train_t       mdp_cancel_o,
 
     // Line events and the flush choice
     input  line_event_t                      line_event_i,
@@ -164,7 +165,8 @@ module tnl_lq_addr
       .sta_done_o     (sta_done_o),
       .flush_request_o(order_request),
       .flush_index_o  (order_index),
-      .train_o        (mdp_train_o)
+      .train_o        (mdp_train_o),
+      .cancel_train_o (mdp_cancel_o)
   );
 
   // ===========================================================================

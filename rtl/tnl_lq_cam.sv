@@ -39,7 +39,8 @@ module tnl_lq_cam
     output sta_search_done_t                   sta_done_o,
     output flush_request_t                     flush_request_o,
     output logic             [LQ_PTR_BITS-1:0] flush_index_o,
-    output mdp_train_t                         train_o
+    output mdp_train_t                         train_o,
+    output mdp_train_t                         cancel_train_o
 );
 
   function automatic logic part_overlap(mem_part_t a, mem_part_t b);
@@ -115,6 +116,7 @@ module tnl_lq_cam
   logic    [LOAD_PIPES-1:0][LQ_PTR_BITS-1:0] s3_index_q;
   logic    [LOAD_PIPES-1:0]                  late_d;
   logic    [LOAD_PIPES-1:0]                  late_q;
+  sq_tag_t                                   late_sq_q;
 
   always_comb begin
     for (int unsigned pipe = 0; pipe < LOAD_PIPES; pipe++) begin
@@ -124,6 +126,37 @@ module tnl_lq_cam
           store_rob_q, probe_i[pipe].rob
       );
       cancel_o[pipe] = (s3_valid_q[pipe] && hit_q[s3_index_q[pipe]]) || late_q[pipe];
+    end
+  end
+
+  // ===========================================================================
+  // Training on cancels
+  // ===========================================================================
+  // The store of each cancel is held for one cycle, until the pass shows its
+  // WAIT_RETRY result. A pass that stopped for another reason keeps its own
+  // wait and trains nothing. Of several cancelled passes the lowest pipe is
+  // reported and the others are dropped, because a pair that keeps colliding
+  // is cancelled again.
+  logic       [LOAD_PIPES-1:0] cancel_held_q;
+  sq_tag_t    [LOAD_PIPES-1:0] cancel_sq_q;
+  logic       [LOAD_PIPES-1:0] cancel_seen;
+  mdp_train_t                  cancel_train_d;
+  mdp_train_t                  cancel_train_q;
+
+  always_comb begin
+    cancel_train_d = '0;
+    for (int unsigned pipe = 0; pipe < LOAD_PIPES; pipe++) begin
+      cancel_seen[pipe] = cancel_held_q[pipe] && result_i[pipe].valid &&
+          (result_i[pipe].wait_reason == WAIT_RETRY) &&
+          valid_i[result_i[pipe].lq.idx[LQ_PTR_BITS-1:0]] &&
+          !kill_i[result_i[pipe].lq.idx[LQ_PTR_BITS-1:0]];
+    end
+    for (int pipe = LOAD_PIPES - 1; pipe >= 0; pipe--) begin
+      if (cancel_seen[pipe]) begin
+        cancel_train_d.valid = 1'b1;
+        cancel_train_d.lq    = result_i[pipe].lq;
+        cancel_train_d.sq    = cancel_sq_q[pipe];
+      end
     end
   end
 
@@ -192,6 +225,10 @@ module tnl_lq_cam
       s3_valid_q      <= '0;
       s3_index_q      <= '0;
       late_q          <= '0;
+      late_sq_q       <= '0;
+      cancel_held_q   <= '0;
+      cancel_sq_q     <= '0;
+      cancel_train_q  <= '0;
       store_valid_q   <= 1'b0;
       store_search_q  <= 1'b0;
       store_sq_q      <= '0;
@@ -205,10 +242,14 @@ module tnl_lq_cam
     end else begin
       hit_q                 <= hit_d;
       late_q                <= late_d;
+      late_sq_q             <= store_sq_q;
       for (int unsigned pipe = 0; pipe < LOAD_PIPES; pipe++) begin
-        s3_valid_q[pipe] <= probe_i[pipe].valid;
-        s3_index_q[pipe] <= probe_i[pipe].lq.idx[LQ_PTR_BITS-1:0];
+        s3_valid_q[pipe]    <= probe_i[pipe].valid;
+        s3_index_q[pipe]    <= probe_i[pipe].lq.idx[LQ_PTR_BITS-1:0];
+        cancel_held_q[pipe] <= cancel_o[pipe];
+        cancel_sq_q[pipe]   <= (s3_valid_q[pipe] && hit_q[s3_index_q[pipe]]) ? store_sq_q : late_sq_q;
       end
+      cancel_train_q        <= cancel_train_d;
       store_valid_q         <= sta_i.valid && !killed(flush_i, sta_i.rob);
       store_search_q        <= search;
       store_sq_q            <= sta_i.sq;
@@ -238,6 +279,7 @@ module tnl_lq_cam
   assign flush_index_o = flush_index_q;
   assign sta_done_o = sta_done_q;
   assign train_o = train_q;
+  assign cancel_train_o = cancel_train_q;
 
   // ===========================================================================
   // Assertions
@@ -246,5 +288,7 @@ module tnl_lq_cam
   `TNL_ASSERT(a_killed_oldest_hit,
               (entry_found && kill_i[entry_index]) |-> ((candidates & ~kill_i) == '0))
   `TNL_ASSERT(a_named_load_finished, pick_valid |-> (done_i[pick_index] || returned[pick_index]))
+  `TNL_COVER(c_cancel_train, cancel_train_q.valid)
+  `TNL_COVER(c_cancel_with_flush_train, cancel_train_q.valid && train_q.valid)
 
 endmodule

@@ -25,6 +25,7 @@ module tnl_mdp
     input flush_t           flush_i,
     input sta_search_done_t sta_done_i,
     input mdp_train_t       mdp_train_i,
+    input mdp_train_t       mdp_cancel_i,
 
     // Predictions, one cycle after dispatch
     output mdp_pred_t [DISPATCH_WIDTH-1:0] mdp_pred_o
@@ -117,10 +118,14 @@ module tnl_mdp
   logic         [    CLEAR_BITS-1:0] clear_count_q;
   ssid_t                             next_id_q;
 
-  // Training intake, queue and engine
+  // Training intake, queue, held cancel pair and engine
   logic                              intake_valid_q;
+  logic                              intake_cancel_q;
   hash_t                             intake_load_q;
   hash_t                             intake_store_q;
+  logic                              cancel_valid_q;
+  hash_t                             cancel_load_q;
+  hash_t                             cancel_store_q;
   hash_t        [   TRAIN_DEPTH-1:0] queue_load_q;
   hash_t        [   TRAIN_DEPTH-1:0] queue_store_q;
   logic         [   TRAIN_DEPTH-1:0] queue_valid_q;
@@ -150,6 +155,7 @@ module tnl_mdp
   // cycles, so a lookup never returns a row in the middle of an update. A pair
   // that the read finds in one set already is not written, and its merge cycle
   // leaves the replicas to the dispatch slots.
+  logic                              train_waiting;
   logic                              train_read;
   logic                              train_skip;
   logic                              merge_write;
@@ -159,7 +165,8 @@ module tnl_mdp
   logic                              clear_now;
 
   assign clear_now     = (clear_count_q == CLEAR_BITS'(CLEAR_INTERVAL - 1));
-  assign train_read    = (train_state_q == TRAIN_IDLE) && queue_valid_q[queue_head_q];
+  assign train_waiting = queue_valid_q[queue_head_q] || cancel_valid_q;
+  assign train_read    = (train_state_q == TRAIN_IDLE) && train_waiting;
   assign merge_write   = (train_state_q == TRAIN_MERGE) && !train_skip;
   assign train_writing = merge_write || (train_state_q == TRAIN_WRITE);
 
@@ -191,17 +198,37 @@ module tnl_mdp
   // Training queue
   // ===========================================================================
   // A violation is taken into the intake register first, and the pair is
-  // compared with the queue in the next cycle. A pair that is already queued
-  // or in the engine is dropped, because training it twice gives the same rows.
+  // compared with the queue in the next cycle. A pair that is already queued,
+  // held or in the engine is dropped, because training it twice gives the
+  // same rows.
+  //
+  // A cancel takes the intake only in a cycle without a violation, and its
+  // pair is held in one register beside the queue, so cancels never take a
+  // queue entry from a violation. The engine takes the held pair only when
+  // the queue is empty. A cancel that meets a held pair is dropped.
   logic                    queue_push;
   logic                    queue_pop;
   logic                    queue_full;
   logic  [TRAIN_DEPTH-1:0] queue_same;
   logic                    engine_same;
+  logic                    cancel_same;
   logic                    intake_repeat;
+  logic                    intake_new;
   logic                    train_lost;
+  logic                    cancel_take;
+  logic                    cancel_hold;
+  logic                    cancel_lost;
   hash_t                   queue_load_head;
   hash_t                   queue_store_head;
+  hash_t                   read_load;
+  hash_t                   read_store;
+  logic  [LQ_PTR_BITS-1:0] intake_lq;
+  logic  [SQ_PTR_BITS-1:0] intake_sq;
+
+  assign intake_lq = mdp_train_i.valid ? mdp_train_i.lq.idx[LQ_PTR_BITS-1:0]
+                                       : mdp_cancel_i.lq.idx[LQ_PTR_BITS-1:0];
+  assign intake_sq = mdp_train_i.valid ? mdp_train_i.sq.idx[SQ_PTR_BITS-1:0]
+                                       : mdp_cancel_i.sq.idx[SQ_PTR_BITS-1:0];
 
   for (genvar i = 0; i < TRAIN_DEPTH; i++) begin : g_queue_same
     assign queue_same[i] = queue_valid_q[i] && (queue_load_q[i] == intake_load_q)
@@ -210,14 +237,24 @@ module tnl_mdp
 
   assign engine_same = (train_state_q != TRAIN_IDLE) && (train_load_q == intake_load_q)
                     && (train_store_q == intake_store_q);
-  assign intake_repeat = (queue_same != '0) || engine_same;
+  assign cancel_same = cancel_valid_q && (cancel_load_q == intake_load_q)
+                    && (cancel_store_q == intake_store_q);
+  assign intake_repeat = (queue_same != '0) || engine_same || cancel_same;
+  assign intake_new = intake_valid_q && !intake_repeat;
   assign queue_full = (queue_valid_q == '1);
 
-  assign queue_pop = train_read;
-  assign queue_push = intake_valid_q && !intake_repeat && (!queue_full || queue_pop);
-  assign train_lost = intake_valid_q && !intake_repeat && queue_full && !queue_pop;
+  assign queue_pop = train_read && queue_valid_q[queue_head_q];
+  assign queue_push = intake_new && !intake_cancel_q && (!queue_full || queue_pop);
+  assign train_lost = intake_new && !intake_cancel_q && queue_full && !queue_pop;
   assign queue_load_head = queue_load_q[queue_head_q];
   assign queue_store_head = queue_store_q[queue_head_q];
+
+  assign cancel_take = train_read && !queue_valid_q[queue_head_q];
+  assign cancel_hold = intake_new && intake_cancel_q && (!cancel_valid_q || cancel_take);
+  assign cancel_lost = intake_new && intake_cancel_q && cancel_valid_q && !cancel_take;
+
+  assign read_load = cancel_take ? cancel_load_q : queue_load_head;
+  assign read_store = cancel_take ? cancel_store_q : queue_store_head;
 
   // ===========================================================================
   // SSIT replicas
@@ -293,9 +330,9 @@ module tnl_mdp
       end else if (train_state_q == TRAIN_WRITE) begin
         addr = row_addr_t'(train_store_q >> SLOT_BITS);
       end else if (train_read && (k == 0)) begin
-        addr = row_addr_t'(queue_load_head >> SLOT_BITS);
+        addr = row_addr_t'(read_load >> SLOT_BITS);
       end else if (train_read && (k == 1)) begin
-        addr = row_addr_t'(queue_store_head >> SLOT_BITS);
+        addr = row_addr_t'(read_store >> SLOT_BITS);
       end
     end
 
@@ -374,27 +411,29 @@ module tnl_mdp
   // ===========================================================================
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      row_live_q     <= '0;
-      lfst_q         <= '0;
-      clear_count_q  <= '0;
-      next_id_q      <= '0;
-      intake_valid_q <= 1'b0;
-      queue_valid_q  <= '0;
-      queue_head_q   <= '0;
-      queue_tail_q   <= '0;
-      train_state_q  <= TRAIN_IDLE;
-      train_load_q   <= '0;
-      train_store_q  <= '0;
-      row_second_q   <= '0;
-      lookup_q       <= '0;
-      record_q       <= '0;
-      is_load_q      <= '0;
-      is_store_q     <= '0;
-      known_q        <= '0;
-      hash_q         <= '0;
-      lq_q           <= '0;
-      sq_q           <= '0;
-      rob_q          <= '0;
+      row_live_q      <= '0;
+      lfst_q          <= '0;
+      clear_count_q   <= '0;
+      next_id_q       <= '0;
+      intake_valid_q  <= 1'b0;
+      intake_cancel_q <= 1'b0;
+      cancel_valid_q  <= 1'b0;
+      queue_valid_q   <= '0;
+      queue_head_q    <= '0;
+      queue_tail_q    <= '0;
+      train_state_q   <= TRAIN_IDLE;
+      train_load_q    <= '0;
+      train_store_q   <= '0;
+      row_second_q    <= '0;
+      lookup_q        <= '0;
+      record_q        <= '0;
+      is_load_q       <= '0;
+      is_store_q      <= '0;
+      known_q         <= '0;
+      hash_q          <= '0;
+      lq_q            <= '0;
+      sq_q            <= '0;
+      rob_q           <= '0;
     end else begin
       // Periodic clear
       clear_count_q <= clear_now ? '0 : clear_count_q + 1'b1;
@@ -403,7 +442,14 @@ module tnl_mdp
       end
 
       // Training queue
-      intake_valid_q <= mdp_train_i.valid;
+      intake_valid_q  <= mdp_train_i.valid || mdp_cancel_i.valid;
+      intake_cancel_q <= !mdp_train_i.valid;
+      if (cancel_take) begin
+        cancel_valid_q <= 1'b0;
+      end
+      if (cancel_hold) begin
+        cancel_valid_q <= 1'b1;
+      end
       if (queue_pop) begin
         queue_valid_q[queue_head_q] <= 1'b0;
         queue_head_q                <= queue_head_q + 1'b1;
@@ -414,9 +460,9 @@ module tnl_mdp
       end
 
       // Training engine
-      if (queue_pop) begin
-        train_load_q  <= queue_load_head;
-        train_store_q <= queue_store_head;
+      if (train_read) begin
+        train_load_q  <= read_load;
+        train_store_q <= read_store;
         train_state_q <= TRAIN_MERGE;
       end
 
@@ -454,9 +500,13 @@ module tnl_mdp
 
   // Training payloads and PC hashes of ops in flight, not reset
   always_ff @(posedge clk_i) begin
-    if (mdp_train_i.valid) begin
-      intake_load_q  <= load_hash_q[mdp_train_i.lq.idx[LQ_PTR_BITS-1:0]];
-      intake_store_q <= store_hash_q[mdp_train_i.sq.idx[SQ_PTR_BITS-1:0]];
+    if (mdp_train_i.valid || mdp_cancel_i.valid) begin
+      intake_load_q  <= load_hash_q[intake_lq];
+      intake_store_q <= store_hash_q[intake_sq];
+    end
+    if (cancel_hold) begin
+      cancel_load_q  <= intake_load_q;
+      cancel_store_q <= intake_store_q;
     end
     if (queue_push) begin
       queue_load_q[queue_tail_q]  <= intake_load_q;
@@ -489,7 +539,8 @@ module tnl_mdp
                          dispatch_uop_i[k].pc[0]};
     end
     unused_inputs ^= ^{mdp_train_i.lq.wrap, mdp_train_i.lq.idx, mdp_train_i.sq.wrap,
-                       mdp_train_i.sq.idx};
+                       mdp_train_i.sq.idx, mdp_cancel_i.lq.wrap, mdp_cancel_i.lq.idx,
+                       mdp_cancel_i.sq.wrap, mdp_cancel_i.sq.idx};
   end
 
   // ===========================================================================
@@ -528,6 +579,9 @@ module tnl_mdp
   `TNL_COVER(c_train_repeat, intake_valid_q && intake_repeat)
   `TNL_COVER(c_train_skip, train_skip && (lookup != '0))
   `TNL_COVER(c_queue_full, queue_full)
+  `TNL_COVER(c_cancel_beaten, mdp_train_i.valid && mdp_cancel_i.valid)
+  `TNL_COVER(c_cancel_lost, cancel_lost)
+  `TNL_COVER(c_cancel_trained, cancel_take)
   `TNL_COVER(c_group_forward,
              in_set[0] && is_store_q[0] && in_set[3] && is_load_q[3] && (id[0] == id[3]))
 

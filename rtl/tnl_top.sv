@@ -235,6 +235,7 @@ module tnl_top
   // Store-set prediction
   mdp_pred_t        [DISPATCH_WIDTH-1:0]               mdp_pred;
   mdp_train_t                                          mdp_train;
+  mdp_train_t                                          mdp_cancel;
   lq_tag_t          [    LOAD_PIPES-1:0]               pred_lq;
   store_pred_t      [    LOAD_PIPES-1:0]               store_pred;
 
@@ -472,6 +473,7 @@ module tnl_top
       .pred_lq_i          (pred_lq),
       .pred_o             (store_pred),
       .mdp_train_o        (mdp_train),
+      .mdp_cancel_o       (mdp_cancel),
       .head_op_o          (head_op),
       .barrier_o          (barrier),
       .head_result_i      (amo_result),
@@ -619,6 +621,7 @@ module tnl_top
       .flush_i         (flush),
       .sta_done_i      (sta_done),
       .mdp_train_i     (mdp_train),
+      .mdp_cancel_i    (mdp_cancel),
       .mdp_pred_o      (mdp_pred)
   );
 

@@ -56,6 +56,7 @@ module tb_lq;
   lq_tag_t          [    LOAD_PIPES-1:0] pred_lq;
   store_pred_t      [    LOAD_PIPES-1:0] pred;
   mdp_train_t                            mdp_train;
+  mdp_train_t                            mdp_cancel;
   head_op_t                              head_op;
   lq_barrier_t                           barrier;
   head_result_t                          head_result;
@@ -98,6 +99,7 @@ module tb_lq;
       .pred_lq_i          (pred_lq),
       .pred_o             (pred),
       .mdp_train_o        (mdp_train),
+      .mdp_cancel_o       (mdp_cancel),
       .head_op_o          (head_op),
       .barrier_o          (barrier),
       .head_result_i      (head_result),
@@ -208,6 +210,10 @@ module tb_lq;
   bit           busy_ring       [      RING] [LOAD_PIPES];
   search_t      expect_ring     [      RING];
   bit           cancel_ring     [      RING] [LOAD_PIPES];
+  sq_tag_t      cancel_sq_ring  [      RING] [LOAD_PIPES];
+  bit           held_ring       [      RING] [LOAD_PIPES];
+  sq_tag_t      held_sq_ring    [      RING] [LOAD_PIPES];
+  mdp_train_t   cancel_train_ring [    RING];
   search_t      pending_search;
   longint       result_fwd_pos  [LOAD_PIPES];
   bit           claim_prev      [LOAD_PIPES];
@@ -315,6 +321,8 @@ module tb_lq;
   int           preds_left;
   int           hits_dropped;
   int           cancels;
+  int           cancel_trains;
+  int           cancel_trains_dropped;
   int           trains;
   int           full_replays;
 
@@ -467,7 +475,13 @@ module tb_lq;
       busy_ring[r][p]   = 1'b0;
     end
     foreach (expect_ring[r]) expect_ring[r] = '{default: '0};
-    foreach (cancel_ring[r, p]) cancel_ring[r][p] = 1'b0;
+    foreach (cancel_ring[r, p]) begin
+      cancel_ring[r][p]    = 1'b0;
+      cancel_sq_ring[r][p] = '0;
+      held_ring[r][p]      = 1'b0;
+      held_sq_ring[r][p]   = '0;
+    end
+    foreach (cancel_train_ring[r]) cancel_train_ring[r] = '0;
     pending_search = '{default: '0};
     foreach (hist_slot[h]) begin
       hist_slot[h]    = 1'b0;
@@ -801,7 +815,10 @@ module tb_lq;
       for (int p = 0; p < LOAD_PIPES; p++) begin
         if (!probe[p].valid) continue;
         foreach (pending_hits[n]) begin
-          if (pending_hits[n] == int'(probe[p].lq.idx)) cancel_ring[ring(cycle+1)][p] = 1'b1;
+          if (pending_hits[n] == int'(probe[p].lq.idx)) begin
+            cancel_ring[ring(cycle+1)][p]    = 1'b1;
+            cancel_sq_ring[ring(cycle+1)][p] = sq_of(s.store_pos);
+          end
         end
       end
     end
@@ -845,7 +862,8 @@ module tb_lq;
     if (s.searches) begin
       for (int p = 0; p < LOAD_PIPES; p++) begin
         if (probe[p].valid && ent[probe[p].lq.idx].seq > s.store_seq && store_hits(s, probe[p])) begin
-          cancel_ring[ring(cycle+1)][p] = 1'b1;
+          cancel_ring[ring(cycle+1)][p]    = 1'b1;
+          cancel_sq_ring[ring(cycle+1)][p] = sq_of(s.store_pos);
         end
       end
     end
@@ -854,8 +872,10 @@ module tb_lq;
     expect_ring[ring(cycle+1)] = s;
   endtask
 
-  // The cancel of this cycle, checked and applied to the S3 pass of its pipe
+  // The cancel of this cycle, checked and applied to the S3 pass of its pipe.
+  // Its store is held for the result of the pass in the next cycle.
   task automatic check_cancel();
+    mdp_train_t want_train;
     for (int p = 0; p < LOAD_PIPES; p++) begin
       bit want;
       want = cancel_ring[ring(cycle)][p];
@@ -863,8 +883,41 @@ module tb_lq;
       if (order_cancel[p] != want) begin
         fail($sformatf("order_cancel on pipe %0d is %0d, expected %0d", p, order_cancel[p], want));
       end
+      held_ring[ring(cycle+1)][p]    = want;
+      held_sq_ring[ring(cycle+1)][p] = cancel_sq_ring[ring(cycle)][p];
       if (want) cancel_pass(p);
     end
+    want_train = cancel_train_ring[ring(cycle)];
+    cancel_train_ring[ring(cycle)] = '0;
+    if (mdp_cancel.valid != want_train.valid) begin
+      fail($sformatf("mdp_cancel valid %0d expected %0d", mdp_cancel.valid, want_train.valid));
+    end else if (want_train.valid && (mdp_cancel.lq != want_train.lq || mdp_cancel.sq != want_train.sq)) begin
+      fail($sformatf("mdp_cancel names lq %0d sq %0d, expected lq %0d sq %0d", mdp_cancel.lq.idx,
+                     mdp_cancel.sq.idx, want_train.lq.idx, want_train.sq.idx));
+    end
+    if (mdp_cancel.valid) cancel_trains++;
+  endtask
+
+  // A pass cancelled in the previous cycle that shows WAIT_RETRY now trains
+  // the predictor in the next cycle, from the lowest such pipe only
+  task automatic cancel_train_expect(longint flush_seq, bit flushing);
+    mdp_train_t pick;
+    pick = '0;
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      int i;
+      bit held;
+      held = held_ring[ring(cycle)][p];
+      held_ring[ring(cycle)][p] = 1'b0;
+      if (!held || !result[p].valid || result[p].wait_reason != WAIT_RETRY) continue;
+      i = int'(result[p].lq.idx);
+      if (!ent[i].valid || killed_now(ent[i].seq, flush_seq, flushing)) continue;
+      if (pick.valid) begin
+        cancel_trains_dropped++;
+        continue;
+      end
+      pick = '{valid: 1'b1, lq: result[p].lq, sq: held_sq_ring[ring(cycle)][p]};
+    end
+    cancel_train_ring[ring(cycle+1)] = pick;
   endtask
 
   // The pipe turns a pass that would return data, or the open first pass of
@@ -1838,6 +1891,7 @@ module tb_lq;
       agent_drive(flush_seq, flushing);
       drive_preds();
       drive_pipes();
+      cancel_train_expect(flush_seq, flushing);
       random_core(flush_seq, flushing);
       commit_ops(flush_seq, flushing);
       drive_pointers();
@@ -1910,6 +1964,8 @@ module tb_lq;
     preds_left      = 0;
     hits_dropped    = 0;
     cancels         = 0;
+    cancel_trains   = 0;
+    cancel_trains_dropped = 0;
     trains          = 0;
     full_replays    = 0;
     next_uid        = 1;
@@ -1948,13 +2004,15 @@ module tb_lq;
     $display("  replays after a full MSHR file %0d", full_replays);
     $display("  search hits dropped because the load returned no data %0d, S3 cancels %0d",
              hits_dropped, cancels);
+    $display("  predictor trainings on cancels %0d, %0d more in the same cycle dropped", cancel_trains,
+             cancel_trains_dropped);
     if (replays < 200 || violations_seen < 20 || flushes < 20 || count_head[int'(UOP_FENCE)] < 5
         || count_head[int'(UOP_AMO)] < 5 || count_head[int'(UOP_LR)] < 5
         || count_head[int'(UOP_SC)] < 5 || count_io_head < 5 || count_barrier_kind.size() < 5
         || barrier_stops < 5 || marks_lq < 5 || marks_s2 < 5 || marks_s3 < 5 || ll_flushes < 5
         || preds_answered < 20 || preds_resolved < 5 || preds_left < 5
         || preds_bypassed < 1 || trains < 20 || full_replays < 5 || hits_dropped < 5
-        || cancels < 5) begin
+        || cancels < 5 || cancel_trains < 5) begin
       $display("TEST FAILED tb_lq: too little traffic");
     end else if (errors != 0) begin
       $display("TEST FAILED tb_lq: %0d errors", errors);
@@ -1979,6 +2037,8 @@ module tb_lq;
   flush_cause_e expect_cause [int];
   longint expect_train   [int];
   int     expect_cancel  [int];
+  longint expect_cancel_load  [int];
+  longint expect_cancel_store [int];
 
   // Close the cycle and check the search outputs of the next one
   task automatic directed_tick();
@@ -2007,6 +2067,12 @@ module tb_lq;
     end
     if (order_cancel != (expect_cancel.exists(directed_cycle) ? LOAD_PIPES'(expect_cancel[directed_cycle]) : '0)) begin
       fail($sformatf("directed: order_cancel %b at %0d", order_cancel, directed_cycle));
+    end
+    if (mdp_cancel.valid != expect_cancel_load.exists(directed_cycle)) begin
+      fail($sformatf("directed: mdp_cancel %0d at %0d", mdp_cancel.valid, directed_cycle));
+    end else if (mdp_cancel.valid && (mdp_cancel.lq != lq_of(expect_cancel_load[directed_cycle])
+                                      || mdp_cancel.sq != sq_of(expect_cancel_store[directed_cycle]))) begin
+      fail($sformatf("directed: mdp_cancel load or store at %0d", directed_cycle));
     end
     if (flush_request.valid) violations_seen++;
     drive_idle();
@@ -2138,6 +2204,8 @@ module tb_lq;
     directed_probe(3, 16, word_l5);
     expect_done[27]   = 2;
     expect_cancel[27] = 1;
+    expect_cancel_load[29]  = 3;
+    expect_cancel_store[29] = 2;
     directed_wait(28);
     directed_result(3, word_l5, 1'b0, 0, 1'b1);
     result[0].completed   = 1'b0;

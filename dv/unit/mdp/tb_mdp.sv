@@ -28,6 +28,7 @@ module tb_mdp;
   flush_t                                flush;
   sta_search_done_t                      sta_done;
   mdp_train_t                            train;
+  mdp_train_t                            cancel;
   mdp_pred_t        [SLOTS-1:0]          pred;
 
   tnl_mdp #(
@@ -45,6 +46,7 @@ module tb_mdp;
     .flush_i          (flush),
     .sta_done_i       (sta_done),
     .mdp_train_i      (train),
+    .mdp_cancel_i     (cancel),
     .mdp_pred_o       (pred)
   );
 
@@ -122,7 +124,10 @@ module tb_mdp;
   lfst_t     m_lfst   [64];
   train_t    m_queue  [$];
   bit        m_intake_valid;
+  bit        m_intake_cancel;
   train_t    m_intake;
+  bit        m_held_valid;
+  train_t    m_held;
   int        m_state;           // 0 idle, 1 merge, 2 second row write
   train_t    m_train;
   int        m_load_id;
@@ -158,6 +163,10 @@ module tb_mdp;
   int n_same_row;
   int n_two_rows;
   int n_merges;
+  int n_cancels;
+  int n_cancels_beaten;
+  int n_cancels_lost;
+  int n_cancels_trained;
 
   function automatic void fail(string what);
     errors++;
@@ -306,18 +315,24 @@ module tb_mdp;
     bit        repeat_pair;
     bit        queue_full;
     bit        skip_now;
+    bit        take_held;
+    bit        held_busy;
 
-    read_now  = (m_state == 0) && (m_queue.size() > 0);
+    read_now  = (m_state == 0) && (m_queue.size() > 0 || m_held_valid);
+    take_held = read_now && (m_queue.size() == 0);
 
-    // The pair taken in last cycle is dropped when it is already queued or in
-    // the engine, and is lost when it meets a full queue that does not move
+    // The pair taken in last cycle is dropped when it is already queued, held
+    // or in the engine. A violation is lost when it meets a full queue that
+    // does not move, and a cancel when it meets a held pair that stays.
     repeat_pair = 0;
     if (m_intake_valid) begin
       foreach (m_queue[i]) begin
         if (m_queue[i].lh == m_intake.lh && m_queue[i].sh == m_intake.sh) repeat_pair = 1;
       end
       if (m_state != 0 && m_train.lh == m_intake.lh && m_train.sh == m_intake.sh) repeat_pair = 1;
+      if (m_held_valid && m_held.lh == m_intake.lh && m_held.sh == m_intake.sh) repeat_pair = 1;
     end
+    held_busy = m_held_valid && !take_held;
     queue_full = (m_queue.size() == TRAIN_DEPTH);
 
     // A merge that finds the pair in one set already writes nothing
@@ -360,7 +375,13 @@ module tb_mdp;
     merge_lh = -1;
     merge_sh = -1;
     if (read_now) begin
-      popped = m_queue.pop_front();
+      if (take_held) begin
+        popped = m_held;
+        m_held_valid = 0;
+        n_cancels_trained++;
+      end else begin
+        popped = m_queue.pop_front();
+      end
       m_load_id  = m_id[popped.lh];
       m_store_id = m_id[popped.sh];
     end
@@ -416,9 +437,14 @@ module tb_mdp;
     end
     m_clear_count = clear_now ? 0 : m_clear_count + 1;
 
-    // Queue entry from the intake
+    // Queue entry or held pair from the intake
     if (m_intake_valid && repeat_pair) begin
       n_train_repeats++;
+    end else if (m_intake_valid && m_intake_cancel && held_busy) begin
+      n_cancels_lost++;
+    end else if (m_intake_valid && m_intake_cancel) begin
+      m_held       = m_intake;
+      m_held_valid = 1;
     end else if (m_intake_valid && queue_full && !read_now) begin
       n_train_drops++;
       fail($sformatf("training of hashes %0d and %0d lost to a full queue", m_intake.lh, m_intake.sh));
@@ -427,14 +453,17 @@ module tb_mdp;
     end
     if (m_queue.size() > n_queue_peak) n_queue_peak = m_queue.size();
 
-    // Training arrives
-    m_intake_valid = train.valid;
-    if (train.valid) begin
+    // Training arrives, and a cancel only in a cycle without a violation
+    m_intake_valid  = train.valid || cancel.valid;
+    m_intake_cancel = !train.valid;
+    if (cancel.valid) n_cancels++;
+    if (train.valid && cancel.valid) n_cancels_beaten++;
+    if (train.valid || cancel.valid) begin
       int ls;
       int ss;
-      n_trains++;
-      ls = find_lq(train.lq);
-      ss = find_sq(train.sq);
+      if (train.valid) n_trains++;
+      ls = find_lq(train.valid ? train.lq : cancel.lq);
+      ss = find_sq(train.valid ? train.sq : cancel.sq);
       m_intake = '{lh: pc_hash(ops[ls].pc), sh: pc_hash(ops[ss].pc)};
     end
 
@@ -453,6 +482,8 @@ module tb_mdp;
   int          g_sta_seq;
   int          g_train_load;
   int          g_train_store;
+  int          g_cancel_load;
+  int          g_cancel_store;
   bit          drain_mode;
   bit          release_reset;
 
@@ -468,6 +499,8 @@ module tb_mdp;
     g_sta_seq     = -1;
     g_train_load  = -1;
     g_train_store = -1;
+    g_cancel_load  = -1;
+    g_cancel_store = -1;
   endfunction
 
   function automatic bit takes_lq(uop_type_e u);
@@ -487,6 +520,7 @@ module tb_mdp;
     flush          = '0;
     sta_done       = '0;
     train          = '0;
+    cancel         = '0;
 
     if (g_flush_seq >= 0) begin
       int first_lq;
@@ -529,6 +563,12 @@ module tb_mdp;
       train.valid = 1'b1;
       train.lq    = ops[g_train_load].lq;
       train.sq    = ops[g_train_store].sq;
+    end
+
+    if (g_cancel_load >= 0) begin
+      cancel.valid = 1'b1;
+      cancel.lq    = ops[g_cancel_load].lq;
+      cancel.sq    = ops[g_cancel_store].sq;
     end
 
     for (int k = 0; k < SLOTS; k++) begin
@@ -640,6 +680,18 @@ module tb_mdp;
   localparam logic [63:0] PC_LOADX2  = 64'h8000_5000;
   localparam logic [63:0] PC_STOREY2 = 64'h8000_5100;  // other row than PC_LOADX2
 
+  // Pairs trained through the cancel input, each on rows of its own
+  localparam logic [63:0] PC_CANCEL_S = 64'h8000_0a40;
+  localparam logic [63:0] PC_CANCEL_L = 64'h8000_0b40;
+  localparam logic [63:0] PC_BEATEN_S = 64'h8000_0c00;
+  localparam logic [63:0] PC_BEATEN_L = 64'h8000_0c40;
+  localparam logic [63:0] PC_HELD_S   = 64'h8000_0d40;
+  localparam logic [63:0] PC_HELD_L   = 64'h8000_0e40;
+  localparam logic [63:0] PC_LOST_S   = 64'h8000_0f40;
+  localparam logic [63:0] PC_LOST_L   = 64'h8000_0b80;
+  localparam logic [63:0] PC_VIOL_S   = 64'h8000_0d80;
+  localparam logic [63:0] PC_VIOL_L   = 64'h8000_0f80;
+
   task automatic one(int slot, uop_type_e t, logic [63:0] pc);
     g_valid[slot] = 1;
     g_type[slot]  = t;
@@ -649,6 +701,11 @@ module tb_mdp;
   task automatic train_pair(int load_seq, int store_seq);
     g_train_load  = load_seq;
     g_train_store = store_seq;
+  endtask
+
+  task automatic cancel_pair(int load_seq, int store_seq);
+    g_cancel_load  = load_seq;
+    g_cancel_store = store_seq;
   endtask
 
   task automatic directed();
@@ -773,6 +830,65 @@ module tb_mdp;
     step();
     drain_all();
 
+    // A cancel trains its pair as a violation does
+    one(0, UOP_STORE, PC_CANCEL_S);
+    one(1, UOP_LOAD, PC_CANCEL_L);
+    step();
+    s_keep = g_seq[0];
+    x_load = g_seq[1];
+    idle(3);
+    cancel_pair(x_load, s_keep);
+    step();
+    idle(6);
+    drain_all();
+    one(0, UOP_STORE, PC_CANCEL_S);
+    step();
+    one(0, UOP_LOAD, PC_CANCEL_L);
+    expect_pred(cycle + 1, 0, 1, next_seq - 1);
+    step();
+    drain_all();
+
+    // A cancel beside a violation is dropped. The next cancel is held while
+    // the engine takes the violation, and the one after it meets the held
+    // pair and is dropped.
+    one(0, UOP_STORE, PC_BEATEN_S);
+    one(1, UOP_LOAD, PC_BEATEN_L);
+    one(2, UOP_STORE, PC_HELD_S);
+    one(3, UOP_LOAD, PC_HELD_L);
+    step();
+    foreach (group[k]) group[k] = g_seq[k];
+    one(0, UOP_STORE, PC_LOST_S);
+    one(1, UOP_LOAD, PC_LOST_L);
+    one(2, UOP_STORE, PC_VIOL_S);
+    one(3, UOP_LOAD, PC_VIOL_L);
+    step();
+    idle(3);
+    train_pair(next_seq - 1, next_seq - 2);
+    cancel_pair(group[1], group[0]);
+    step();
+    cancel_pair(group[3], group[2]);
+    step();
+    cancel_pair(next_seq - 3, next_seq - 4);
+    step();
+    idle(10);
+    drain_all();
+    one(0, UOP_STORE, PC_VIOL_S);
+    one(1, UOP_STORE, PC_HELD_S);
+    one(2, UOP_STORE, PC_BEATEN_S);
+    one(3, UOP_STORE, PC_LOST_S);
+    step();
+    foreach (group[k]) group[k] = g_seq[k];
+    one(0, UOP_LOAD, PC_VIOL_L);
+    one(1, UOP_LOAD, PC_HELD_L);
+    one(2, UOP_LOAD, PC_BEATEN_L);
+    one(3, UOP_LOAD, PC_LOST_L);
+    expect_pred(cycle + 1, 0, 1, group[0]);
+    expect_pred(cycle + 1, 1, 1, group[1]);
+    expect_pred(cycle + 1, 2, 0, -1);
+    expect_pred(cycle + 1, 3, 0, -1);
+    step();
+    drain_all();
+
     // Periodic clear
     while ((cycle % CLEAR_INTERVAL) != CLEAR_INTERVAL - 40) step();
     one(0, UOP_STORE, PC_STORE);
@@ -850,6 +966,29 @@ module tb_mdp;
   // Random traffic
   // ===========================================================================
   int burst;
+  int cancel_burst;
+
+  // A load and an older store, both dispatched at least three cycles ago
+  function automatic bit random_pair(output int load_seq, output int store_seq);
+    int loads [$];
+    int stores [$];
+    load_seq  = -1;
+    store_seq = -1;
+    foreach (live[i]) begin
+      if (ops[live[i]].uop == UOP_LOAD && cycle - ops[live[i]].cycle >= 3) loads.push_back(live[i]);
+    end
+    if (loads.size() == 0) return 0;
+    load_seq = loads[$urandom_range(loads.size() - 1)];
+    foreach (live[i]) begin
+      if (live[i] < load_seq && ops[live[i]].takes_sq && cycle - ops[live[i]].cycle >= 3) stores.push_back(live[i]);
+    end
+    if (stores.size() == 0) begin
+      load_seq = -1;
+      return 0;
+    end
+    store_seq = stores[$urandom_range(stores.size() - 1)];
+    return 1;
+  endfunction
 
   task automatic random_stimulus();
     int lq_room;
@@ -873,20 +1012,15 @@ module tb_mdp;
     // Violation between a load and an older store
     if (burst == 0 && $urandom_range(399) == 0) burst = $urandom_range(20, 6);
     if (burst > 0 || $urandom_range(29) == 0) begin
-      int loads [$];
       if (burst > 0) burst--;
-      foreach (live[i]) begin
-        if (ops[live[i]].uop == UOP_LOAD && cycle - ops[live[i]].cycle >= 3) loads.push_back(live[i]);
-      end
-      if (loads.size() > 0) begin
-        int l;
-        int stores [$];
-        l = loads[$urandom_range(loads.size() - 1)];
-        foreach (live[i]) begin
-          if (live[i] < l && ops[live[i]].takes_sq && cycle - ops[live[i]].cycle >= 3) stores.push_back(live[i]);
-        end
-        if (stores.size() > 0) train_pair(l, stores[$urandom_range(stores.size() - 1)]);
-      end
+      void'(random_pair(g_train_load, g_train_store));
+    end
+
+    // Cancels, in bursts of their own and beside violations
+    if (cancel_burst == 0 && $urandom_range(299) == 0) cancel_burst = $urandom_range(16, 4);
+    if (cancel_burst > 0 || $urandom_range(19) == 0) begin
+      if (cancel_burst > 0) cancel_burst--;
+      void'(random_pair(g_cancel_load, g_cancel_store));
     end
 
     // Dispatch group that fits the free entries
@@ -924,6 +1058,8 @@ module tb_mdp;
     expects.delete();
     m_queue.delete();
     m_intake_valid = 0;
+    m_intake_cancel = 0;
+    m_held_valid = 0;
     lq_tail  = '0;
     sq_tail  = '0;
     rob_tail = '0;
@@ -931,6 +1067,7 @@ module tb_mdp;
     sq_used  = 0;
     recovery = 0;
     burst    = 0;
+    cancel_burst = 0;
     foreach (m_valid[i]) m_valid[i] = 0;
     foreach (m_lfst[e]) m_lfst[e] = '{valid: 0, sq: '0, rob: '0};
     foreach (m_stage[k]) m_stage[k] = '{lookup: 0, is_load: 0, is_store: 0, known: 0, id: 0, lq: '0,
@@ -949,6 +1086,7 @@ module tb_mdp;
     flush          = '0;
     sta_done       = '0;
     train          = '0;
+    cancel         = '0;
     repeat (3) begin
       @(posedge clk);
       foreach (pred[k]) if (pred[k].valid !== 1'b0) fail("prediction during reset");
@@ -980,6 +1118,7 @@ module tb_mdp;
     flush          = '0;
     sta_done       = '0;
     train          = '0;
+    cancel         = '0;
     reset_state();
     repeat (4) @(posedge clk);
     release_reset = 1;
@@ -1012,8 +1151,11 @@ module tb_mdp;
              n_two_rows, n_merges, n_blocked);
     $display("  %0d clears, %0d flushes, %0d store addresses, %0d directed checks", n_clears, n_flushes,
              n_sta, n_expects);
+    $display("  %0d cancels (%0d beside a violation, %0d meeting a held pair), %0d held pairs trained",
+             n_cancels, n_cancels_beaten, n_cancels_lost, n_cancels_trained);
     if (n_preds < 100 || n_group_preds == 0 || n_train_repeats == 0 || n_skips == 0 || n_queue_peak <= 4 || n_same_row == 0 || n_two_rows == 0
-        || n_merges == 0 || n_blocked == 0 || n_clears < 2 || n_flushes < 10 || n_expects == 0) begin
+        || n_merges == 0 || n_blocked == 0 || n_clears < 2 || n_flushes < 10 || n_expects == 0
+        || n_cancels_beaten == 0 || n_cancels_lost == 0 || n_cancels_trained < 10) begin
       fail("a stimulus class never occurred");
     end
     if (expects.size() != 0 || n_expects != n_expects_set) fail("directed checks left unchecked");
