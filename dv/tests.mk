@@ -289,13 +289,15 @@ $(eval $(call mshr_build,mshr_8_3_3_64_w12,8,3,3,64,12))
 $(eval $(call mshr_build,mshr_2_1_1_2,2,1,1,2,4))
 $(eval $(call mshr_build,mshr_32_2_1_2_w16,32,2,1,2,16))
 
-# The snoop race properties as concurrent SVA, bound into the MSHR bench at
-# the proof size and at the default size. RSP is held off in part so that
-# snoops find victims still in the WBB.
+# The snoop race and entry free properties as concurrent SVA, bound into the
+# MSHR bench at the proof size and at the default size. RSP is held off in
+# part so that snoops find victims still in the WBB.
+MSHR_FREE_SVA := formal/fv_free_mshr_ref.sv formal/fv_free_mshr_sva.sv
 define mshr_fv_sva_build
 BUILDS += mshr_fv_sva_$(1)
 mshr_fv_sva_$(1)_TOP    := tb_mshr
-mshr_fv_sva_$(1)_SRC    := $(MSHR_SRC) formal/fv_mshr_snoop_ref.sv formal/fv_mshr_snoop_sva.sv
+mshr_fv_sva_$(1)_SRC    := $(MSHR_SRC) formal/fv_mshr_snoop_ref.sv formal/fv_mshr_snoop_sva.sv \
+                           $(MSHR_FREE_SVA)
 mshr_fv_sva_$(1)_PARAMS := -GMSHR_ENTRIES=$(2) -GWBB_ENTRIES=$(3) -GLOAD_PIPES=$(4) -GDCACHE_SETS=$(5) \
                            -GDCACHE_WAYS=$(6)
 RUNS += mshr_fv_sva_$(1)
@@ -317,11 +319,12 @@ mshr_rsp_held_ARGS        := +seed=3 +rsp_ready=5 +grant_latency=4
 mshr_rsp_held_min_BUILD   := mshr_2_1_1_64
 mshr_rsp_held_min_ARGS    := +seed=3 +rsp_ready=5 +grant_latency=4
 
-# Miss queue: a queue of 2 behind 4 MSHRs, so that it fills and refuses, and
-# the directed cases of the queue on the default and smallest sizes
+# Miss queue: a queue of 2 behind 4 MSHRs, so that it fills and refuses, with
+# the entry free properties, and the directed cases of the queue on the
+# default and smallest sizes
 BUILDS += mshr_4_2_2_64_q2
 mshr_4_2_2_64_q2_TOP    := tb_mshr
-mshr_4_2_2_64_q2_SRC    := $(MSHR_SRC)
+mshr_4_2_2_64_q2_SRC    := $(MSHR_SRC) $(MSHR_FREE_SVA)
 mshr_4_2_2_64_q2_PARAMS := -GMSHR_ENTRIES=4 -GWBB_ENTRIES=2 -GLOAD_PIPES=2 -GDCACHE_SETS=64 \
                            -GDCACHE_WAYS=4 -GQUEUE_ENTRIES=2
 RUNS += mshr_4_2_2_64_q2
