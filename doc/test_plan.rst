@@ -1158,7 +1158,8 @@ FAIL, which needs a counterexample. A crash, an sby error, a time-out
 it, and ``make ci`` fails through the same report.
 CI runs the proofs in its job pool. Every property is also written as
 concurrent SVA, bound into a unit testbench and run by ``make test`` (runs
-alloc_fv_sva, sq_fv_sva, sb_fv_sva, lq_fv_sva, amo_fv_sva and mshr_fv_sva).
+alloc_fv_sva, sq_fv_sva, sb_fv_sva, lq_fv_sva, amo_fv_sva, mshr_fv_sva and
+mshr_4_2_2_64_q2).
 The unit runs at the sizes of these builds run on them as well, so the
 properties also check those runs and the mutant rows behind them. A
 bounded proof checks every trace of its depth from reset, and its cover run
@@ -1170,34 +1171,41 @@ unbounded).
 
 The proofs are listed below.
 
-==================================  ===========  ================  =================  =========  ==========
-Property                            Unit         Proof             Sizes              Engine     Bound
-==================================  ===========  ================  =================  =========  ==========
-per-byte SQ forwarding              tnl_sq_fwd   fv_sq_fwd         SQ 4               abc pdr    unbounded
-per-byte SB forwarding              tnl_sb_fwd   fv_sq_fwd_sb      SB 4               abc pdr    unbounded
-LQ and SQ entries freed once        tnl_alloc,   fv_free,          LQ 4, SQ 4         yices      unbounded
-                                    tnl_sq       fv_free_sq                                          (k 2)
-store buffer drains in order        tnl_sb       fv_sb_order       SB 4               abc bmc3   depth 11
-store-buffer entries freed within   tnl_sb       fv_free_sb        SB 2               abc bmc3   depth 45
+==================================  ===========  ====================  =================  =========  ==========
+Property                            Unit         Proof                 Sizes              Engine     Bound
+==================================  ===========  ====================  =================  =========  ==========
+per-byte SQ forwarding              tnl_sq_fwd   fv_sq_fwd             SQ 4               abc pdr    unbounded
+per-byte SB forwarding              tnl_sb_fwd   fv_sq_fwd_sb          SB 4               abc pdr    unbounded
+LQ and SQ entries freed once        tnl_alloc,   fv_free,              LQ 4, SQ 4         yices      unbounded
+                                    tnl_sq       fv_free_sq                                              (k 2)
+store buffer drains in order        tnl_sb       fv_sb_order           SB 4               abc bmc3   depth 11
+store-buffer entries freed within   tnl_sb       fv_free_sb            SB 2               abc bmc3   depth 45
 a bound
-same-line load order across a       tnl_lq       fv_ll_snoop       LQ 4, SQ 4, one    abc bmc3   depth 16
-snoop                                                              pipe
-LR/SC reservation check             tnl_amo      fv_lrsc           LRSC_WINDOW 6      abc pdr    unbounded
-LR after a snoop that waited on     tnl_amo      fv_lrsc_block     LRSC_WINDOW 6      abc pdr    unbounded
+same-line load order across a       tnl_lq       fv_ll_snoop           LQ 4, SQ 4, one    abc bmc3   depth 16
+snoop                                                                  pipe
+same-line load order after a full   tnl_lq       fv_ll_snoop_lap       LQ 4, SQ 4, one    abc bmc3   depth 37
+lap of the LQ ring                                                     pipe
+LR/SC reservation check             tnl_amo      fv_lrsc               LRSC_WINDOW 6      abc pdr    unbounded
+LR after a snoop that waited on     tnl_amo      fv_lrsc_block         LRSC_WINDOW 6      abc pdr    unbounded
 the hold
-SC progress within 10 cycles of     tnl_amo      fv_lrsc_progress  LRSC_WINDOW 18     abc bmc3   depth 25
+SC progress within 10 cycles of     tnl_amo      fv_lrsc_progress      LRSC_WINDOW 18     abc bmc3   depth 25
 the head
-line lock at most LRSC_WINDOW + 4   tnl_amo      fv_lrsc_lock      LRSC_WINDOW 12     abc bmc3   depth 26
+line lock at most LRSC_WINDOW + 4   tnl_amo      fv_lrsc_lock          LRSC_WINDOW 12     abc bmc3   depth 26
 cycles
-MSHR snoop races                    tnl_mshr     fv_mshr_snoop     2 MSHRs, 2 sets    abc bmc3   depth 14
-                                                                   of 2 ways, WBB 2,
-                                                                   one pipe, SB 2
-==================================  ===========  ================  =================  =========  ==========
+MSHR snoop races                    tnl_mshr     fv_mshr_snoop         2 MSHRs, 2 sets    abc bmc3   depth 14
+                                                                       of 2 ways, WBB 2,
+                                                                       one pipe, SB 2
+MSHR snoop races from a victim in   tnl_mshr     fv_mshr_snoop_prefix  as fv_mshr_snoop   abc bmc3   depth 28
+the WBB and an Upgrade in flight
+MSHR, victim and WBB entries freed  tnl_mshr     fv_free_mshr          as fv_mshr_snoop,  abc bmc3   depth 21
+once                                                                   miss queue 2
+==================================  ===========  ====================  =================  =========  ==========
 
 Each proof except fv_free_sq, fv_lrsc_block, fv_lrsc_progress and
 fv_lrsc_lock has a cover run of the same name with ``_cover`` (smtbmc with
-yices, boolector for fv_mshr_snoop, at the depth of its proof, depth 4 for
-forwarding, depth 9 for fv_free, depth 12 for fv_free_sb). The bounds and
+yices, boolector for fv_mshr_snoop and fv_mshr_snoop_prefix, at the depth of
+its proof, depth 4 for forwarding, depth 9 for fv_free, depth 12 for
+fv_free_sb). The bounds and
 restrictions below apply.
 
 * fv_free is unbounded, by k-induction over two steps (smtbmc with yices).
@@ -1219,7 +1227,7 @@ restrictions below apply.
   may pass ops that have not completed. The store pipes and the SB are free,
   and forwarding requests are tied off. LQ freeing is checked against the
   counts of tnl_alloc. Store-buffer entries are proved by fv_free_sb, and
-  MSHR entries are not in a proof of freeing.
+  MSHR, victim and WBB entries by fv_free_mshr.
   The cover run stays at depth 9 (a full LQ and SQ, LQ reuse across its wrap,
   and an SQ release after a flush).
 * fv_sb_order: depth 11 takes two stores of one byte on either side of a
@@ -1228,7 +1236,10 @@ restrictions below apply.
   step 9). Atomics and ownership errors are tied off, line addresses are drawn
   from eight lines around the chosen one, and one byte position is tracked.
   The cache grants a line in the way of its last grant until a line event for
-  that line, as a real cache holds one line in one way.
+  that line, as a real cache holds one line in one way. abc pdr did not close
+  within 20 minutes, so orders that take more than 11 cycles, such as a store
+  that loses its line and asks again, or a second lap of the head pointer,
+  are left out.
 * fv_free_sb: tnl_sb with models of the MSHRs, the cache, the atomics unit
   and tnl_io, written from the interface and architecture specifications.
   Checked: every entry waits at most QUEUE_WAIT cycles behind older entries
@@ -1287,14 +1298,33 @@ restrictions below apply.
   lap. A cover run at depth 28 (FV_COVER_DEEP, run by hand) reached the LQ
   head back at its start with its wrap bit clear at step 19, a check due
   after the first wrap of the head at step 18, and a full lap of the 8-entry
-  ROB tag range at step 27. A proof at depth 20 or more was not run, because each
-  cycle past depth 15 cost about three times the one before (62 s of CPU time
-  for cycle 16), and abc pdr did not close in 8 minutes of wall time. An older
-  load that reaches S2 one or two cycles after the younger load's S2 is left
-  to the cache, which by then holds the line invalid.
+  ROB tag range at step 27. A proof at depth 20 or more from reset is not
+  run, because each cycle past depth 15 cost about three times the one before
+  (62 s of CPU time for cycle 16), and abc pdr did not close in 8 minutes of
+  wall time. An older load that reaches S2 one or two cycles after the
+  younger load's S2 is left to the cache, which by then holds the line
+  invalid.
+* fv_ll_snoop_lap runs the same harness and check from a constrained start
+  (FV_LAP). From reset, 8 loads on two lines are allocated one per cycle,
+  issued oldest first, translated, completed at their first pass and retired
+  at once, with no flush or line event. At step 21 the LQ and the pipe are
+  empty, every LQ entry has been used twice, the LQ tags are back at their
+  reset value after one full lap and the ROB tag is half way round. Every
+  input is free for the 16 cycles that follow, as in fv_ll_snoop from reset,
+  so the proof holds the same cases over stale entries and over the second
+  half of the ROB tag range. The checks run in the fixed cycles too. Its
+  cover run reaches the end of the fixed cycles at step 21, a check due at
+  step 30, the next wrap of the LQ head at step 31 and the end of a full lap
+  of the ROB tags at step 32. The proof is bounded at depth 37 (128 s of CPU
+  time). Starts with the LQ not empty after a lap, and a flush or line event
+  among the loads of the first lap, are left to fv_ll_snoop.
 * fv_lrsc_progress assumes that the store-address pipe waits at most one cycle
   and the SQ head comes within 6 cycles, and fv_lrsc_lock that the store buffer
-  answers a held access within 2 cycles.
+  answers a held access within 2 cycles. Both are bounded and have no cover
+  run. At depth 25 fv_lrsc_progress holds the whole wait of an SC that
+  reaches the ROB head by step 13, and at depth 26 fv_lrsc_lock the whole
+  hold of a lock taken by step 9. Later ones are checked only for the cycles
+  within the depth.
 * fv_mshr_snoop: tnl_mshr with a model of the cache's coherence port and of an
   L2 home, both written from the interface specification. The cache starts
   with any contents a run can leave (index bits above the set at 0, because
@@ -1316,18 +1346,57 @@ restrictions below apply.
   run at depth 14 reaches a snoop answered with M data (step 11), a snoop to a
   victim waiting for its WbAck (step 11), a snoop while a beat waits in an
   early-grant slot (step 9), a refused grant (step 5) and a snoop meeting a
-  request of its line in flight (step 13). Two races need more cycles than the
-  proof holds, so the proof does not check them. A cover run of their covers
-  alone (compiled with FV_COVER_DEEP, boolector, run once by hand and not
-  part of ``make formal``) reached a snoop answered from a victim still in
-  the WBB at step 15, and did not reach an Upgrade answered with GrantData by
-  step 16, after which it was stopped (31 minutes of wall time). That Upgrade
-  needs the request, a snoop that takes the line and its response ahead of
-  the grant. Depth 16 was not tried, because each cycle costs about four
-  times the one before (94 s of CPU time at depth 14).
+  request of its line in flight (step 13). Two races need more cycles than
+  this proof holds from reset: a snoop answered from a victim still in the
+  WBB (first reached at step 15) and an Upgrade answered with GrantData (not
+  reached by step 16). Each cycle costs about four times the one before (94 s
+  of CPU time at depth 14), so these two are proved from a constrained start
+  by fv_mshr_snoop_prefix instead.
   mshr_fv_sva reaches all three races in simulation.
   Uncached accesses, a second load pipe, wakes and ownership responses, tag
   rows and PLRU are not in the proof.
+* fv_mshr_snoop_prefix runs the same harness and checks from a start that
+  FV_PREFIX fixes. The cache holds line 0 in M and line 4 in E in set 0 and
+  line 1 in S in set 1. For 16 cycles from reset the inputs are fixed:
+  another core reads line 4, whose snoop response then waits on RSP, held
+  off, a load miss to line 2 evicts line 0, whose WriteBack therefore stays
+  in the WBB, and a store-buffer entry asks for line 1, which leads to an
+  Upgrade. Every input is free for the 12 cycles that follow. The checks run
+  in the fixed cycles too. Its cover run (boolector) reaches the end of the
+  fixed cycles with the victim in the WBB and the Upgrade at the home at step
+  20, and a snoop answered from the WBB and an Upgrade answered with
+  GrantData after a snoop took its S copy, both at step 27. The proof is
+  bounded at depth 28. It holds both races only from this start, with the
+  other lines, the MSHR IDs and the timing of the first 16 cycles fixed.
+* fv_free_mshr: tnl_mshr in a harness with the cache model and home of
+  fv_mshr_snoop, without data, and with flushes and LQ kills driven freely.
+  A shadow bit per MSHR, victim ID and WBB entry is set at its allocation and
+  cleared at its free, and each MSHR counts its allocations. Checked: an MSHR
+  is allocated only while free and by one requester per cycle, and freed only
+  while allocated and once its grant is complete, with its GrantAck on ACK
+  out in the cycle of the free or the next, because ACK out is a register;
+  the MSHR valid bits match the shadow; a request leaves only under an
+  allocated MSHR whose last GrantAck has gone, once per allocation, or twice
+  when an Upgrade or a ReadUnique follows a ReadShared; every GrantAck
+  answers a complete grant of the allocation that sent the request; a victim
+  ID and a WBB entry are reserved only while free and filled or returned at
+  most once; a victim ID is freed only by the WbAck of its WriteBack or
+  Evict, which is sent once, or returned before any fill; a WBB entry is
+  released only after its fill; the first free victim ID and WBB entry that
+  the unit offers are free in the shadow. The proof is bounded at depth 21.
+  abc pdr proved 2 of the 14 checks in 6 minutes and closed no more, and
+  each cycle past 18 costs about twice the one before. The cover run reaches
+  a queued request taking its MSHR (step 7), a victim returned and a WBB
+  entry returned (step 8), a victim freed by its WbAck, a WBB entry released
+  and an MSHR allocated again (step 10), a victim ID and a WBB entry taken
+  again (step 11) and a second request under one allocation (step 12). Left
+  out: a third allocation of one entry
+  later than step 21, all four victim IDs in use at once, uncached accesses
+  and a second load pipe. That every entry is freed in the end is not
+  checked, because the home may hold a grant or a WbAck back for ever. On a
+  copy of the RTL whose victim table keeps a sent victim past its WbAck, the
+  proof failed at step 11 (a_victim_state). The SVA form runs in
+  mshr_fv_sva_2_1_1_2, mshr_fv_sva_16_4_2_64 and mshr_4_2_2_64_q2.
 
 9 Coverage
 ================================================================================

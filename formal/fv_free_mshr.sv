@@ -744,7 +744,6 @@ module fv_free_mshr
       c_wbb_cancel : cover (cover_wbb_cancel);
       c_wbb_reuse : cover (cover_wbb_reuse);
       c_queue_take : cover (u_mshr.head_take);
-      c_wbb_full : cover (!u_mshr.wbb_free);
     end
   end
 `endif

@@ -7,7 +7,7 @@ mode bmc
 # Bounded. The LQ head first wraps at step 12 and the ROB tag at step 13, but
 # a full lap of the LQ ring needs step 19 and of the ROB tags step 27. Each
 # cycle past 15 took about three times the one before, and pdr did not close
-# in 8 minutes.
+# in 8 minutes. fv_ll_snoop_lap checks the same from a start after a full lap.
 depth 16
 
 [engines]

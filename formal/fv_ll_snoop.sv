@@ -428,6 +428,59 @@ module fv_ll_snoop
     end
   end
 
+`ifdef FV_LAP
+  // ===========================================================================
+  // Constrained start
+  // ===========================================================================
+  // A fixed run from reset takes LAP_LOADS loads through the LQ, issued
+  // oldest first, translated, completed and retired at once, with no flush
+  // or line event. It ends with the LQ and the pipe empty, the LQ tags back
+  // at their reset value after one full lap, every entry used twice and the
+  // ROB tag half way round. Every input is free after it.
+  localparam int unsigned LAP_LOADS = 2 * LQ_ENTRIES;
+
+  logic [            3:0] lap_count_q;
+  logic                   lap_q;
+  logic [LQ_PTR_BITS-1:0] lap_issue;
+  logic                   lap_idle;
+
+  always_comb begin
+    lap_issue = '0;
+    for (int k = LQ_ENTRIES - 1; k >= 0; k--) begin
+      if (valid_q[head_q.idx + LQ_PTR_BITS'(k)] && !issued_q[head_q.idx + LQ_PTR_BITS'(k)]) begin
+        lap_issue = head_q.idx + LQ_PTR_BITS'(k);
+      end
+    end
+  end
+
+  assign lap_idle = 32'(lap_count_q) == LAP_LOADS && valid_q == '0 && !s1_q.valid && !s2_q.valid &&
+                    !s3_q.valid && !wb_q.valid && !claim_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lap_count_q <= '0;
+      lap_q       <= 1'b1;
+    end else begin
+      if (lap_q && alloc) begin
+        lap_count_q <= lap_count_q + 1'b1;
+      end
+      if (lap_idle) begin
+        lap_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && lap_q) begin
+      assume (alloc_i == (32'(lap_count_q) < LAP_LOADS));
+      assume (alloc_word_i[3:0] == {lap_count_q[1], 2'b00, lap_count_q[0]});
+      assume (issue_i && issue_index_i == lap_issue);
+      assume (translated_i && complete_i && retire_i && !flush_i && !line_event_i.valid);
+    end
+  end
+`endif
+
+
   // Laps of the LQ ring and of the ROB tag range. A flush can move the ROB
   // tag back across the wrap, so its lap counts only a step from the last
   // tag with the wrap bit set.
@@ -445,6 +498,17 @@ module fv_ll_snoop
       end
     end
   end
+
+`ifdef FV_COVER_LAP
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      c_lap_start : cover (!lap_q);
+      c_lap_due : cover (!lap_q && due != '0);
+      c_lap_head_wrap : cover (!lap_q && head_q.wrap);
+      c_lap_rob_lap : cover (!lap_q && rob_wrapped_q);
+    end
+  end
+`endif
 
 `ifdef FV_COVER
   always_ff @(posedge clk_i) begin

@@ -10,6 +10,7 @@ mode bmc
 # early-grant slot and a snoop meeting a request of its line in flight (step
 # 13). A snoop answered from the WBB is first reached at step 15, beyond this
 # depth, and an Upgrade answered with GrantData was not reached by step 16.
+# fv_mshr_snoop_prefix checks both from a constrained start.
 depth 14
 
 [engines]

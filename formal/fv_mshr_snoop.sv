@@ -722,6 +722,52 @@ module fv_mshr_snoop
     end
   end
 
+`ifdef FV_PREFIX
+  // ===========================================================================
+  // Constrained start
+  // ===========================================================================
+  // A fixed run of PREFIX_STEPS cycles from reset leaves a dirty victim in the
+  // WBB and an Upgrade on its way to the home, and every input is free after
+  // it. Set 0 holds line 0 in M and line 4 in E, set 1 holds line 1 in S.
+  // Another core reads line 4, and its snoop response waits on RSP, which is
+  // held off, so that the WriteBack of line 0, evicted by a load miss to line
+  // 2, stays in the WBB. A store-buffer entry asks for line 1. The checks run
+  // in every cycle, the prefix included.
+  localparam int unsigned PREFIX_STEPS = 16;
+
+  logic [4:0] prefix_q;
+  logic       in_prefix;
+
+  assign in_prefix = 32'(prefix_q) < PREFIX_STEPS;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      prefix_q <= '0;
+    end else if (in_prefix) begin
+      prefix_q <= prefix_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (!rst_n) begin
+      assume (init_valid_i == 4'b0111);
+      assume (init_tag_i[0][0] == 1'b0 && init_state_i[0][0] == MESI_M);
+      assume (init_tag_i[0][1] == 1'b1 && init_state_i[0][1] == MESI_E);
+      assume (init_tag_i[1][0] == 1'b0 && init_state_i[1][0] == MESI_S);
+      assume (init_others_i[1] == OTHER_SHARED);
+    end else if (in_prefix) begin
+      assume (miss_valid_i == (prefix_q == 5'd1) && miss_line_i == 3'd2 && miss_lq_i == '0);
+      assume (own_valid_i == (prefix_q == 5'd0) && own_line_i == 3'd1 && own_entry_i == '0 &&
+              own_head_i);
+      assume (!lock_i && victim_way_i == '0 && !store_valid_i);
+      assume (req_ready_i && !rsp_ready_i);
+      assume (!beat_valid_i && !grant_valid_i && !wback_valid_i);
+      assume (other_valid_i == (prefix_q == 5'd0) && other_line_i == 3'd4 && !other_unique_i &&
+              !other_write_i);
+    end
+  end
+`endif
+
   // ===========================================================================
   // Properties
   // ===========================================================================
@@ -821,11 +867,27 @@ module fv_mshr_snoop
   end
 `endif
 
-  // Races that need more cycles than the proof depth. A cover run of these
-  // alone reached c_victim_data at step 15, and not c_upgrade_lost by step 16.
-`ifdef FV_COVER_DEEP
+  // Races that need more cycles than a proof from reset holds, reached from
+  // the constrained start
+`ifdef FV_COVER_PREFIX
+  logic prefix_upgrade;
+  logic prefix_victim;
+
+  always_comb begin
+    prefix_upgrade = 1'b0;
+    for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
+      prefix_upgrade |= request_q[i].valid && request_q[i].op == REQ_UPGRADE &&
+                        request_q[i].step == GRANT_WAIT;
+    end
+    prefix_victim = 1'b0;
+    for (int unsigned k = 0; k < WBB_ENTRIES; k++) begin
+      prefix_victim |= u_mshr.u_wbb.entry_q[k].full;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (rst_n) begin
+      c_prefix_done : cover (!in_prefix && prefix_upgrade && prefix_victim);
       c_victim_data : cover (cover_victim_data);
       c_upgrade_lost : cover (beat_ok && beat_request.op == REQ_UPGRADE);
     end

@@ -1,0 +1,42 @@
+# =============================================================================
+# fv_mshr_snoop_prefix.sby : MSHR snoop races from a constrained start
+# =============================================================================
+
+[options]
+mode bmc
+# Bounded, from the start that FV_PREFIX constrains: 16 fixed cycles from
+# reset leave a dirty victim in the WBB behind a held snoop response and an
+# ownership request on its way to an Upgrade. Twelve free cycles follow, in
+# which a snoop is answered from the WBB and an Upgrade whose S copy a snoop
+# took is answered with GrantData (both at step 27).
+depth 28
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -D SYNTHESIS -D FV_PREFIX -I . --top fv_mshr_snoop tnl_pkg.sv tnl_mshr_pkg.sv tnl_rr_arb.sv tnl_wbb.sv tnl_mshr_victim.sv tnl_mshr_snoop.sv tnl_mshr_intake.sv tnl_mshr_entry.sv tnl_mshr_l2.sv tnl_mshr_coh.sv tnl_mshr_wake.sv tnl_mshr_queue.sv tnl_mshr.sv fv_mshr_snoop_ref.sv fv_mshr_snoop.sv
+prep -top fv_mshr_snoop
+# Part-selects out of range give x, which is left free
+flatten
+techmap
+opt -fast
+setundef -anyseq
+
+[files]
+../rtl/tnl_assert.svh
+../rtl/tnl_pkg.sv
+../rtl/tnl_mshr_pkg.sv
+../rtl/tnl_rr_arb.sv
+../rtl/tnl_wbb.sv
+../rtl/tnl_mshr_victim.sv
+../rtl/tnl_mshr_snoop.sv
+../rtl/tnl_mshr_intake.sv
+../rtl/tnl_mshr_entry.sv
+../rtl/tnl_mshr_l2.sv
+../rtl/tnl_mshr_coh.sv
+../rtl/tnl_mshr_wake.sv
+../rtl/tnl_mshr_queue.sv
+../rtl/tnl_mshr.sv
+fv_mshr_snoop_ref.sv
+fv_mshr_snoop.sv
