@@ -1315,7 +1315,7 @@ restrictions below apply.
   half of the ROB tag range. The checks run in the fixed cycles too. Its
   cover run reaches the end of the fixed cycles at step 21, a check due at
   step 30, the next wrap of the LQ head at step 31 and the end of a full lap
-  of the ROB tags at step 32. The proof is bounded at depth 37 (128 s of CPU
+  of the ROB tags at step 32. The proof is bounded at depth 37 (83 s of CPU
   time). Starts with the LQ not empty after a lap, and a flush or line event
   among the loads of the first lap, are left to fv_ll_snoop.
 * fv_lrsc_progress assumes that the store-address pipe waits at most one cycle
@@ -1396,7 +1396,10 @@ restrictions below apply.
   checked, because the home may hold a grant or a WbAck back for ever. On a
   copy of the RTL whose victim table keeps a sent victim past its WbAck, the
   proof failed at step 11 (a_victim_state). The SVA form runs in
-  mshr_fv_sva_2_1_1_2, mshr_fv_sva_16_4_2_64 and mshr_4_2_2_64_q2.
+  mshr_fv_sva_2_1_1_2, mshr_fv_sva_16_4_2_64 and mshr_4_2_2_64_q2, which
+  reuse an MSHR 700, 1,822 and 3,519 times, free a victim by its WbAck 501,
+  326 and 2,405 times, and send a second request under one allocation 1, 14
+  and 92 times.
 
 9 Coverage
 ================================================================================
