@@ -82,9 +82,10 @@ tnl_io_device.svh     uncached device behind the home. It logs every ReadNoSnoop
                       read returns other data, and refuses a chosen read or write, or writes at a
                       given rate.
 tnl_walker_model.svh  L2 TLB and walker that answers after a latency, sets A and D, and logs
-                      store-type walks
-tnl_xlate_model.svh   Sv39 page tables, PMP and PMA, and the expected translation and fault of every
-                      op
+                      walks by page. A walk reads the tables of the root in satp when it is
+                      performed, which is the cycle of its answer unless a test performs it earlier.
+tnl_xlate_model.svh   Sv39 page tables of each root, PMP and PMA, and the expected translation and
+                      fault of every op
 tnl_ref_model.svh     memory reference model with a per-byte history of own stores in commit order and
                       other harts' writes in home order. It checks each committed load and the data of
                       every line leaving the block, and logs events for the RVWMO axiom checker of
@@ -340,9 +341,14 @@ tb_top spinlock        +test=spinlock              Hart 0 spins on lr.w while th
                                                    lock, within 400 LRs.
 tb_top amo_load        +test=amo_load              A = 5, amoadd.d A,+1 held behind an older miss, and ld A executing
                                                    first. The load must commit with 6.
-tb_top atomic_kill     +test=atomic_kill           An interrupt kill 0 to 39 cycles after an AMO or an LR/SC pair is
-                                                   dispatched. Memory must change exactly once (or not at all for an
-                                                   SC that then fails), and some kill must meet nonint_o.
+tb_top atomic_kill     +test=atomic_kill           An AMO, and then an LR/SC pair, first runs without a kill, and the
+                                                   cycles after dispatch in which nonint_o is high are recorded. The
+                                                   same op then runs with an interrupt kill in each cycle from the
+                                                   one after dispatch to one past that window. Memory must change
+                                                   exactly once, or not at all for an SC that then fails. The run
+                                                   prints per kind the kills held by nonint_o and those taken at
+                                                   once, and fails when nonint_o never rose or when a cycle of the
+                                                   window got a kill that nonint_o did not hold.
 tb_top fr1             +test=fr1                   FR-1: RSP held off with the WBB full of dirty victims, a home
                                                    granting in 2 to 4 cycles, then every line read back.
 tb_top fr2             +test=fr2                   FR-2: WbAck delayed 300 cycles past the next fill, then misses on
@@ -425,6 +431,14 @@ tb_top lr_read_end     +test=lr_read_end,          A second LR of the held line 
                                                    snoop latency of an owned line measured in the run. The window is
                                                    counted from the first LR's writeback, which comes after the hold
                                                    starts.
+tb_top satp_walk       +test=satp_walk             Address spaces A and B, each with its own ASID and root, map page X
+                                                   to different frames. An access to X under A misses, its walk is
+                                                   held and the access is flushed. satp moves to B, the walker reads
+                                                   B's tables, and satp returns to A without sfence.vma. The walk is
+                                                   answered before the return or after it, and the access is a load
+                                                   or a store (four rounds). A new access to X under A must walk
+                                                   again and reach A's frame. After the store, both frames are read
+                                                   back through other pages of A.
 tb_top sb_lock_snoop   +test=sb_lock_snoop,        The SB entry of X, a line in M, holds words in both halves of the
                        +sb_beat_from,              line and waits behind an entry whose grant is held. Once that grant
                        +sb_beat_to,                is released, the GrantData of one or three load misses follows so

@@ -519,6 +519,9 @@ $(eval $(call top_run,sb_lock_snoop))
 # of its line behind an I/O store
 $(foreach test,refusal_commit refusal_io,$(eval $(call top_run,$(test))))
 
+# A walk outstanding across satp changes
+$(eval $(call top_run,satp_walk))
+
 
 # -----------------------------------------------------------------------------
 # Four harts

@@ -344,6 +344,7 @@ class tnl_tb_tests extends tnl_tb_env;
       "lr_read_end":          test_lr_read_end();
       "refusal_commit":       test_refusal_commit(0);
       "refusal_io":           test_refusal_commit(1);
+      "satp_walk":            test_satp_walk();
       default:          super.run_test(name);
     endcase
   endtask
@@ -761,50 +762,333 @@ class tnl_tb_tests extends tnl_tb_env;
   endtask
 
   // ===========================================================================
-  // Interrupt kill at each point of an AMO and of an LR/SC pair
+  // Interrupt kill at each cycle up to the non-interruptible window
   // ===========================================================================
+  // Each kind first runs unkilled to find the cycles, counted from the
+  // atomic's dispatch, in which nonint_o is high. The kill then moves from
+  // the cycle after dispatch to one past the window, so the sweep follows the
+  // window when the design's timing moves.
   task test_atomic_kill();
     logic [XLEN-1:0] a = 64'h8001_8000;
     setup_atomics(20);
-    for (int offset = 0; offset < 40 && !failed; offset++) begin
-      logic [XLEN-1:0] address = a + 64 * (offset % 8) + 8 * (offset / 8);
-      bit              pair = (offset % 2 == 1);
-      tnl_op           lr = core.new_atomic(UOP_LR, address, SIZE_8, AMO_ADD, 0, 0, "killed");
-      tnl_op           atomic = pair ? core.new_atomic(UOP_SC, address, SIZE_8, AMO_ADD, 0, 0, "killed")
-                                     : core.new_atomic(UOP_AMO, address, SIZE_8, AMO_ADD, 0, 0, "killed");
-      tnl_op           check = core.new_op(0, address, SIZE_8, 0, 0, "read back");
-      logic [63:0]     start = 64'h100 * (offset + 1);
-      int unsigned     kills_before;
-      if (!pair) atomic.store_data = 64'd1;
-      else begin
-        atomic.store_data = start + 1;
-        atomic.fresh_data = 1'b0;
-      end
-      core.push(store_value(address, SIZE_8, start));
-      wait_settled(3000, "atomic kill setup");
-      kills_before = core.kills;
-      if (pair) core.push(lr);
-      core.push(atomic);
-      core.push(check);
-      for (int waited = 0; waited < 400 && atomic.dispatch_cycle < 0; waited++) tick();
-      tick(offset);
-      core.directed_kill = 1'b1;
-      wait_settled(3000, "atomic kill");
-      check = done_op(check, "atomic kill");
-      atomic = done_op(atomic, "atomic kill");
-      if (failed) return;
-      if (core.kills == kills_before) tb_fail($sformatf("atomic kill offset %0d: the kill was never taken", offset));
-      // An SC may fail after a kill cleared its reservation, and then memory keeps its value
-      if (!(pair && atomic.wb_data == 1) && check.wb_data != start + 1) begin
-        tb_fail($sformatf("atomic kill offset %0d: %s with a kill %0d cycles after dispatch left %h, expected %h (exactly one update)",
-                          offset, atomic.describe(), offset, check.wb_data, start + 1));
-      end
-      if (pair && atomic.wb_data == 1 && check.wb_data != start) begin
-        tb_fail($sformatf("atomic kill offset %0d: %s failed but memory changed to %h", offset, atomic.describe(), check.wb_data));
+    cfg.set_full_speed();
+    atomic_kill_sweep(1'b0, a);
+    if (!failed) atomic_kill_sweep(1'b1, a + 64'h1000);
+  endtask
+
+  task atomic_kill_sweep(bit pair, logic [XLEN-1:0] address);
+    string       kind = pair ? "LR/SC" : "AMO";
+    int          window[$];
+    int          high[$];
+    bit          held;
+    bit          met_at[int];
+    int unsigned met = 0;
+    int unsigned missed = 0;
+    int unsigned round = 0;
+    int          first;
+    int          last;
+
+    // Unkilled run
+    atomic_kill_run(pair, address, -1, round++, window, held);
+    if (failed) return;
+    if (window.size() == 0) begin
+      tb_fail($sformatf("atomic kill %s: nonint_o never rose in the unkilled run, so there is no window to sweep", kind));
+      return;
+    end
+    first = window[0];
+    last  = window[window.size()-1];
+    tb_info($sformatf("atomic kill %s: unkilled, nonint_o high in %0d cycles from +%0d to +%0d after dispatch",
+                      kind, window.size(), first, last));
+
+    // Sweep
+    for (int offset = 1; offset <= last + 1 && !failed; offset++) begin
+      atomic_kill_run(pair, address, offset, round++, high, held);
+      if (held) begin
+        met++;
+        met_at[offset] = 1'b1;
+      end else begin
+        missed++;
       end
     end
-    tb_info($sformatf("atomic kill: %0d kills, %0d held while nonint_o was high", core.kills, core.kills_deferred));
-    if (core.kills_deferred == 0) tb_fail("atomic kill: no kill ever met nonint_o, so the non-interruptible window was not reached");
+    if (failed) return;
+    tb_info($sformatf("atomic kill %s: %0d kills from +1 to +%0d, %0d met nonint_o and %0d did not",
+                      kind, met + missed, last + 1, met, missed));
+    foreach (window[i]) begin
+      if (!met_at.exists(window[i])) begin
+        tb_fail($sformatf("atomic kill %s: the kill at +%0d did not meet nonint_o, which was high in that cycle of the unkilled run",
+                          kind, window[i]));
+      end
+    end
+  endtask
+
+  // Drive ahead: the state of the cycle after the model has driven it
+  task next_cycle();
+    @(posedge vif.clk_i);
+    #2;
+  endtask
+
+  // One AMO, or LR/SC pair, with an interrupt wanted in cycle dispatch + offset
+  // (none when offset is negative). Returns the cycles, from the atomic's
+  // dispatch, in which nonint_o was high, and whether the kill was held.
+  task atomic_kill_run(bit pair, logic [XLEN-1:0] address, int offset, int unsigned round, output int high[$], output bit held);
+    string       label = (offset < 0) ? "unkilled" : $sformatf("kill at +%0d", offset);
+    tnl_op       lr = core.new_atomic(UOP_LR, address, SIZE_8, AMO_ADD, 0, 0, label);
+    tnl_op       atomic;
+    tnl_op       check = core.new_op(0, address, SIZE_8, 0, 0, "read back");
+    logic [63:0] start = 64'h100 * (round + 1);
+    logic [63:0] expect_memory;
+    int unsigned kills_before;
+    int unsigned held_before;
+    longint      dispatch;
+    bit          asked;
+    high.delete();
+    held = 1'b0;
+
+    // Setup
+    if (pair) begin
+      atomic = core.new_atomic(UOP_SC, address, SIZE_8, AMO_ADD, 0, 0, label);
+      atomic.store_data = start + 1;
+      atomic.fresh_data = 1'b0;
+      expect_memory     = start + 1;
+    end else begin
+      atomic = core.new_atomic(UOP_AMO, address, SIZE_8, AMO_ADD, 0, 0, label);
+      atomic.store_data = 64'd1;
+      expect_memory     = amo_compute(AMO_ADD, start, 64'd1, 1'b0);
+    end
+    core.push(store_value(address, SIZE_8, start));
+    wait_settled(3000, "atomic kill setup");
+    kills_before = core.kills;
+    held_before  = core.kills_deferred;
+
+    // Kill and watch, from a point after the drive of a cycle, so that the
+    // dispatch cycle is seen in that cycle
+    next_cycle();
+    if (pair) core.push(lr);
+    core.push(atomic);
+    core.push(check);
+    for (int waited = 0; waited < 400 && atomic.dispatch_cycle < 0; waited++) next_cycle();
+    if (atomic.dispatch_cycle < 0) begin
+      tb_fail($sformatf("atomic kill, %s: %s not dispatched within 400 cycles", label, atomic.describe()));
+      return;
+    end
+    dispatch = atomic.dispatch_cycle;
+    asked    = (offset < 0);
+    for (int waited = 0; waited < 2000; waited++) begin
+      if (vif.nonint) high.push_back(int'(longint'(cycle) - dispatch));
+      if (!asked && longint'(cycle) + 1 >= dispatch + offset) begin
+        if (longint'(cycle) + 1 != dispatch + offset) begin
+          tb_fail($sformatf("atomic kill, %s: the kill could not be placed, the dispatch in cycle %0d was first seen in cycle %0d", label,
+                            dispatch, cycle));
+          return;
+        end
+        core.directed_kill = 1'b1;
+        asked              = 1'b1;
+      end
+      if (asked && core.idle() && !vif.nonint && !core.directed_kill) break;
+      next_cycle();
+    end
+    wait_settled(3000, "atomic kill");
+    held = (core.kills_deferred != held_before);
+
+    // Exactly one update, or none for an SC that failed
+    check  = done_op(check, "atomic kill");
+    atomic = done_op(atomic, "atomic kill");
+    if (failed) return;
+    tb_info($sformatf("atomic kill %s %s: nonint_o high %0d cycles from dispatch, kill %s, %s returned %h, memory %h",
+                      choose(pair, "LR/SC", "AMO"), label, high.size(),
+                      choose(offset < 0, "none", choose(held, "held by nonint_o", "taken at once")),
+                      atomic.describe(), atomic.wb_data, check.wb_data));
+    if (offset >= 0 && core.kills == kills_before) tb_fail($sformatf("atomic kill, %s: the kill was never taken", label));
+    if (pair && atomic.wb_data == 1) begin
+      if (check.wb_data != start) tb_fail($sformatf("atomic kill, %s: %s failed but memory changed from %h to %h", label, atomic.describe(), start, check.wb_data));
+    end else if (check.wb_data != expect_memory) begin
+      tb_fail($sformatf("atomic kill, %s: %s left %h, expected %h (exactly one update of %h)", label, atomic.describe(), check.wb_data,
+                        expect_memory, start));
+    end
+  endtask
+
+  // ===========================================================================
+  // A walk outstanding across satp changes is not installed in the DTLB
+  // ===========================================================================
+  // Address spaces A (ASID 1) and B (ASID 2) have their own roots and map the
+  // same page X to different frames. An access to X under A misses, its walk is
+  // held and the access is flushed. satp moves to B, the walker reads B's
+  // tables, and satp returns to A with no sfence.vma. The walk is answered
+  // before the return (round 0 and 2) or after it (round 1 and 3). An access
+  // to X under A must then walk again and reach A's frame. Rounds 0 and 1
+  // load X again, rounds 2 and 3 store to X and read both frames back through
+  // other pages of A.
+  localparam logic [PPN_BITS-1:0] ROOT_A = 44'h8_1000;
+  localparam logic [PPN_BITS-1:0] ROOT_B = 44'h8_2000;
+
+  task test_satp_walk();
+    satp_t       space_a;
+    satp_t       space_b;
+    bit          stale;
+    int unsigned stale_rounds = 0;
+    setup_bare();
+    cfg.l2_latency_min   = 20;
+    cfg.l2_latency_max   = 20;
+    cfg.issue_rate       = 1000;
+    tick(12);
+
+    // Frames written in M mode, so with their physical addresses
+    for (int round = 0; round < 4; round++) begin
+      core.push(store_value(satp_word(round, 0), SIZE_8, 64'haaaa_0000_0000_0000 + 64'(round)));
+      core.push(store_value(satp_word(round, 1), SIZE_8, 64'hbbbb_0000_0000_0000 + 64'(round)));
+    end
+    wait_settled(4000, "satp walk setup");
+
+    // Page tables: A maps X to frame A and has aliases of both frames, B maps X to frame B
+    space_a      = '0;
+    space_a.mode = 4'd8;
+    space_a.asid = 16'd1;
+    space_a.ppn  = ROOT_A;
+    space_b      = space_a;
+    space_b.asid = 16'd2;
+    space_b.ppn  = ROOT_B;
+    xlate.set_satp(space_a);
+    for (int round = 0; round < 4; round++) begin
+      xlate.map_page(0, satp_page(round, 0), satp_frame(round, 0));
+      xlate.map_page(0, satp_page(round, 1), satp_frame(round, 0));
+      xlate.map_page(0, satp_page(round, 2), satp_frame(round, 1));
+    end
+    xlate.set_satp(space_b);
+    for (int round = 0; round < 4; round++) xlate.map_page(0, satp_page(round, 0), satp_frame(round, 1));
+    xlate.set_satp(space_a);
+    xlate.priv  = PRIV_S;
+    xlate_dirty = 1'b1;
+    tick(4);
+
+    for (int round = 0; round < 4 && !failed; round++) begin
+      satp_walk_round(round, space_a, space_b, stale);
+      if (stale) stale_rounds++;
+    end
+
+    // Fail here, so that the end-of-test compare does not report a stale store again
+    if (!failed && stale_rounds != 0) tb_fail($sformatf("satp walk: %0d of 4 rounds used the walk made across the satp change", stale_rounds));
+  endtask
+
+  // Page 0 is X, page 1 an alias of frame A under A, page 2 an alias of frame B
+  // under A. Pages and frames keep VA[14:12] equal to PA[14:12].
+  function logic [XLEN-1:0] satp_page(int round, int page);
+    return 64'h0000_0000_4000_0000 + 64'(round) * 64'h2_0000 + 64'(page) * 64'h8000;
+  endfunction
+
+  function logic [PA_BITS-1:0] satp_frame(int round, bit space_b);
+    return 44'h0_8020_0000 + 44'(round) * 44'h2_0000 + (space_b ? 44'h8000 : 44'h0);
+  endfunction
+
+  // The word every round accesses, at offset 0x140 of its page
+  function logic [PA_BITS-1:0] satp_word(int round, bit space_b);
+    return satp_frame(round, space_b) + 44'h140;
+  endfunction
+
+  // Value of 8 bytes as the reference model has them for this hart
+  function logic [63:0] model_word(logic [PA_BITS-1:0] paddr);
+    logic [63:0] value;
+    for (int i = 0; i < 8; i++) value[8*i+:8] = ref_model.current_byte(paddr + 44'(i), 0);
+    return value;
+  endfunction
+
+  task satp_walk_round(int round, satp_t space_a, satp_t space_b, output bit stale);
+    bit                  store = (round >= 2);
+    bit                  late = round[0];
+    string               what = $sformatf("satp walk round %0d (%s, walk answered %s the return to A)", round,
+                                          choose(store, "store", "load"), choose(late, "after", "before"));
+    logic [XLEN-1:0]     page_x = satp_page(round, 0);
+    logic [VPN_BITS-1:0] vpn = page_x[38:12];
+    logic [XLEN-1:0]     address = page_x + 64'h140;
+    tnl_op               first = core.new_op(store, address, SIZE_8, 0, 0, "X under A, flushed");
+    int unsigned         walks_before;
+    int unsigned         walks_again;
+    bit                  wrong;
+    stale            = 1'b0;
+    first.no_refetch = 1'b1;
+
+    // Walk held, access flushed
+    walker.hold_answers = 1'b1;
+    core.push(first);
+    for (int waited = 0; waited < 500 && !walker.walking(vpn); waited++) tick();
+    if (!walker.walking(vpn)) begin
+      tb_fail($sformatf("%s: %s made no walk within 500 cycles", what, first.describe()));
+      return;
+    end
+    core.directed_flush = first;
+    for (int waited = 0; waited < 50 && !first.killed; waited++) tick();
+    if (!first.killed || first.completed) begin
+      tb_fail($sformatf("%s: %s was not flushed ahead of its walk (killed %0d, completed %0d)", what, first.describe(), first.killed,
+                        first.completed));
+      return;
+    end
+    wait_idle(1000, what);
+    tick(4);
+
+    // satp to B, walk performed with B's root
+    xlate.set_satp(space_b);
+    xlate_dirty = 1'b1;
+    tick(4);
+    walker.perform_outstanding();
+    if (!late) satp_walk_answer(what);
+    xlate.set_satp(space_a);
+    xlate_dirty = 1'b1;
+    tick(4);
+    if (late) satp_walk_answer(what);
+    if (failed) return;
+
+    // X under A again
+    walks_before = walker.page_walks[vpn];
+    if (!store) begin
+      satp_walk_load(address, model_word(satp_word(round, 0)), model_word(satp_word(round, 1)), what, "X", stale);
+    end else begin
+      tnl_op again = core.new_op(1, address, SIZE_8, 0, 0, "X under A again");
+      core.push(again);
+      wait_settled(3000, what);
+      satp_walk_load(satp_page(round, 1) + 64'h140, model_word(satp_word(round, 0)), model_word(satp_word(round, 1)), what,
+                     "frame A through its alias", stale);
+      satp_walk_load(satp_page(round, 2) + 64'h140, model_word(satp_word(round, 1)), model_word(satp_word(round, 0)), what,
+                     "frame B through its alias", wrong);
+      stale |= wrong;
+    end
+    walks_again = walker.page_walks[vpn] - walks_before;
+    tb_info($sformatf("%s: %0d walks of X after the return to A", what, walks_again));
+    if (walks_again == 0) begin
+      stale = 1'b1;
+      tb_fail_late($sformatf("satp walk round %0d walks", round),
+                   $sformatf("%s: the access to X under A made no walk, so the DTLB kept the answer of the walk made across the satp change",
+                             what));
+    end
+  endtask
+
+  task satp_walk_answer(string what);
+    walker.hold_answers = 1'b0;
+    for (int waited = 0; waited < 50 && walker.outstanding.size() != 0; waited++) tick();
+    if (walker.outstanding.size() != 0) tb_fail($sformatf("%s: walk still outstanding 50 cycles after its answer was due", what));
+    tick(4);
+  endtask
+
+  // A load of address under A, held at commit until its data is seen. Data
+  // that differs from expected is reported, and the load is then flushed so
+  // the later rounds still run.
+  task satp_walk_load(logic [XLEN-1:0] address, logic [63:0] expected, logic [63:0] other, string what, string name, output bit wrong);
+    tnl_op load = core.new_op(0, address, SIZE_8, 0, 0, name);
+    wrong            = 1'b0;
+    load.hold_commit = 1'b1;
+    core.push(load);
+    wait_op(load, 2000, what, 1'b1);
+    if (failed) return;
+    tb_info($sformatf("%s: %s read %h, expected %h from the reference model under A", what, name, load.wb_data, expected));
+    if (load.wb_data == expected) begin
+      load.hold_commit = 1'b0;
+    end else begin
+      wrong = 1'b1;
+      tb_fail_late($sformatf("%s %s", what, name),
+                   $sformatf("%s: %s read %h, expected %h from A's tables%s", what, load.describe(), load.wb_data, expected,
+                             choose(load.wb_data == other, $sformatf(" (%h is the data of the other frame)", other), "")));
+      load.no_refetch     = 1'b1;
+      core.directed_flush = load;
+    end
+    wait_idle(2000, what);
   endtask
 
   // ===========================================================================

@@ -5,6 +5,8 @@
 class tnl_walk;
   walk_req_t request;
   longint    due_cycle;
+  bit        performed;
+  walk_rsp_t response;
 endclass
 
 class tnl_walker_model;
@@ -17,8 +19,10 @@ class tnl_walker_model;
   tnl_walk          outstanding[$];
   bit               id_busy[int unsigned];
   bit               in_reset = 1'b1;
+  bit               hold_answers;
 
-  // Store-type walks by VPN
+  // Walks by VPN, all and store-type
+  int unsigned      page_walks[int unsigned];
   int unsigned      store_walks[int unsigned];
   int unsigned      walks;
 
@@ -44,10 +48,12 @@ class tnl_walker_model;
       return;
     end
     vif.walk_req_ready = !chance(cfg.walk_stall);
+    if (hold_answers) return;
     foreach (outstanding[i]) begin
       if (outstanding[i].due_cycle <= cycle) begin
+        if (!outstanding[i].performed) perform(outstanding[i]);
         vif.walk_rsp_valid = 1'b1;
-        vif.walk_rsp       = answer(outstanding[i].request);
+        vif.walk_rsp       = outstanding[i].response;
         tb_trace($sformatf("walk response id %0d vpn %h ppn %h level %0d rwxugad %b page fault %0d access fault %0d",
                            vif.walk_rsp.id, outstanding[i].request.vpn, vif.walk_rsp.ppn, vif.walk_rsp.level,
                            {vif.walk_rsp.r, vif.walk_rsp.w, vif.walk_rsp.x, vif.walk_rsp.u, vif.walk_rsp.g, vif.walk_rsp.a, vif.walk_rsp.d},
@@ -59,7 +65,23 @@ class tnl_walker_model;
     end
   endfunction
 
-  // The walk happens when the answer is sent: A and D are set then
+  // A walk reads the tables of the root in effect. It normally does so in the
+  // cycle of its answer, and a test can make it earlier.
+  function void perform(tnl_walk walk);
+    walk.response  = answer(walk.request);
+    walk.performed = 1'b1;
+  endfunction
+
+  function void perform_outstanding();
+    foreach (outstanding[i]) if (!outstanding[i].performed) perform(outstanding[i]);
+  endfunction
+
+  function bit walking(logic [VPN_BITS-1:0] vpn);
+    foreach (outstanding[i]) if (outstanding[i].request.vpn == vpn) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A and D are set when the walk is performed
   function walk_rsp_t answer(walk_req_t request);
     walk_rsp_t response;
     tb_pte_t   pte;
@@ -103,6 +125,8 @@ class tnl_walker_model;
       walk_req_t request = vif.walk_req;
       tnl_walk   walk = new();
       walks++;
+      if (!page_walks.exists(request.vpn)) page_walks[request.vpn] = 0;
+      page_walks[request.vpn]++;
       tb_trace($sformatf("walk request id %0d vpn %h access %s", request.id, request.vpn, request.access.name()));
       if (request.id >= cfg.ptw_walks) tb_fail($sformatf("walk id %0d beyond PTW_WALKS", request.id));
       if (id_busy.exists(request.id)) tb_fail($sformatf("walk id %0d reused before its response", request.id));

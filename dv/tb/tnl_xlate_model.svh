@@ -22,6 +22,11 @@ typedef struct {
   pma_attr_e          attr;
 } tb_xlate_t;
 
+// Leaf PTEs of one root, by level
+class tnl_page_table;
+  tb_pte_t leaf[3][int unsigned];
+endclass
+
 class tnl_xlate_model;
 
   // ===========================================================================
@@ -42,6 +47,9 @@ class tnl_xlate_model;
   // ===========================================================================
   // Level 2 is keyed by VPN[26:18], level 1 by VPN[26:9], level 0 by VPN.
   tb_pte_t leaf[3][int unsigned];
+
+  // Tables of the roots not in use, by root PPN
+  tnl_page_table other_roots[longint unsigned];
 
   function new(int unsigned pmp_entries, int unsigned pma_regions);
     this.pmp_entries = pmp_entries;
@@ -108,6 +116,22 @@ class tnl_xlate_model;
     satp.asid = asid;
     satp.ppn  = 44'h8_0000;
     priv      = mode;
+  endfunction
+
+  // A new root brings in its own tables, empty on first use, and puts the
+  // current ones aside under the old root
+  function void set_satp(satp_t value);
+    if (value.ppn != satp.ppn) begin
+      tnl_page_table kept = new();
+      for (int level = 0; level < 3; level++) kept.leaf[level] = leaf[level];
+      other_roots[longint'(satp.ppn)] = kept;
+      for (int level = 0; level < 3; level++) leaf[level].delete();
+      if (other_roots.exists(longint'(value.ppn))) begin
+        for (int level = 0; level < 3; level++) leaf[level] = other_roots[longint'(value.ppn)].leaf[level];
+        other_roots.delete(longint'(value.ppn));
+      end
+    end
+    satp = value;
   endfunction
 
   function void map_page(int level, logic [XLEN-1:0] vaddr, logic [PA_BITS-1:0] paddr,
