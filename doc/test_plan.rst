@@ -147,6 +147,46 @@ sb_parallel  12 ownership requests outstanding together and a      12, and the
              another hart took the lines (fails)                   specification
 ===========  ====================================================  ===============
 
+2.2 Continuous integration
+--------------------------------------------------------------------------------
+
+``make ci`` runs lint, elaboration, the proofs, every run of ``make test``, the
+mutants and the coverage report as one pool of make jobs on the cores of the
+machine. The Verilator runtime is compiled first and linked into every build.
+Each build is then made once, and all of its runs and mutant rows follow it.
+The aims are 30 minutes of wall time on 8 idle cores and 150 CPU minutes, and
+``.ci/run`` prints both figures at the end.
+
+The CPU time goes mostly to C++ compiles of the Verilator builds. The choices
+that bound it are listed below with what each gives up.
+
+=========================================  ===========================================================
+Choice                                     Given up
+=========================================  ===========================================================
+Unit builds at -O0, compiled as one file   Unit runs are slower than at -O1. The two unit builds with
+                                           a run of over a minute at -O0 (lq_128_96_3, mshr_stream)
+                                           are built at -O1 instead.
+Top-level and four-hart builds at -O1      Nothing. The class-based testbench runs about seven times
+                                           faster than at -O0, for half again the compile time.
+Unit runs on the property build of         The plain bench at those sizes is not built. The runs
+their sizes                                reach the same lines and branches with the same counts.
+Mutant rows of one run in one build        Nothing. A row that does not widen to a whole operand, or
+                                           whose shared build fails, builds alone.
+Trace replay on the top-level builds       The three replay builds are not made. The replay of the
+                                           smallest sizes moves from -O0 to -O1. The top-level bench
+                                           holds more variables than the replay bench did, so the
+                                           random start values of a run differ from the old ones.
+Coverage in every build, four-hart         About a fifth of each four-hart compile. Without it the
+builds included                            points that only four harts reach would be lost: one branch
+                                           of tnl_mshr_queue (the retry answer of a queued ownership
+                                           lookup) and state, toggle and cover points of their sizes.
+=========================================  ===========================================================
+
+One choice was measured and not taken. The design compiled at -O0 with the
+testbench classes at -O1 cut the ``mp_min`` build from 794 to 612 CPU s, but
+its run ``mp_min_random`` took 181 s against 55 s, so the four-hart builds
+stay at -O1.
+
 3 Tests
 ================================================================================
 
@@ -1028,9 +1068,9 @@ I and F records are written for every line that the program accesses.
 7.2 Replay testbench
 --------------------------------------------------------------------------------
 
-``dv/trace/tb_trace.sv`` connects ``tnl_top`` and the port assertions exactly
-as the top-level testbench does and reuses its environment: the core model,
-the L2 home, the walker and the reference model. The memory behind the home
+Replay runs in the top-level testbench, which takes ``+replay=<trace file>``
+in place of ``+test``, and reuses its environment: the core model, the L2
+home, the walker and the reference model. The memory behind the home
 and the initial values of the reference model are loaded from the I records.
 The replay driver in ``dv/trace/tnl_trace_pkg.sv`` feeds the accesses to the
 core model in program order. The core model dispatches them, issues them in
@@ -1121,11 +1161,11 @@ rebuilds the programs and writes the traces again, and needs both.
 =========  ============================================================  ==========================  =====
 Build      Sizes                                                         Programs                    Seeds
 =========  ============================================================  ==========================  =====
-trace      default                                                       all                         1
-trace      default                                                       misaligned, list            2
-trace_min  LQ 16, SQ 12, one load pipe, 4 ways, 2 MSHRs, DTLB 16         misaligned, sort, memcpy,   1
+top        default                                                       all                         1
+top        default                                                       misaligned, list            2
+top_min    LQ 16, SQ 12, one load pipe, 4 ways, 2 MSHRs, DTLB 16         misaligned, sort, memcpy,   1
                                                                          atomics
-trace_max  LQ 128, SQ 96, three load pipes, 16 ways, 32 MSHRs, DTLB 64   misaligned, list, evict     1
+top_max    LQ 128, SQ 96, three load pipes, 16 ways, 32 MSHRs, DTLB 64   misaligned, list, evict     1
 =========  ============================================================  ==========================  =====
 
 The atomics runs raise the core model's kill rate to 8 per thousand cycles, so

@@ -407,13 +407,12 @@ amo_fv_sva_ARGS   := +seed=1
 # Top level
 # -----------------------------------------------------------------------------
 TB_SRC := $(RTL_FILES) $(MACRO_FILES) dv/tb/tnl_tb_if.sv dv/tb/tnl_tb_pkg.sv dv/tb/tnl_tb_sva.sv \
-          dv/tb/tb_top.sv
+          dv/trace/tnl_trace_pkg.sv dv/tb/tb_top.sv
 # Class files included by tnl_tb_pkg.sv, for a build rule that takes <build>_DEPS
 TB_DEPS := $(wildcard dv/tb/*.svh)
 
-# Top-level builds and the trace builds with long runs compile at -O1, because
-# the class-based testbench runs about seven times faster than at -O0 for half
-# again the build time
+# Top-level builds compile at -O1, because the class-based testbench runs about
+# seven times faster than at -O0 for half again the build time
 BUILDS += top
 top_TOP    := tb_top
 top_SRC    := $(TB_SRC)
@@ -649,40 +648,18 @@ PROGRAM_FLAGS  := -march=rv64imafd_zicsr_zifencei -mabi=lp64d -mcmodel=medany -O
                   -fno-tree-loop-distribute-patterns -nostdlib -static -Wall -Wextra -Werror \
                   -Wl,--no-warn-rwx-segments -T $(PROGRAM_DIR)/link.ld
 
-BUILDS += trace
-trace_TOP    := tb_trace
-trace_SRC    := $(RTL_FILES) $(MACRO_FILES) dv/tb/tnl_tb_if.sv dv/tb/tnl_tb_pkg.sv dv/tb/tnl_tb_sva.sv \
-                dv/trace/tnl_trace_pkg.sv dv/trace/tb_trace.sv
-trace_PARAMS :=
-trace_OPT    := -O1
-
-# Smallest shipped sizes
-BUILDS += trace_min
-trace_min_TOP    := tb_trace
-trace_min_SRC    := $(trace_SRC)
-trace_min_PARAMS := -GLQ_ENTRIES=16 -GSQ_ENTRIES=12 -GLOAD_PIPES=1 -GDCACHE_WAYS=4 -GMSHR_ENTRIES=2 \
-                    -GDTLB_ENTRIES=16
-trace_min_OPT    := -O0
-
-# Largest sizes
-BUILDS += trace_max
-trace_max_TOP    := tb_trace
-trace_max_SRC    := $(trace_SRC)
-trace_max_PARAMS := -GLQ_ENTRIES=128 -GSQ_ENTRIES=96 -GLOAD_PIPES=3 -GDCACHE_WAYS=16 -GMSHR_ENTRIES=32 \
-                    -GDTLB_ENTRIES=64
-trace_max_OPT    := -O1
-
-# Run name, build, program, seed
+# Replay runs on the top-level build of its sizes, chosen by +replay. Run
+# name, build, program, seed
 define trace_run
 RUNS += $(1)
 $(1)_BUILD := $(2)
 $(1)_ARGS  := +replay=$(TRACE_DIR)/$(3).trace +seed=$(4)
 $(BUILD)/test/$(1).result: $(TRACE_DIR)/$(3).trace
 endef
-$(foreach program,$(TRACE_PROGRAMS),$(eval $(call trace_run,trace_$(program),trace,$(program),1)))
-$(foreach program,misaligned list,$(eval $(call trace_run,trace_$(program)_seed2,trace,$(program),2)))
-$(foreach program,misaligned sort memcpy atomics,$(eval $(call trace_run,trace_min_$(program),trace_min,$(program),1)))
-$(foreach program,misaligned list evict,$(eval $(call trace_run,trace_max_$(program),trace_max,$(program),1)))
+$(foreach program,$(TRACE_PROGRAMS),$(eval $(call trace_run,trace_$(program),top,$(program),1)))
+$(foreach program,misaligned list,$(eval $(call trace_run,trace_$(program)_seed2,top,$(program),2)))
+$(foreach program,misaligned sort memcpy atomics,$(eval $(call trace_run,trace_min_$(program),top_min,$(program),1)))
+$(foreach program,misaligned list evict,$(eval $(call trace_run,trace_max_$(program),top_max,$(program),1)))
 trace_evict_TIMEOUT     := 1200
 trace_max_evict_TIMEOUT := 1200
 
@@ -694,7 +671,7 @@ trace_min_atomics_ARGS += +kill_rate=8
 # report as a mismatch (outside CI)
 TRACE_BREAKS := amo lr sc
 .PHONY: trace-checks
-trace-checks: $(BUILD)/test/trace/Vtrace
+trace-checks: $(BUILD)/test/top/Vtop
 	@mkdir -p $(BUILD)/trace-checks
 	@set -e; for kind in $(TRACE_BREAKS); do \
 	  python3 dv/trace/break_trace.py $(TRACE_DIR)/atomics.trace $(BUILD)/trace-checks/$$kind.trace $$kind; \
@@ -750,10 +727,9 @@ lq_128_96_3_OPT := -O1
 # Lanes of the job pool, each a list of builds. A build in no list goes to the
 # unit lane. Every run of a build goes to its lane, and so does every mutant
 # whose run does.
-CI_LANES   := mp top trace
+CI_LANES   := mp top
 LANE_mp    := mp mp_min mp_max
 LANE_top   := top top_min top_max top_odd home_check core_check
-LANE_trace := trace trace_min trace_max
 
 # The four-hart builds head the longest chains, so their C++ compiles get more jobs
 mp_JOBS     := 4

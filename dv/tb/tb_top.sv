@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_top.sv : top-level testbench of tnl_top
+// tb_top.sv : top-level testbench and trace replay of tnl_top
 // =============================================================================
 
 module tb_top
@@ -169,10 +169,15 @@ module tb_top
   // ===========================================================================
   // Test selection
   // ===========================================================================
+`ifndef TNL_GATE_NETLIST
+  tnl_trace_pkg::tnl_trace_driver driver;
+`endif
+
   initial begin
     tnl_tb_cfg   cfg;
     tnl_tb_tests env;
     string       name;
+    string       path;
     int unsigned value;
 
     // Reset falls after time 0, so the asynchronous reset sees an edge
@@ -215,27 +220,79 @@ module tb_top
     cfg.lq_entries   = LQ_ENTRIES;
     cfg.sq_entries   = SQ_ENTRIES;
     cfg.load_pipes   = LOAD_PIPES;
-    cfg.sb_entries   = SB_ENTRIES;
     cfg.mshr_entries = MSHR_ENTRIES;
     cfg.ptw_walks    = PTW_WALKS;
     cfg.rob_entries  = ROB_ENTRIES;
     cfg.pmp_entries  = PMP_ENTRIES;
     cfg.pma_regions  = PMA_REGIONS;
     cfg.lrsc_window  = LRSC_WINDOW;
-    if (!$value$plusargs("test=%s", name)) name = "smoke";
     if ($value$plusargs("seed=%d", value)) cfg.seed = value;
-    if ($value$plusargs("ops=%d", value)) cfg.ops = value;
     if ($value$plusargs("max_cycles=%d", value)) cfg.max_cycles = value;
     trace = $test$plusargs("trace");
-    // Each test draws its own stream from the same seed
+
+`ifndef TNL_GATE_NETLIST
+    if ($value$plusargs("replay=%s", path)) begin
+      replay(cfg, path);
+    end else
+`endif
+    begin
+      cfg.sb_entries = SB_ENTRIES;
+      if (!$value$plusargs("test=%s", name)) name = "smoke";
+      if ($value$plusargs("ops=%d", value)) cfg.ops = value;
+      // Each test draws its own stream from the same seed
+      value = cfg.seed;
+      foreach (name[i]) value = value * 31 + name[i];
+      rng_seed(value);
+      $display("tb_top: test %s seed %0d, LQ %0d SQ %0d pipes %0d MSHR %0d ways %0d DTLB %0d",
+               name, cfg.seed, LQ_ENTRIES, SQ_ENTRIES, LOAD_PIPES, MSHR_ENTRIES, DCACHE_WAYS, DTLB_ENTRIES);
+
+      env = new(bus, cfg);
+      env.run(name);
+    end
+  end
+
+  // ===========================================================================
+  // Trace replay
+  // ===========================================================================
+`ifndef TNL_GATE_NETLIST
+  task automatic replay(tnl_tb_cfg cfg, string path);
+    tnl_tb_env   env;
+    string       name;
+    int unsigned value;
+
+    name = path;
+    for (int i = path.len() - 1; i >= 0; i--) begin
+      if (path[i] == "/") begin
+        name = path.substr(i + 1, path.len() - 1);
+        break;
+      end
+    end
+    if (name.len() > 6 && name.substr(name.len() - 6, name.len() - 1) == ".trace") begin
+      name = name.substr(0, name.len() - 7);
+    end
     value = cfg.seed;
     foreach (name[i]) value = value * 31 + name[i];
     rng_seed(value);
-    $display("tb_top: test %s seed %0d, LQ %0d SQ %0d pipes %0d MSHR %0d ways %0d DTLB %0d",
-             name, cfg.seed, LQ_ENTRIES, SQ_ENTRIES, LOAD_PIPES, MSHR_ENTRIES, DCACHE_WAYS, DTLB_ENTRIES);
+    $display("tb_trace: %s seed %0d, LQ %0d SQ %0d pipes %0d MSHR %0d ways %0d", path, cfg.seed, LQ_ENTRIES,
+             SQ_ENTRIES, LOAD_PIPES, MSHR_ENTRIES, DCACHE_WAYS);
 
-    env = new(bus, cfg);
-    env.run(name);
-  end
+    // Random core and L2 timing, with no other-hart writes, grant errors,
+    // refused ownership or resets, because each of them changes what the
+    // program reads
+    cfg.set_random_traffic();
+    cfg.virtual_rate    = 0;
+    cfg.grant_error     = 0;
+    cfg.ownership_error = 0;
+    if ($value$plusargs("kill_rate=%d", value)) cfg.kill_rate = value;
+    if ($value$plusargs("commit_rate=%d", value)) cfg.commit_rate = value;
+
+    env    = new(bus, cfg);
+    driver = new(env, name, $sformatf("seed %0d, LQ %0d SQ %0d pipes %0d MSHR %0d ways %0d", cfg.seed, LQ_ENTRIES,
+                                      SQ_ENTRIES, LOAD_PIPES, MSHR_ENTRIES, DCACHE_WAYS));
+    driver.run(path);
+  endtask
+
+  final if (driver != null) driver.report();
+`endif
 
 endmodule
