@@ -172,15 +172,21 @@ Unit runs on the property build of         The plain bench at those sizes is not
 their sizes                                reach the same lines and branches with the same counts.
 Mutant rows of one run in one build        Nothing. A row that does not widen to a whole operand, or
                                            whose shared build fails, builds alone.
-Trace replay on the top-level builds       The three replay builds are not made. The replay of the
-                                           smallest sizes moves from -O0 to -O1. The top-level bench
-                                           holds more variables than the replay bench did, so the
-                                           random start values of a run differ from the old ones.
-Coverage in every build, four-hart         About a fifth of each four-hart compile. Without it the
-builds included                            points that only four harts reach would be lost: one branch
-                                           of tnl_mshr_queue (the retry answer of a queued ownership
-                                           lookup) and state, toggle and cover points of their sizes.
+Trace replay on the top-level builds       No check. The replay of the smallest sizes moves from -O0
+                                           to -O1, and the top-level bench holds more variables than
+                                           the replay bench did, so the random start values of a run
+                                           differ from the old ones.
+Coverage in every build, four-hart         Nothing, at the cost of about a fifth of each four-hart
+builds included                            compile. Without it the points that only four harts reach
+                                           would be lost: one branch of tnl_mshr_queue (the retry
+                                           answer of a queued ownership lookup) and state, toggle and
+                                           cover points of their sizes.
 =========================================  ===========================================================
+
+The replay of the smallest sizes shows what the shared builds save. The
+replay build at -O0 took 92.5 CPU s and its four runs 32.3 s, and the same
+runs take 8.8 s on the top-level build of those sizes, which is made for its
+own runs in any case.
 
 One choice was measured and not taken. The design compiled at -O0 with the
 testbench classes at -O1 cut the ``mp_min`` build from 794 to 612 CPU s, but

@@ -675,7 +675,8 @@ trace-checks: $(BUILD)/test/top/Vtop
 	@mkdir -p $(BUILD)/trace-checks
 	@set -e; for kind in $(TRACE_BREAKS); do \
 	  python3 dv/trace/break_trace.py $(TRACE_DIR)/atomics.trace $(BUILD)/trace-checks/$$kind.trace $$kind; \
-	  $< +verilator+rand+reset+2 +verilator+seed+1 +replay=$(BUILD)/trace-checks/$$kind.trace \
+	  $< +verilator+rand+reset+2 +verilator+seed+1 +verilator+coverage+file+$(BUILD)/trace-checks/$$kind.dat \
+	    +replay=$(BUILD)/trace-checks/$$kind.trace \
 	    $(filter-out +replay=%,$(trace_atomics_ARGS)) > $(BUILD)/trace-checks/$$kind.log 2>&1 || true; \
 	  if grep -q "^TEST FAILED .*trace mismatch" $(BUILD)/trace-checks/$$kind.log; then \
 	    echo "trace-checks: wrong $$kind result reported"; \
