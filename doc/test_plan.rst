@@ -178,9 +178,8 @@ Trace replay on the top-level builds       No check. The replay of the smallest 
                                            differ from the old ones.
 Coverage in every build, four-hart         Nothing, at the cost of about a fifth of each four-hart
 builds included                            compile. Without it the points that only four harts reach
-                                           would be lost: one branch of tnl_mshr_queue (the retry
-                                           answer of a queued ownership lookup) and state, toggle and
-                                           cover points of their sizes.
+                                           would be lost, among them one branch of tnl_mshr_queue and
+                                           state, toggle and cover points of their sizes.
 =========================================  ===========================================================
 
 The replay of the smallest sizes shows what the shared builds save. The
