@@ -19,6 +19,7 @@ module fv_free_sb
     input logic [SB_IDX_BITS-1:0] own_rsp_entry_i,
     input logic                   own_rsp_error_i,
     input logic [   WAY_BITS-1:0] own_rsp_way_i,
+    input own_drop_t              own_drop_raw_i,
     input line_event_t            line_event_raw_i,
 
     // Cache, atomics and I/O
@@ -40,6 +41,8 @@ module fv_free_sb
   // may still take once the line is free, IO_WAIT the WriteAck of an I/O
   // store and AMO_WAIT the new word of an AMO. LOSS_MAX line events other
   // than that snoop may take the line of a head entry before its first write.
+  // A refused entry sees the pulse of its line within DROP_WAIT cycles of its
+  // answer, and pulses of any line may come at any other time.
   localparam int unsigned READY_WAIT   = 1;
   localparam int unsigned RSP_WAIT     = 2;
   localparam int unsigned REFUSE_RUN   = 2;
@@ -48,6 +51,7 @@ module fv_free_sb
   localparam int unsigned AMO_WAIT     = 2;
   localparam int unsigned LOSS_MAX     = 1;
   localparam int unsigned READ_LATENCY = 2;
+  localparam int unsigned DROP_WAIT    = 2;
 
   // ===========================================================================
   // Bounds under test
@@ -146,8 +150,12 @@ module fv_free_sb
 
   line_event_t line_event_i;
   lock_wait_t  lock_wait_i;
+  own_drop_t   own_drop_i;
 
   always_comb begin
+    own_drop_i         = own_drop_raw_i;
+    own_drop_i.valid   = rst_n && own_drop_raw_i.valid;
+    own_drop_i.line    = shape_line(own_drop_raw_i.line);
     line_event_i       = line_event_raw_i;
     line_event_i.valid = rst_n && line_event_raw_i.valid;
     line_event_i.line  = shape_line(line_event_raw_i.line);
@@ -188,6 +196,7 @@ module fv_free_sb
       .own_req_o         (own_req),
       .own_req_ready_i   (own_req_ready_i),
       .own_rsp_i         (own_rsp),
+      .own_drop_i        (own_drop_i),
       .line_event_i      (line_event_i),
       .drain_o           (drain),
       .drain_gnt_i       (drain_gnt_i),
@@ -319,6 +328,32 @@ module fv_free_sb
         asked_q[req_entry]      <= 1'b1;
         asked_line_q[req_entry] <= own_req.line;
         asked_wait_q[req_entry] <= 3'd1;
+      end
+    end
+  end
+
+  // A refused entry that has waited DROP_WAIT cycles is dropped now. Of two
+  // such entries of different lines one waits a cycle more.
+  logic [SB_ENTRIES-1:0][1:0] drop_wait_q;
+  logic [SB_ENTRIES-1:0]      drop_due;
+  logic [SB_ENTRIES-1:0]      drop_match;
+
+  always_comb begin
+    for (int e = 0; e < SB_ENTRIES; e++) begin
+      drop_due[e]   = u_sb.denied_q[e] && (32'(drop_wait_q[e]) >= DROP_WAIT);
+      drop_match[e] = own_drop_i.valid && (own_drop_i.line == u_sb.line_q[e]);
+    end
+    if (rst_n && (drop_due != '0)) begin
+      assume ((drop_due & drop_match) != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int e = 0; e < SB_ENTRIES; e++) begin
+      if (!rst_n || !u_sb.denied_q[e]) begin
+        drop_wait_q[e] <= '0;
+      end else if (drop_wait_q[e] != '1) begin
+        drop_wait_q[e] <= drop_wait_q[e] + 1'b1;
       end
     end
   end
@@ -597,6 +632,7 @@ module fv_free_sb
       c_atomic_rmw : cover (atomic_write.valid);
       c_io_done : cover (io_store_done_i);
       c_error : cover (own_rsp.valid && own_rsp.error);
+      c_drop : cover (u_sb.drop_hit != '0);
     end
   end
 

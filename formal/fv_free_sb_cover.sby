@@ -4,8 +4,8 @@
 
 [options]
 mode cover
-# A full buffer, a lost line, a yielding head, an AMO, an I/O store and a
-# refused request, all reached by step 9
+# A full buffer, a lost line, a yielding head, an AMO, an I/O store, a
+# refused request and a dropped entry, all reached by step 9
 depth 12
 
 [engines]

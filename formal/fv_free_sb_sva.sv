@@ -15,6 +15,7 @@ module fv_free_sb_sva
     input logic        [SB_ENTRIES-1:0]                     owned_q,
     input logic        [SB_ENTRIES-1:0]                     io_q,
     input logic        [SB_ENTRIES-1:0]                     atomic_q,
+    input logic        [SB_ENTRIES-1:0]                     denied_q,
     input logic                                             head_done,
     input logic        [SB_ENTRIES-1:0][LINE_ADDR_BITS-1:0] line_q,
     input logic        [  IDX_BITS-1:0]                     head_q,
@@ -23,6 +24,7 @@ module fv_free_sb_sva
     input own_req_t                                         own_req_o,
     input logic                                             own_req_ready_i,
     input own_rsp_t                                         own_rsp_i,
+    input own_drop_t                                        own_drop_i,
     input line_event_t                                      line_event_i,
     input dc_drain_req_t                                    drain_o,
     input logic        [  DC_BANKS-1:0]                     drain_gnt_i,
@@ -51,6 +53,7 @@ module fv_free_sb_sva
   localparam int unsigned AMO_WAIT     = 2;
   localparam int unsigned LOSS_MAX     = 1;
   localparam int unsigned READ_LATENCY = 2;
+  localparam int unsigned DROP_WAIT    = 2;
 
   localparam int unsigned ASK_WAIT      = 2 * (READY_WAIT + 1) + 1 + RSP_WAIT + 1;
   localparam int unsigned DRAIN_WAIT    = REFUSE_RUN + 2;
@@ -75,6 +78,7 @@ module fv_free_sb_sva
 
   int unsigned               ready_wait;
   int unsigned               rsp_wait     [SB_ENTRIES];
+  int unsigned               drop_wait    [SB_ENTRIES];
   logic        [SB_ENTRIES-1:0] asked;
   int unsigned               refused      [DC_BANKS];
   int unsigned               io_wait;
@@ -109,6 +113,9 @@ module fv_free_sb_sva
           && !(own_rsp_i.valid && (own_rsp_i.entry[IDX_BITS-1:0] == IDX_BITS'(e)))) begin
         unfair = 1'b1;
       end
+      if (denied_q[e] && (drop_wait[e] >= DROP_WAIT) && !(own_drop_i.valid && (own_drop_i.line == line_q[e]))) begin
+        unfair = 1'b1;
+      end
     end
     for (int b = 0; b < DC_BANKS; b++) begin
       if (drain_o.valid[b] && !drain_gnt_i[b] && (refused[b] >= REFUSE_RUN)) unfair = 1'b1;
@@ -133,11 +140,13 @@ module fv_free_sb_sva
       losses     <= 0;
       loss_head  <= '0;
       for (int e = 0; e < SB_ENTRIES; e++) rsp_wait[e] <= 0;
+      for (int e = 0; e < SB_ENTRIES; e++) drop_wait[e] <= 0;
       for (int b = 0; b < DC_BANKS; b++) refused[b] <= 0;
     end else begin
       ready_wait <= (own_req_o.valid && !own_req_ready_i) ? ready_wait + 1 : 0;
       for (int e = 0; e < SB_ENTRIES; e++) begin
         if (asked[e]) rsp_wait[e] <= rsp_wait[e] + 1;
+        drop_wait[e] <= denied_q[e] ? drop_wait[e] + 1 : 0;
       end
       if (own_rsp_i.valid) begin
         asked[own_rsp_i.entry[IDX_BITS-1:0]] <= 1'b0;

@@ -152,6 +152,7 @@ module fv_mshr_snoop
   logic              io_req_ready;
   io_rsp_t           io_rsp;
   bus_error_t        bus_error;
+  own_drop_t         own_drop;
 
   tnl_mshr #(
       .MSHR_ENTRIES(MSHR_ENTRIES),
@@ -198,7 +199,8 @@ module fv_mshr_snoop
       .io_req_i          ('0),
       .io_req_ready_o    (io_req_ready),
       .io_rsp_o          (io_rsp),
-      .bus_error_o       (bus_error)
+      .bus_error_o       (bus_error),
+      .own_drop_o        (own_drop)
   );
 
   // ===========================================================================

@@ -96,6 +96,7 @@ module fv_sb_order
       .own_req_o         (own_req),
       .own_req_ready_i   (own_req_ready_i),
       .own_rsp_i         (own_rsp),
+      .own_drop_i        ('0),
       .line_event_i      (line_event_i),
       .drain_o           (drain),
       .drain_gnt_i       (drain_gnt_i),

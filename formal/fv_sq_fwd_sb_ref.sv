@@ -13,6 +13,7 @@ module fv_sq_fwd_sb_ref
     input fwd_req_t                                       fwd_req_i,
     input logic     [   PPN_BITS-1:0]                     fwd_ppn_i,
     input logic     [ SB_ENTRIES-1:0]                     visible_i,
+    input logic     [ SB_ENTRIES-1:0]                     drop_i,
     input logic     [SB_IDX_BITS-1:0]                     tail_i,
     input logic     [ SB_ENTRIES-1:0][LINE_ADDR_BITS-1:0] line_i,
     input logic     [ SB_ENTRIES-1:0][    LINE_BYTES-1:0] mask_i,
@@ -65,6 +66,7 @@ module fv_sq_fwd_sb_ref
   // ===========================================================================
   // S2 page compare and youngest entry per byte
   // ===========================================================================
+  // An entry dropped in this cycle holds no byte
   logic [7:0] expect_mask;
   logic [7:0] data_match;
 
@@ -77,7 +79,7 @@ module fv_sq_fwd_sb_ref
       best   = '0;
       source = '0;
       for (int e = 0; e < SB_ENTRIES; e++) begin
-        if (req_q && hold_q[e][b] && (line_i[e][LINE_ADDR_BITS-1:SET_LOW] == fwd_ppn_i)
+        if (req_q && hold_q[e][b] && !drop_i[e] && (line_i[e][LINE_ADDR_BITS-1:SET_LOW] == fwd_ppn_i)
             && (!expect_mask[b] || (dist_q[e] < best))) begin
           expect_mask[b] = 1'b1;
           best           = dist_q[e];

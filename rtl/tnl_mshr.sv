@@ -67,7 +67,8 @@ module tnl_mshr
     output io_rsp_t io_rsp_o,
 
     // Imprecise errors
-    output bus_error_t bus_error_o
+    output bus_error_t bus_error_o,
+    output own_drop_t  own_drop_o
 );
 
   `include "tnl_assert.svh"
@@ -676,7 +677,8 @@ module tnl_mshr
       .wake_o        (wake_o),
       .own_rsp_o     (own_rsp_o),
       .release_o     (release_o),
-      .bus_error_o   (bus_error_o)
+      .bus_error_o   (bus_error_o),
+      .own_drop_o    (own_drop_o)
   );
 
   // ===========================================================================

@@ -37,7 +37,8 @@ module tnl_mshr_wake
     output mshr_wake_t wake_o,
     output own_rsp_t   own_rsp_o,
     output logic       release_o,
-    output bus_error_t bus_error_o
+    output bus_error_t bus_error_o,
+    output own_drop_t  own_drop_o
 );
 
   `include "tnl_assert.svh"
@@ -145,6 +146,7 @@ module tnl_mshr_wake
   own_rsp_t   own_rsp_q;
   logic       release_q;
   bus_error_t bus_error_q;
+  own_drop_t  own_drop_q;
   logic       wake_fault;
 
   // Loads waiting on a refused Upgrade replay and hit the S copy
@@ -156,6 +158,7 @@ module tnl_mshr_wake
       own_rsp_q    <= '0;
       release_q    <= 1'b0;
       bus_error_q  <= '0;
+      own_drop_q   <= '0;
       hold_valid_o <= '0;
       hold_line_o  <= '0;
       hold_way_o   <= '0;
@@ -186,13 +189,17 @@ module tnl_mshr_wake
         own_rsp_q.error <= entry_i[own_arb_index].own_error;
       end
 
+      // The store buffer drops the refused line with the pulse
       bus_error_q <= '0;
+      own_drop_q  <= '0;
       if (io_error_i) begin
         bus_error_q.valid <= 1'b1;
         bus_error_q.addr  <= io_addr_i;
       end else if (bus_arb_valid) begin
         bus_error_q.valid <= 1'b1;
         bus_error_q.addr  <= {entry_i[bus_arb_index].line, {LINE_OFF_BITS{1'b0}}};
+        own_drop_q.valid  <= 1'b1;
+        own_drop_q.line   <= entry_i[bus_arb_index].line;
       end
 
       hold_valid_o <= {hold_valid_o[HOLD_CYCLES-2:0], hold_push};
@@ -205,6 +212,7 @@ module tnl_mshr_wake
   assign own_rsp_o   = own_rsp_q;
   assign release_o   = release_q;
   assign bus_error_o = bus_error_q;
+  assign own_drop_o  = own_drop_q;
 
   // ===========================================================================
   // Assertions

@@ -769,8 +769,14 @@ package tnl_pkg;
     logic [LINE_ADDR_BITS-1:0] line;
     logic                      owned;  // line is M or E in way
     logic [WAY_BITS-1:0]       way;
-    logic                      error;  // request refused by the L2: drop the entry
+    logic                      error;  // request refused by the L2
   } own_rsp_t;
+
+  // Refused ownership grant, in the cycle of its bus_error_o pulse
+  typedef struct packed {
+    logic                      valid;
+    logic [LINE_ADDR_BITS-1:0] line;
+  } own_drop_t;
 
   typedef struct packed {
     logic               valid;

@@ -26,6 +26,7 @@ module tnl_sb
     output own_req_t    own_req_o,
     input  logic        own_req_ready_i,
     input  own_rsp_t    own_rsp_i,
+    input  own_drop_t   own_drop_i,
     input  line_event_t line_event_i,
 
     // Drain into the data array
@@ -105,14 +106,12 @@ module tnl_sb
   vec_t                                           closed_q;
   vec_t                                           owned_q;
   vec_t                                           busy_q;
-  vec_t                                           sent_q;
+  vec_t                                           denied_q;
   vec_t                                           asked_q;
   vec_t                                           again_q;
   vec_t                                           io_q;
   vec_t                                           atomic_q;
   vec_t                                           filled_q;
-  vec_t                                           partner_q;
-  logic     [ SB_ENTRIES-1:0][    SB_ENTRIES-1:0] ahead_q;
   logic     [ SB_ENTRIES-1:0][      WAY_BITS-1:0] way_q;
   logic     [ SB_ENTRIES-1:0][LINE_ADDR_BITS-1:0] line_q;
   logic     [ SB_ENTRIES-1:0][    LINE_BYTES-1:0] mask_q;
@@ -198,9 +197,11 @@ module tnl_sb
   assign read_back = head_atomic && (phase_q == PHASE_READ_WAIT) && drain_rdata_i.valid;
 
   // The head pointer moves in the cycle of the last grant, so an owned next
-  // entry offers its words in the following cycle without a gap. An entry
-  // whose data was dropped after an ownership error leaves without a write.
-  assign plain_done = ((head_pending & ~grant) == '0) && (drain_ok || (head_pending == '0));
+  // entry offers its words in the following cycle without a gap. A dropped
+  // entry leaves without a write, but only once its request has been
+  // answered, because the MSHRs still name its index until then.
+  assign plain_done = ((head_pending & ~grant) == '0)
+                   && (drain_ok || ((head_pending == '0) && !busy_q[head_q]));
   assign atomic_error = own_rsp_i.valid && own_rsp_i.error
                      && (own_rsp_i.entry[IDX_BITS-1:0] == head_q);
   assign atomic_done = atomic_error || (read_back && (atomic_kind_q == ATOMIC_READ))
@@ -291,6 +292,24 @@ module tnl_sb
   end
 
   // ===========================================================================
+  // Refused lines
+  // ===========================================================================
+  // A refused ownership grant drops every store of its line in the cycle of
+  // its bus_error_o pulse. A store handed over by the SQ in that cycle
+  // committed a cycle before it, so it is dropped as well. A merge into an
+  // entry of the line is cleared with the entry, and a new entry of the line
+  // starts empty and closed.
+  vec_t drop_hit;
+  vec_t fresh_drop;
+  logic drop0;
+  logic drop1;
+
+  for (genvar e = 0; e < SB_ENTRIES; e++) begin : g_drop
+    assign drop_hit[e] = own_drop_i.valid && valid_q[e] && !linger_q[e] && !io_q[e] && !atomic_q[e]
+                      && (line_q[e] == own_drop_i.line);
+  end
+
+  // ===========================================================================
   // Merge or allocate
   // ===========================================================================
   logic                      crosses_line;
@@ -327,6 +346,8 @@ module tnl_sb
   assign line1 = commit_i.part1.word[WORD_ADDR_BITS-1:WORD_OFF_BITS];
   assign second = commit_i.part1.valid;
   assign same_line = second && (line1 == line0);
+  assign drop0     = own_drop_i.valid && (commit_i.attr != PMA_IO) && (line0 == own_drop_i.line);
+  assign drop1     = own_drop_i.valid && (line1 == own_drop_i.line);
 
   assign bytes0 = LINE_BYTES'(commit_i.part0.mask) << (8 * commit_i.part0.word[WORD_OFF_BITS-1:0]);
   assign bytes1 = second ? LINE_BYTES'(commit_i.part1.mask) << (8 * commit_i.part1.word[WORD_OFF_BITS-1:0])
@@ -423,14 +444,14 @@ module tnl_sb
   own_req_t own_req_d;
 
   for (genvar e = 0; e < SB_ENTRIES; e++) begin : g_from_head
-    assign early_need[e] = valid_q[e] && !linger_q[e] && !asked_q[e] && !busy_q[e]
-                        && !owned_q[e] && !io_q[e] && filled_q[e];
+    assign early_need[e] = valid_q[e] && !linger_q[e] && !asked_q[e] && !busy_q[e] && !denied_q[e]
+                        && !owned_q[e] && !io_q[e] && filled_q[e] && !drop_hit[e];
   end
 
   assign from_head = ~((vec_t'(1) << head_q) - vec_t'(1));
 
-  assign head_ask  = head_live && !owned_q[head_q] && !busy_q[head_q] && !head_io
-                  && (head_pending != '0);
+  assign head_ask  = head_live && !owned_q[head_q] && !busy_q[head_q] && !denied_q[head_q] && !head_io
+                  && (head_pending != '0) && !drop_hit[head_q];
   assign own_load = !own_req_q.valid || own_req_ready_i;
 
   always_comb begin
@@ -470,10 +491,6 @@ module tnl_sb
   // ===========================================================================
   vec_t                                  event_hit;
   vec_t                                  rsp_hit;
-  vec_t                                  taken;
-  vec_t                                  sent;
-  vec_t                                  refused;
-  vec_t                                  spare;
   vec_t                                  lost;
   vec_t                                  atomic_new;
   vec_t                                  new_word;
@@ -490,15 +507,12 @@ module tnl_sb
 
     assign event_hit[e] = line_event_i.valid && valid_q[e] && (line_q[e] == line_event_i.line);
     assign rsp_hit[e] = own_rsp_i.valid && (own_rsp_i.entry[IDX_BITS-1:0] == idx_t'(e));
-    assign taken[e] = own_req_q.valid && own_req_ready_i && (own_req_q.entry[IDX_BITS-1:0] == idx_t'(e));
-    assign sent[e] = sent_q[e] || taken[e];
-    assign refused[e] = rsp_hit[e] && own_rsp_i.error;
-    assign spare[e] = partner_q[e] || ((ahead_q[e] & valid_q & sent) != '0);
     assign lost[e] = event_hit[e] && (owned_q[e] || (rsp_hit[e] && own_rsp_i.owned));
     assign write_bytes[e] = (target0[e] ? bytes0 : '0) | (target1[e] ? bytes1 : '0);
     assign write_any[e] = (target0[e] && (bytes0 != '0)) || (target1[e] && (bytes1 != '0));
     assign atomic_new[e] = atomic_fire && (tail_q == idx_t'(e));
     assign first_slot = new0 && (slot0 == idx_t'(e));
+    assign fresh_drop[e] = first_slot ? drop0 : drop1;
     assign new_word[e] = head_atomic && head_vec[e] && (phase_q == PHASE_DATA_WAIT)
                       && atomic_write_i.valid;
     assign data_write[e] = write_bytes[e] | {LINE_BYTES{atomic_new[e] || new_word[e]}};
@@ -510,41 +524,38 @@ module tnl_sb
         closed_q[e]  <= 1'b0;
         owned_q[e]   <= 1'b0;
         busy_q[e]    <= 1'b0;
-        sent_q[e]    <= 1'b0;
+        denied_q[e]  <= 1'b0;
         asked_q[e]   <= 1'b0;
         again_q[e]   <= 1'b0;
         io_q[e]      <= 1'b0;
         atomic_q[e]  <= 1'b0;
         filled_q[e]  <= 1'b0;
-        partner_q[e] <= 1'b0;
         mask_q[e]    <= '0;
       end else if (fresh[e]) begin
         valid_q[e]   <= 1'b1;
         linger_q[e]  <= 1'b0;
-        closed_q[e]  <= (commit_i.attr == PMA_IO);
+        closed_q[e]  <= (commit_i.attr == PMA_IO) || fresh_drop[e];
         owned_q[e]   <= (commit_i.attr != PMA_IO) && (first_slot ? own0 : own1);
         busy_q[e]    <= 1'b0;
-        sent_q[e]    <= 1'b0;
+        denied_q[e]  <= 1'b0;
         asked_q[e]   <= 1'b0;
         again_q[e]   <= 1'b0;
         io_q[e]      <= (commit_i.attr == PMA_IO);
         atomic_q[e]  <= 1'b0;
-        filled_q[e]  <= write_any[e];
-        partner_q[e] <= 1'b0;
-        mask_q[e]    <= write_bytes[e];
+        filled_q[e]  <= write_any[e] && !fresh_drop[e];
+        mask_q[e]    <= fresh_drop[e] ? '0 : write_bytes[e];
       end else if (atomic_new[e]) begin
         valid_q[e]   <= 1'b1;
         linger_q[e]  <= 1'b0;
         closed_q[e]  <= 1'b1;
         owned_q[e]   <= atomic_req_i.held;
         busy_q[e]    <= 1'b0;
-        sent_q[e]    <= 1'b0;
+        denied_q[e]  <= 1'b0;
         asked_q[e]   <= 1'b0;
         again_q[e]   <= 1'b0;
         io_q[e]      <= 1'b0;
         atomic_q[e]  <= 1'b1;
         filled_q[e]  <= (atomic_bytes != '0);
-        partner_q[e] <= 1'b0;
         mask_q[e]    <= atomic_bytes;
       end else begin
         if (linger_q[e]) begin
@@ -567,35 +578,28 @@ module tnl_sb
           busy_q[e]  <= 1'b1;
           asked_q[e] <= 1'b1;
         end
-        if (taken[e]) begin
-          sent_q[e] <= 1'b1;
-        end
-
-        // One refused grant answers every entry whose request merged into
-        // its MSHR. Only the oldest of them is dropped, and a younger one
-        // asks again, because its stores were never part of the refused entry.
-        if (sent[e] && ((ahead_q[e] & refused) != '0)) begin
-          partner_q[e] <= 1'b1;
-        end
-
-        // A line event in the same cycle as the grant wins, and the head
-        // simply asks again.
+        // A refused entry keeps its stores and asks no more until the pulse
+        // of its line, which may come before or after the answer. A line
+        // event in the same cycle as the grant wins, and the head simply asks
+        // again.
         if (rsp_hit[e]) begin
-          busy_q[e]    <= 1'b0;
-          sent_q[e]    <= 1'b0;
-          partner_q[e] <= 1'b0;
-          if (own_rsp_i.error && spare[e]) begin
-            asked_q[e] <= 1'b0;
-          end else if (own_rsp_i.error) begin
-            mask_q[e]   <= '0;
-            filled_q[e] <= 1'b0;
-            closed_q[e] <= 1'b1;
+          busy_q[e] <= 1'b0;
+          if (own_rsp_i.error) begin
+            denied_q[e] <= filled_q[e] && !drop_hit[e] && !atomic_q[e];
           end else if (own_rsp_i.owned && !event_hit[e]) begin
             owned_q[e] <= 1'b1;
           end
         end
         if (event_hit[e]) begin
           owned_q[e] <= 1'b0;
+        end
+
+        // Dropped, closed or open, with any request left in flight
+        if (drop_hit[e]) begin
+          mask_q[e]   <= '0;
+          filled_q[e] <= 1'b0;
+          closed_q[e] <= 1'b1;
+          denied_q[e] <= 1'b0;
         end
 
         // A line taken by a snoop or an eviction after its grant is asked
@@ -606,20 +610,6 @@ module tnl_sb
           asked_q[e] <= 1'b0;
           again_q[e] <= 1'b1;
         end
-      end
-    end
-
-    // Older entries of the same line, each column cleared when its entry
-    // is allocated again
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        ahead_q[e] <= '0;
-      end else if (fresh[e]) begin
-        ahead_q[e] <= first_slot ? peer0 : peer1;
-      end else if (atomic_new[e]) begin
-        ahead_q[e] <= '0;
-      end else begin
-        ahead_q[e] <= ahead_q[e] & ~(fresh | atomic_new);
       end
     end
 
@@ -784,7 +774,8 @@ module tnl_sb
         .fwd_req_i(fwd_req_i[p]),
         .fwd_ppn_i(fwd_ppn_i[p]),
         .fwd_rsp_o(fwd_rsp_o[p]),
-        .visible_i(valid_q & ~io_q & ~atomic_q),
+        .visible_i(valid_q & ~io_q & ~atomic_q & ~drop_hit),
+        .drop_i   (drop_hit),
         .tail_i   (SB_IDX_BITS'(tail_q)),
         .line_i   (line_q),
         .mask_i   (mask_q),
@@ -835,10 +826,10 @@ module tnl_sb
   for (genvar e = 0; e < SB_ENTRIES; e++) begin : g_held_way
     `TNL_ASSERT(a_held_way, (commit_i.valid && held0[e]) |-> (way_q[e] == way0))
     `TNL_ASSERT(a_filled_mask, filled_q[e] == (mask_q[e] != '0))
-    `TNL_ASSERT(a_ahead_other, !ahead_q[e][e])
-    `TNL_ASSERT(a_partner_sent, partner_q[e] |-> sent_q[e])
-    `TNL_ASSERT(a_sent_busy, sent_q[e] |-> busy_q[e])
-    `TNL_ASSERT(a_spare_plain, (refused[e] && spare[e]) |-> !atomic_q[e])
+    `TNL_ASSERT(a_owned_idle, owned_q[e] |-> !busy_q[e])
+    `TNL_ASSERT(a_denied_idle, denied_q[e] |-> (valid_q[e] && !busy_q[e] && !owned_q[e]))
+    // No request of the line is in flight while it is held in M or E
+    `TNL_ASSERT(a_drop_unowned, drop_hit[e] |-> !owned_q[e])
   end
 
 endmodule

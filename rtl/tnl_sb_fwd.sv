@@ -19,6 +19,7 @@ module tnl_sb_fwd
 
     // Entry state
     input logic [ SB_ENTRIES-1:0]                     visible_i,
+    input logic [ SB_ENTRIES-1:0]                     drop_i,
     input logic [SB_IDX_BITS-1:0]                     tail_i,
     input logic [ SB_ENTRIES-1:0][LINE_ADDR_BITS-1:0] line_i,
     input logic [ SB_ENTRIES-1:0][    LINE_BYTES-1:0] mask_i,
@@ -98,6 +99,8 @@ module tnl_sb_fwd
   // ===========================================================================
   // S2: PPN confirm and youngest entry per byte
   // ===========================================================================
+  // An entry dropped in this cycle by a refused grant no longer forwards,
+  // also to a load that found it in S1.
   logic [7:0][SB_ENTRIES-1:0] covering;
   logic [7:0][SB_ENTRIES-1:0] pick;
 
@@ -107,7 +110,7 @@ module tnl_sb_fwd
     assign ppn_match = (line_i[e][LINE_ADDR_BITS-1:SET_LOW] == fwd_ppn_i);
 
     for (genvar b = 0; b < 8; b++) begin : g_byte
-      assign covering[b][e] = overlap_q[e][b] && ppn_match;
+      assign covering[b][e] = overlap_q[e][b] && ppn_match && !drop_i[e];
     end
   end
 

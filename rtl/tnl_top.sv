@@ -186,6 +186,7 @@ module tnl_top
   own_req_t                                            own_req;
   logic                                                own_req_ready;
   own_rsp_t                                            own_rsp;
+  own_drop_t                                           own_drop;
   dc_drain_req_t                                       drain_req;
   logic             [      DC_BANKS-1:0]               drain_gnt;
   dc_lock_t                                            sb_lock;
@@ -532,6 +533,7 @@ module tnl_top
       .own_req_o         (own_req),
       .own_req_ready_i   (own_req_ready),
       .own_rsp_i         (own_rsp),
+      .own_drop_i        (own_drop),
       .line_event_i      (line_event),
       .drain_o           (drain_req),
       .drain_gnt_i       (drain_gnt),
@@ -697,7 +699,8 @@ module tnl_top
       .io_req_i          (io_req),
       .io_req_ready_o    (io_req_ready),
       .io_rsp_o          (io_rsp),
-      .bus_error_o       (bus_error_o)
+      .bus_error_o       (bus_error_o),
+      .own_drop_o        (own_drop)
   );
 
   // ===========================================================================

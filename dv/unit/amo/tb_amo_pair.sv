@@ -84,6 +84,7 @@ module tb_amo_pair;
         .own_req_o         (own_req[h]),
         .own_req_ready_i   (1'b1),
         .own_rsp_i         (own_rsp[h]),
+        .own_drop_i        ('0),
         .line_event_i      (line_event[h]),
         .drain_o           (drain[h]),
         .drain_gnt_i       (drain_gnt[h]),

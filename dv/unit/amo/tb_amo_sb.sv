@@ -85,6 +85,7 @@ module tb_amo_sb;
       .own_req_o         (own_req),
       .own_req_ready_i   (1'b1),
       .own_rsp_i         (own_rsp),
+      .own_drop_i        ('0),
       .line_event_i      ('0),
       .drain_o           (drain),
       .drain_gnt_i       (drain_gnt),

@@ -84,6 +84,7 @@ module tb_amo_snoop;
       .own_req_o         (own_req),
       .own_req_ready_i   (1'b1),
       .own_rsp_i         (own_rsp),
+      .own_drop_i        ('0),
       .line_event_i      (line_event),
       .drain_o           (drain),
       .drain_gnt_i       (drain_gnt),

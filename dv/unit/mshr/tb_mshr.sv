@@ -70,6 +70,7 @@ module tb_mshr;
   logic                         ack_in_valid;
   l2_ack_in_t                   ack_in;
   bus_error_t                   bus_error;
+  own_drop_t                    own_drop;
   io_req_t                      io_req;
   logic                         io_req_ready;
   io_rsp_t                      io_rsp;
@@ -119,7 +120,8 @@ module tb_mshr;
       .io_req_i          (io_req),
       .io_req_ready_o    (io_req_ready),
       .io_rsp_o          (io_rsp),
-      .bus_error_o       (bus_error)
+      .bus_error_o       (bus_error),
+      .own_drop_o        (own_drop)
   );
 
   initial clk = 1'b0;
@@ -861,12 +863,15 @@ module tb_mshr;
       end
 
       // ---- bus error ----
+      // The store buffer's drop goes with each refused ownership pulse only
       if (bus_error.valid && io_errors_expected.size() != 0 &&
           bus_error.addr == io_errors_expected[0]) begin
         void'(io_errors_expected.pop_front());
+        if (own_drop.valid) fail("store-buffer drop with an uncached write error");
       end else if (bus_error.valid) begin
         line_t line;
         line = bus_error.addr[PA_BITS-1:LINE_OFF_BITS];
+        if (!own_drop.valid || own_drop.line != line) fail("refused ownership pulse without its drop");
         if (bus_error.addr[LINE_OFF_BITS-1:0] != 0 || !bus_errors_expected.exists(
                 line
             ) || bus_errors_expected[line] == 0) begin
@@ -875,6 +880,7 @@ module tb_mshr;
           bus_errors_expected[line]--;
         end
       end
+      if (own_drop.valid && !bus_error.valid) fail("store-buffer drop without a bus error");
 
       // ---- L2 home: REQ ----
       if (req_valid && req_ready && req.op inside {REQ_READ_NOSNOOP, REQ_WRITE_NOSNOOP}) begin

@@ -27,6 +27,7 @@ module tb_sb;
   own_req_t                                    own_req;
   logic                                        own_req_ready;
   own_rsp_t                                    own_rsp;
+  own_drop_t                                   own_drop;
   line_event_t                                 line_event;
   dc_drain_req_t                               drain;
   logic        [DC_BANKS-1:0]                  drain_gnt;
@@ -57,6 +58,7 @@ module tb_sb;
     .own_req_o       (own_req),
     .own_req_ready_i (own_req_ready),
     .own_rsp_i       (own_rsp),
+    .own_drop_i      (own_drop),
     .line_event_i    (line_event),
     .drain_o         (drain),
     .drain_gnt_i     (drain_gnt),
@@ -91,7 +93,8 @@ module tb_sb;
     bit           asked;
     bit           again;
     bit           outstanding;
-    bit           partner;
+    bit           denied;
+    bit           open_at_drop;
     logic [3:0]   way;
     logic [63:0]  has;
     logic [7:0]   value [64];
@@ -124,6 +127,11 @@ module tb_sb;
     bit          refuse;
   } pending_t;
 
+  typedef struct {
+    logic [37:0] line;
+    int          due;
+  } pulse_t;
+
   entry_t      ent      [$];
   store_t      st       [$];
   int          active   [$];
@@ -141,6 +149,7 @@ module tb_sb;
   load_t       s1       [LOAD_PIPES];
   load_t       s2       [LOAD_PIPES];
   pending_t    pend     [$];
+  pulse_t      pulses   [$];
   int          last_progress;
 
   // Address pools
@@ -211,7 +220,9 @@ module tb_sb;
   int n_lost_again;
   int n_again_requests;
   int n_errors;
-  int n_spared;
+  int n_drops;
+  int n_multi_drops;
+  int n_drops_in_flight;
   int n_urgent;
   int n_splits;
   int n_barriers;
@@ -257,6 +268,18 @@ module tb_sb;
 
   function automatic bit head_yields(int h);
     return yield && ent[h].line == yield_line && !(ent[h].atomic && atomic_held);
+  endfunction
+
+  function automatic bit pulse_due(logic [37:0] line);
+    foreach (pulses[i]) if (pulses[i].line == line) return 1;
+    return 0;
+  endfunction
+
+  // No entry holds the line in M or E and it is not the last drained line
+  function automatic bit refusable(logic [37:0] line);
+    if (known && known_line == line) return 0;
+    foreach (active[i]) if (ent[active[i]].line == line && ent[active[i]].owned) return 0;
+    return 1;
   endfunction
 
   function automatic bit read_offer();
@@ -409,7 +432,7 @@ module tb_sb;
       foreach (s2[p].ids[i]) begin
         int id;
         id = s2[p].ids[i];
-        if (ent[id].line == s2[p].word_pa[43:6] && s2[p].has[i][b] && id > best) best = id;
+        if (ent[id].line == s2[p].word_pa[43:6] && s2[p].has[i][b] && id > best && !dropping_now(id)) best = id;
       end
       if (best >= 0) begin
         mask[b]  = 1'b1;
@@ -465,7 +488,10 @@ module tb_sb;
         end
       end
       if (!reading) ent[h].written |= granted;
-      if (!ent[h].atomic && !ent[h].io) head_done = (pending_words(h) == 0) && (ent[h].owned || offered == 0);
+      // A dropped entry leaves once its request has been answered
+      if (!ent[h].atomic && !ent[h].io) begin
+        head_done = (pending_words(h) == 0) && (offered != 0 || !request_open(h));
+      end
       if (ent[h].owned) ent[h].closed = 1;
       if (ent[h].io && io_store_done) begin
         n_io++;
@@ -537,6 +563,8 @@ module tb_sb;
         if (ent[id].io) fail("ownership request for an uncached store");
         if (ent[id].outstanding) fail("second outstanding ownership request");
         if (ent[id].owned) fail("ownership request for an entry that holds its line");
+        if (ent[id].denied) fail("ownership request from a refused entry before its pulse");
+        if (ent[id].dropped && !ent[id].open_at_drop) fail("ownership request from a dropped entry");
         if (seen_own_req.head && id != h) fail("head request not for the head");
         if (!seen_own_req.head && ent[id].asked) fail("second early request");
         if (ent[id].asked) n_rerequests++;
@@ -557,6 +585,38 @@ module tb_sb;
     atomic_take = atomic_req.valid && seen_atomic_ready;
     if (atomic_take) model_atomic(atomic_req);
 
+    // A refused line drops every store of it in the cycle of the pulse,
+    // together with a store handed over in that cycle, which committed before
+    if (own_drop.valid) begin
+      int hits;
+      bit in_flight;
+      hits = 0;
+      in_flight = 0;
+      n_drops++;
+      foreach (active[i]) begin
+        int id;
+        id = active[i];
+        if (!dropping_now(id)) continue;
+        if (ent[id].owned) fail("pulse for a line the buffer holds");
+        hits++;
+        if (request_open(id)) in_flight = 1;
+        ent[id].open_at_drop = request_open(id);
+        ent[id].dropped = 1;
+        ent[id].closed  = 1;
+        ent[id].denied  = 0;
+        ent[id].has     = '0;
+        foreach (ent[id].stores[k]) begin
+          int sid;
+          sid = ent[id].stores[k];
+          for (int j = 0; j < st[sid].nbytes; j++) begin
+            if (st[sid].pa[j][43:6] == ent[id].line) st[sid].dropped[j] = 1;
+          end
+        end
+      end
+      if (hits >= 2) n_multi_drops++;
+      if (in_flight) n_drops_in_flight++;
+    end
+
     // A plain entry that leaves holding its line passes it to later entries
     if (h >= 0 && head_done && ent[h].owned && !ent[h].io && !ent[h].atomic
         && !(line_event.valid && line_event.line == ent[h].line)) begin
@@ -575,56 +635,16 @@ module tb_sb;
       last_progress = cycle;
     end
 
-    // Ownership response and line event (never for the same line in one cycle).
-    // Of the entries that one refused grant answers, only the oldest is
-    // dropped. A younger one asks again.
+    // Ownership response and line event (never for the same line in one
+    // cycle). A refused entry keeps its stores until the pulse of its line.
     if (own_rsp.valid) begin
-      int  refused_at;
-      bit  spared;
-      refused_at = -1;
-      spared     = 0;
-      foreach (active[i]) begin
-        int id;
-        id = active[i];
-        if (ent[id].slot == int'(own_rsp.entry)) begin
-          refused_at = i;
-          if (own_rsp.error) begin
-            spared = ent[id].partner;
-            for (int k = 0; k < i; k++) begin
-              int older;
-              older = active[k];
-              if (ent[older].line == ent[id].line && ent[older].outstanding && !ent[older].io && !ent[older].atomic) spared = 1;
-            end
-          end
-        end
-      end
-      if (own_rsp.error && refused_at >= 0) begin
-        for (int k = refused_at + 1; k < active.size(); k++) begin
-          int younger;
-          younger = active[k];
-          if (ent[younger].line == ent[active[refused_at]].line && ent[younger].outstanding) ent[younger].partner = 1;
-        end
-      end
       foreach (active[i]) begin
         int id;
         id = active[i];
         if (ent[id].slot == int'(own_rsp.entry)) begin
           ent[id].outstanding = 0;
-          ent[id].partner     = 0;
-          if (own_rsp.error && spared) begin
-            ent[id].asked = 0;
-            n_spared++;
-          end else if (own_rsp.error) begin
-            ent[id].dropped = 1;
-            ent[id].closed  = 1;
-            ent[id].has     = '0;
-            foreach (ent[id].stores[k]) begin
-              int sid;
-              sid = ent[id].stores[k];
-              for (int j = 0; j < st[sid].nbytes; j++) begin
-                if (st[sid].pa[j][43:6] == ent[id].line) st[sid].dropped[j] = 1;
-              end
-            end
+          if (own_rsp.error) begin
+            ent[id].denied = !ent[id].dropped && !ent[id].atomic && ent[id].has != 0;
           end else begin
             ent[id].owned = 1;
             ent[id].way   = own_rsp.way;
@@ -652,7 +672,17 @@ module tb_sb;
 
   // The head that may drain in this cycle takes no merge
   function automatic bit is_open(int id, int head);
-    return !ent[id].closed && !(id == head && ent[id].owned);
+    return !ent[id].closed && !ent[id].dropped && !(id == head && ent[id].owned);
+  endfunction
+
+  // A request loaded or taken and not yet answered
+  function automatic bit request_open(int id);
+    return ent[id].outstanding || (seen_own_req.valid && int'(seen_own_req.entry) == ent[id].slot);
+  endfunction
+
+  // Held by the buffer and of the line pulsed in this cycle
+  function automatic bit dropping_now(int id);
+    return own_drop.valid && !ent[id].retired && !ent[id].io && !ent[id].atomic && ent[id].line == own_drop.line;
   endfunction
 
   task automatic place(int sid, logic [37:0] line, logic [63:0] bytes, logic [7:0] value [64], bit barrier,
@@ -674,7 +704,8 @@ module tb_sb;
       e.asked = 0;
       e.again = 0;
       e.outstanding = 0;
-      e.partner = 0;
+      e.denied = 0;
+      e.open_at_drop = 0;
       e.way = e.owned ? known_way : '0;
       foreach (active[i]) begin
         int id;
@@ -730,7 +761,8 @@ module tb_sb;
       e.asked = 0;
       e.again = 0;
       e.outstanding = 0;
-      e.partner = 0;
+      e.denied = 0;
+      e.open_at_drop = 0;
       e.way = '0;
       e.has = 64'(commit.part0.mask) << (8 * commit.part0.word[2:0]);
       e.written = '0;
@@ -784,7 +816,8 @@ module tb_sb;
     e.asked = 0;
     e.again = 0;
     e.outstanding = 0;
-    e.partner = 0;
+    e.denied = 0;
+    e.open_at_drop = 0;
     e.way = req.held ? req.way : '0;
     e.has = 64'(req.mask) << (8 * w);
     e.written = '0;
@@ -987,22 +1020,49 @@ module tb_sb;
     end
 
     // Ownership answers after their delay, oldest first. Requests of one line
-    // in flight together share an MSHR, so a refusal answers all of them.
+    // in flight together share an MSHR, so a refusal answers all of them, and
+    // the line is not granted before the refusal's pulse. A line that the
+    // buffer holds is never refused. The pulse comes with the first answer,
+    // up to two cycles after it or up to two cycles before it.
     own_rsp = '0;
     if (pend.size() > 0 && pend[0].due <= cycle) begin
-      own_rsp.valid = 1'b1;
-      own_rsp.entry = SB_IDX_BITS'(pend[0].slot);
-      own_rsp.line  = pend[0].line;
-      own_rsp.error = pend[0].refuse || ($urandom_range(999) < p_error)
-                   || (atomic_active && pend[0].slot == ent[atomic_id].slot && $urandom_range(99) < 8);
-      if (own_rsp.error) begin
-        for (int k = 1; k < pend.size(); k++) if (pend[k].line == pend[0].line) pend[k].refuse = 1;
+      bit refuse;
+      bit fresh_refusal;
+      int order;
+      refuse = pend[0].refuse || pulse_due(pend[0].line);
+      fresh_refusal = 0;
+      if (!refuse && refusable(pend[0].line)) begin
+        fresh_refusal = ($urandom_range(999) < p_error)
+                     || (atomic_active && pend[0].slot == ent[atomic_id].slot && $urandom_range(99) < 8);
       end
-      own_rsp.owned = !own_rsp.error;
-      if (!line_way.exists(pend[0].line)) line_way[pend[0].line] = 4'($urandom);
-      own_rsp.way   = line_way[pend[0].line];
-      if (own_rsp.error) n_errors++;
-      void'(pend.pop_front());
+      order = $urandom_range(3);
+      if (fresh_refusal) begin
+        for (int k = 1; k < pend.size(); k++) if (pend[k].line == pend[0].line) pend[k].refuse = 1;
+        pulses.push_back('{line: pend[0].line, due: (order == 3) ? cycle : cycle + order});
+        refuse = 1;
+      end
+      if (fresh_refusal && order == 3) begin
+        pend[0].refuse = 1;
+        pend[0].due    = cycle + 1 + $urandom_range(1);
+      end else begin
+        own_rsp.valid = 1'b1;
+        own_rsp.entry = SB_IDX_BITS'(pend[0].slot);
+        own_rsp.line  = pend[0].line;
+        own_rsp.error = refuse;
+        own_rsp.owned = !own_rsp.error;
+        if (!line_way.exists(pend[0].line)) line_way[pend[0].line] = 4'($urandom);
+        own_rsp.way   = line_way[pend[0].line];
+        if (own_rsp.error) n_errors++;
+        void'(pend.pop_front());
+      end
+    end
+
+    // Pulses of refused grants, one per cycle
+    own_drop = '0;
+    if (pulses.size() > 0 && pulses[0].due <= cycle) begin
+      own_drop.valid = 1'b1;
+      own_drop.line  = pulses[0].line;
+      void'(pulses.pop_front());
     end
     own_req_ready = ($urandom_range(3) != 0);
 
@@ -1087,7 +1147,9 @@ module tb_sb;
       s1[p].ids   = {};
       s1[p].has   = {};
       if (fwd_req[p].valid) begin
-        foreach (active[i]) if (!ent[active[i]].io && !ent[active[i]].atomic) s1[p].ids.push_back(active[i]);
+        foreach (active[i]) begin
+          if (!ent[active[i]].io && !ent[active[i]].atomic && !dropping_now(active[i])) s1[p].ids.push_back(active[i]);
+        end
         if (linger_id >= 0 && !ent[linger_id].io && !ent[linger_id].atomic) s1[p].ids.push_back(linger_id);
         foreach (s1[p].ids[i]) s1[p].has.push_back(ent[s1[p].ids[i]].has[8*s1[p].word_pa[5:3]+:8]);
       end
@@ -1144,6 +1206,7 @@ module tb_sb;
     linger_id = -1;
     tail_slot = 0;
     pend = {};
+    pulses = {};
     atomic_active = 0;
     atomic_req = '0;
     atomic_write = '0;
@@ -1167,6 +1230,7 @@ module tb_sb;
     commit = '0;
     fwd_req = '0;
     own_rsp = '0;
+    own_drop = '0;
     line_event = '0;
     drain_gnt = '0;
     repeat (2) @(posedge clk);
@@ -1231,6 +1295,7 @@ module tb_sb;
     fwd_ppn = '0;
     own_req_ready = 1'b0;
     own_rsp = '0;
+    own_drop = '0;
     line_event = '0;
     drain_gnt = '0;
     sfence_wait = 1'b0;
@@ -1323,14 +1388,17 @@ module tb_sb;
              SB_ENTRIES, LOAD_PIPES, n_stores, n_merges, n_splits, n_barriers, n_words);
     $display("fwd bytes %0d lingering %0d events %0d re-requests %0d errors %0d urgent %0d resets %0d",
              n_fwd_bytes, n_linger_fwd, n_events, n_rerequests, n_errors, n_urgent, n_resets);
-    $display("lines lost after the grant %0d, asked again early %0d, asked again after a shared refusal %0d",
-             n_lost_again, n_again_requests, n_spared);
+    $display("lines lost after the grant %0d, asked again early %0d, pulses %0d, of which %0d dropped two entries or more and %0d an entry with its request in flight",
+             n_lost_again, n_again_requests, n_drops, n_multi_drops, n_drops_in_flight);
     $display("io %0d, atomics rmw %0d read %0d write %0d held %0d refused %0d, lock waits %0d yields %0d held back %0d",
              n_io, n_atomic[ATOMIC_RMW], n_atomic[ATOMIC_READ], n_atomic[ATOMIC_WRITE], n_held, n_atomic_errors,
              n_lock_waits, n_yields, n_yield_holds);
     if (n_io == 0 || n_atomic[ATOMIC_RMW] == 0 || n_atomic[ATOMIC_READ] == 0 || n_atomic[ATOMIC_WRITE] == 0
         || n_held == 0 || n_atomic_errors == 0 || n_yields == 0 || n_yield_holds == 0) begin
       fail("an atomic, uncached or lock-bound case never occurred");
+    end
+    if (n_drops == 0 || n_multi_drops == 0 || n_drops_in_flight == 0) begin
+      fail("no pulse dropped two entries at once or an entry with its request in flight");
     end
     if (n_merges == 0 || n_splits == 0 || n_events == 0 || n_rerequests == 0 || n_again_requests == 0 || n_errors == 0
         || n_urgent == 0 || n_linger_fwd == 0 || n_fwd_bytes == 0 || n_inherited == 0) begin
