@@ -236,6 +236,63 @@ module tnl_tb_cover_state
                                   && tnl_top.u_dcache.u_coh.state_q[tnl_top.u_dcache.u_coh.drain_write_set_i]
                                                                    [tnl_top.u_dcache.u_coh.drain_write_way_i] == MESI_E)
 
+  // ===========================================================================
+  // Refused store-buffer ownership
+  // ===========================================================================
+  // taken: an MSHR takes its refusal while the intake still holds the request
+  // of an older SB entry of the line, not merged into it. pair: a pulse drops
+  // the closed head and the entry behind it, with no barrier or uncached
+  // store committed between their allocations.
+  logic [SB_IDX-1:0]                refusal_head;
+  logic [SB_IDX-1:0]                refusal_next;
+  logic [       7:0]                closes_q;
+  logic [SB_ENTRIES-1:0][7:0]       closes_at_q;
+  logic                             refusal_closes;
+  logic                             refusal_taken;
+  logic                             refusal_pair;
+
+  function automatic int unsigned refusal_age(int unsigned entry, int unsigned head);
+    return (entry >= head) ? entry - head : entry + SB_ENTRIES - head;
+  endfunction
+
+  assign refusal_head   = tnl_top.u_sb.head_q;
+  assign refusal_next   = (int'(refusal_head) == SB_ENTRIES - 1) ? '0 : refusal_head + 1'b1;
+  assign refusal_closes = tnl_top.u_sb.accept && tnl_top.u_sb.closes;
+
+  always_comb begin
+    int unsigned older;
+    refusal_taken = 1'b0;
+    older         = refusal_age(int'(tnl_top.u_mshr.u_intake.own_q.entry), int'(refusal_head));
+    for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
+      if (tnl_top.u_mshr.u_entry.entry_d[i].valid && tnl_top.u_mshr.u_entry.entry_d[i].own_error
+          && !tnl_top.u_mshr.u_entry.entry_q[i].own_error && tnl_top.u_mshr.u_intake.own_q.valid
+          && tnl_top.u_mshr.u_intake.own_q.line == tnl_top.u_mshr.u_entry.entry_d[i].line
+          && !tnl_top.u_mshr.u_entry.entry_d[i].owners[tnl_top.u_mshr.u_intake.own_q.entry]) begin
+        for (int unsigned e = 0; e < SB_ENTRIES; e++) begin
+          refusal_taken |= tnl_top.u_mshr.u_entry.entry_d[i].owners[e] && refusal_age(e, int'(refusal_head)) > older;
+        end
+      end
+    end
+  end
+
+  assign refusal_pair = (SB_ENTRIES > 1) && tnl_top.u_sb.drop_hit[refusal_head] && tnl_top.u_sb.closed_q[refusal_head]
+                     && tnl_top.u_sb.drop_hit[refusal_next] && (closes_at_q[refusal_head] == closes_at_q[refusal_next]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      closes_q    <= '0;
+      closes_at_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < SB_ENTRIES; e++) begin
+        if (tnl_top.u_sb.fresh[e]) closes_at_q[e] <= closes_q + 8'(refusal_closes);
+      end
+      closes_q <= closes_q + 8'(refusal_closes);
+    end
+  end
+
+  `TB_COVER(sb_refusal_taken,     refusal_taken)
+  `TB_COVER(sb_refusal_pair,      refusal_pair)
+
 `undef TB_COVER
 
   // ===========================================================================
