@@ -263,18 +263,30 @@ otherwise take them from each other without end. After a second loss the
 entry waits until it is the head, which re-requests its line through the MSHR
 kept for the oldest requester.
 
-Requests of one line that are in flight together merge into one MSHR, so a
-refused grant can answer several entries. Only the oldest of them is dropped.
-A younger entry of the line was allocated behind a barrier, an uncached store
-or a draining head, so none of the refused stores are in it, and it asks for
-its line again. Each entry records at allocation which older entries hold its
-line. An entry answered with an error is kept when one of those older entries
-has a request taken by the MSHRs and not yet answered, or was refused while
-this entry had such a request. The check reads registers only, because a line
-compare across the entries in the cycle of the answer would lengthen the
-response path. An older entry's request that has been taken but is still
-waiting in the MSHR intake keeps a younger entry as well, so a refusal of the
-younger entry's own MSHR in that window drops no store.
+Several entries of one line can have requests in flight at once (merged
+into one MSHR, waiting in the MSHR intake or in the miss queue), so a refused
+grant is dropped by line and not by entry. With each bus_error_o pulse of a
+refused ownership grant the MSHRs show its line to the SB (``own_drop``), from
+the same register stage as the pulse. In that cycle every entry that is not
+lingering, uncached or atomic compares its line with it, and a hit clears the
+entry's byte mask and closes it. The SQ hands a store to the SB in the cycle
+after it commits, so a store of the line handed over in the pulse cycle
+committed before the pulse and is dropped too. Its bytes merge into an entry
+that is cleared, or it starts an entry that is formed empty and closed. A
+store handed over later starts a new entry, which asks for the line. The
+compares read registers only, and a hit also takes the entry out of
+forwarding in S1 and S2 of the pulse cycle, so no load is given a dropped
+byte from the pulse cycle on.
+
+The answer to an entry and the pulse of its refusal come from two arbiters
+in the MSHRs and can arrive in either order. An entry answered with an error
+before its pulse keeps its stores and asks no more until the pulse drops it.
+A dropped entry whose request is still in flight keeps its place until the
+answer, because the MSHRs name it by its index until then. The answer only
+ends that wait, and a grant is taken without a write. At the head a dropped
+entry leaves without a write once no request of it is in flight. A line is
+never in M or E while a refusal of it is owed, so a pulse never meets an
+owned or draining entry.
 
 The head entry drains when its line is in M or E. In each cycle it offers one
 word to every bank it still needs, with the byte mask, and each bank grants or
@@ -1179,12 +1191,11 @@ specification, section Errors. A GrantData with its error bit set completes
 the loads waiting on that MSHR with a load access fault and leaves the reserved
 way invalid. A Grant with its error bit set refuses an Upgrade and leaves the
 line in S, and the loads waiting on that MSHR replay and hit the S copy. A
-refused ownership request drops its SB entry and pulses the bus error output,
-because the stores in it have already committed. A younger entry of the same
-line answered by the same grant asks again (section 4). The MSHR entry keeps each
-refused ownership grant until its pulse has been sent, and a refused
-WriteNoSnoop takes the pulse first when both fall in one cycle. An L2 message
-that no state expects fails an assertion.
+refused ownership request pulses the bus error output, and the pulse drops
+every store of its line in the SB (section 4), because the stores have already
+committed. The MSHR entry keeps each refused ownership grant until its pulse
+has been sent, and a refused WriteNoSnoop takes the pulse first when both fall
+in one cycle. An L2 message that no state expects fails an assertion.
 
 10 Timing budget
 ================================================================================

@@ -624,10 +624,11 @@ The block keeps these rules:
 * A store that merges onto a pending ReadShared is handled after the grant.
   After GrantData in S the MSHR sends an Upgrade for the line, and after
   GrantData in E or M it sends none.
-* A store-buffer entry whose line is not in M or E asks for ownership
-  (ReadUnique, or Upgrade from S) when it is allocated, once more as soon as it
-  loses a line it was granted, and again whenever it is the head entry without
-  the line and no request for that line is in flight.
+* A store-buffer entry that holds stores and whose line is not in M or E asks
+  for ownership (ReadUnique, or Upgrade from S) when it is allocated, once more
+  as soon as it loses a line it was granted, and again whenever it is the head
+  entry without the line and no request for that line is in flight. An entry
+  whose request was refused asks no more before the pulse of section 3.9.
 * An MSHR ID carries one request per allocation. Where a store merged onto a
   ReadShared, a follow-up request for the same line may follow its GrantAck
   under the same ID: an Upgrade after GrantData in S, or a ReadUnique after
@@ -709,14 +710,29 @@ bus_error_o  out  bus_error_t  valid for one cycle, addr = the line address (bit
                                to 0 zero) or the byte address of a WriteNoSnoop
 ===========  ===  ===========  ====================================================
 
-``bus_error_o`` pulses once for each refused grant (``error`` set) of a request
-that was getting ownership for the store buffer, and once for each WriteAck
-with ``error`` set, with the address of its WriteNoSnoop. The stores merged
-into that store-buffer entry, or the refused I/O store, are dropped. This error
-is imprecise because the stores have already committed. A refused entry takes
-stores of its line until it is dropped in the cycle of its ``bus_error_o``
-pulse, so a store of the line that commits in that cycle or later enters a
-new entry, which asks for the line again, and is written.
+Each refused ownership grant (GrantData or Grant with ``error`` set) of a
+store-buffer request, the request of an AMO or LR included, gives exactly one
+``bus_error_o`` pulse, with the line address. Each WriteAck with ``error`` set
+gives one pulse with the address of its WriteNoSnoop, and its I/O store is
+dropped. The error is imprecise, because the stores it concerns have already
+committed.
+
+The pulse of a refused ownership grant drops every store of its line that the
+store buffer holds in the pulse cycle, in every entry of the line, closed or
+open, at the head or not. A refusal whose line has no store in the store buffer
+in the pulse cycle still gives its pulse, which drops nothing. A store of the
+line that commits in the pulse cycle or later enters a new entry, which asks
+for the line again, and is written.
+
+Requests for the line still in flight in the pulse cycle (in the MSHR intake,
+in the miss queue or merged into an MSHR) write none of the dropped stores and
+give no second pulse for the same refusal. A later grant of such a request is
+taken without a write, and a later refusal of it is a refusal of its own, with
+its own pulse under the same rule.
+
+A load dispatched in the pulse cycle or later never returns a byte of a dropped
+store. A load dispatched before it may still return the bytes of a dropped
+store that is the youngest older store to them.
 
 4 Requests that meet
 ================================================================================
@@ -1178,10 +1194,10 @@ PMA NONE, or Bare address above bit 43                    load or store access f
 PMA IO                                                    access fault for a misaligned access, and for any AMO, LR or SC
 GrantData with error for a load miss                      the line is not installed, GrantAck is sent, and the loads waiting on
                                                           it complete with a load access fault
-GrantData or Grant with error for store-buffer ownership  GrantAck is sent, the entry is dropped and bus_error_o pulses (section
-                                                          3.9)
-GrantData or Grant with error for an AMO or LR            GrantAck is sent, bus_error_o pulses with the line address, the line
-                                                          is not written, and the op completes with a store access fault (AMO)
+GrantData or Grant with error for store-buffer ownership  GrantAck is sent, bus_error_o pulses once, and the pulse drops every
+                                                          store of the line in the store buffer (section 3.9)
+GrantData or Grant with error for an AMO or LR            GrantAck is sent, bus_error_o pulses as in section 3.9, the line is
+                                                          not written, and the op completes with a store access fault (AMO)
                                                           or a load access fault (LR), tval the virtual address
 WbAck with error                                          ignored, because the data has already been sent
 SnpShared to a line held in S                             not sent by a home that keeps the rules of section 3.8. The block

@@ -193,7 +193,12 @@ tb_sb                  SB_ENTRIES, LOAD_PIPES,     Merging, drain in allocation 
                                                    phase of stores to one line with snoops waiting on the lock
                                                    fails unless both were seen. A line lost after its grant is asked
                                                    for again once before its entry is the head, and the run fails
-                                                   unless that was seen.
+                                                   unless that was seen. Each refusal pulses the line up to two cycles
+                                                   before or after its answer, and the pulse must drop every store of
+                                                   the line held in that cycle, stop forwarding them in that cycle
+                                                   and leave later stores of the line to a new entry. The run fails
+                                                   unless a pulse dropped two entries at once and one dropped an
+                                                   entry with its request in flight.
 tb_dcache              DCACHE_WAYS, DCACHE_SETS,   Loads, fill beats, drains, locks and coherence operations against
                        LOAD_PIPES, +seed, +cycles  the line model and PLRU, in phases on a few hot sets, back-to-back
                                                    installs into one set, all sets, and a reset in mid-traffic. Drain
@@ -1493,6 +1498,10 @@ mshr                some valid MSHR is in each of its 9 phases                  
 victim              some valid victim entry is in each of its 4 states                4
 snoop               the snoop queue head is active in each of its 3 states            3
 sb_atomic           the store-buffer head of an atomic is in each of its 4 phases     4
+sb_refusal          the MSHR of a younger SB entry is refused while the MSHR intake   2
+                    holds the request of an older entry of the line (taken), and a
+                    pulse drops the closed head and the entry behind it, allocated
+                    with no barrier or uncached store between them (pair)
 walk_slot           some DTLB walk slot is free, pending or busy                      3
 mdp_train           the predictor training is in each of its 3 states                 3
 mesi                the coherence pipe writes I, S, E or M, and a drained word turns  5
