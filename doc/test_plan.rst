@@ -1513,6 +1513,11 @@ revision. The head state enum then held a twelfth value that tnl_amo never
 entered, and its cover point was the only one missed, so the value was taken
 out of the package.
 
+The two sb_refusal points came later. No run has hit them yet, so both are in
+the known-misses list. Random runs with refusals drop two or more entries of
+a line at once, but none so far with the head among them, and none has
+refused an MSHR while the intake held an older request of its line.
+
 9.4 Toggle coverage of the control state
 --------------------------------------------------------------------------------
 
