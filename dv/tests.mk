@@ -519,6 +519,9 @@ $(eval $(call top_run,sb_lock_snoop))
 # of its line behind an I/O store
 $(foreach test,refusal_commit refusal_io,$(eval $(call top_run,$(test))))
 
+# Refused store-buffer grants at a high rate, with bursts of stores to one line
+$(eval $(call top_run,random_refusal))
+
 
 # -----------------------------------------------------------------------------
 # Four harts
@@ -568,6 +571,11 @@ mp_max_random_ARGS    := +test=random +seed=1 +ops=1000
 RUNS += mp_random_grant_error
 mp_random_grant_error_BUILD := mp
 mp_random_grant_error_ARGS  := +test=random +seed=3 +ops=1500 +grant_error=20
+
+# Refused grants with bursts of stores to one line, split by FENCE R
+RUNS += mp_random_refusal
+mp_random_refusal_BUILD := mp
+mp_random_refusal_ARGS  := +test=random +seed=5 +ops=1500 +grant_error=40 +burst=200
 
 # Uncached ops with WriteNoSnoops refused at random
 RUNS += mp_random_io_error
@@ -762,7 +770,7 @@ mp_max_JOBS := 4
 
 # The longest runs, with their builds, start ahead of every other run of their
 # lane, longest build plus run first.
-LONG_RUNS := mp_random mp_random_plain mp_random_io mp_random_io_error mp_random_grant_error $(filter mp_litmus_%,$(RUNS)) mp_max_random \
+LONG_RUNS := mp_random mp_random_plain mp_random_io mp_random_io_error mp_random_grant_error mp_random_refusal $(filter mp_litmus_%,$(RUNS)) mp_max_random \
              mp_min_random top_max_random top_random top_reset top_tput_miss top_random_seed2 \
              top_random_seed3 top_random_atomic trace_max_evict trace_max_list trace_evict \
-             top_fence_sets top_sb_lock_snoop
+             top_fence_sets top_sb_lock_snoop top_random_refusal

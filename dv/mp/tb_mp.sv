@@ -216,6 +216,7 @@ module tb_mp
       env.every_refusal = (value != 0);
     end
     if ($value$plusargs("io_error=%d", value)) env.io_refusal_rate = value;
+    if ($value$plusargs("burst=%d", value)) env.burst_rate = value;
     env.run(name, iterations);
   end
 

@@ -28,6 +28,10 @@ class tnl_mp_env;
   int unsigned      bus_error_pulses;
   int unsigned      atomic_pulses;
 
+  // Stores that start a burst to one line, in per mille of the stores
+  int unsigned      burst_rate;
+  int unsigned      bursts;
+
   // Refused uncached writes, in per mille of the WriteNoSnoops
   int unsigned      io_refusal_rate;
   int unsigned      io_pulses;
@@ -103,8 +107,12 @@ class tnl_mp_env;
       home.drive();
       #7;
       observe_lines();
+
+      // The SQ backlog of this cycle decides which stores a bus error drops
+      for (int h = 0; h < MP_HARTS; h++) if (!hart[h].in_reset) hart[h].note_store_backlog();
       sample_bus_errors();
       home.sample();
+      report_drops();
       for (int h = 0; h < MP_HARTS; h++) begin
         hart[h].sample();
         register_writes(hart[h]);
@@ -164,34 +172,29 @@ class tnl_mp_env;
   // ===========================================================================
   // Every refused ownership grant pulses bus_error_o once with its line
   // address, and every refused WriteNoSnoop once with its own address, which
-  // the home counts. A pulse for a refused store-buffer entry drops the stores
-  // pending for its line, which the home then takes out of the reference
-  // model. One for a refused AMO, LR or uncached write drops nothing.
+  // the home counts and matches. The reference model decides which stores a
+  // pulse drops, here or later when a store in doubt is settled, and each
+  // leaves the coherence order of the checker.
   function void sample_bus_errors();
     for (int h = 0; h < MP_HARTS; h++) begin
-      logic [LINE_ADDR_BITS-1:0] line;
-      bit                        uncached = 1'b0;
+      bit uncached = 1'b0;
       if (in_reset || !vif[h].bus_error.valid) continue;
       foreach (home.port[h].io_errors_expected[i]) if (home.port[h].io_errors_expected[i] == vif[h].bus_error.addr) uncached = 1'b1;
-      if (uncached) begin
-        io_pulses++;
-        bus_error_pulses++;
-      end else if (vif[h].bus_error.addr[5:0] == 0) begin
-        line = line_of(vif[h].bus_error.addr);
-        bus_error_pulses++;
-        if (ref_model.atomic_pulse_due(line, h)) begin
-          atomic_pulses++;
-        end else if (home.bus_errors_due(line, h) != 0) begin
-          tnl_line_state state = ref_model.line_state(line);
-          foreach (state.pending[h][k]) begin
-            int unsigned serial = state.pending[h][k].serial;
-            if (!hart[h].store_events.exists(serial)) begin
-              tb_fail($sformatf("hart %0d: bus error for line %h drops a store #%0d that committed no event", h, {line, 6'b0}, serial));
-              return;
-            end
-            rvwmo.drop_store(hart[h].store_events[serial]);
-          end
+      bus_error_pulses++;
+      if (uncached) io_pulses++;
+      else if (vif[h].bus_error.addr[5:0] == 0 && ref_model.atomic_pulse_due(line_of(vif[h].bus_error.addr), h)) atomic_pulses++;
+    end
+  endfunction
+
+  function void report_drops();
+    for (int h = 0; h < MP_HARTS; h++) begin
+      while (ref_model.drop_report[h].size() != 0) begin
+        tnl_store_piece gone = ref_model.drop_report[h].pop_front();
+        if (!hart[h].store_events.exists(gone.serial)) begin
+          tb_fail($sformatf("hart %0d: a bus error drops a store #%0d that committed no event", h, gone.serial));
+          return;
         end
+        rvwmo.drop_store(hart[h].store_events[gone.serial], gone.drop_cycle);
       end
     end
   endfunction
@@ -213,6 +216,8 @@ class tnl_mp_env;
              home.grant_errors, refusal_rate, home.grant_errors - ownership, ref_model.random_refusals, ref_model.atomic_refusals,
              rvwmo.dropped_stores, rvwmo.dropped_reads, bus_error_pulses, atomic_pulses, load_faults,
              (causes == "") ? " none" : causes.substr(1, causes.len() - 1));
+    $display("MEASURE refusal doubts: %0d pulses left stores in doubt, %0d doubts settled, %0d store bursts", ref_model.doubts_made,
+             ref_model.doubts_settled, bursts);
     if (io_refusal_rate != 0) begin
       $display("MEASURE uncached write errors: %0d of %0d WriteNoSnoops refused at %0d per mille, %0d bus error pulses for them",
                home.device.writes_refused, home.device.writes, io_refusal_rate, io_pulses);
@@ -378,6 +383,9 @@ class tnl_mp_env;
     logic [7:0] final_byte[longint unsigned];
     string      error;
     checked = 1'b1;
+    error = ref_model.settle_final_doubts();
+    if (error != "") tb_fail(error);
+    report_drops();
     check_io();
     void'(rvwmo.check());
     foreach (rvwmo.co_list[key]) final_byte[key] = home.memory.read_byte(key[PA_BITS-1:0]);
@@ -492,6 +500,8 @@ class tnl_mp_env;
     addr = random_address(target.hart, size);
     if (pick < 46 || (pick < 84 && !room_for(addr, size))) begin
       target.push(target.new_op(UOP_LOAD, 64'(addr), size));
+    end else if (pick < 84 && burst_rate != 0 && chance(burst_rate)) begin
+      store_burst(target, addr);
     end else if (pick < 84) begin
       op = target.new_op(UOP_STORE, 64'(addr), size);
       target.fresh_data(op);
@@ -522,6 +532,23 @@ class tnl_mp_env;
     end
   endfunction
 
+  // Stores to one line, split now and then by a FENCE whose predecessor set
+  // holds no W, so that the line has several store-buffer entries at once
+  function void store_burst(tnl_mp_hart target, logic [PA_BITS-1:0] addr);
+    int unsigned count = rand_range(3, 8);
+    bursts++;
+    for (int i = 0; i < int'(count); i++) begin
+      mem_size_e          size = mem_size_e'(rand_below(4));
+      logic [PA_BITS-1:0] at = {addr[PA_BITS-1:6], 6'(rand_below(64) & ~((1 << size) - 1))};
+      tnl_mp_op           op;
+      if (i != 0 && chance(300)) target.push(target.new_fence(4'b0010, 4'(rand_range(1, 3)), 1'b0));
+      if (!room_for(at, size)) continue;
+      op = target.new_op(UOP_STORE, 64'(at), size);
+      target.fresh_data(op);
+      target.push(op);
+    end
+  endfunction
+
   task test_random(bit atomics);
     int unsigned generated[MP_HARTS];
     set_traffic();
@@ -529,8 +556,8 @@ class tnl_mp_env;
     cfg.ownership_error = refusal_rate;
     if (io_ops) home.device.write_error_rate = io_refusal_rate;
     build_pools();
-    $display("mp: random run, %0d ops per hart, atomics %0d, grants refused at %0d per mille, uncached writes refused at %0d per mille",
-             cfg.ops, atomics, refusal_rate, io_ops ? io_refusal_rate : 0);
+    $display("mp: random run, %0d ops per hart, atomics %0d, grants refused at %0d per mille, uncached writes refused at %0d per mille, store bursts at %0d per mille",
+             cfg.ops, atomics, refusal_rate, io_ops ? io_refusal_rate : 0, burst_rate);
     tick(10);
     forever begin
       bit more = 1'b0;

@@ -179,7 +179,6 @@ class tnl_mp_hart;
   int unsigned load_faults;
   int unsigned atomic_faults[int];
   longint      last_progress;
-  longint      last_store_commit = -1;
   bit          atomic_orphan;
   tnl_mp_event store_events[int unsigned];
 
@@ -294,7 +293,6 @@ class tnl_mp_hart;
       tnl_mp_op op = rob[0];
       if (!op.completed) break;
       if (request_pending && !rob_older(op.rob, request_rob)) break;
-      if (op.kind == UOP_STORE && !op.io && ref_model.store_held(store_access(op))) break;
       if (op.exc) begin
         if (vif.nonint) break;
         check_exception(op);
@@ -306,10 +304,10 @@ class tnl_mp_hart;
       end
       log_event(op);
       if (op.kind == UOP_STORE && !op.io) begin
-        last_store_commit = cycle;
         store_events[op.serial] = op.event_record;
         register_store(op);
       end
+      if (op.takes_sq()) ref_model.note_sq_commit(hart);
       if (op.kind != UOP_LOAD && (op.kind != UOP_STORE || op.io)) ref_model.barriers[hart]++;
       if (op.result_slot >= 0) results[op.result_slot] = op.wb_data;
       op.committed = 1'b1;
@@ -649,6 +647,7 @@ class tnl_mp_hart;
     int unsigned held = 0;
     foreach (rob[i]) if (rob[i].takes_sq() && rob[i].dispatch_cycle < longint'(cycle)) held++;
     ref_model.store_backlog[hart] = (int'(vif.sq_free) + held < int'(cfg.sq_entries));
+    ref_model.note_sq_backlog(hart, int'(cfg.sq_entries) - int'(vif.sq_free) - int'(held));
   endfunction
 
   function void sample_issue();

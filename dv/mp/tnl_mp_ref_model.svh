@@ -9,14 +9,12 @@ class tnl_mp_ref_model extends tnl_ref_model;
   // Refused ownership grants of atomics
   int unsigned               atomic_refusals;
 
-  // A store-buffer entry is refused only where its dropped stores are known,
-  // as in the base model, and not in a cycle in which its hart committed a
-  // store, because that store may reach the entry before or after the refusal.
-  // With no store pending, the request can only be that of the AMO or LR at
-  // the head of the hart, which must then end in an access fault. An AMO or LR
-  // removed after it issued may have left a request behind, which only the
-  // completion of a later one of the hart rules out, because the store
-  // buffer takes an atomic only when it is empty.
+  // A store-buffer grant is refused as in the base model. With no store
+  // pending, the request can only be that of the AMO or LR at the head of the
+  // hart, which must then end in an access fault. An AMO or LR removed after
+  // it issued may have left a request behind, which only the completion of a
+  // later one of the hart rules out, because the store buffer takes an atomic
+  // only when it is empty.
   virtual function bit refusal_allowed(logic [LINE_ADDR_BITS-1:0] line, int unsigned hart_index);
     tnl_mp_op head = null;
     bit       atomic_waits;
@@ -25,7 +23,7 @@ class tnl_mp_ref_model extends tnl_ref_model;
     atomic_waits = head != null && head.kind inside {UOP_AMO, UOP_LR} && !head.io && head.load_issued && !head.completed &&
                    line_of(head.addr[PA_BITS-1:0]) == line;
     if (pending_count(line, hart_index) != 0) begin
-      if (atomic_waits || hart[hart_index].last_store_commit == cycle) return 1'b0;
+      if (atomic_waits) return 1'b0;
       return super.refusal_allowed(line, hart_index);
     end
     if (!atomic_waits || head.refused || hart[hart_index].atomic_orphan) return 1'b0;
@@ -43,10 +41,6 @@ class tnl_mp_ref_model extends tnl_ref_model;
       if (state.error_cycles[hart_index][e] >= first && state.error_cycles[hart_index][e] <= last) return 1'b1;
     end
     return 1'b0;
-  endfunction
-
-  function bit refusing(logic [LINE_ADDR_BITS-1:0] line, int unsigned hart_index);
-    return lines.exists(longint'(line)) && lines[longint'(line)].refusing[hart_index];
   endfunction
 
 endclass

@@ -84,10 +84,10 @@ class tnl_rvwmo_checker;
   endfunction
 
   // The store leaves the coherence order, which it never entered
-  function void drop_store(tnl_mp_event store);
+  function void drop_store(tnl_mp_event store, longint when);
     if (store.dropped) return;
     store.dropped    = 1'b1;
-    store.drop_cycle = cycle;
+    store.drop_cycle = when;
     store.writes     = 1'b0;
     dropped_stores++;
   endfunction

@@ -186,6 +186,19 @@ module tb_home_check
     grant_ack(port, id);
   endtask
 
+  // Port asks for a line with ownership and the home refuses the grant
+  task automatic refused_line(int port, int id, logic [PA_BITS-1:0] a);
+    home.line_state(line_of(a)).error_next_ownership = 1'b1;
+    read_line(port, id, a, REQ_READ_UNIQUE);
+  endtask
+
+  task automatic pulse_bus_error(int port, logic [PA_BITS-1:0] a);
+    bus[port].bus_error.valid = 1'b1;
+    bus[port].bus_error.addr  = a;
+    next_cycle();
+    bus[port].bus_error = '0;
+  endtask
+
   logic [PA_BITS-1:0] line_a = 44'h0_8000_1000;
   logic [PA_BITS-1:0] line_b = 44'h0_8000_2040;
 
@@ -216,6 +229,19 @@ module tb_home_check
     await_ack(0, ack);
     if (ack.op != ACK_WRITE_ACK) missed.push_back("WriteNoSnoop was not answered with WriteAck");
     expect_errors("read, snoop, writeback, io", 1'b0);
+
+    // Legal: a refused ReadUnique and its bus error pulse
+    fresh();
+    refused_line(0, 1, line_a);
+    if (home.bus_errors_due(line_of(line_a)) != 1) missed.push_back("the refused ReadUnique left no bus error due");
+    pulse_bus_error(0, line_a);
+    if (home.final_check() != "") missed.push_back($sformatf("refused ReadUnique: %s", home.final_check()));
+    expect_errors("refused grant and its pulse", 1'b0);
+
+    fresh();
+    refused_line(0, 1, line_a);
+    if (home.final_check() == "") missed.push_back("a refused ReadUnique without its bus error pulse passed the final check");
+    expect_errors("refused grant, no pulse", 1'b0);
 
     // Legal: Upgrade from S answered with Grant on ACK in
     fresh();
@@ -350,6 +376,26 @@ module tb_home_check
     next_cycle();
     bus[0].bus_error = '0;
     expect_errors("bus error with no refusal", 1'b1);
+
+    fresh();
+    bus[0].l2_gnt_ready = 1'b0;
+    home.line_state(line_of(line_a)).error_next_ownership = 1'b1;
+    request(0, REQ_READ_UNIQUE, 1, line_a);
+    repeat (12) next_cycle();
+    pulse_bus_error(0, line_a);
+    bus[0].l2_gnt_ready = 1'b1;
+    expect_errors("bus error before its refusal", 1'b1);
+
+    fresh();
+    refused_line(0, 1, line_a);
+    pulse_bus_error(0, line_b);
+    expect_errors("bus error for another line", 1'b1);
+
+    fresh();
+    refused_line(0, 1, line_a);
+    pulse_bus_error(0, line_a);
+    pulse_bus_error(0, line_a);
+    expect_errors("two bus errors, one refusal", 1'b1);
 
     $display("home check: %0d cases, %0d breaches caught", cases, caught);
     foreach (missed[i]) $display("home check: %s", missed[i]);

@@ -274,7 +274,6 @@ class tnl_core_model;
       if (!op.completed || op.hold_commit) break;
       if (request_pending && !rob_older(op.rob, request_rob)) break;
       if (directed_flush != null && directed_flush == op) break;
-      if (op.kind == UOP_STORE && !op.io && !op.exc && ref_model.store_held(op)) break;
       // A trap is a kill, so it waits while an older op keeps nonint_o up
       if (op.exc && vif.nonint && nonint_op != op) break;
       if (op.exc) begin
@@ -287,6 +286,7 @@ class tnl_core_model;
       end else begin
         commit_op(op);
       end
+      if (op.takes_sq()) ref_model.note_sq_commit(hart);
       if (op.kind != UOP_LOAD && (op.kind != UOP_STORE || op.io)) ref_model.barriers[hart]++;
       op.committed    = 1'b1;
       op.commit_cycle = cycle;
@@ -368,6 +368,10 @@ class tnl_core_model;
         if (!op.effect_known) begin
           tb_fail_late("AMO without nonint", $sformatf("%s completed but nonint_o did not rise while it held its line", op.describe()));
           ref_model.perform_atomic(op);
+        end
+        if (op.effect_deferred) begin
+          string error = ref_model.settle_atomic(op);
+          if (error != "") tb_fail(error);
         end
         if (op.wb_data != op.expected_result) begin
           tb_fail($sformatf("%s returned %h, expected %h (the value it replaced, operand %h)",
@@ -670,6 +674,7 @@ class tnl_core_model;
     foreach (rob[i]) if (rob[i].takes_sq() && rob[i].dispatch_cycle < longint'(cycle)) held++;
     ref_model.store_backlog[hart] = (int'(vif.sq_free) + held < int'(cfg.sq_entries));
     if (!ref_model.store_backlog[hart]) ref_model.backlog_clear_cycle[hart] = cycle;
+    ref_model.note_sq_backlog(hart, int'(cfg.sq_entries) - int'(vif.sq_free) - int'(held));
   endfunction
 
   function void sample();

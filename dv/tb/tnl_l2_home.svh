@@ -133,6 +133,7 @@ class tnl_l2_port;
   bit                       rsp_middle;
   l2_rsp_t                  rsp_first;
   int unsigned              bus_errors_expected[longint unsigned];
+  int unsigned              bus_errors_delivered[longint unsigned];
 
   function new(int unsigned index);
     this.index = index;
@@ -155,6 +156,7 @@ class tnl_l2_port;
     snoop_inflight.delete();
     rsp_middle = 1'b0;
     bus_errors_expected.delete();
+    bus_errors_delivered.delete();
   endfunction
 
   function bit quiet();
@@ -676,7 +678,17 @@ class tnl_l2_home;
     // Loads merged onto any refused GrantData may end in an access fault, and
     // an atomic whose Upgrade is refused by a Grant may as well
     if (error) ref_model.note_grant_error(txn.line, bus.index, kind == GRANT_DATALESS);
-    if (error && txn.op != REQ_READ_SHARED && kind == GRANT_DATALESS) ref_model.note_refusal(txn.line, bus.index);
+    if (error && txn.op != REQ_READ_SHARED && kind == GRANT_DATALESS) refusal_delivered(bus, txn.line);
+    if (!error && kind == GRANT_DATALESS) ref_model.note_owned_grant(txn.line, bus.index);
+  endfunction
+
+  // A pulse for a refused ownership grant may come only once the refusal has
+  // reached the block
+  function void refusal_delivered(tnl_l2_port bus, logic [LINE_ADDR_BITS-1:0] line);
+    longint unsigned key = longint'(line);
+    if (!bus.bus_errors_delivered.exists(key)) bus.bus_errors_delivered[key] = 0;
+    bus.bus_errors_delivered[key]++;
+    ref_model.note_refusal(line, bus.index);
   endfunction
 
   // ===========================================================================
@@ -730,7 +742,11 @@ class tnl_l2_home;
       // A refused GrantData counts from its first beat, which carries the error
       if (message.sent == 1 && message.head.op == GNT_DATA && message.head.error && message.txn != null &&
           message.txn.op != REQ_READ_SHARED) begin
-        ref_model.note_refusal(message.txn.line, bus.index);
+        refusal_delivered(bus, message.txn.line);
+      end
+      if (message.sent == message.beats && message.head.op == GNT_DATA && !message.head.error && message.txn != null &&
+          message.head.state inside {MESI_E, MESI_M}) begin
+        ref_model.note_owned_grant(message.txn.line, bus.index);
       end
       if (message.sent == message.beats) begin
         foreach (bus.gnt_queue[i]) if (bus.gnt_queue[i] == message) begin bus.gnt_queue.delete(i); break; end
@@ -769,12 +785,14 @@ class tnl_l2_home;
       tb_fail($sformatf("bus_error_o address %h is neither a line address nor a refused WriteNoSnoop%s", addr, where(bus.index)));
       return;
     end
-    if (bus.bus_errors_expected.exists(key) && bus.bus_errors_expected[key] != 0) begin
+    if (bus.bus_errors_delivered.exists(key) && bus.bus_errors_delivered[key] != 0) begin
+      bus.bus_errors_delivered[key]--;
       bus.bus_errors_expected[key]--;
       line_state(line).bus_error_cycle = cycle;
       void'(ref_model.drop_pending(line, bus.index));
     end else begin
-      tb_fail($sformatf("bus_error_o for line %h without a refused ownership grant%s", {line, 6'b0}, where(bus.index)));
+      tb_fail($sformatf("bus_error_o for line %h without a refused ownership grant %s%s", {line, 6'b0},
+                        (bus_errors_due(line, bus.index) != 0) ? "that has reached the block" : "left to pulse", where(bus.index)));
     end
   endfunction
 

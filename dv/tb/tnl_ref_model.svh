@@ -119,13 +119,13 @@ class tnl_store_piece;
   longint          drop_cycle;
   longint          commit_cycle;
   bit              prompt;          // first store of its cycle with no committed store left in the SQ
+  int unsigned     sq_index;        // committed SQ ops of the hart before this store
 endclass
 
 // Committed stores not yet in memory, and refused fills, per hart
 class tnl_line_state;
   tnl_store_piece pending[MAX_HARTS][$];
   tnl_store_piece dropped[MAX_HARTS][$];
-  bit             refusing[MAX_HARTS];   // an ownership grant is being refused at random
   tnl_store_piece doubtful[MAX_HARTS][$];
   int unsigned    doubt_options[MAX_HARTS][$];
   int unsigned    doubt_seq[MAX_HARTS];
@@ -134,6 +134,8 @@ class tnl_line_state;
   longint         dataless_error_cycles[MAX_HARTS][$];
   int unsigned    atomic_pulses[MAX_HARTS];           // refused AMO or LR grants not yet pulsed
   longint         atomic_refusal_cycles[MAX_HARTS][$];
+  longint         refusal_cycles[MAX_HARTS][$];       // refused ownership grants not yet pulsed
+  bit             written_after_refusal[MAX_HARTS];
   int unsigned    external_seq;   // seq of the latest write by another hart
 endclass
 
@@ -151,14 +153,19 @@ class tnl_ref_model;
   int unsigned   external_writes;
   int unsigned   resolutions;
 
-  // Random ownership refusals: barriers committed per hart, and whether a
-  // committed store may still wait in the SQ
+  // Store-buffer refusals: barriers committed per hart, whether a committed
+  // store may still wait in the SQ, and the stores each pulse dropped
   int unsigned   barriers[MAX_HARTS];
   bit            store_backlog[MAX_HARTS];
   longint        backlog_clear_cycle[MAX_HARTS] = '{default: -1};
   longint        store_commit_cycle[MAX_HARTS] = '{default: -1};
+  int unsigned   sq_commits[MAX_HARTS];
+  int unsigned   sq_handed[MAX_HARTS];
   int unsigned   random_refusals;
+  int unsigned   stores_dropped;
+  int unsigned   doubts_made;
   int unsigned   doubts_settled;
+  tnl_store_piece drop_report[MAX_HARTS][$];
 
   function new();
     log = new();
@@ -223,6 +230,7 @@ class tnl_ref_model;
         piece.atomic       = (op.kind != UOP_STORE);
         piece.commit_cycle = cycle;
         piece.prompt       = prompt;
+        piece.sq_index     = sq_commits[op.hart];
         state.pending[op.hart].push_back(piece);
       end
       piece = state.pending[op.hart][$];
@@ -232,10 +240,11 @@ class tnl_ref_model;
   endfunction
 
   // A refused ownership grant reached the hart. With stores of the line
-  // pending it is the grant of their SB entry. With none it is the request of
-  // an AMO or LR, whose pulse drops nothing.
+  // pending it is the grant of a store-buffer entry. With none it is the
+  // request of an AMO or LR.
   function void note_refusal(logic [LINE_ADDR_BITS-1:0] line, int unsigned hart = 0);
     tnl_line_state state = line_state(line);
+    state.refusal_cycles[hart].push_back(cycle);
     if (state.pending[hart].size() != 0) return;
     state.atomic_pulses[hart]++;
     state.atomic_refusal_cycles[hart].push_back(cycle);
@@ -257,65 +266,92 @@ class tnl_ref_model;
     return 1'b0;
   endfunction
 
-  // A store-buffer entry refused by the L2 is dropped with all its stores in
-  // the cycle of the pulse. A load dispatched before the drop may still have
-  // forwarded their bytes. After a random refusal every pending store of the
-  // line is in the entry. Otherwise the entry holds the stores of the line up
-  // to the first barrier that committed before this cycle, and a store
-  // committed in this cycle or later is in a new entry. That holds for a
-  // store that the SQ handed on as it committed, and for one that the SQ free
-  // count showed gone before this cycle. A store committed behind others
-  // still in the SQ may have reached the SB after the drop, so it stays
-  // pending as doubtful until a load or line data shows whether it went.
+  // Committed ops that hold an SQ entry (stores, AMO and SC), counted as
+  // they commit and as the SQ free count shows them gone. The SQ hands
+  // stores on in commit order, so the ones still held are the youngest.
+  function void note_sq_commit(int unsigned hart);
+    sq_commits[hart]++;
+  endfunction
+
+  function void note_sq_backlog(int unsigned hart, int held);
+    if (held < 0) held = 0;
+    if (sq_commits[hart] - sq_handed[hart] > held) sq_handed[hart] = sq_commits[hart] - held;
+  endfunction
+
+  // Whether a committed store has reached the store buffer by this cycle. A
+  // store committed with no committed store left in the SQ is handed on as
+  // it commits, and any other once the SQ free count has shown it gone.
+  function bit in_store_buffer(tnl_store_piece piece, int unsigned hart);
+    return piece.prompt || piece.commit_cycle <= backlog_clear_cycle[hart] || piece.sq_index < sq_handed[hart];
+  endfunction
+
+  function void retire_dropped(tnl_line_state state, int unsigned hart, tnl_store_piece gone, int unsigned at_seq, longint at_cycle);
+    gone.drop_seq   = at_seq;
+    gone.drop_cycle = at_cycle;
+    state.dropped[hart].push_back(gone);
+    drop_report[hart].push_back(gone);
+  endfunction
+
+  // The bus error pulse drops every store of the line held in the store
+  // buffer in this cycle, whatever its entry. A store committed in this cycle
+  // or later is kept. An AMO or SC write is made in the cache and never held.
+  // A store committed earlier behind others still in the SQ may reach the
+  // store buffer before or after the pulse, and the ports do not tell which,
+  // so it stays pending as doubtful until a load or line data shows whether
+  // it went. Those reach the store buffer in commit order, so the dropped
+  // ones are the first of the doubtful list.
   function int unsigned drop_pending(logic [LINE_ADDR_BITS-1:0] line, int unsigned hart = 0);
-    tnl_line_state state = line_state(line);
-    int unsigned   dropped = 0;
-    int unsigned   group = 0;
-    longint        known = -1;
-    if (state.atomic_pulses[hart] != 0) begin
-      state.atomic_pulses[hart]--;
-      return 0;
-    end
-    if (state.pending[hart].size() == 0) begin
-      state.refusing[hart] = 1'b0;
-      return 0;
-    end
-    known = backlog_clear_cycle[hart];
-    if (state.refusing[hart]) begin
-      dropped = state.pending[hart].size();
-      foreach (state.pending[hart][k]) begin
-        state.pending[hart][k].drop_seq   = seq;
-        state.pending[hart][k].drop_cycle = cycle;
-        state.dropped[hart].push_back(state.pending[hart][k]);
-      end
-      state.pending[hart].delete();
-      state.refusing[hart] = 1'b0;
-      return dropped;
-    end
-    if (state.doubtful[hart].size() != 0) begin
-      tb_fail($sformatf("reference model: a second refusal of line %h while the stores dropped by the first are still in doubt", {line, 6'b0}));
-      return 0;
+    tnl_line_state  state = line_state(line);
+    tnl_store_piece kept[$];
+    tnl_store_piece unknown[$];
+    int unsigned    dropped = 0;
+    int unsigned    least = 0;
+    if (state.atomic_pulses[hart] != 0) state.atomic_pulses[hart]--;
+    if (state.refusal_cycles[hart].size() != 0) void'(state.refusal_cycles[hart].pop_front());
+    if (state.written_after_refusal[hart]) begin
+      tb_fail($sformatf("reference model: line %h was granted with ownership between its refused grant and the bus error pulse, so the stores written in between cannot be told from the ports",
+                        {line, 6'b0}));
+      state.written_after_refusal[hart] = 1'b0;
     end
 
-    // The entry's stores: up to the first barrier, atomic write or commit in this cycle
-    while (group < state.pending[hart].size() && !state.pending[hart][group].atomic &&
-           state.pending[hart][group].barriers == state.pending[hart][0].barriers &&
-           state.pending[hart][group].commit_cycle < cycle) group++;
-    while (dropped < group && (state.pending[hart][0].commit_cycle <= known || state.pending[hart][0].prompt)) begin
-      tnl_store_piece gone = state.pending[hart].pop_front();
-      gone.drop_seq   = seq;
-      gone.drop_cycle = cycle;
-      state.dropped[hart].push_back(gone);
-      dropped++;
+    // Stores still in doubt from an earlier pulse that have reached the
+    // store buffer since are dropped by one of the two pulses
+    if (state.doubtful[hart].size() != 0) least = state.doubt_options[hart][0];
+    foreach (state.pending[hart][k]) begin
+      tnl_store_piece piece = state.pending[hart][k];
+      bit             doubted = 1'b0;
+      foreach (state.doubtful[hart][d]) if (state.doubtful[hart][d] == piece) doubted = 1'b1;
+      if (piece.atomic || piece.commit_cycle >= cycle) kept.push_back(piece);
+      else if (in_store_buffer(piece, hart)) begin
+        retire_dropped(state, hart, piece, seq, cycle);
+        if (doubted && least != 0) least--;
+        dropped++;
+      end else begin
+        kept.push_back(piece);
+        unknown.push_back(piece);
+      end
     end
-    for (int unsigned k = 0; k < group - dropped; k++) state.doubtful[hart].push_back(state.pending[hart][k]);
-    if (state.doubtful[hart].size() != 0) begin
-      state.doubt_options[hart].delete();
-      for (int unsigned count = 0; count <= state.doubtful[hart].size(); count++) state.doubt_options[hart].push_back(count);
+    state.pending[hart] = kept;
+    state.doubtful[hart] = unknown;
+    state.doubt_options[hart].delete();
+    if (unknown.size() != 0) begin
+      for (int unsigned count = least; count <= unknown.size(); count++) state.doubt_options[hart].push_back(count);
       state.doubt_seq[hart]   = seq;
       state.doubt_cycle[hart] = cycle;
+      doubts_made++;
     end
+    stores_dropped += dropped;
     return dropped;
+  endfunction
+
+  // An ownership grant without error reached the hart while a pulse for the
+  // line was still due, so stores may have been written before it
+  function void note_owned_grant(logic [LINE_ADDR_BITS-1:0] line, int unsigned hart = 0);
+    if (lines.exists(longint'(line)) && lines[longint'(line)].refusal_cycles[hart].size() != 0) begin
+      foreach (lines[longint'(line)].pending[hart][k]) begin
+        if (!lines[longint'(line)].pending[hart][k].atomic) lines[longint'(line)].written_after_refusal[hart] = 1'b1;
+      end
+    end
   endfunction
 
   function bit in_doubt(logic [LINE_ADDR_BITS-1:0] line, int unsigned hart);
@@ -323,18 +359,29 @@ class tnl_ref_model;
   endfunction
 
   // Drop the first count doubtful stores, for good or for one trial
-  function void drop_doubtful(tnl_line_state state, int unsigned hart, int unsigned count);
+  function void drop_doubtful(tnl_line_state state, int unsigned hart, int unsigned count, bit trial = 1'b1);
     for (int unsigned k = 0; k < count; k++) begin
-      tnl_store_piece gone = state.pending[hart].pop_front();
-      gone.drop_seq   = state.doubt_seq[hart];
-      gone.drop_cycle = state.doubt_cycle[hart];
-      state.dropped[hart].push_back(gone);
+      tnl_store_piece gone = state.doubtful[hart][k];
+      foreach (state.pending[hart][i]) begin
+        if (state.pending[hart][i] == gone) begin
+          state.pending[hart].delete(i);
+          break;
+        end
+      end
+      if (trial) begin
+        gone.drop_seq   = state.doubt_seq[hart];
+        gone.drop_cycle = state.doubt_cycle[hart];
+        state.dropped[hart].push_back(gone);
+      end else begin
+        retire_dropped(state, hart, gone, state.doubt_seq[hart], state.doubt_cycle[hart]);
+        stores_dropped++;
+      end
     end
   endfunction
 
   function void settle_doubt(logic [LINE_ADDR_BITS-1:0] line, int unsigned hart, int unsigned count);
     tnl_line_state state = line_state(line);
-    drop_doubtful(state, hart, count);
+    drop_doubtful(state, hart, count, 1'b0);
     state.doubtful[hart].delete();
     state.doubt_options[hart].delete();
     doubts_settled++;
@@ -344,35 +391,29 @@ class tnl_ref_model;
     tnl_line_state state = line_state(line);
     string         text = "";
     foreach (state.doubt_options[hart][i]) text = {text, $sformatf(" %0d", state.doubt_options[hart][i])};
-    return $sformatf("%0d stores committed around the refused grant of line %h, of which%s may have been dropped",
+    return $sformatf("%0d stores committed before the bus error pulse of line %h behind others in the SQ, of which the first%s may have been dropped",
                      state.doubtful[hart].size(), {line, 6'b0}, text);
   endfunction
 
-  // The stores a refused grant drops are known exactly only when every
-  // pending store of the line sits in the one SB entry that asked: no
-  // barrier between them, no atomic write, none still in the SQ. Commits of
-  // stores to the line then wait for the bus error. The backlog flag is from
-  // the end of the last cycle, so a store of the line committed in this one
-  // may still be in the SQ and also rules the refusal out.
-  virtual function bit refusal_allowed(logic [LINE_ADDR_BITS-1:0] line, int unsigned hart);
-    tnl_line_state state = line_state(line);
-    if (state.pending[hart].size() == 0 || store_backlog[hart] || state.refusing[hart] || state.doubtful[hart].size() != 0 ||
-        state.atomic_pulses[hart] != 0) return 1'b0;
-    foreach (state.pending[hart][k]) begin
-      if (state.pending[hart][k].atomic || state.pending[hart][k].barriers != state.pending[hart][0].barriers) return 1'b0;
-      if (state.pending[hart][k].commit_cycle == cycle) return 1'b0;
+  // A store still in doubt at the end can only have been dropped
+  function string settle_final_doubts();
+    foreach (lines[key]) begin
+      for (int h = 0; h < MAX_HARTS; h++) begin
+        if (lines[key].doubtful[h].size() == 0) continue;
+        if (lines[key].doubtful[h].size() inside {lines[key].doubt_options[h]}) settle_doubt(key[LINE_ADDR_BITS-1:0], h, lines[key].doubtful[h].size());
+        else return $sformatf("line %h: %s, and some of them must have reached the L2", {key[LINE_ADDR_BITS-1:0], 6'b0}, doubt_text(key[LINE_ADDR_BITS-1:0], h));
+      end
     end
-    state.refusing[hart] = 1'b1;
-    random_refusals++;
-    return 1'b1;
+    return "";
   endfunction
 
-  function bit store_held(tnl_op op);
-    for (int i = 0; i < int'(op.bytes); i++) begin
-      logic [LINE_ADDR_BITS-1:0] line = line_of(op.byte_paddr[i]);
-      if (lines.exists(longint'(line)) && lines[longint'(line)].refusing[op.hart]) return 1'b1;
-    end
-    return 1'b0;
+  // Store-buffer grants are refused wherever stores of the line are pending
+  // and none of them is in doubt
+  virtual function bit refusal_allowed(logic [LINE_ADDR_BITS-1:0] line, int unsigned hart);
+    tnl_line_state state = line_state(line);
+    if (state.pending[hart].size() == 0 || state.doubtful[hart].size() != 0 || state.atomic_pulses[hart] != 0) return 1'b0;
+    random_refusals++;
+    return 1'b1;
   endfunction
 
   function int unsigned pending_count(logic [LINE_ADDR_BITS-1:0] line, int unsigned hart = 0);
@@ -381,7 +422,7 @@ class tnl_ref_model;
   endfunction
 
   function bit any_pending();
-    foreach (lines[key]) for (int h = 0; h < MAX_HARTS; h++) if (lines[key].pending[h].size() != 0) return 1'b1;
+    foreach (lines[key]) for (int h = 0; h < MAX_HARTS; h++) if (lines[key].pending[h].size() > lines[key].doubtful[h].size()) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -533,24 +574,91 @@ class tnl_ref_model;
   function logic [7:0] current_byte(logic [PA_BITS-1:0] paddr, int unsigned hart);
     tnl_line_state state = line_state(line_of(paddr));
     int unsigned   offset = paddr[5:0];
-    if (state.doubtful[hart].size() != 0) tb_fail($sformatf("reference model: atomic to PA %h while %s", paddr, doubt_text(line_of(paddr), hart)));
     for (int k = state.pending[hart].size() - 1; k >= 0; k--) begin
       if (state.pending[hart][k].mask[offset]) return state.pending[hart][k].data[offset];
     end
     return byte_state(paddr).value;
   endfunction
 
+  function logic [63:0] atomic_old_value(tnl_op op);
+    logic [63:0] old_value = '0;
+    for (int i = 0; i < int'(op.bytes); i++) old_value[8*i+:8] = current_byte(op.byte_paddr[i], op.hart);
+    return old_value;
+  endfunction
+
+  function logic [XLEN-1:0] amo_result(tnl_op op, logic [63:0] old_value);
+    return (op.size == SIZE_4) ? {{32{old_value[31]}}, old_value[31:0]} : old_value;
+  endfunction
+
+  // An AMO on a line with refused stores in doubt reads a value that depends
+  // on how many of them were dropped. When the counts disagree, the AMO is
+  // entered once its result shows the count.
+  function bit defer_atomic(tnl_op op);
+    logic [LINE_ADDR_BITS-1:0] line = line_of(op.byte_paddr[0]);
+    tnl_line_state             state;
+    logic [63:0]               first;
+    if (op.kind != UOP_AMO || !in_doubt(line, op.hart)) return 1'b0;
+    state = line_state(line);
+    foreach (state.doubt_options[op.hart][i]) begin
+      tnl_store_piece kept[$] = state.pending[op.hart];
+      tnl_store_piece gone[$] = state.dropped[op.hart];
+      logic [63:0]    value;
+      drop_doubtful(state, op.hart, state.doubt_options[op.hart][i]);
+      value = atomic_old_value(op);
+      state.pending[op.hart] = kept;
+      state.dropped[op.hart] = gone;
+      if (i == 0) first = value;
+      else if (value != first) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // The result of a deferred AMO settles the doubt of its line
+  function string settle_atomic(tnl_op op);
+    logic [LINE_ADDR_BITS-1:0] line = line_of(op.byte_paddr[0]);
+    tnl_line_state             state = line_state(line);
+    longint                    performed = op.effect_cycle;
+    op.effect_deferred = 1'b0;
+    if (!in_doubt(line, op.hart)) begin
+      perform_atomic(op);
+      op.effect_cycle = performed;
+      return "";
+    end
+    foreach (state.doubt_options[op.hart][i]) begin
+      tnl_store_piece kept[$] = state.pending[op.hart];
+      tnl_store_piece gone[$] = state.dropped[op.hart];
+      logic [63:0]    value;
+      drop_doubtful(state, op.hart, state.doubt_options[op.hart][i]);
+      value = atomic_old_value(op);
+      state.pending[op.hart] = kept;
+      state.dropped[op.hart] = gone;
+      if (amo_result(op, value) == op.wb_data) begin
+        settle_doubt(line, op.hart, state.doubt_options[op.hart][i]);
+        perform_atomic(op);
+        op.effect_cycle = performed;
+        return "";
+      end
+    end
+    return $sformatf("%s returned %h, which no count of the dropped stores gives (%s)", op.describe(), op.wb_data, doubt_text(line, op.hart));
+  endfunction
+
   // An AMO that holds its line, or an SC that passed, enters its store now.
   // The AMO reads the value it replaces here, so its result is exact.
   function void perform_atomic(tnl_op op);
-    logic [63:0] old_value = '0;
+    logic [63:0] old_value;
     logic [63:0] new_value;
     bit          word = (op.size == SIZE_4);
     int unsigned n = op.bytes;
-    for (int i = 0; i < int'(n); i++) old_value[8*i+:8] = current_byte(op.byte_paddr[i], op.hart);
+    if (defer_atomic(op)) begin
+      op.effect_known    = 1'b1;
+      op.effect_deferred = 1'b1;
+      op.effect_cycle    = cycle;
+      return;
+    end
+    old_value = atomic_old_value(op);
     if (op.kind == UOP_AMO) begin
       new_value          = amo_compute(op.amo_op, old_value, op.store_data, word);
-      op.expected_result = word ? {{32{old_value[31]}}, old_value[31:0]} : old_value;
+      op.expected_result = amo_result(op, old_value);
     end else begin
       new_value          = op.store_data;
       op.expected_result = '0;
@@ -735,12 +843,14 @@ class tnl_ref_model;
     seq++;
     foreach (lines[key]) begin
       lines[key].pending[hart].delete();
-      lines[key].refusing[hart] = 1'b0;
       lines[key].atomic_pulses[hart] = 0;
+      lines[key].refusal_cycles[hart].delete();
+      lines[key].written_after_refusal[hart] = 1'b0;
       lines[key].doubtful[hart].delete();
       lines[key].doubt_options[hart].delete();
     end
     store_backlog[hart] = 1'b1;
+    sq_handed[hart]     = sq_commits[hart];
     foreach (bytes[key]) begin
       logic [7:0] value = memory.read_byte(key[PA_BITS-1:0]);
       if (value != bytes[key].value) apply_byte(key[PA_BITS-1:0], value, 1'b0);
@@ -752,14 +862,8 @@ class tnl_ref_model;
   function string compare_memory(tnl_l2_memory memory);
     int unsigned differ = 0;
     string       first = "";
-    // A store still in doubt at the end can only have been dropped
-    foreach (lines[key]) begin
-      for (int h = 0; h < MAX_HARTS; h++) begin
-        if (lines[key].doubtful[h].size() == 0) continue;
-        if (lines[key].doubtful[h].size() inside {lines[key].doubt_options[h]}) settle_doubt(key[LINE_ADDR_BITS-1:0], h, lines[key].doubtful[h].size());
-        else return $sformatf("line %h: %s, and some of them must have reached the L2", {key[LINE_ADDR_BITS-1:0], 6'b0}, doubt_text(key[LINE_ADDR_BITS-1:0], h));
-      end
-    end
+    string       error = settle_final_doubts();
+    if (error != "") return error;
     foreach (lines[key]) begin
       for (int h = 0; h < MAX_HARTS; h++) begin
         if (lines[key].pending[h].size() != 0) begin

@@ -64,6 +64,9 @@ class tnl_tb_env;
       home.drive();
       walker.drive();
       #7;
+
+      // The SQ backlog of this cycle decides which stores a bus error drops
+      if (!core.in_reset) core.note_store_backlog();
       home.sample();
       walker.sample();
       core.sample();
@@ -134,6 +137,8 @@ class tnl_tb_env;
     $display("summary: L2 %0d requests, %0d fills, %0d grant errors (%0d ownership refusals at random), %0d snoops, %0d writebacks, %0d evicts, %0d other-hart writes, %0d walks, %0d loads checked",
              home.requests, home.fills, home.grant_errors, ref_model.random_refusals, home.snoops, home.writebacks, home.evicts,
              home.virtual_writes, walker.walks, ref_model.loads_checked);
+    $display("summary: %0d stores dropped by bus errors, %0d pulses left stores in doubt, %0d doubts settled",
+             ref_model.stores_dropped, ref_model.doubts_made, ref_model.doubts_settled);
     $display("summary: %0d atomics and fences committed, SC %0d passed %0d failed, %0d uncached ops committed, %0d device accesses, %0d kills held by nonint_o, flush requests %0d ordering %0d load-load, %0d RSP messages held",
              core.committed_atomics, core.sc_passed, core.sc_failed, core.committed_io, home.device.log.size(), core.kills_deferred,
              core.flush_requests_order, core.flush_requests_loadload, home.held_rsp_messages);

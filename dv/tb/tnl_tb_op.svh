@@ -90,6 +90,7 @@ class tnl_op;
   bit                   effect_known;     // AMO or passing SC entered in the reference model
   longint               effect_cycle = -1;
   logic [XLEN-1:0]      expected_result;
+  bit                   effect_deferred;  // AMO on a line with refused stores in doubt
   bit                   io_matched;
   tnl_io_access         io_access;
 

@@ -283,6 +283,11 @@ class tnl_tb_tests extends tnl_tb_env;
   int unsigned                set_retries;
   int unsigned                all_retries;
 
+  // Store bursts of the refusal run
+  bit                         refusal_mix;
+  logic [XLEN-1:0]            burst_va;
+  int unsigned                burst_left;
+
   function new(virtual tnl_tb_if vif, tnl_tb_cfg cfg);
     super.new(vif, cfg);
   endfunction
@@ -311,6 +316,7 @@ class tnl_tb_tests extends tnl_tb_env;
       "storeset_burst": test_storeset_burst();
       "reset_first":    test_reset_first();
       "random_atomic":  test_random_atomic();
+      "random_refusal": test_random_refusal();
 
       // Protocol model counterexamples
       "snoop_sent_evict":     test_snoop_sent_evict();
@@ -1167,9 +1173,36 @@ class tnl_tb_tests extends tnl_tb_env;
     return random_op();
   endfunction
 
+  // Bursts of stores to one hot line, split by FENCE R and I/O stores, so
+  // that the line has several store-buffer entries when a grant is refused
+  function tnl_op random_refusal_op();
+    mem_size_e size = mem_size_e'(rand_below(4));
+    if (burst_left == 0 && chance(150)) begin
+      burst_va   = data_pages[rand_below(4)] + 64'(hot_lines[rand_below(hot_lines.size())]) * 64;
+      burst_left = rand_range(3, 8);
+    end
+    if (burst_left == 0) return random_mixed_op();
+    burst_left--;
+    if (chance(150)) return core.new_fence(4'b0010, 4'(rand_range(1, 3)));
+    if (chance(50)) return core.new_op(1, VA_SPECIAL + 64'h5000 + 8 * rand_below(64), SIZE_8, 0, 0, "io");
+    return core.new_op(1, burst_va + 64'(rand_below(64) & ~((1 << size) - 1)), size, 0, 0, "burst");
+  endfunction
+
   virtual function tnl_op next_op(bit mixed);
+    if (refusal_mix) return random_refusal_op();
     return mixed ? random_mixed_op() : random_op();
   endfunction
+
+  task test_random_refusal();
+    setup_sv39();
+    cfg.set_random_traffic();
+    cfg.ownership_error = 80;
+    cfg.virtual_rate    = 60;
+    refusal_mix         = 1'b1;
+    share_lines();
+    tick(12);
+    random_traffic(cfg.ops, cfg.ops / 3 + 1, 0, 1);
+  endtask
 
   task test_random_atomic();
     setup_sv39();
@@ -3667,11 +3700,11 @@ class tnl_tb_tests extends tnl_tb_env;
 
     if (!store_dropped(done_op(first, what)) || !store_dropped(done_op(second, what))) tb_fail($sformatf("%s: a store that waited in the refused entry was written", what));
     if (store_dropped(done_op(fourth, what))) tb_fail($sformatf("%s: the store committed after the pulse was dropped", what));
-    if (barrier && (store_dropped(done_op(fifth, what)) || store_dropped(third))) tb_fail($sformatf("%s: a store behind the I/O store, in another entry, was dropped", what));
+    if (barrier && !store_dropped(done_op(fifth, what))) tb_fail($sformatf("%s: a store of the line behind the I/O store, in another entry, was written", what));
     gone = store_dropped(third);
     if (gone) third_dropped++;
     else third_kept++;
-    if (!barrier && gone == (third.commit_cycle >= state.bus_error_cycle)) begin
+    if (gone == (third.commit_cycle >= state.bus_error_cycle)) begin
       tb_fail($sformatf("%s: the third store committed %0d cycles after the pulse and was %s", what,
                         third.commit_cycle - state.bus_error_cycle, gone ? "dropped" : "written"));
     end
