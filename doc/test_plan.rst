@@ -221,14 +221,18 @@ tb_mshr                MSHR_ENTRIES, WBB_ENTRIES,  Misses, ownership requests, s
                                                    the S line of a queued SB request). QUEUE_ENTRIES 2 behind 4
                                                    MSHRs fills the queue.
 home_check             (no design)                 The L2 home against two scripted caches: a read, a snoop of the
-                                                   other cache, a WriteBack and uncached accesses, an Upgrade from S,
-                                                   two sharers and an Upgrade, with no error, then 15 breaches (a
+                                                   other cache, a WriteBack and uncached accesses, a refused
+                                                   ReadUnique and its bus error, an Upgrade from S, two sharers and an
+                                                   Upgrade, with no error, and a refused ReadUnique without its bus
+                                                   error, which the final check must report, then 18 breaches (a
                                                    GrantAck with no grant or twice, an RSP message before GrantAck, a
                                                    request before WbAck, a victim ID reused, ReadShared, ReadUnique or
                                                    WriteBack of a line in S, a stray or repeated snoop response, an
                                                    undefined RSP op, a request ID reused, an uncached access that
                                                    crosses 8 bytes or whose mask does not match its size, a bus error
-                                                   with no refusal), each of which must raise an error.
+                                                   with no refusal, one before its refusal reached the block, one for
+                                                   another line than the refused one, and two for one refusal), each
+                                                   of which must raise an error.
 core_check             (no design)                 The core and reference models against a scripted block: one legal
                                                    program of a store, loads, an AMO, LR and SC, a FENCE and an
                                                    uncached load, and kills held while nonint_o is high, then 9
@@ -245,16 +249,17 @@ tb_top latency         +test=latency               Wakeup at issue+3 and writeba
 tb_top random          +test=random, +ops, +seed   Sv39 random traffic with flushes, kills, L2 latency from 3 to 60
                                                    cycles, channel stalls, grant errors, other-hart traffic, spurious
                                                    snoops, walker stalls and page remaps. One ownership grant in 100
-                                                   is refused when every pending store of the line is in the one SB
-                                                   entry that asked: no FENCE, atomic or uncached op committed between
-                                                   them, no atomic write among them, no committed store left in the
-                                                   SQ (the SQ free count covers every uncommitted store) and none of
-                                                   them committed in the cycle of the refusal. Stores to the line
-                                                   then wait at commit until bus_error_o pulses, and the reference
-                                                   model drops the entry's stores. A load dispatched before the drop
-                                                   may still return a dropped store's bytes. The same rate applies to
-                                                   every run that uses the random traffic settings.
+                                                   is refused while stores of its line are pending and none of them
+                                                   is in doubt. Each refusal must pulse bus_error_o once with the
+                                                   line address, and the reference model drops the stores of the line
+                                                   as section 6.3 gives. A load dispatched before the pulse may still
+                                                   return a dropped store's bytes. The same rate applies to every run
+                                                   that uses the random traffic settings.
 tb_top reset           +test=reset, +ops, +seed    As random, with resets in mid-traffic.
+tb_top random_refusal  +test=random_refusal,       As random with atomics, fences and uncached ops, 8 ownership
+                       +ops, +seed                 grants in 100 refused, other-hart accesses at 60 per mille, and
+                                                   bursts of 3 to 8 stores to one hot line split by FENCE R and I/O
+                                                   stores, so that a refused line often has several SB entries.
 tb_top dr1             +test=dr1                   The DR-1 sequence in three variants. The reference model checks
                                                    the load value and the flush requests are logged.
 tb_top split_fault     +test=split_fault           Loads and stores split across pages where one part faults. The
@@ -289,7 +294,8 @@ tb_top refusal_commit  +test=refusal_commit        Two stores of a line wait in 
 tb_top refusal_io      +test=refusal_io            As refusal_commit at offsets -2, 0 and 2, with an I/O store and a
                                                    fifth store of the line after the first two. The third and fifth
                                                    stores sit behind the I/O store in another SB entry, which sent no
-                                                   request, and must be written.
+                                                   request. The pulse drops every entry of the line, so the fifth
+                                                   must be dropped, and the third as in refusal_commit.
 tb_top tput_hit        +test=tput_hit              Measures loads and stores per cycle on an L1-resident triad
                                                    against the targets 1.9 and 0.95, and prints a missed target.
 tb_top tput_miss       +test=tput_miss             Streaming miss kernel: two load streams and one store stream, each
@@ -617,9 +623,10 @@ The items below are not covered by any test or model yet.
   ownership request is the only error an atomic SB entry returns, so
   lr_error cannot reach it from the ports. The release of the lock after such
   an error runs in tb_amo only.
-* Random runs, of one hart and of four, refuse a store-buffer ownership grant
-  only where the dropped stores are known exactly (sections 3 and 6.3).
-  Four-hart runs refuse no uncached read, and only mp_random_io_error refuses
+* Whether a store committed behind others still in the SQ was dropped by a
+  bus error pulse, when the SQ free count had not yet shown it gone. The
+  random runs hold such stores in doubt (section 6.3).
+* Four-hart runs refuse no uncached read, and only mp_random_io_error refuses
   uncached writes.
 
 6 Four harts
@@ -727,9 +734,8 @@ not generated, because the memory model lets them split into parts that the
 checker would order as one event.
 
 The random runs refuse grants of the home at 5 per mille, and
-mp_random_grant_error at 20 per mille (``+grant_error=<per mille>``). A
-refusal is made only where its outcome can be known exactly from the ports,
-and the core model and the checker account for it as listed below.
+mp_random_grant_error at 20 per mille (``+grant_error=<per mille>``). The
+core model and the checker account for each refusal as listed below.
 
 ==============================  ============================================  ==============================================
 Refused grant                   Made when                                     Outcome taken
@@ -739,14 +745,18 @@ ReadShared                                                                    be
                                                                               it, may take a load access fault (cause 5,
                                                                               tval its address). The load leaves no event
                                                                               and is fetched again after the trap.
-GrantData or Grant with error   every pending store of the hart to the line   Stores to the line wait at commit until
-for store-buffer ownership      is in the one entry that asked: no FENCE,     bus_error_o pulses for it. The pulse drops
-                                AMO, LR, SC or I/O store committed between    every pending store of the line, and a
-                                them, no committed store left in the SQ,      dropped store is taken out of the coherence
-                                and no store of the hart committed in the     order and the lost-store rule. A later load
-                                cycle of the refusal                          of the hart dispatched before the pulse may
-                                                                              still return its bytes, when it is the
-                                                                              youngest older store to the byte.
+GrantData or Grant with error   stores of the hart to the line are pending,   bus_error_o must pulse once with the line
+for store-buffer ownership      none of them is in doubt, and no AMO or LR    address, after the refused grant has reached
+                                of the hart waits on the line                 the block. The pulse drops every pending
+                                                                              store of the line that reached the store
+                                                                              buffer before the pulse cycle, whatever its
+                                                                              entry, and keeps every store committed in
+                                                                              that cycle or later. A dropped store is
+                                                                              taken out of the coherence order and the
+                                                                              lost-store rule. A later load of the hart
+                                                                              dispatched before the pulse may still
+                                                                              return its bytes, when it is the youngest
+                                                                              older store to the byte.
 GrantData or Grant with error   no store of the hart is pending for the       The op must complete with a store access
 for an AMO or LR                line, no pulse for the line is due, and the   fault (AMO, cause 7) or a load access fault
                                 AMO or LR at the ROB head has issued and      (LR, cause 5), tval its address, without
@@ -762,20 +772,33 @@ WriteNoSnoop                    ``+io_error=<per mille>``                     ad
                                                                               its old bytes.
 ==============================  ============================================  ==============================================
 
-Any other access fault fails the run. A store-buffer entry is not refused in
-the other cases, because the ports do not show which stores it holds. Stores
-on either side of a barrier sit in two entries of the line, and a committed
-store still in the SQ, or one committed in the cycle of the refusal, may
-reach the refused entry before or after the refusal. An AMO or LR faults
+Any other access fault fails the run. A committed store reaches the store
+buffer as it commits when no other committed store is left in the SQ.
+Otherwise the SQ free count shows when it has gone. The SQ hands stores on in
+commit order, so the committed ops still in the SQ are the youngest, and their
+number is SQ_ENTRIES less the free count and the entries of ops not yet
+committed. A store committed before a pulse that the free count has not yet
+shown gone may have been dropped or kept, and the ports do not tell which. The
+reference model holds such stores in doubt, in commit order, and settles how
+many were dropped from the next load of their bytes or line data holding
+them, or as dropped at the end of the run. A grant of a line with stores in
+doubt is not refused. An AMO or SC write is made in the cache and is never
+dropped. An ownership grant without error that reaches the hart between a
+refusal of its line and the pulse fails the run, because the stores written
+in between cannot be told from the ports. An AMO or LR faults
 only on the refused grant of its own request, and a refused fill of its line
 for a load gives it no fault. An SC is never refused, because it writes under
 the held line and sends no request. Uncached reads are not refused in
 four-hart runs. Every random run prints a ``MEASURE grant errors`` line with
 the count of each kind, the dropped stores, the bytes read from them, the bus
-error pulses and the faults, and fails when no grant was refused. A run given
-``+grant_error`` also fails unless every kind was made and a store was
-dropped. A run given ``+io_error`` prints a ``MEASURE uncached write errors``
-line and fails when no write was refused.
+error pulses and the faults, and fails when no grant was refused. A
+``MEASURE refusal doubts`` line gives the pulses that left stores in doubt,
+the doubts settled and the store bursts. A run given ``+grant_error`` also
+fails unless every kind was made and a store was dropped. A run given
+``+burst=<per mille>`` turns that share of its stores into bursts of 3 to 8
+stores to one line, split now and then by a FENCE R. A run given
+``+io_error`` prints a ``MEASURE uncached write errors`` line and fails when
+no write was refused.
 
 When a run stops on an error, the checker still judges the events logged so
 far. It then leaves out the lost-store and final-memory rules and every read
@@ -799,6 +822,9 @@ mp_random              default      +test=random +ops=1500          per hart: lo
                                                                     grants refused at 5 per mille (section 6.3)
 mp_random_grant_error  default      +test=random +seed=3            as mp_random with grants refused at 20 per mille, each
                                     +ops=1500 +grant_error=20       kind of refusal required
+mp_random_refusal      default      +test=random +seed=5            as mp_random_grant_error at 40 per mille, with one store
+                                    +ops=1500 +grant_error=40       in five turned into a burst of 3 to 8 stores to its line
+                                    +burst=200                      (section 6.3)
 mp_random_plain        default      +test=random_plain +ops=1500    the same with loads and stores only
 mp_min_random          smallest     +test=random +ops=1000          as mp_random at LQ 16, SQ 12, one pipe, 4 ways, 2 MSHRs,
                                                                     DTLB 16
