@@ -125,8 +125,9 @@ listed in dv/known_failures.txt with its reason.
 2.1 Results
 --------------------------------------------------------------------------------
 
-On the integrated design every run of ``make test`` passes, and
-dv/known_failures.txt lists no run.
+dv/known_failures.txt lists three runs, top_refusal_io, top_random_refusal
+and mp_random_refusal. They expect a bus error to drop every store-buffer
+entry of its line, which the store buffer does not yet do.
 
 The measured figures are listed below.
 
