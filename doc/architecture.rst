@@ -767,19 +767,18 @@ a prediction, never correctness, and is flagged by an assertion
 colliding is cancelled and sent again. What is kept and what is dropped when
 pairs meet is listed below.
 
-========================================  ==========================================
-Pairs                                     Outcome
-========================================  ==========================================
-violations in consecutive cycles          each is queued, or lost to a full queue
-several cancels in one cycle              the LQ sends the lowest pipe, the others
-                                          are dropped
-a violation and a cancel in one cycle     the violation is taken, the cancel is
-                                          dropped
-a cancel while a cancel is held           dropped, unless the engine takes the held
-                                          pair in that cycle
-a pair already queued, held or in the     dropped
-engine
-========================================  ==========================================
+============================================  ==========================================
+Pairs                                         Outcome
+============================================  ==========================================
+violations in consecutive cycles              each is queued, or lost to a full queue
+several cancels in one cycle                  the LQ sends the lowest pipe, the others
+                                              are dropped
+a violation and a cancel in one cycle         the violation is taken, the cancel is
+                                              dropped
+a cancel while a cancel is held               dropped, unless the engine takes the held
+                                              pair in that cycle
+a pair already queued, held or in the engine  dropped
+============================================  ==========================================
 
 The training engine takes one pair at a time through the cycles listed below.
 

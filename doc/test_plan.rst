@@ -1278,35 +1278,30 @@ unbounded).
 
 The proofs are listed below.
 
-==================================  ===========  ====================  =================  =========  ==========
-Property                            Unit         Proof                 Sizes              Engine     Bound
-==================================  ===========  ====================  =================  =========  ==========
-per-byte SQ forwarding              tnl_sq_fwd   fv_sq_fwd             SQ 4               abc pdr    unbounded
-per-byte SB forwarding              tnl_sb_fwd   fv_sq_fwd_sb          SB 4               abc pdr    unbounded
-LQ and SQ entries freed once        tnl_alloc,   fv_free,              LQ 4, SQ 4         yices      unbounded
-                                    tnl_sq       fv_free_sq                                              (k 2)
-store buffer drains in order        tnl_sb       fv_sb_order           SB 4               abc bmc3   depth 11
-store-buffer entries freed within   tnl_sb       fv_free_sb            SB 2               abc bmc3   depth 45
-a bound
-same-line load order across a       tnl_lq       fv_ll_snoop           LQ 4, SQ 4, one    abc bmc3   depth 16
-snoop                                                                  pipe
-same-line load order after a full   tnl_lq       fv_ll_snoop_lap       LQ 4, SQ 4, one    abc bmc3   depth 37
-lap of the LQ ring                                                     pipe
-LR/SC reservation check             tnl_amo      fv_lrsc               LRSC_WINDOW 6      abc pdr    unbounded
-LR after a snoop that waited on     tnl_amo      fv_lrsc_block         LRSC_WINDOW 6      abc pdr    unbounded
-the hold
-SC progress within 10 cycles of     tnl_amo      fv_lrsc_progress      LRSC_WINDOW 18     abc bmc3   depth 25
-the head
-line lock at most LRSC_WINDOW + 4   tnl_amo      fv_lrsc_lock          LRSC_WINDOW 12     abc bmc3   depth 26
-cycles
-MSHR snoop races                    tnl_mshr     fv_mshr_snoop         2 MSHRs, 2 sets    abc bmc3   depth 14
-                                                                       of 2 ways, WBB 2,
-                                                                       one pipe, SB 2
-MSHR snoop races from a victim in   tnl_mshr     fv_mshr_snoop_prefix  as fv_mshr_snoop   abc bmc3   depth 28
-the WBB and an Upgrade in flight
-MSHR, victim and WBB entries freed  tnl_mshr     fv_free_mshr          as fv_mshr_snoop,  abc bmc3   depth 21
-once                                                                   miss queue 2
-==================================  ===========  ====================  =================  =========  ==========
+=========================================  ===========  ====================  =================  =========  ==========
+Property                                   Unit         Proof                 Sizes              Engine     Bound
+=========================================  ===========  ====================  =================  =========  ==========
+per-byte SQ forwarding                     tnl_sq_fwd   fv_sq_fwd             SQ 4               abc pdr    unbounded
+per-byte SB forwarding                     tnl_sb_fwd   fv_sq_fwd_sb          SB 4               abc pdr    unbounded
+LQ and SQ entries freed once               tnl_alloc,   fv_free,              LQ 4, SQ 4         yices      unbounded
+                                           tnl_sq       fv_free_sq                                          (k 2)
+store buffer drains in order               tnl_sb       fv_sb_order           SB 4               abc bmc3   depth 11
+store-buffer entries freed within a bound  tnl_sb       fv_free_sb            SB 2               abc bmc3   depth 45
+same-line load order across a snoop        tnl_lq       fv_ll_snoop           LQ 4, SQ 4, one    abc bmc3   depth 16
+                                                                              pipe
+same-line load order after a full lap      tnl_lq       fv_ll_snoop_lap       LQ 4, SQ 4, one    abc bmc3   depth 37
+                                                                              pipe
+LR/SC reservation check                    tnl_amo      fv_lrsc               LRSC_WINDOW 6      abc pdr    unbounded
+LR after a snoop that waited on the hold   tnl_amo      fv_lrsc_block         LRSC_WINDOW 6      abc pdr    unbounded
+SC progress within 10 cycles of the head   tnl_amo      fv_lrsc_progress      LRSC_WINDOW 18     abc bmc3   depth 25
+line lock at most LRSC_WINDOW + 4 cycles   tnl_amo      fv_lrsc_lock          LRSC_WINDOW 12     abc bmc3   depth 26
+MSHR snoop races                           tnl_mshr     fv_mshr_snoop         2 MSHRs, 2 sets    abc bmc3   depth 14
+                                                                              of 2 ways, WBB 2,
+                                                                              one pipe, SB 2
+MSHR snoop races, WBB victim and Upgrade   tnl_mshr     fv_mshr_snoop_prefix  as fv_mshr_snoop   abc bmc3   depth 28
+MSHR, victim and WBB entries freed once    tnl_mshr     fv_free_mshr          as fv_mshr_snoop,  abc bmc3   depth 21
+                                                                              miss queue 2
+=========================================  ===========  ====================  =================  =========  ==========
 
 Each proof except fv_free_sq, fv_lrsc_block, fv_lrsc_progress and
 fv_lrsc_lock has a cover run of the same name with ``_cover`` (smtbmc with
