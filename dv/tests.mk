@@ -552,6 +552,10 @@ RUNS += mp_rvwmo_selftest
 mp_rvwmo_selftest_BUILD := mp
 mp_rvwmo_selftest_ARGS  := +test=rvwmo_selftest +seed=1
 
+RUNS += mp_rvwmo_alias
+mp_rvwmo_alias_BUILD := mp
+mp_rvwmo_alias_ARGS  := +test=rvwmo_selftest_alias +seed=1
+
 RUNS += mp_random mp_random_plain mp_random_io mp_min_random mp_max_random
 mp_random_BUILD       := mp
 mp_random_ARGS        := +test=random +seed=1 +ops=1500

@@ -392,7 +392,7 @@ class tnl_mp_env;
   // A run stopped by an error is still given to the checker, which may name
   // the axiom behind it
   function void finish();
-    if (failed && !checked && test_name != "rvwmo_selftest" && rvwmo.events.size() != 0) begin
+    if (failed && !checked && !(test_name inside {"rvwmo_selftest", "rvwmo_selftest_alias"}) && rvwmo.events.size() != 0) begin
       checked        = 1'b1;
       rvwmo.partial  = 1'b1;
       rvwmo.reported = 0;
@@ -1063,6 +1063,12 @@ class tnl_mp_env;
     if (name == "rvwmo_selftest") begin
       tnl_rvwmo_selftest selftest = new();
       selftest.run();
+      finish();
+      return;
+    end
+    if (name == "rvwmo_selftest_alias") begin
+      tnl_rvwmo_selftest selftest = new();
+      selftest.run_alias();
       finish();
       return;
     end

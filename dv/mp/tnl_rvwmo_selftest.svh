@@ -80,6 +80,16 @@ class tnl_rvwmo_selftest;
     rvwmo.snapshots[$].cycle = now++;
   endfunction
 
+  // A line image from one hart with some bytes changed, for writes of more
+  // than one byte
+  function void show(int unsigned hart, logic [PA_BITS-1:0] addr, logic [7:0] data[2]);
+    longint unsigned line = longint'(line_of(addr));
+    if (!image.exists(line)) for (int b = 0; b < 64; b++) image[line][8*b+:8] = init_byte({line[LINE_ADDR_BITS-1:0], 6'(b)});
+    foreach (data[i]) image[line][8*(addr[5:0]+i)+:8] = data[i];
+    rvwmo.line_out(hart, line[LINE_ADDR_BITS-1:0], image[line], "image");
+    rvwmo.snapshots[$].cycle = now++;
+  endfunction
+
   function void expect_rule(string name, string rule);
     int unsigned found;
     rvwmo.reported = 12;
@@ -307,6 +317,35 @@ class tnl_rvwmo_selftest;
     end
 
     $display("MEASURE rvwmo self-test: %0d of %0d known executions judged as expected", passed, passed + failed_cases);
+  endfunction
+
+  // ===========================================================================
+  // AMO result equal to a later fresh value
+  // ===========================================================================
+  function void run_alias();
+    // An AMO leaves byte X+1 equal to the fresh value of a later halfword
+    // store of hart 2. Hart 2's line leaves with the AMO's bytes while the
+    // store is still in its SB, and a load of hart 0 then reads both AMO
+    // bytes. The store drains afterwards, so the execution is allowed.
+    start();
+    begin
+      tnl_mp_event amo = access(1, UOP_AMO, X, initial_value(X), value(X, 7));
+      tnl_mp_event sh = access(2, UOP_STORE, X, 8'h00, value(X, 1));
+      tnl_mp_event lh = load(0, X, value(X, 7));
+      amo.bytes    = 2;
+      amo.rdata[1] = initial_value(X + 1);
+      amo.wdata[1] = value(X + 1, 1);
+      sh.bytes     = 2;
+      sh.wdata[1]  = value(X + 1, 1);
+      lh.bytes     = 2;
+      lh.rdata[1]  = value(X + 1, 1);
+      show(1, X, '{value(X, 7), value(X + 1, 1)});
+      show(2, X, '{value(X, 7), value(X + 1, 1)});
+      lh.read_cycle = now;
+      show(2, X, '{value(X, 1), value(X + 1, 1)});
+    end
+    expect_rule("amo_alias", "");
+    $display("MEASURE rvwmo self-test alias: %0d of %0d known executions judged as expected", passed, passed + failed_cases);
   endfunction
 
 endclass
