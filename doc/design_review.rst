@@ -303,11 +303,11 @@ DR-37  A Grant with its error bit set, which     hang           The MSHR marks t
        refuses an Upgrade, stopped the block on                 the line in S, sends GrantAck, drops the  (refused Upgrades, line in S at the
        an assertion, while the interface                        waiting SB entries and pulses             GrantAck, every bus error seen).
        allows it.                                               bus_error_o.
-DR-38  With a register that chose the MSHR       false report   None yet. The RVWMO checker takes a byte  Reproduced by mp_max_random on the
-       coherence operation a cycle ahead,                       value as naming its store, which holds    revision with the register (seed 1). A
-       mp_max_random reported that a lh of one                  for fresh store data but not for AMO      selftest case of the checker with an AMO
-       hart read byte 5 of another hart's sd                    results. It must not place a store by a   result equal to a later fresh value is
-       and the older value of byte 4. No store                  byte that an AMO result or the line       not yet written.
+DR-38  With a register that chose the MSHR       false report   None yet. The RVWMO checker takes a byte  mp_rvwmo_alias (the same execution built
+       coherence operation a cycle ahead,                       value as naming its store, which holds    by hand, a known failure until the
+       mp_max_random reported that a lh of one                  for fresh store data but not for AMO      checker is fixed). mp_max_random failed
+       hart read byte 5 of another hart's sd                    results. It must not place a store by a   this way on the revision with the
+       and the older value of byte 4. No store                  byte that an AMO result or the line       register (seed 1).
        was split. Both bytes came from one                      already holds, or it must place a store
        word, written earlier by an AMO whose                    only by all its bytes.
        result byte 5 equalled the fresh value
