@@ -303,13 +303,13 @@ DR-37  A Grant with its error bit set, which     hang           The MSHR marks t
        refuses an Upgrade, stopped the block on                 the line in S, sends GrantAck, drops the  (refused Upgrades, line in S at the
        an assertion, while the interface                        waiting SB entries and pulses             GrantAck, every bus error seen).
        allows it.                                               bus_error_o.
-DR-38  With a register that chose the MSHR       false report   None yet. The RVWMO checker takes a byte  mp_rvwmo_alias (the same execution built
-       coherence operation a cycle ahead,                       value as naming its store, which holds    by hand, a known failure until the
-       mp_max_random reported that a lh of one                  for fresh store data but not for AMO      checker is fixed). mp_max_random failed
-       hart read byte 5 of another hart's sd                    results. It must not place a store by a   this way on the revision with the
-       and the older value of byte 4. No store                  byte that an AMO result or the line       register (seed 1).
-       was split. Both bytes came from one                      already holds, or it must place a store
-       word, written earlier by an AMO whose                    only by all its bytes.
+DR-38  With a register that chose the MSHR       false report   The checker places a pending store at a   mp_rvwmo_alias (the same execution built
+       coherence operation a cycle ahead,                       line image only when the image also       by hand, which failed before the fix).
+       mp_max_random reported that a lh of one                  holds the store's other bytes in that     mp_max_random failed this way on the
+       hart read byte 5 of another hart's sd                    line, or a younger pending store of the   revision with the register (seed 1).
+       and the older value of byte 4. No store                  hart to them, because a store is written
+       was split. Both bytes came from one                      whole.
+       word, written earlier by an AMO whose
        result byte 5 equalled the fresh value
        later given to the sd, and the checker
        placed that byte of the sd at a line

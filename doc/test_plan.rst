@@ -757,13 +757,18 @@ the value read and the operand (the low 32 bits for .w). A FENCE records its
 predecessor and successor sets, and every op its aq and rl bits. Store data is
 drawn per byte so that the first 255 writes to a byte all differ from each
 other and from its initial value, which lets a read name the store it returned.
-The random runs keep every byte under 250 writes.
+An AMO result is not drawn, so it can equal a fresh value of a later store to
+the same byte. The random runs keep every byte under 250 writes.
 
 The coherence order of each byte is taken from the line images that leave the
 harts on RSP (WriteBack and snoop responses with data), in the order the home
 accepts them. Between two images of a line only its owner writes it, so an
 image places every store of its hart to that byte up to the youngest one whose
-value it holds, in program order. A byte that holds neither that value nor the
+value it holds, in program order. A store is written whole, so it is taken as
+the source of a byte only when the image holds its other bytes in that line as
+well, or a younger pending store of the hart may have overwritten them. A
+matching AMO result in the line would otherwise place a later store before it
+drained (design review, DR-38). A byte that holds neither that value nor the
 last value placed is a coherence violation, and a committed store that no image
 ever holds is a lost store. At the end every line is swept back to the home,
 and its final memory must equal the last store of each byte.

@@ -67,6 +67,7 @@ class tnl_rvwmo_checker;
   // store to have left its hart
   bit             partial;
   bit             unplaced[][longint unsigned];
+  int             pending[][longint unsigned][$];
 
   function new(int unsigned harts);
     this.harts = harts;
@@ -172,8 +173,40 @@ class tnl_rvwmo_checker;
   // in coherence order or a store of that hart that is still unplaced. All
   // older unplaced stores of the hart to that byte are placed with it, in
   // program order, because only the owner writes between two images.
+  function bit taken_by(tnl_mp_event ev, longint cycle);
+    if (ev.dispatch_cycle > cycle) return 1'b0;
+    if (ev.kind == UOP_STORE && ev.commit_cycle > cycle) return 1'b0;
+    if (ev.kind inside {UOP_AMO, UOP_SC} && ev.perform_cycle > cycle) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // A store is written whole, so a byte value names a pending store only when
+  // the image also holds the store's other bytes in that line, or a younger
+  // pending store of the hart that may have overwritten them. An AMO result
+  // can equal a fresh value of a later store, and one byte alone would then
+  // place that store before it was written.
+  function bit image_holds(tnl_mp_event ev, tnl_mp_snapshot snapshot);
+    for (int i = 0; i < int'(ev.bytes); i++) begin
+      longint unsigned key = longint'(ev.byte_addr(i));
+      int              own = -1;
+      bit              covered = 1'b0;
+      if ((key >> 6) != longint'(snapshot.line)) continue;
+      if (snapshot.data[8*(key%64)+:8] == ev.wdata[i]) continue;
+      if (!pending[snapshot.hart].exists(key)) return 1'b0;
+      foreach (pending[snapshot.hart][key][k]) begin
+        tnl_mp_event later = events[pending[snapshot.hart][key][k]];
+        if (!taken_by(later, snapshot.cycle)) break;
+        if (own >= 0) covered = 1'b1;
+        if (later.id == ev.id) own = k;
+      end
+      // Placed at an earlier image, or overwritten by a younger store
+      if (own < 0 || covered) continue;
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   function void build_coherence();
-    int pending[][longint unsigned][$];
     pending = new[harts];
     foreach (hart_events[h]) begin
       foreach (hart_events[h][k]) begin
@@ -192,10 +225,8 @@ class tnl_rvwmo_checker;
         if (pending[snapshot.hart].exists(key)) begin
           foreach (pending[snapshot.hart][key][k]) begin
             tnl_mp_event ev = events[pending[snapshot.hart][key][k]];
-            if (ev.dispatch_cycle > snapshot.cycle) break;
-            if (ev.kind == UOP_STORE && ev.commit_cycle > snapshot.cycle) break;
-            if (ev.kind inside {UOP_AMO, UOP_SC} && ev.perform_cycle > snapshot.cycle) break;
-            if (ev.wdata[key-longint'(ev.addr)] == value) last = k;
+            if (!taken_by(ev, snapshot.cycle)) break;
+            if (ev.wdata[key-longint'(ev.addr)] == value && image_holds(ev, snapshot)) last = k;
           end
         end
         if (last >= 0) begin
