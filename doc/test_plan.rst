@@ -902,8 +902,7 @@ Run                    Build        Plusargs                        Stimulus
 mp_rvwmo_selftest      default      +test=rvwmo_selftest            18 hand-built executions, 4 legal and 14 illegal, each of
                                                                     which must be judged as given
 mp_rvwmo_alias         default      +test=rvwmo_selftest_alias      one legal execution in which an AMO result equals a later
-                                                                    fresh store value, which the checker must allow (a known
-                                                                    failure)
+                                                                    fresh store value, which the checker must allow
 mp_random              default      +test=random +ops=1500          per hart: loads and stores of 1 to 8 bytes, AMO of every
                                                                     op, LR and SC pairs, FENCE, aq and rl, on six hot lines in
                                                                     random sets, twenty lines of one set and four private
