@@ -1374,7 +1374,9 @@ removed by a flush can still look up in the cycle of the flush and the one
 after it (section 8), and with the register such a lookup uses the values from
 before a change made in those cycles. Its result is dropped, and a walk it
 starts carries the old ASID and is stale (section 7). The whole default build
-has not been synthesized with the register, so its timing figure is still open.
+with the register in ``tnl_top`` met setup at both corners before placement
+(+122.1 ps in to register at the slow corner), and it has not been
+synthesized since the register moved into ``tnl_dtlb``.
 
 The data-bank write mask was driven by one gate per byte for every way of a
 bank, which loads the gate with about 320 fF of macro pins. Each way now gets
@@ -1565,10 +1567,12 @@ read of its own MSHR and each install into its set.
 The write-back buffer, the early-grant slots of ``tnl_mshr_l2`` and the
 snoop response register of ``tnl_mshr_snoop`` hold line data and do not
 depend on the MSHR count. At the smallest sizes of the range (2 MSHRs, a
-miss queue of 2, the same target) ``tnl_mshr`` still came to 44,107 cells,
-14,919 of them in ``tnl_wbb``, 11,173 in ``tnl_mshr_l2`` and 4,261 in
-``tnl_mshr_snoop``. It is therefore laid out as its sub-modules at the layout
-build's sizes, each of them below 40,000 cells.
+miss queue of 2, the same target) ``tnl_mshr`` still came to 44,210 cells,
+14,654 of them in ``tnl_wbb``, 11,522 in ``tnl_mshr_l2`` and 4,261 in
+``tnl_mshr_snoop``. It is laid out whole at those sizes, so that the paths
+between its sub-modules keep their whole cycle, and the snoop, wake-up, miss
+queue and victim sub-modules are also laid out alone at the layout build's
+sizes.
 
 12.3 Store buffer
 --------------------------------------------------------------------------------
