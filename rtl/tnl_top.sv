@@ -729,15 +729,15 @@ module tnl_top
   end
 
   // The single PMP entry of a build without PMP is ignored
-  always_comb begin
-    xlate_inputs.satp     = satp_i;
-    xlate_inputs.priv     = priv_i;
-    xlate_inputs.mxr      = mxr_i;
-    xlate_inputs.sum      = sum_i;
-    xlate_inputs.pmp_cfg  = (PMP_ENTRIES != 0) ? pmp_cfg_i : '0;
-    xlate_inputs.pmp_addr = (PMP_ENTRIES != 0) ? pmp_addr_i : '0;
-    xlate_inputs.pma      = pma_i;
-  end
+  assign xlate_inputs = '{
+      satp: satp_i,
+      priv: priv_i,
+      mxr: mxr_i,
+      sum: sum_i,
+      pmp_cfg: (PMP_ENTRIES != 0) ? pmp_cfg_i : '0,
+      pmp_addr: (PMP_ENTRIES != 0) ? pmp_addr_i : '0,
+      pma: pma_i
+  };
 `endif
 
   `TNL_ASSERT(xlate_stable_in_flight, live_lookup != '0 |-> $stable(xlate_inputs))
