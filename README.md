@@ -115,7 +115,7 @@ says otherwise. Targets are those of the customer requirements.
 | Litmus tests, four harts, random latencies and line placement | no forbidden outcome | none seen in 41 tests of 30 instances each and a 2+2W run of 48; relaxed outcomes seen in 2+2W, MP, R and SB | `make test` (`mp_litmus_*`) |
 | Trace replay against the instruction-set simulator, with AMO, LR, SC and FENCE, on the top-level builds | no mismatch | no mismatch in 18 runs of 9 programs (29,664 loads and 358 atomics compared) | `make test` (`trace_*`) |
 | Deliberate test bugs against the four-hart runs | every row caught | not run on this revision; the last full run, on an earlier revision, caught 12 of 15, with 2 of no effect (test plan, section 6.6) and b7 missed, which was caught alone since | `make mp-checker-bugs` |
-| Line and branch coverage of `rtl/` per unit, over every run of `make test` (Verilator counts only procedural code and no continuous assignment) | 90 % of lines and of branches in each unit | 100 % of lines in every unit and 99.1 % of branches overall, the lowest unit at 96.7 % (lq). The `make ci` run counted two branches of the checks in `tnl_top` that only a build without PMP takes (83.3 % for that unit); they are now one continuous assignment, which Verilator does not count, and the whole report was not run again | `make coverage` |
+| Line and branch coverage of `rtl/` per unit, over every run of `make test` (Verilator counts only procedural code and no continuous assignment) | 90 % of lines and of branches in each unit | 100 % of lines in every unit and 99.2 % of branches overall, the lowest unit at 96.7 % (lq) | `make coverage` |
 | Toggle coverage of the control state (valid bits, states, pointers), rise and fall of each bit in the top-level and four-hart runs, with the list of untoggled bits (test plan, section 9.4) | none set | 96.2 % of 8,030 edges; tnl_dtlb 87.7 % and tnl_mshr 60.9 %, every other unit 100 % | `make coverage` |
 | Cover points of the test plan (sections 4.1, 4.2 and 9.3: every state of every state machine, every LQ wait reason and replay cause, every L2 message type with and without error, the refusal windows) | every point hit | 117 hit and 3 missed (`held_lr_refused`, `sb_refusal_taken` and `sb_refusal_pair`, each in the known-misses list with its reason) | `make coverage` |
 | SymbiYosys proofs at LQ 4, SQ 4, one load pipe, the MSHR proofs at 2 MSHRs and 2 sets, and store-buffer freeing at SB 2 (test plan, section 8) | every proof passes | 26 of 26 pass in `make ci`: 6 unbounded (the entry proofs `fv_free` and `fv_free_sq` among them), 9 bounded at their stated depth (`fv_free_mshr` 21, `fv_mshr_snoop_prefix` 28, `fv_ll_snoop_lap` 37 among them) and 11 cover runs; the longest, `fv_mshr_snoop_prefix_cover`, took 334 s | `make formal` |
@@ -203,15 +203,16 @@ Each line is a missing feature, a missed target or a failing test, with its
 reason. Work may land with these; a release may not.
 
 - `make ci` misses its aims of 30 wall minutes on 8 cores and 150 CPU minutes.
-  `bash .ci/run` on a clean clone with an empty HOME took 30.7 wall minutes
-  and 230.1 CPU minutes, with one other build beside it for its first minutes.
-  The four-hart builds with coverage are the largest jobs (`mp_max` 2,250 and
-  `mp` 1,343 CPU seconds to build in that run). Trace replay now runs on the
-  top-level builds, which saves three builds (about 15 CPU minutes). Compiling
-  at `-O0` and with clang was measured and not taken (test plan, section 2.2).
-  Dropping coverage from the four-hart builds would need the points only they
-  reach, one branch of `tnl_mshr_queue` among them, to be reached by top-level
-  runs, and was not done.
+  `bash .ci/run` on a clean clone of this revision with an empty HOME passed
+  in 35.1 wall minutes and 271.3 CPU minutes (an earlier run of the revision
+  before the last `tnl_top` change took 30.7 and 230.1). The four-hart builds
+  with coverage are the largest jobs (`mp_max` about 2,250 and `mp` about
+  1,340 CPU seconds to build). Trace replay now runs on the top-level builds,
+  which saves three builds (about 15 CPU minutes). Compiling at `-O0` and with
+  clang was measured and not taken (test plan, section 2.2). Dropping coverage
+  from the four-hart builds would need the points only they reach, one branch
+  of `tnl_mshr_queue` among them, to be reached by top-level runs, and was not
+  done.
 - `make pnr`: ten of its 17 runs reached the end of the flow and meet setup
   and hold at both corners with no unrouted net and no router violation: `io`,
   `amo`, `alloc`, `pipe`, `sta_pipe`, `mshr` (the whole `tnl_mshr` at 2 MSHRs
