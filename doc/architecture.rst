@@ -1128,16 +1128,17 @@ captured into the WBB. A REQ also waits while another victim choice is in
 flight in its set, because that choice may be evicting its own line. An
 assertion in the data cache checks every beat write against the line state.
 
-After the last beat the MSHR asks for the install at once, ahead of probes
-and victim choices. The install is complete when the cache accepts it, since
-it never retries: GrantAck leaves on ACK out and the wake is broadcast in the
-next cycle, and the MSHR is free. This is 3 cycles after the last beat when no
-snoop holds the coherence port. The line is then held against snoops for 8
-cycles so that the woken loads can hit. release_o is raised in the cycle after
-the last beat, so that a load replayed from WAIT_MSHR_FULL reaches S3 about
-when the MSHR frees, and again when it frees. An MSHR whose install has
-started answers later merges with a retry, so a load never waits on a wake
-that has already passed.
+After the last beat the MSHR asks for the install at once, ahead of probes and
+victim choices, or once its beats are in the way when they were parked in an
+early-grant slot. The install is complete when the cache accepts it, since it
+never retries: GrantAck leaves on ACK out and the wake is broadcast in the
+next cycle, and the MSHR is free. This is 3 cycles after the last beat when
+the way was reserved before it and no snoop holds the coherence port. The line
+is then held against snoops for 8 cycles so that the woken loads can hit.
+release_o is raised in the cycle after the last beat, so that a load replayed
+from WAIT_MSHR_FULL reaches S3 about when the MSHR frees, and again when it
+frees. An MSHR whose install has started answers later merges with a retry, so
+a load never waits on a wake that has already passed.
 
 6.4 Snoops
 --------------------------------------------------------------------------------

@@ -642,8 +642,14 @@ The block keeps these rules:
   sent.
 * Each GrantData and Grant, with or without error, is answered with one
   GrantAck on ACK out. For an installed line it is sent in the cycle after the
-  tag and state write is accepted by the cache, and at most 4 cycles after the
-  last GrantData beat when no snoop is waiting for the coherence port.
+  tag and state write is accepted by the cache. When no snoop is waiting for
+  the coherence port, that is at most 4 cycles after the later of the last
+  GrantData beat and the victim choice of its MSHR. A request can leave before
+  its MSHR has chosen a victim (section 9), and the victim choices of one set
+  are made one at a time, about 5 cycles apart. Each choice also waits for a
+  free write-back buffer line and victim ID, and for a way that is not locked,
+  not reserved by another MSHR, not held after a fill, and not holding the line
+  of an older store-buffer entry that has not yet drained it.
 * No RSP message for a line is sent before the GrantAck of that line's latest
   grant. The two may leave in the same cycle.
 * WriteBack is sent only for a line held in M, and snoop data only by the
