@@ -558,7 +558,7 @@ Channel  Message          Flits   Meaning
 =======  ===============  ======  ===================================================================
 REQ      ReadShared       1       read a line for loads, addr = line, id = MSHR ID
 REQ      ReadUnique       1       read a line with ownership for stores
-REQ      Upgrade          1       ownership of a line held in S
+REQ      Upgrade          1       ownership of a line held in S when the request was chosen
 REQ      ReadNoSnoop      1       uncached read of up to 8 bytes, id = 63
 REQ      WriteNoSnoop     1       uncached write of the bytes in mask, id = 63
 RSP      snoop response   1 or 2  snoop_id, line, shared (final state S, else I), has_data and two
@@ -624,9 +624,9 @@ The block keeps these rules:
   ReadUnique for a line it holds in S. A line in S is made unique with an
   Upgrade.
 * An Upgrade is never turned into another request, also when a snoop has
-  invalidated the S copy while the Upgrade is in flight. Grant is accepted only
-  while the S copy is present, and GrantData for an Upgrade only once the line
-  is I.
+  invalidated the S copy after the Upgrade was chosen, before it is sent or
+  while it is in flight. Grant is accepted only while the S copy is present,
+  and GrantData for an Upgrade only once the line is I.
 * A store that merges onto a pending ReadShared is handled after the grant.
   After GrantData in S the MSHR sends an Upgrade for the line, and after
   GrantData in E or M it sends none.
