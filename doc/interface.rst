@@ -880,7 +880,10 @@ AMO, LR, SC and FENCE execute at the ROB head, one at a time, once every older
 op has committed. Each takes an LQ entry, and AMO and SC also take an SQ
 entry, which is released at commit without a store-buffer write. The op
 completes through the writeback port of pipe 0 like a load, with a wakeup, a
-writeback when a register is written, and a completion. An I/O load shown at
+writeback when a register is written, and a completion. An AMO, LR or SC that
+is misaligned or takes a page or access fault in its pass through the load
+pipe is not executed. It completes alone with its exception on the
+completion port of the pipe that took it (section 3.3). An I/O load shown at
 the head is handled by the uncached path, not here. The ops and what the core
 sees are listed below.
 
