@@ -358,9 +358,9 @@ in either order, as RVWMO allows. A FENCE, a release or an I/O store keeps
 stores on either side of it in order.
 
 ``flush_valid_i`` removes, in that same cycle, each op whose ROB tag is
-``flush_rob_i`` or younger. ``kill_i`` removes all uncommitted ops, which is
-the same as a flush at ``commit_ptr_i``. When both are high the kill applies.
-A flush never names a committed op.
+``flush_rob_i`` or younger. ``kill_i`` removes the same ops as a flush at
+``commit_ptr_i``, and also clears the reservation and the hold (section 5.4).
+When both are high the kill applies. A flush never names a committed op.
 
 Flush recovery follows each flush and kill. In the two cycles after the cycle
 of the flush, ``lq_free_o`` and ``sq_free_o`` read 0, so no dispatch arrives while the queue tails are restored. A flush or
