@@ -215,8 +215,10 @@ dest      logic       8     destination register tag
 base      logic       64    base register value
 offset    logic       12    signed immediate, address = base + sext(offset)
 size      mem_size_e  2     log2 of the size: 0 one byte, 1 two, 2 four, 3 eight
-sign      logic       1     sign-extend the result (ignored when fp is set)
-fp        logic       1     floating-point load, NaN-boxed when narrower than 8 bytes
+sign      logic       1     sign-extend the result, ignored when fp is set and for
+                            AMO, LR and SC
+fp        logic       1     floating-point load, NaN-boxed when narrower than 8
+                            bytes, ignored for AMO, LR and SC
 ========  ==========  ====  =========================================================
 
 The fields of ``issue_sta_t`` and ``issue_std_t`` are listed below.
