@@ -1251,8 +1251,9 @@ made one at a time, so requests for lines of one set leave 5 cycles apart once
 the 4 early-grant slots are taken. The drain time of N committed stores to N
 different lines that are not in the cache, with no other traffic, is listed
 below. It runs from the cycle in which the first store commits to the cycle in
-which a FENCE with predecessor W placed after them completes, and L is the L2
-latency from REQ to the first GrantData beat.
+which a FENCE with predecessor W placed after them completes. L is the longest
+L2 latency from REQ to the first GrantData beat among the N requests, and N is
+at most the smaller of SB_ENTRIES and MSHR_ENTRIES.
 
 =========================  ==========================
 Lines                      Drain time, in cycles
@@ -1262,8 +1263,9 @@ all in one set             at most L + 5 x N + 40
 =========================  ==========================
 
 The bounds are derived from the design, with the 40 cycles covering the first
-request, the last grant, install and drain, and the FENCE. No run of ``make
-test`` measures them yet.
+request, the last grant, install and drain, and the FENCE. ``make test``
+measures them in the top_sb_parallel run for N different sets and in the
+top_sb_one_set run for one set.
 
 10 Protocol model results
 ================================================================================
