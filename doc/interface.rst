@@ -708,9 +708,11 @@ new request for the line. The snoop is answered from the present state of the
 line, which is I. A Grant or WbAck may also arrive before or after GrantData
 beats of other requests.
 
-A snoop at the head of SNP is answered on RSP within 128 cycles while RSP is
-accepted. The wait covers the short hold after a fill (section 4) and a line
-locked by the store-buffer drain or an AMO.
+A snoop is answered on RSP within 128 cycles in which ``l2_rsp_ready_i`` is
+high, counted from the first cycle in which the snoop is offered at the head
+of SNP. The wait covers the short hold after a fill (section 4) and a line
+locked by the store-buffer drain or an AMO. A line held after an LR can take
+longer (section 5.5).
 
 3.9 Bus error
 --------------------------------------------------------------------------------
