@@ -1417,18 +1417,29 @@ load-to-use  load pipe            4 cycles for an aligned DTLB and L1 hit, forwa
 --------------------------------------------------------------------------------
 
 The fill target is taken on the streaming miss kernel. It runs two load
-streams and one store stream in program order at default sizes, and every
-access touches a new 64-byte line. The footprint is at least four times the
-cache, so every fill evicts a valid line and every stored line later leaves as
-a dirty victim. The L2 model presents the first GrantData beat 40 cycles after
-it accepts a REQ for a line that is idle at the home, and each acknowledgment
-40 cycles after the message it answers. The figure is GrantData completions
-per cycle over at least 20,000 cycles after warm-up.
+streams and one store stream of 8-byte accesses at default sizes. The k-th
+access of each stream is at its base + 64 x k, and the k-th accesses of the
+three streams follow each other in program order, loads first. The three
+bases lie in one set at the same offset in their lines, so every access
+touches a new 64-byte line at one fixed offset. The footprint is at least four
+times the cache, so every fill evicts a valid line and every stored line later
+leaves as a dirty victim. The core dispatches and commits up to four ops per
+cycle and issues the oldest ready op first. The L2 model presents the first
+GrantData beat 40 cycles after it accepts a REQ for a line that is idle at the
+home, and each acknowledgment 40 cycles after the message it answers. The
+figure is GrantData completions per cycle over at least 20,000 cycles after
+warm-up.
 
 On this kernel two fills in three are load lines, which leave as Evicts of E
 lines, and one in three is a store line, which takes a probe, a ReadUnique and
 later leaves as a two-flit WriteBack. Every fill sends one REQ, two GrantData
 beats, one GrantAck, one WriteBack or Evict and receives one WbAck.
+
+The 0.3 target applies to this plain 64-byte stride. A variant moves each
+access to the next word of its line (offset 8 x (k mod 8) from the base),
+which spreads the loads over the eight banks. ``make test`` measures both, the
+kernel in the top_tput_miss_fixed run and the variant in the top_tput_miss
+run.
 
 The 0.3 target is a memory-level-parallelism figure. A dense kernel, with two
 8-byte load streams and one store stream touching every word, needs 8
@@ -1443,8 +1454,12 @@ cycle for any design, and it has no target of its own.
 --------------------------------------------------------------------------------
 
 Every shared resource that a fill uses is listed below with its use per fill
-and its ceiling on the streaming miss kernel, for the design as built. A
-ceiling is the fill rate at which the resource would be busy in every cycle.
+and its ceiling on the variant of the streaming miss kernel with offsets
+spread over the words, for the design as built. A ceiling is the fill rate at
+which the resource would be busy in every cycle. At one fixed offset the load
+passes and drain words of every line use one bank, whose read port then has a
+ceiling of 0.60 and its write port 0.75. The other ceilings do not depend on
+the offset.
 
 =======================  ===========================================  =======
 Resource                 Use per fill                                 Ceiling
