@@ -39,7 +39,8 @@ module tnl_alloc
     output lq_tag_t                        lq_tail_o,
     output sq_tag_t                        sq_head_o,
     output sq_tag_t                        sq_tail_o,
-    output sq_tag_t                        sq_commit_o
+    output sq_tag_t                        sq_commit_o,
+    output logic                           sq_committing_o
 );
 
   localparam int unsigned LQ_PTR_BITS = $clog2(LQ_ENTRIES);
@@ -276,6 +277,14 @@ module tnl_alloc
     end
   end
 
+  // A store passed by the commit pointer in this cycle. Only the oldest
+  // pending store is compared, which keeps commit_ptr_i one compare away from
+  // the drained condition.
+  logic sq_committing;
+
+  assign sq_committing = (sq_pending_q != '0) && sq_pending_vec_q[sq_slot(sq_commit_q.idx, '0)]
+                      && rob_older(sq_rob_q[sq_slot(sq_commit_q.idx, '0)], commit_ptr_i);
+
   // ===========================================================================
   // Flush kill vectors
   // ===========================================================================
@@ -418,17 +427,18 @@ module tnl_alloc
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  assign flush_now_o = flush_now;
-  assign flush_o     = flush_q;
-  assign lq_free_o   = lq_free_q;
-  assign sq_free_o   = sq_free_q;
-  assign lq_alloc_o  = lq_alloc_q;
-  assign sq_alloc_o  = sq_alloc_q;
-  assign lq_head_o   = lq_head_q;
-  assign lq_tail_o   = lq_tail_q;
-  assign sq_head_o   = sq_head_q;
-  assign sq_tail_o   = sq_tail_q;
-  assign sq_commit_o = sq_commit_q;
+  assign flush_now_o     = flush_now;
+  assign flush_o         = flush_q;
+  assign lq_free_o       = lq_free_q;
+  assign sq_free_o       = sq_free_q;
+  assign lq_alloc_o      = lq_alloc_q;
+  assign sq_alloc_o      = sq_alloc_q;
+  assign lq_head_o       = lq_head_q;
+  assign lq_tail_o       = lq_tail_q;
+  assign sq_head_o       = sq_head_q;
+  assign sq_tail_o       = sq_tail_q;
+  assign sq_commit_o     = sq_commit_q;
+  assign sq_committing_o = sq_committing;
 
   // ===========================================================================
   // Assertions
@@ -448,6 +458,7 @@ module tnl_alloc
   `TNL_ASSERT(a_lq_ring, lq_advance(lq_head_q, lq_count_q) == lq_tail_q)
   `TNL_ASSERT(a_sq_ring, sq_advance(sq_head_q, sq_count_q) == sq_tail_q)
   `TNL_ASSERT(a_sq_commit_ring, sq_advance(sq_commit_q, sq_pending_q) == sq_tail_q)
+  `TNL_ASSERT(a_sq_committing_count, sq_committing == (sq_advance_count != '0))
   `TNL_ASSERT(a_lq_valid_count, lq_popcount(lq_valid_q) == lq_count_q || restore_q)
   `TNL_ASSERT(a_sq_pending_count, sq_popcount(sq_pending_vec_q) == sq_pending_q || restore_q)
 

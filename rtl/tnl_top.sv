@@ -121,6 +121,7 @@ module tnl_top
   sq_tag_t                                             sq_head;
   sq_tag_t                                             sq_tail;
   sq_tag_t                                             sq_commit;
+  logic                                                sq_committing;
   logic                                                sq_release;
 
   // Load pipes and LQ
@@ -233,7 +234,9 @@ module tnl_top
   lq_tag_t          [    LOAD_PIPES-1:0]               pred_lq;
   store_pred_t      [    LOAD_PIPES-1:0]               store_pred;
 
-  assign drained      = sb_empty && sq_committed_empty;
+  // The SQ counts a store as committed only from the cycle after the commit
+  // pointer passes it, so a store passed in this cycle holds drained low too.
+  assign drained      = sb_empty && sq_committed_empty && !sq_committing;
   assign barrier_wait = amo_drain_wait || io_drain_wait;
   assign nonint_o     = amo_nonint || io_nonint;
 
@@ -265,7 +268,8 @@ module tnl_top
       .lq_tail_o       (lq_tail),
       .sq_head_o       (sq_head),
       .sq_tail_o       (sq_tail),
-      .sq_commit_o     (sq_commit)
+      .sq_commit_o     (sq_commit),
+      .sq_committing_o (sq_committing)
   );
 
   // ===========================================================================
@@ -741,6 +745,9 @@ module tnl_top
 `endif
 
   `TNL_ASSERT(xlate_stable_in_flight, live_lookup != '0 |-> $stable(xlate_inputs))
+
+  // Drained holds no store that the SQ counts as committed a cycle later
+  `TNL_ASSERT(drained_without_late_store, drained |=> sq_committed_empty)
 
   // ===========================================================================
   // Parameter range

@@ -37,6 +37,7 @@ module tb_alloc;
   sq_tag_t                            sq_head;
   sq_tag_t                            sq_tail;
   sq_tag_t                            sq_commit;
+  logic                               sq_committing;
 
   tnl_alloc #(
       .LQ_ENTRIES(LQ_ENTRIES),
@@ -63,7 +64,8 @@ module tb_alloc;
       .lq_tail_o       (lq_tail),
       .sq_head_o       (sq_head),
       .sq_tail_o       (sq_tail),
-      .sq_commit_o     (sq_commit)
+      .sq_commit_o     (sq_commit),
+      .sq_committing_o (sq_committing)
   );
 
   initial clk = 1'b0;
@@ -97,6 +99,7 @@ module tb_alloc;
   int flushes;
   int kills;
   int partial_fill;
+  int first_commits;  // stores committed while no earlier committed store is left
 
   lq_alloc_t [DISPATCH_WIDTH-1:0] expected_lq_alloc;
   sq_alloc_t [DISPATCH_WIDTH-1:0] expected_sq_alloc;
@@ -338,6 +341,7 @@ module tb_alloc;
   task automatic check_outputs();
     int lq_before;
     int sq_before;
+    bit committing;
     lq_before = 0;
     sq_before = 0;
     check(lq_free == LQ_CNT_BITS'(expected_lq_free()), $sformatf(
@@ -352,6 +356,11 @@ module tb_alloc;
     check(sq_head == sq_of(sq_head_pos), "sq_head");
     check(sq_tail == sq_of(sq_head_pos + sq_model.size()), "sq_tail");
     check(sq_commit == sq_of(sq_head_pos + sq_commit_count), "sq_commit");
+    committing = sq_commit_count < sq_model.size() && sq_model[sq_commit_count].killed_at < 0
+              && sq_model[sq_commit_count].seq < commit_seq;
+    check(sq_committing == committing, $sformatf("sq_committing %0b expected %0b", sq_committing,
+                                                 committing));
+    if (committing && sq_commit_count == 0) first_commits++;
     check(flush_now.valid == (flush_valid || kill), "flush valid");
     if (flush_valid || kill) check(flush_now.rob == (kill ? commit_ptr : flush_rob), "flush rob");
     check(flush.valid == expected_flush.valid, "registered flush valid");
@@ -406,6 +415,7 @@ module tb_alloc;
     flushes        = 0;
     kills          = 0;
     partial_fill   = 0;
+    first_commits  = 0;
     commit_seq     = 1000;
     cycle          = 0;
     reset_at       = CYCLES / 2;
@@ -443,9 +453,10 @@ module tb_alloc;
     end
 
     $display(
-        "tb_alloc LQ %0d SQ %0d: %0d cycles, %0d ops, %0d flushes, %0d kills, %0d checks, %0d partly full",
-        LQ_ENTRIES, SQ_ENTRIES, cycle, dispatched_ops, flushes, kills, checks, partial_fill);
-    if (dispatched_ops < CYCLES / 4 || flushes < 10 || kills < 5 || partial_fill < CYCLES / 4) begin
+        "tb_alloc LQ %0d SQ %0d: %0d cycles, %0d ops, %0d flushes, %0d kills, %0d checks, %0d partly full, %0d first commits",
+        LQ_ENTRIES, SQ_ENTRIES, cycle, dispatched_ops, flushes, kills, checks, partial_fill, first_commits);
+    if (dispatched_ops < CYCLES / 4 || flushes < 10 || kills < 5 || partial_fill < CYCLES / 4
+        || first_commits < CYCLES / 100) begin
       $display("TEST FAILED tb_alloc: too little traffic");
     end else if (errors != 0) begin
       $display("TEST FAILED tb_alloc: %0d mismatches", errors);
