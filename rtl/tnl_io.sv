@@ -254,11 +254,16 @@ module tnl_io
   // ===========================================================================
   logic result_waiting;
   logic store_mask_legal;
+  logic window_held;
 
   // A flush may withdraw a result that waits for the LQ
   assign result_waiting = io_result_o.valid && !io_result_ready_i && !killed(
       flush_i, io_result_o.rob
   );
+  // Once open, the window of a load ends only by its commit or its removal
+  assign window_held = (arm_q && !killed(flush_i, head_op_i.rob))
+                    || (load_live_q && !rob_older(load_rob_q, commit_ptr_i)
+                        && !killed(flush_i, load_rob_q));
   assign store_mask_legal = io_store_i.mask inside {8'h01, 8'h02, 8'h04, 8'h08, 8'h10, 8'h20, 8'h40,
                                                     8'h80, 8'h03, 8'h0c, 8'h30, 8'hc0, 8'h0f, 8'hf0,
                                                     8'hff};
@@ -271,9 +276,11 @@ module tnl_io
   `TNL_ASSERT(a_no_double_start, !(start_load && start_store))
   `TNL_ASSERT(a_store_mask_aligned, io_store_i.valid |-> store_mask_legal)
   `TNL_ASSERT(a_result_while_live, io_result_o.valid |-> load_live_q)
+  `TNL_ASSERT(a_window_held, window_held |=> nonint_o)
   `TNL_ASSERT_KNOWN(a_req_valid_known, io_req_o.valid)
   `TNL_ASSERT_KNOWN(a_result_valid_known, io_result_o.valid)
   `TNL_COVER(c_kill_after_send, load_live_q && busy_q && killed(flush_i, load_rob_q))
   `TNL_COVER(c_store_then_load, store_done_q && head_io)
+  `TNL_COVER(c_arm_after_drain, drain_wait_q && start_arm)
 
 endmodule
