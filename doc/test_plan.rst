@@ -690,6 +690,26 @@ dcache_same_row       DR-21   A tb_dcache phase in which a load reads a row in t
                               cycle later the new one.
 ====================  ======  =================================================================  ==================================
 
+4.3 Tests of interface rules
+--------------------------------------------------------------------------------
+
+Each rule of the interface specification named below has a directed test,
+run on the builds of the last column (``top_<name>``, ``top_min_<name>`` and
+``top_max_<name>``). The section column gives the section of the rule.
+
+====================  =========  =================================================================  =====================
+Name                  Section    Stimulus and expected outcome                                      Builds
+====================  =========  =================================================================  =====================
+io_window             6.1        One to four 8-byte stores to lines held in M and an aligned        top, top_min, top_max
+                                 8-byte I/O load, dispatched together in Bare mode, with every op
+                                 committed as soon as it completes (16 rounds). nonint_o must rise
+                                 exactly once for each I/O load, stay high up to the cycle in
+                                 which the load commits and be low two cycles later, and the
+                                 ReadNoSnoop must be offered at least 3 cycles after the rise. The
+                                 device data is checked. Prints the rounds that met the rule and
+                                 the cycles from the rise to the ReadNoSnoop.
+====================  =========  =================================================================  =====================
+
 5 Not covered
 ================================================================================
 

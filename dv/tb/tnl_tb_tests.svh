@@ -351,6 +351,9 @@ class tnl_tb_tests extends tnl_tb_env;
       "refusal_commit":       test_refusal_commit(0);
       "refusal_io":           test_refusal_commit(1);
       "satp_walk":            test_satp_walk();
+
+      // Interface rules
+      "io_window":            test_io_window();
       default:          super.run_test(name);
     endcase
   endtask
@@ -4010,6 +4013,112 @@ class tnl_tb_tests extends tnl_tb_env;
     tb_info($sformatf("%s: refused grant in cycle %0d, third store committed at %0d and %s, bus_error_o at %0d, fourth store committed at %0d",
                       what, grant.cycle, offset, gone ? "dropped" : "written", state.bus_error_cycle - grant.cycle,
                       done_op(fourth, what).commit_cycle - grant.cycle));
+  endtask
+
+  // ===========================================================================
+  // I/O load window behind cacheable stores
+  // ===========================================================================
+  // One to four stores to lines held in M and an I/O load are dispatched
+  // together, and the core commits each op as soon as it completes, so the
+  // commit pointer reaches the load right after the last store. nonint_o must
+  // rise once for the load, at least three cycles ahead of its ReadNoSnoop,
+  // and stay high until the load has committed.
+  task test_io_window();
+    logic [XLEN-1:0] base = 64'h8038_0000;
+    int unsigned     rounds = 0;
+    int unsigned     clean_rounds = 0;
+    int              lead_min = -1;
+    int              lead_max = -1;
+    setup_bare();
+    cfg.set_full_speed();
+    cfg.l2_latency_min = 20;
+    cfg.l2_latency_max = 20;
+    tick(12);
+    for (int line = 0; line < 4; line++) core.push(core.new_op(1, base + 64 * line, SIZE_8, 0, 0, "warm"));
+    wait_settled(3000, "io window warm-up");
+
+    for (int round = 0; round < 4 && !failed; round++) begin
+      for (int stores = 1; stores <= 4 && !failed; stores++) begin
+        int lead;
+        bit clean;
+        io_window_round(base, stores, rounds, lead, clean);
+        rounds++;
+        if (clean) clean_rounds++;
+        if (lead >= 0 && (lead_min < 0 || lead < lead_min)) lead_min = lead;
+        if (lead > lead_max) lead_max = lead;
+      end
+    end
+    $display("MEASURE io_window %0d rounds of 1 to 4 stores and an I/O load: nonint_o rose once and held to the commit in %0d, ReadNoSnoop offered %0d to %0d cycles after the first rise (at least 3)",
+             rounds, clean_rounds, lead_min, lead_max);
+  endtask
+
+  task io_window_round(logic [XLEN-1:0] base, int unsigned stores, int unsigned index, output int lead, output bit clean);
+    string       what = $sformatf("io window round %0d (%0d stores)", index, stores);
+    tnl_op       load = core.new_op(0, VA_IO_BARE + 64'h200 + 64'(8 * index), SIZE_8, 0, 0, "io");
+    tnl_op       group[$];
+    int unsigned rises = 0;
+    longint      rise = -1;
+    longint      offer = -1;
+    longint      early_fall = -1;
+    bit          was_high;
+    bit          late_high = 1'b0;
+    lead  = -1;
+    clean = 1'b0;
+    for (int k = 0; k < int'(stores); k++) begin
+      group.push_back(core.new_op(1, base + 64 * k + 8 * ((index + k) % 8), SIZE_8, 0, 0, "cached"));
+    end
+    group.push_back(load);
+
+    next_cycle();
+    was_high = vif.nonint;
+    if (was_high) tb_fail_late("io window high at start", $sformatf("%s: nonint_o high in cycle %0d with no op in flight", what, cycle));
+    foreach (group[k]) core.push(group[k]);
+    for (int waited = 0; waited < 3000 && !load.killed; waited++) begin
+      next_cycle();
+      if (vif.nonint && !was_high) begin
+        rises++;
+        if (rise < 0) rise = cycle;
+      end
+      if (!vif.nonint && rise >= 0 && early_fall < 0 && (!load.committed || cycle == load.commit_cycle)) early_fall = cycle;
+      if (offer < 0 && vif.l2_req_valid && vif.l2_req.op == REQ_READ_NOSNOOP) offer = cycle;
+      was_high = vif.nonint;
+      if (load.committed && cycle >= load.commit_cycle + 2) begin
+        late_high = vif.nonint;
+        break;
+      end
+    end
+    wait_settled(3000, what);
+    if (failed) return;
+
+    if (load.killed || !load.committed) begin
+      tb_fail($sformatf("%s: %s did not commit (killed %0d)", what, load.describe(), load.killed));
+      return;
+    end
+    if (load.exc || !load.wb_valid) tb_fail($sformatf("%s: %s committed without its device data (exc %0d cause %0d)", what, load.describe(), load.exc, load.cause));
+    if (offer < 0) begin
+      tb_fail($sformatf("%s: no ReadNoSnoop was offered for %s", what, load.describe()));
+      return;
+    end
+    lead = (rise >= 0) ? int'(offer - rise) : -1;
+    tb_info($sformatf("%s: last store committed in cycle %0d, nonint_o rose %0d times (first in cycle %0d), fell early in cycle %0d, ReadNoSnoop offered in cycle %0d, load committed in cycle %0d",
+                      what, group[stores-1].commit_cycle, rises, rise, early_fall, offer, load.commit_cycle));
+
+    if (rises != 1) begin
+      tb_fail_late("io window rises", $sformatf("%s: nonint_o rose %0d times for %s, expected once", what, rises, load.describe()));
+    end
+    if (early_fall >= 0) begin
+      tb_fail_late("io window early fall", $sformatf("%s: nonint_o rose in cycle %0d and fell in cycle %0d, before %s committed in cycle %0d",
+                                                       what, rise, early_fall, load.describe(), load.commit_cycle));
+    end
+    if (rise < 0 || lead < 3) begin
+      tb_fail_late("io window lead", $sformatf("%s: ReadNoSnoop offered in cycle %0d, %0d cycles after nonint_o first rose in cycle %0d, expected at least 3",
+                                                 what, offer, lead, rise));
+    end
+    if (late_high) begin
+      tb_fail_late("io window late fall", $sformatf("%s: nonint_o still high in cycle %0d, two cycles after %s committed", what,
+                                                      load.commit_cycle + 2, load.describe()));
+    end
+    clean = (rises == 1 && early_fall < 0 && lead >= 3 && !late_high);
   endtask
 
 endclass
