@@ -708,6 +708,12 @@ io_window             6.1        One to four 8-byte stores to lines held in M an
                                  ReadNoSnoop must be offered at least 3 cycles after the rise. The
                                  device data is checked. Prints the rounds that met the rule and
                                  the cycles from the rise to the ReadNoSnoop.
+fault_not_kept        3.6        In Sv39 S mode a load, a store, and a load and a store that miss   top
+                                 on one walk, each to a page whose leaf PTE is invalid, must end
+                                 in the page fault of their own access type (13 or 15), the pair
+                                 with one walk. The PTE is then made valid without sfence.vma, and
+                                 the same accesses must walk again and complete without an
+                                 exception, with their data checked.
 ====================  =========  =================================================================  =====================
 
 5 Not covered

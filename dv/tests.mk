@@ -527,8 +527,8 @@ $(eval $(call top_run,satp_walk))
 # Refused store-buffer grants at a high rate, with bursts of stores to one line
 $(eval $(call top_run,random_refusal))
 
-# The I/O load window
-$(foreach test,io_window,$(eval $(call top_run,$(test))))
+# The I/O load window and fault responses and the DTLB
+$(foreach test,io_window fault_not_kept,$(eval $(call top_run,$(test))))
 RUNS += top_min_io_window top_max_io_window
 top_min_io_window_BUILD := top_min
 top_min_io_window_ARGS  := +test=io_window +seed=1

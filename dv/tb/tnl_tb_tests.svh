@@ -354,6 +354,7 @@ class tnl_tb_tests extends tnl_tb_env;
 
       // Interface rules
       "io_window":            test_io_window();
+      "fault_not_kept":       test_fault_not_kept();
       default:          super.run_test(name);
     endcase
   endtask
@@ -4119,6 +4120,120 @@ class tnl_tb_tests extends tnl_tb_env;
                                                       load.commit_cycle + 2, load.describe()));
     end
     clean = (rises == 1 && early_fall < 0 && lead >= 3 && !late_high);
+  endtask
+
+  // ===========================================================================
+  // Fault responses are not kept in the DTLB
+  // ===========================================================================
+  // Each page starts with an invalid leaf PTE. The access faults, the PTE is
+  // then made valid with no sfence.vma, and the same access must walk again
+  // and succeed. In the third case a load and a store wait on one faulting
+  // walk, and each must take the page fault of its own access type.
+  localparam logic [XLEN-1:0] VA_FAULT = 64'h0000_0000_4015_0000;
+
+  task test_fault_not_kept();
+    setup_sv39();
+    cfg.l2_latency_min = 20;
+    cfg.l2_latency_max = 20;
+    cfg.issue_rate     = 1000;
+    for (int page = 0; page < 3; page++) begin
+      tb_pte_t pte;
+      pte     = '0;
+      pte.ppn = new_frame() >> PAGE_BITS;
+      xlate.set_leaf(0, VA_FAULT + 64'(page) * 64'h1000, pte);
+    end
+    tick(12);
+    fault_not_kept_case(VA_FAULT, 1'b1, 1'b0);
+    if (!failed) fault_not_kept_case(VA_FAULT + 64'h1000, 1'b0, 1'b1);
+    if (!failed) fault_not_kept_case(VA_FAULT + 64'h2000, 1'b1, 1'b1);
+  endtask
+
+  function int unsigned walks_of(logic [VPN_BITS-1:0] vpn);
+    return walker.page_walks.exists(vpn) ? walker.page_walks[vpn] : 0;
+  endfunction
+
+  // The ops are held at commit until every one has completed, so each
+  // completion is seen before a trap removes the younger op
+  task fault_ops(logic [XLEN-1:0] page, bit with_load, bit with_store, string label, output tnl_op ops[$]);
+    ops.delete();
+    if (with_load) ops.push_back(core.new_op(0, page + 64'h100, SIZE_8, 0, 0, label));
+    if (with_store) ops.push_back(core.new_op(1, page + 64'h180, SIZE_8, 0, 0, label));
+    foreach (ops[i]) begin
+      ops[i].hold_commit = 1'b1;
+      ops[i].no_refetch  = 1'b1;
+    end
+  endtask
+
+  task wait_ops_completed(tnl_op ops[$], string what);
+    foreach (ops[i]) wait_op(ops[i], 2000, what, 1'b0);
+  endtask
+
+  task release_ops(tnl_op ops[$], bit flush, string what);
+    if (flush) core.directed_flush = ops[0];
+    foreach (ops[i]) ops[i].hold_commit = 1'b0;
+    wait_settled(3000, what);
+  endtask
+
+  task fault_not_kept_case(logic [XLEN-1:0] page, bit with_load, bit with_store);
+    string               what = $sformatf("fault not kept, %s", choose(with_load && with_store, "load and store on one walk",
+                                                                          choose(with_load, "load", "store")));
+    logic [VPN_BITS-1:0] vpn = page[38:12];
+    tnl_op               ops[$];
+    int unsigned         walks_before;
+    int unsigned         walks_made;
+    bit                  wrong = 1'b0;
+
+    // Faulting walk
+    fault_ops(page, with_load, with_store, "invalid PTE", ops);
+    walks_before = walks_of(vpn);
+    walker.hold_answers = with_load && with_store;
+    foreach (ops[i]) core.push(ops[i]);
+    if (walker.hold_answers) begin
+      int unsigned waited = 0;
+      while (!(walker.walking(vpn) && ops[0].load_issued && ops[1].sta_issued) && waited++ < 500) tick();
+      tick(20);
+      walks_made = walks_of(vpn) - walks_before;
+      walker.hold_answers = 1'b0;
+      if (walks_made != 1) begin
+        tb_fail_late("fault pair walks", $sformatf("%s: the load and store missing on VPN %h made %0d walks while one was in flight, expected 1",
+                                                   what, vpn, walks_made));
+      end
+    end
+    wait_ops_completed(ops, what);
+    if (failed) return;
+    foreach (ops[i]) begin
+      exc_cause_e expected = ops[i].is_store ? EXC_STORE_PAGE : EXC_LOAD_PAGE;
+      if (!ops[i].exc || ops[i].cause != expected || ops[i].tval != ops[i].vaddr) begin
+        tb_fail_late("fault own type", $sformatf("%s: %s completed with exc %0d cause %0d tval %h, expected cause %0d tval %h for an invalid PTE",
+                                                 what, ops[i].describe(), ops[i].exc, ops[i].cause, ops[i].tval, expected, ops[i].vaddr));
+      end
+    end
+    release_ops(ops, 1'b0, what);
+    if (failed) return;
+
+    // PTE made valid, no sfence.vma
+    xlate.map_page(0, page, new_frame(), 1, 1, 0, 1, 1);
+    fault_ops(page, with_load, with_store, "PTE now valid", ops);
+    walks_before = walks_of(vpn);
+    foreach (ops[i]) core.push(ops[i]);
+    wait_ops_completed(ops, what);
+    if (failed) return;
+    walks_made = walks_of(vpn) - walks_before;
+    tb_info($sformatf("%s: %0d walks of VPN %h after the PTE was made valid", what, walks_made, vpn));
+    if (walks_made == 0) begin
+      wrong = 1'b1;
+      tb_fail_late("fault kept", $sformatf("%s: no walk of VPN %h after its PTE was made valid, so the DTLB kept the fault response", what, vpn));
+    end
+    foreach (ops[i]) begin
+      if (ops[i].exc) begin
+        wrong = 1'b1;
+        tb_fail_late("fault repeated", $sformatf("%s: %s completed with cause %0d after its PTE was made valid, expected no exception",
+                                                 what, ops[i].describe(), ops[i].cause));
+      end
+    end
+
+    // A wrong result is flushed, so the models stay consistent for the next case
+    release_ops(ops, wrong, what);
   endtask
 
 endclass
