@@ -714,6 +714,15 @@ fault_not_kept        3.6        In Sv39 S mode a load, a store, and a load and 
                                  with one walk. The PTE is then made valid without sfence.vma, and
                                  the same accesses must walk again and complete without an
                                  exception, with their data checked.
+sb_one_set            9          12 and 16 committed stores to lines 4 KiB apart (one set, none in  top, top_max
+                                 the cache) from an idle block, then FENCE w,rw. The home grants
+                                 each request 40 to 80 cycles after it in four rounds and 40
+                                 cycles after it in a fifth, with beats back to back and each
+                                 WbAck 40 cycles after its victim. The FENCE must complete within
+                                 L + 5 x N + 40 cycles of the first store's commit, where L is the
+                                 longest REQ to first GrantData beat of the round. Prints N, L,
+                                 the drain and the bound of each round. The largest build runs
+                                 only the rounds of 16 stores.
 ====================  =========  =================================================================  =====================
 
 5 Not covered

@@ -527,13 +527,15 @@ $(eval $(call top_run,satp_walk))
 # Refused store-buffer grants at a high rate, with bursts of stores to one line
 $(eval $(call top_run,random_refusal))
 
-# The I/O load window and fault responses and the DTLB
-$(foreach test,io_window fault_not_kept,$(eval $(call top_run,$(test))))
-RUNS += top_min_io_window top_max_io_window
-top_min_io_window_BUILD := top_min
-top_min_io_window_ARGS  := +test=io_window +seed=1
-top_max_io_window_BUILD := top_max
-top_max_io_window_ARGS  := +test=io_window +seed=1
+# The I/O load window, fault responses and the DTLB and the drain of one set
+$(foreach test,io_window fault_not_kept sb_one_set,$(eval $(call top_run,$(test))))
+RUNS += top_min_io_window top_max_io_window top_max_sb_one_set
+top_min_io_window_BUILD  := top_min
+top_min_io_window_ARGS   := +test=io_window +seed=1
+top_max_io_window_BUILD  := top_max
+top_max_io_window_ARGS   := +test=io_window +seed=1
+top_max_sb_one_set_BUILD := top_max
+top_max_sb_one_set_ARGS  := +test=sb_one_set +seed=1 +sb_lines=16
 
 
 # -----------------------------------------------------------------------------

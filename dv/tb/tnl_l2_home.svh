@@ -183,6 +183,7 @@ class tnl_l2_home;
   logic [LINE_ADDR_BITS-1:0] shared_lines[$];
   bit               hold_requests;
   int unsigned      wback_delay;
+  int               wback_latency = -1;   // fixed WbAck latency, or drawn like a grant
 
   // Statistics
   int unsigned      fills;
@@ -1071,7 +1072,7 @@ class tnl_l2_home;
       message.ack.id      = head.id;
       message.ack.error   = cfg.grant_error != 0 && wback_acks % 16 == 15;
       wback_acks++;
-      message.ready_cycle = cycle + latency() + wback_delay;
+      message.ready_cycle = cycle + ((wback_latency >= 0) ? wback_latency : latency()) + wback_delay;
       bus.ack_queue.push_back(message);
     end
   endfunction

@@ -355,6 +355,7 @@ class tnl_tb_tests extends tnl_tb_env;
       // Interface rules
       "io_window":            test_io_window();
       "fault_not_kept":       test_fault_not_kept();
+      "sb_one_set":           test_sb_one_set();
       default:          super.run_test(name);
     endcase
   endtask
@@ -4234,6 +4235,93 @@ class tnl_tb_tests extends tnl_tb_env;
 
     // A wrong result is flushed, so the models stay consistent for the next case
     release_ops(ops, wrong, what);
+  endtask
+
+  // ===========================================================================
+  // Store-buffer drain with every line in one set
+  // ===========================================================================
+  // N committed stores to N lines 4 KiB apart, none in the cache, then FENCE
+  // w,rw, from an idle block. The home answers each request after 40 to 80
+  // cycles, so grants come out of order, and each WbAck 40 cycles after its
+  // victim. The last round of each N runs at a fixed latency of 40. The drain
+  // must end within L + 5 x N + 40 cycles, where L is the longest REQ to first
+  // GrantData beat of the round.
+  task test_sb_one_set();
+    int unsigned counts[$];
+    int unsigned lines;
+    int unsigned most = (cfg.sb_entries < cfg.mshr_entries) ? cfg.sb_entries : cfg.mshr_entries;
+    int unsigned set = 8;
+    int unsigned in_bound = 0;
+    int unsigned rounds = 0;
+    if ($value$plusargs("sb_lines=%d", lines)) counts.push_back(lines);
+    else counts = '{12, 16};
+    setup_protocol(40);
+    cfg.set_full_speed();
+    home.wback_latency = 40;
+    foreach (counts[i]) begin
+      if (counts[i] > most) begin
+        tb_fail($sformatf("sb one set: %0d lines, more than the %0d ownership requests the SB and MSHRs can hold", counts[i], most));
+        return;
+      end
+      for (int round = 0; round < 5 && !failed; round++) begin
+        bit met;
+        sb_one_set_round(counts[i], set++, round == 4, met);
+        rounds++;
+        if (met) in_bound++;
+      end
+    end
+    $display("MEASURE sb_one_set %0d of %0d drains within L + 5 x N + 40", in_bound, rounds);
+  endtask
+
+  task sb_one_set_round(int unsigned lines, int unsigned set, bit fixed, output bit met);
+    string           what = $sformatf("sb one set, %0d lines in set %0d", lines, set);
+    logic [XLEN-1:0] base = 64'h8240_0000 + 64'(set) * 64;
+    longint          round_start = cycle;
+    tnl_op           stores[$];
+    tnl_op           fence;
+    int              latency = -1;
+    int              drain;
+    int              bound;
+    met = 1'b0;
+    cfg.l2_latency_min = 40;
+    cfg.l2_latency_max = fixed ? 40 : 80;
+    for (int i = 0; i < int'(lines); i++) stores.push_back(core.new_op(1, base + 64'(i) * 64'h1000 + 64'(8 * (i % 8)), SIZE_8, 0, 0, "one set"));
+    fence = core.new_fence(4'b0001, 4'b0011, 0, "w,rw");
+    foreach (stores[i]) core.push(stores[i]);
+    core.push(fence);
+    wait_op(fence, 10000, what, 1'b0);
+    wait_settled(4000, what);
+    if (failed) return;
+
+    // Longest REQ to first GrantData beat among the requests of the round
+    foreach (stores[i]) begin
+      logic [LINE_ADDR_BITS-1:0] line = va_line(stores[i].vaddr);
+      if (watch.first(CHAN_REQ, -1, line, round_start) == null) begin
+        tb_fail($sformatf("%s: no request for the store line %h", what, stores[i].vaddr & ~64'h3f));
+        return;
+      end
+    end
+    foreach (watch.events[k]) begin
+      tnl_l2_event request = watch.events[k];
+      tnl_l2_event grant;
+      if (request.channel != CHAN_REQ || request.cycle <= round_start || request.line[SET_BITS-1:0] != SET_BITS'(set)) continue;
+      grant = watch.grant_of(request);
+      if (grant == null) begin
+        tb_fail($sformatf("%s: %s has no grant", what, request.describe()));
+        return;
+      end
+      if (int'(grant.cycle - request.cycle) > latency) latency = int'(grant.cycle - request.cycle);
+    end
+
+    drain = int'(fence.complete_cycle - stores[0].commit_cycle);
+    bound = latency + 5 * int'(lines) + 40;
+    met   = (drain <= bound);
+    $display("MEASURE sb_one_set N %0d, L2 %0d to %0d cycles: L %0d, drained in %0d cycles (bound %0d = L + 5 x %0d + 40)",
+             lines, cfg.l2_latency_min, cfg.l2_latency_max, latency, drain, bound, lines);
+    if (!met) begin
+      tb_fail_late("sb one set bound", $sformatf("%s: drained in %0d cycles from the first commit in cycle %0d to the FENCE completion in cycle %0d, over the bound of %0d (L %0d)",
+                                                 what, drain, stores[0].commit_cycle, fence.complete_cycle, bound, latency));
+    end
   endtask
 
 endclass
