@@ -723,6 +723,18 @@ sb_one_set            9          12 and 16 committed stores to lines 4 KiB apart
                                  longest REQ to first GrantData beat of the round. Prints N, L,
                                  the drain and the bound of each round. The largest build runs
                                  only the rounds of 16 stores.
+store_walk_kill       3.6, 5.3   In Sv39 a load fills the DTLB with a page whose A bit is set and   top, top_min, top_max
+                                 D clear, and a store to the page at the ROB head walks with the
+                                 store access type while the walker refuses the request for 20
+                                 cycles. The core wants an interrupt kill, or a flush from the
+                                 store, 1 to 6 cycles after the request is first offered (12
+                                 cases), and an AMO runs once with each. The core holds either
+                                 while nonint_o is high, and the op is not fetched again. D must
+                                 be set only for an op that commits, a store- or AMO-type request
+                                 must be offered only after a cycle with nonint_o high, nonint_o
+                                 must stay high until the op commits, and a refused request must
+                                 keep its access type. Prints the ops performed and removed and
+                                 the cycles of held kills and flushes.
 ====================  =========  =================================================================  =====================
 
 5 Not covered

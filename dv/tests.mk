@@ -527,15 +527,20 @@ $(eval $(call top_run,satp_walk))
 # Refused store-buffer grants at a high rate, with bursts of stores to one line
 $(eval $(call top_run,random_refusal))
 
-# The I/O load window, fault responses and the DTLB and the drain of one set
-$(foreach test,io_window fault_not_kept sb_one_set,$(eval $(call top_run,$(test))))
-RUNS += top_min_io_window top_max_io_window top_max_sb_one_set
-top_min_io_window_BUILD  := top_min
-top_min_io_window_ARGS   := +test=io_window +seed=1
-top_max_io_window_BUILD  := top_max
-top_max_io_window_ARGS   := +test=io_window +seed=1
-top_max_sb_one_set_BUILD := top_max
-top_max_sb_one_set_ARGS  := +test=sb_one_set +seed=1 +sb_lines=16
+# The I/O load window, fault responses and the DTLB, the drain of one set and
+# the window of a store-type walk
+$(foreach test,io_window fault_not_kept sb_one_set store_walk_kill,$(eval $(call top_run,$(test))))
+RUNS += top_min_io_window top_max_io_window top_max_sb_one_set top_min_store_walk_kill top_max_store_walk_kill
+top_min_io_window_BUILD       := top_min
+top_min_io_window_ARGS        := +test=io_window +seed=1
+top_max_io_window_BUILD       := top_max
+top_max_io_window_ARGS        := +test=io_window +seed=1
+top_max_sb_one_set_BUILD      := top_max
+top_max_sb_one_set_ARGS       := +test=sb_one_set +seed=1 +sb_lines=16
+top_min_store_walk_kill_BUILD := top_min
+top_min_store_walk_kill_ARGS  := +test=store_walk_kill +seed=1
+top_max_store_walk_kill_BUILD := top_max
+top_max_store_walk_kill_ARGS  := +test=store_walk_kill +seed=1
 
 
 # -----------------------------------------------------------------------------

@@ -49,6 +49,7 @@ class tnl_core_model;
   bit          request_pending;
   rob_tag_t    request_rob;
   tnl_op       directed_flush;
+  tnl_op       wanted_flush;
   bit          directed_kill;
   tnl_op       head_now;
   tnl_op       head_before;
@@ -87,6 +88,7 @@ class tnl_core_model;
   int unsigned sc_passed;
   int unsigned sc_failed;
   int unsigned kills_deferred;
+  int unsigned flushes_deferred;
   int unsigned flush_requests_order;
   int unsigned flush_requests_loadload;
   int unsigned flush_requests_no_data;
@@ -127,6 +129,7 @@ class tnl_core_model;
     next_tag        = '0;
     request_pending = 1'b0;
     directed_flush  = null;
+    wanted_flush    = null;
     directed_kill   = 1'b0;
     head_now        = null;
     head_before     = null;
@@ -539,6 +542,18 @@ class tnl_core_model;
       remove_from(0, 1'b1, 1'b0);
       kills++;
       return 1'b1;
+    end
+    // A wanted flush waits like an interrupt and lapses once its op has
+    // committed, as the core then flushes only younger ops
+    if (wanted_flush != null) begin
+      if (wanted_flush.committed || wanted_flush.killed) begin
+        wanted_flush = null;
+      end else if (vif.nonint) begin
+        flushes_deferred++;
+      end else begin
+        directed_flush = wanted_flush;
+        wanted_flush   = null;
+      end
     end
     // A held flush request keeps the named load and younger ops in flight
     for (int i = 0; i < rob.size(); i++) begin

@@ -356,6 +356,7 @@ class tnl_tb_tests extends tnl_tb_env;
       "io_window":            test_io_window();
       "fault_not_kept":       test_fault_not_kept();
       "sb_one_set":           test_sb_one_set();
+      "store_walk_kill":      test_store_walk_kill();
       default:          super.run_test(name);
     endcase
   endtask
@@ -4322,6 +4323,157 @@ class tnl_tb_tests extends tnl_tb_env;
       tb_fail_late("sb one set bound", $sformatf("%s: drained in %0d cycles from the first commit in cycle %0d to the FENCE completion in cycle %0d, over the bound of %0d (L %0d)",
                                                  what, drain, stores[0].commit_cycle, fence.complete_cycle, bound, latency));
     end
+  endtask
+
+  // ===========================================================================
+  // Exact D bit: a store-type walk is non-interruptible
+  // ===========================================================================
+  // A load fills the DTLB with a page whose A is set and D clear, then a store
+  // to it (or an AMO) at the ROB head walks with its own access type. The
+  // walker refuses the request for 20 cycles, and a few cycles into that hold
+  // the core wants an interrupt kill, or a flush from the op, which is not
+  // fetched again. The core holds either while nonint_o is high. D may be set
+  // only for an op that is performed, and a store-type request must be
+  // offered only inside the window.
+  localparam logic [XLEN-1:0] VA_DWALK = 64'h0000_0000_4016_0000;
+
+  bit          walk_monitor_on;
+  int unsigned walk_outside_window;
+  int unsigned dirty_removed;
+  int unsigned walk_access_changed;
+
+  task test_store_walk_kill();
+    int unsigned page = 0;
+    int unsigned performed = 0;
+    int unsigned removed = 0;
+    int unsigned kills_held;
+    int unsigned flushes_held;
+    setup_sv39();
+    cfg.l2_latency_min = 20;
+    cfg.l2_latency_max = 20;
+    cfg.issue_rate     = 1000;
+    for (int k = 0; k < 16; k++) xlate.map_page(0, VA_DWALK + 64'(k) * 64'h1000, new_frame(), 1, 1, 0, 1, 0);
+    tick(12);
+    walker.head_check_late = 1'b1;
+    start_walk_monitor();
+    kills_held   = core.kills_deferred;
+    flushes_held = core.flushes_deferred;
+    for (int delay = 0; delay < 6 && !failed; delay++) begin
+      for (int flush = 0; flush < 2 && !failed; flush++) begin
+        store_walk_case(VA_DWALK + 64'(page++) * 64'h1000, UOP_STORE, flush, delay, performed, removed);
+      end
+    end
+    for (int flush = 0; flush < 2 && !failed; flush++) store_walk_case(VA_DWALK + 64'(page++) * 64'h1000, UOP_AMO, flush, 0, performed, removed);
+    $display("MEASURE store_walk_kill %0d cases: %0d ops performed, %0d removed (%0d of them with D set), %0d store- or AMO-type requests offered outside the window, %0d cycles of kills and %0d of flushes held by nonint_o",
+             page, performed, removed, dirty_removed, walk_outside_window, core.kills_deferred - kills_held, core.flushes_deferred - flushes_held);
+  endtask
+
+  // A store- or AMO-type request needs nonint_o in the previous cycle, and its
+  // access type holds while it waits
+  task start_walk_monitor();
+    if (walk_monitor_on) return;
+    walk_monitor_on = 1'b1;
+    fork
+      begin
+        bit      nonint_before = 1'b0;
+        bit      waiting = 1'b0;
+        access_e access_before = ACCESS_LOAD;
+        forever begin
+          next_cycle();
+          if (!vif.rst_ni) begin
+            nonint_before = 1'b0;
+            waiting       = 1'b0;
+            continue;
+          end
+          if (vif.walk_req_valid && vif.walk_req.access != ACCESS_LOAD && !nonint_before) begin
+            if (!waiting) walk_outside_window++;
+            tb_fail_late("walk outside window", $sformatf("%s-type walk request for VPN %h offered in cycle %0d with nonint_o low in cycle %0d",
+                                                          choose(vif.walk_req.access == ACCESS_AMO, "AMO", "store"), vif.walk_req.vpn, cycle, cycle - 1));
+          end
+          if (waiting && (!vif.walk_req_valid || vif.walk_req.access != access_before)) begin
+            walk_access_changed++;
+            tb_fail_late("walk access changed", $sformatf("walk request for VPN %h refused in cycle %0d with access %0d, then valid %0d with access %0d",
+                                                          vif.walk_req.vpn, cycle - 1, access_before, vif.walk_req_valid, vif.walk_req.access));
+          end
+          nonint_before = vif.nonint;
+          waiting       = vif.walk_req_valid && !vif.walk_req_ready;
+          access_before = vif.walk_req.access;
+        end
+      end
+    join_none
+  endtask
+
+  task store_walk_case(logic [XLEN-1:0] page, uop_type_e kind, bit flush, int unsigned delay, ref int unsigned performed,
+                       ref int unsigned removed);
+    string               what = $sformatf("store walk, %s with a %s %0d cycles into the hold", choose(kind == UOP_AMO, "AMO", "store"),
+                                          choose(flush, "flush", "kill"), delay);
+    logic [VPN_BITS-1:0] vpn = page[38:12];
+    tnl_op               op;
+    tb_pte_t             pte;
+    int                  level;
+    longint              offered = -1;
+    bit                  asked = 1'b0;
+    bit                  window_fall = 1'b0;
+
+    // DTLB entry with A set and D clear
+    core.push(core.new_op(0, page + 64'h40, SIZE_8, 0, 0, "DTLB fill"));
+    wait_settled(3000, what);
+    if (failed) return;
+    void'(xlate.find_leaf(vpn, pte, level));
+    if (pte.d) begin
+      tb_fail($sformatf("%s: D already set for VPN %h after a load", what, vpn));
+      return;
+    end
+
+    if (kind == UOP_AMO) op = core.new_atomic(UOP_AMO, page + 64'h80, SIZE_8, AMO_ADD, 0, 0, "D clear");
+    else op = core.new_op(1, page + 64'h80, SIZE_8, 0, 0, "D clear");
+    op.no_refetch      = 1'b1;
+    walker.hold_ready  = 1'b1;
+    next_cycle();
+    core.push(op);
+    for (int waited = 0; waited < 3000; waited++) begin
+      next_cycle();
+      if (offered < 0 && vif.walk_req_valid && vif.walk_req.access != ACCESS_LOAD && vif.walk_req.vpn == vpn) offered = cycle;
+      if (offered < 0 && (op.completed || op.killed || waited > 500)) break;
+
+      // The window holds until the op has committed
+      if (offered >= 0 && !op.killed && (!op.committed || cycle == op.commit_cycle) && !vif.nonint && !window_fall) begin
+        window_fall = 1'b1;
+        tb_fail_late("store walk window", $sformatf("%s: nonint_o low in cycle %0d, after the %s-type request was offered in cycle %0d and before %s committed",
+                                                    what, cycle, choose(kind == UOP_AMO, "AMO", "store"), offered, op.describe()));
+      end
+
+      // The kill or flush lands in the cycle after it is asked for
+      if (offered >= 0 && !asked && cycle >= offered + longint'(delay)) begin
+        asked = 1'b1;
+        if (flush) core.wanted_flush = op;
+        else core.directed_kill = 1'b1;
+      end
+      if (offered >= 0 && cycle >= offered + 20) walker.hold_ready = 1'b0;
+      if (asked && !walker.hold_ready && (op.committed || op.killed) && walker.outstanding.size() == 0 && !vif.walk_req_valid &&
+          !vif.nonint && !core.directed_kill && core.wanted_flush == null) break;
+    end
+    walker.hold_ready = 1'b0;
+    if (offered < 0) begin
+      tb_fail($sformatf("%s: %s offered no %s-type walk for VPN %h (completed %0d, killed %0d)", what, op.describe(),
+                        choose(kind == UOP_AMO, "AMO", "store"), vpn, op.completed, op.killed));
+      return;
+    end
+    wait_settled(3000, what);
+    if (failed) return;
+
+    // D only for a performed op
+    void'(xlate.find_leaf(vpn, pte, level));
+    if (op.committed) performed++;
+    else removed++;
+    tb_info($sformatf("%s: request offered in cycle %0d, %s in cycle %0d, D %0d", what, offered,
+                      choose(op.committed, "committed", "removed"), op.committed ? op.commit_cycle : op.kill_cycle, pte.d));
+    if (pte.d && !op.committed) begin
+      dirty_removed++;
+      tb_fail_late("D without store", $sformatf("%s: D set for VPN %h, but %s was removed in cycle %0d and never performed", what, vpn,
+                                                op.describe(), op.kill_cycle));
+    end
+    if (!pte.d && op.committed) tb_fail_late("store without D", $sformatf("%s: %s committed with D still clear for VPN %h", what, op.describe(), vpn));
   endtask
 
 endclass

@@ -20,6 +20,8 @@ class tnl_walker_model;
   bit               id_busy[int unsigned];
   bit               in_reset = 1'b1;
   bit               hold_answers;
+  bit               hold_ready;
+  bit               head_check_late;
 
   // Walks by VPN, all and store-type
   int unsigned      page_walks[int unsigned];
@@ -47,7 +49,7 @@ class tnl_walker_model;
       vif.walk_rsp       = {rand64()};
       return;
     end
-    vif.walk_req_ready = !chance(cfg.walk_stall);
+    vif.walk_req_ready = !hold_ready && !chance(cfg.walk_stall);
     if (hold_answers) return;
     foreach (outstanding[i]) begin
       if (outstanding[i].due_cycle <= cycle) begin
@@ -119,6 +121,12 @@ class tnl_walker_model;
     return op.split && op.second_part_vaddr[38:12] == vpn;
   endfunction
 
+  // A test that sweeps on past this breach counts it instead of stopping
+  function void head_fail(string reason);
+    if (head_check_late) tb_fail_late("walk not for the head", reason);
+    else tb_fail(reason);
+  endfunction
+
   function void sample();
     if (in_reset) return;
     if (vif.walk_req_valid && vif.walk_req_ready) begin
@@ -133,14 +141,14 @@ class tnl_walker_model;
       if (request.asid != xlate.satp.asid) tb_fail($sformatf("walk for VPN %h carries ASID %h, satp has %h", request.vpn, request.asid, xlate.satp.asid));
       if (xlate.satp.mode != 4'd8 || xlate.priv == PRIV_M) tb_fail($sformatf("walk for VPN %h while translation is off", request.vpn));
       if (request.access == ACCESS_AMO && !op_touches_page(core.head_now, request.vpn) && !op_touches_page(core.head_before, request.vpn)) begin
-        tb_fail($sformatf("AMO-type walk for VPN %h while the oldest uncommitted op is %s",
-                          request.vpn, (core.head_now == null) ? string'("none") : core.head_now.describe()));
+        head_fail($sformatf("AMO-type walk for VPN %h while the oldest uncommitted op is %s",
+                            request.vpn, (core.head_now == null) ? string'("none") : core.head_now.describe()));
       end
       if (request.access != ACCESS_LOAD) begin
         store_walks[request.vpn]++;
         if (request.access == ACCESS_STORE && !op_touches_page(core.head_now, request.vpn) && !op_touches_page(core.head_before, request.vpn)) begin
-          tb_fail($sformatf("store-type walk for VPN %h while the oldest uncommitted op is %s",
-                            request.vpn, (core.head_now == null) ? string'("none") : core.head_now.describe()));
+          head_fail($sformatf("store-type walk for VPN %h while the oldest uncommitted op is %s",
+                              request.vpn, (core.head_now == null) ? string'("none") : core.head_now.describe()));
         end
       end
       walk.request   = request;
