@@ -526,8 +526,9 @@ class tnl_core_model;
     bit want_kill;
     if (trap) begin
       tnl_op head = rob[0];
-      vif.window_fault_kill = vif.nonint && head == nonint_op && head.io && head.kind == UOP_LOAD &&
-                              head.cause == EXC_LOAD_ACCESS;
+      vif.window_fault_kill = vif.nonint && head == nonint_op &&
+                              ((head.io && head.kind == UOP_LOAD && head.cause == EXC_LOAD_ACCESS) ||
+                               (head.store_like() && head.cause inside {EXC_STORE_PAGE, EXC_STORE_ACCESS}));
       remove_from(0, 1'b1, 1'b1);
       return 1'b1;
     end

@@ -46,8 +46,8 @@ interface tnl_tb_if
   logic                                    kill;
   logic                                    nonint;
 
-  // Testbench only: the kill takes the access fault of the I/O load that
-  // holds the non-interruptible window, which the core may do
+  // Testbench only: the kill takes the fault of the op that holds the
+  // non-interruptible window, which the core may do
   logic                                    window_fault_kill;
 
   // Translation state
