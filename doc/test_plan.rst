@@ -718,11 +718,13 @@ sb_one_set            9          12 and 16 committed stores to lines 4 KiB apart
                                  the cache) from an idle block, then FENCE w,rw. The home grants
                                  each request 40 to 80 cycles after it in four rounds and 40
                                  cycles after it in a fifth, with beats back to back and each
-                                 WbAck 40 cycles after its victim. The FENCE must complete within
-                                 L + 5 x N + 40 cycles of the first store's commit, where L is the
-                                 longest REQ to first GrantData beat of the round. Prints N, L,
-                                 the drain and the bound of each round. The largest build runs
-                                 only the rounds of 16 stores.
+                                 WbAck 40 cycles after its victim. Each round takes an empty set,
+                                 and two more rounds at 40 to 80 cycles store to new lines of the
+                                 set that the round before has filled with dirty lines. The FENCE
+                                 must complete within L + 5 x N + 40 cycles of the first store's
+                                 commit, where L is the longest REQ to first GrantData beat of the
+                                 round. Prints N, L, the drain and the bound of each round. The
+                                 largest build runs only the rounds of 16 stores.
 store_walk_kill       3.6, 5.3   In Sv39 a load fills the DTLB with a page whose A bit is set and   top, top_min, top_max
                                  D clear, and a store to the page at the ROB head walks with the
                                  store access type while the walker refuses the request for 20

@@ -4244,14 +4244,15 @@ class tnl_tb_tests extends tnl_tb_env;
   // N committed stores to N lines 4 KiB apart, none in the cache, then FENCE
   // w,rw, from an idle block. The home answers each request after 40 to 80
   // cycles, so grants come out of order, and each WbAck 40 cycles after its
-  // victim. The last round of each N runs at a fixed latency of 40. The drain
-  // must end within L + 5 x N + 40 cycles, where L is the longest REQ to first
-  // GrantData beat of the round.
+  // victim. The fifth round of each N runs at a fixed latency of 40, and the
+  // last two store to new lines of a set that the round before has filled
+  // with dirty lines. The drain must end within L + 5 x N + 40 cycles, where
+  // L is the longest REQ to first GrantData beat of the round.
   task test_sb_one_set();
     int unsigned counts[$];
     int unsigned lines;
     int unsigned most = (cfg.sb_entries < cfg.mshr_entries) ? cfg.sb_entries : cfg.mshr_entries;
-    int unsigned set = 8;
+    int unsigned set = 7;
     int unsigned in_bound = 0;
     int unsigned rounds = 0;
     if ($value$plusargs("sb_lines=%d", lines)) counts.push_back(lines);
@@ -4264,9 +4265,12 @@ class tnl_tb_tests extends tnl_tb_env;
         tb_fail($sformatf("sb one set: %0d lines, more than the %0d ownership requests the SB and MSHRs can hold", counts[i], most));
         return;
       end
-      for (int round = 0; round < 5 && !failed; round++) begin
+      // Five rounds in empty sets, the last at a fixed latency, then two in
+      // the set of the round before, whose dirty lines are then the victims
+      for (int round = 0; round < 7 && !failed; round++) begin
         bit met;
-        sb_one_set_round(counts[i], set++, round == 4, met);
+        if (round < 5) set++;
+        sb_one_set_round(counts[i], set, (round < 5) ? 0 : 16 * (round - 4), round == 4, met);
         rounds++;
         if (met) in_bound++;
       end
@@ -4274,9 +4278,9 @@ class tnl_tb_tests extends tnl_tb_env;
     $display("MEASURE sb_one_set %0d of %0d drains within L + 5 x N + 40", in_bound, rounds);
   endtask
 
-  task sb_one_set_round(int unsigned lines, int unsigned set, bit fixed, output bit met);
-    string           what = $sformatf("sb one set, %0d lines in set %0d", lines, set);
-    logic [XLEN-1:0] base = 64'h8240_0000 + 64'(set) * 64;
+  task sb_one_set_round(int unsigned lines, int unsigned set, int unsigned first_slot, bit fixed, output bit met);
+    string           what = $sformatf("sb one set, %0d lines in set %0d%s", lines, set, choose(first_slot != 0, " already full", ""));
+    logic [XLEN-1:0] base = 64'h8240_0000 + 64'(set) * 64 + 64'(first_slot) * 64'h1000;
     longint          round_start = cycle;
     tnl_op           stores[$];
     tnl_op           fence;
@@ -4317,8 +4321,8 @@ class tnl_tb_tests extends tnl_tb_env;
     drain = int'(fence.complete_cycle - stores[0].commit_cycle);
     bound = latency + 5 * int'(lines) + 40;
     met   = (drain <= bound);
-    $display("MEASURE sb_one_set N %0d, L2 %0d to %0d cycles: L %0d, drained in %0d cycles (bound %0d = L + 5 x %0d + 40)",
-             lines, cfg.l2_latency_min, cfg.l2_latency_max, latency, drain, bound, lines);
+    $display("MEASURE sb_one_set N %0d, %s set, L2 %0d to %0d cycles: L %0d, drained in %0d cycles (bound %0d = L + 5 x %0d + 40)",
+             lines, choose(first_slot != 0, "full", "empty"), cfg.l2_latency_min, cfg.l2_latency_max, latency, drain, bound, lines);
     if (!met) begin
       tb_fail_late("sb one set bound", $sformatf("%s: drained in %0d cycles from the first commit in cycle %0d to the FENCE completion in cycle %0d, over the bound of %0d (L %0d)",
                                                  what, drain, stores[0].commit_cycle, fence.complete_cycle, bound, latency));
