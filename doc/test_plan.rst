@@ -690,6 +690,55 @@ dcache_same_row       DR-21   A tb_dcache phase in which a load reads a row in t
                               cycle later the new one.
 ====================  ======  =================================================================  ==================================
 
+4.3 Tests of interface rules
+--------------------------------------------------------------------------------
+
+Each rule of the interface specification named below has a directed test,
+run on the builds of the last column (``top_<name>``, ``top_min_<name>`` and
+``top_max_<name>``). The section column gives the section of the rule.
+
+====================  =========  =================================================================  =====================
+Name                  Section    Stimulus and expected outcome                                      Builds
+====================  =========  =================================================================  =====================
+io_window             6.1        One to four 8-byte stores to lines held in M and an aligned        top, top_min, top_max
+                                 8-byte I/O load, dispatched together in Bare mode, with every op
+                                 committed as soon as it completes (16 rounds). nonint_o must rise
+                                 exactly once for each I/O load, stay high up to the cycle in
+                                 which the load commits and be low two cycles later, and the
+                                 ReadNoSnoop must be offered at least 3 cycles after the rise. The
+                                 device data is checked. Prints the rounds that met the rule and
+                                 the cycles from the rise to the ReadNoSnoop.
+fault_not_kept        3.6        In Sv39 S mode a load, a store, and a load and a store that miss   top
+                                 on one walk, each to a page whose leaf PTE is invalid, must end
+                                 in the page fault of their own access type (13 or 15), the pair
+                                 with one walk. The PTE is then made valid without sfence.vma, and
+                                 the same accesses must walk again and complete without an
+                                 exception, with their data checked.
+sb_one_set            9          12 and 16 committed stores to lines 4 KiB apart (one set, none in  top, top_max
+                                 the cache) from an idle block, then FENCE w,rw. The home grants
+                                 each request 40 to 80 cycles after it in four rounds and 40
+                                 cycles after it in a fifth, with beats back to back and each
+                                 WbAck 40 cycles after its victim. Each round takes an empty set,
+                                 and two more rounds at 40 to 80 cycles store to new lines of the
+                                 set that the round before has filled with dirty lines. The FENCE
+                                 must complete within L + 5 x N + 40 cycles of the first store's
+                                 commit, where L is the longest REQ to first GrantData beat of the
+                                 round. Prints N, L, the drain and the bound of each round. The
+                                 largest build runs only the rounds of 16 stores.
+store_walk_kill       3.6, 5.3   In Sv39 a load fills the DTLB with a page whose A bit is set and   top, top_min, top_max
+                                 D clear, and a store to the page at the ROB head walks with the
+                                 store access type while the walker refuses the request for 20
+                                 cycles. The core wants an interrupt kill, or a flush from the
+                                 store, 1 to 6 cycles after the request is first offered (12
+                                 cases), and an AMO runs once with each. The core holds either
+                                 while nonint_o is high, and the op is not fetched again. D must
+                                 be set only for an op that commits, a store- or AMO-type request
+                                 must be offered only after a cycle with nonint_o high, nonint_o
+                                 must stay high until the op commits, and a refused request must
+                                 keep its access type. Prints the ops performed and removed and
+                                 the cycles of held kills and flushes.
+====================  =========  =================================================================  =====================
+
 5 Not covered
 ================================================================================
 

@@ -351,6 +351,12 @@ class tnl_tb_tests extends tnl_tb_env;
       "refusal_commit":       test_refusal_commit(0);
       "refusal_io":           test_refusal_commit(1);
       "satp_walk":            test_satp_walk();
+
+      // Interface rules
+      "io_window":            test_io_window();
+      "fault_not_kept":       test_fault_not_kept();
+      "sb_one_set":           test_sb_one_set();
+      "store_walk_kill":      test_store_walk_kill();
       default:          super.run_test(name);
     endcase
   endtask
@@ -4010,6 +4016,468 @@ class tnl_tb_tests extends tnl_tb_env;
     tb_info($sformatf("%s: refused grant in cycle %0d, third store committed at %0d and %s, bus_error_o at %0d, fourth store committed at %0d",
                       what, grant.cycle, offset, gone ? "dropped" : "written", state.bus_error_cycle - grant.cycle,
                       done_op(fourth, what).commit_cycle - grant.cycle));
+  endtask
+
+  // ===========================================================================
+  // I/O load window behind cacheable stores
+  // ===========================================================================
+  // One to four stores to lines held in M and an I/O load are dispatched
+  // together, and the core commits each op as soon as it completes, so the
+  // commit pointer reaches the load right after the last store. nonint_o must
+  // rise once for the load, at least three cycles ahead of its ReadNoSnoop,
+  // and stay high until the load has committed.
+  task test_io_window();
+    logic [XLEN-1:0] base = 64'h8038_0000;
+    int unsigned     rounds = 0;
+    int unsigned     clean_rounds = 0;
+    int              lead_min = -1;
+    int              lead_max = -1;
+    setup_bare();
+    cfg.set_full_speed();
+    cfg.l2_latency_min = 20;
+    cfg.l2_latency_max = 20;
+    tick(12);
+    for (int line = 0; line < 4; line++) core.push(core.new_op(1, base + 64 * line, SIZE_8, 0, 0, "warm"));
+    wait_settled(3000, "io window warm-up");
+
+    for (int round = 0; round < 4 && !failed; round++) begin
+      for (int stores = 1; stores <= 4 && !failed; stores++) begin
+        int lead;
+        bit clean;
+        io_window_round(base, stores, rounds, lead, clean);
+        rounds++;
+        if (clean) clean_rounds++;
+        if (lead >= 0 && (lead_min < 0 || lead < lead_min)) lead_min = lead;
+        if (lead > lead_max) lead_max = lead;
+      end
+    end
+    $display("MEASURE io_window %0d rounds of 1 to 4 stores and an I/O load: nonint_o rose once and held to the commit in %0d, ReadNoSnoop offered %0d to %0d cycles after the first rise (at least 3)",
+             rounds, clean_rounds, lead_min, lead_max);
+  endtask
+
+  task io_window_round(logic [XLEN-1:0] base, int unsigned stores, int unsigned index, output int lead, output bit clean);
+    string       what = $sformatf("io window round %0d (%0d stores)", index, stores);
+    tnl_op       load = core.new_op(0, VA_IO_BARE + 64'h200 + 64'(8 * index), SIZE_8, 0, 0, "io");
+    tnl_op       group[$];
+    int unsigned rises = 0;
+    longint      rise = -1;
+    longint      offer = -1;
+    longint      early_fall = -1;
+    bit          was_high;
+    bit          late_high = 1'b0;
+    lead  = -1;
+    clean = 1'b0;
+    for (int k = 0; k < int'(stores); k++) begin
+      group.push_back(core.new_op(1, base + 64 * k + 8 * ((index + k) % 8), SIZE_8, 0, 0, "cached"));
+    end
+    group.push_back(load);
+
+    next_cycle();
+    was_high = vif.nonint;
+    if (was_high) tb_fail_late("io window high at start", $sformatf("%s: nonint_o high in cycle %0d with no op in flight", what, cycle));
+    foreach (group[k]) core.push(group[k]);
+    for (int waited = 0; waited < 3000 && !load.killed; waited++) begin
+      next_cycle();
+      if (vif.nonint && !was_high) begin
+        rises++;
+        if (rise < 0) rise = cycle;
+      end
+      if (!vif.nonint && rise >= 0 && early_fall < 0 && (!load.committed || cycle == load.commit_cycle)) early_fall = cycle;
+      if (offer < 0 && vif.l2_req_valid && vif.l2_req.op == REQ_READ_NOSNOOP) offer = cycle;
+      was_high = vif.nonint;
+      if (load.committed && cycle >= load.commit_cycle + 2) begin
+        late_high = vif.nonint;
+        break;
+      end
+    end
+    wait_settled(3000, what);
+    if (failed) return;
+
+    if (load.killed || !load.committed) begin
+      tb_fail($sformatf("%s: %s did not commit (killed %0d)", what, load.describe(), load.killed));
+      return;
+    end
+    if (load.exc || !load.wb_valid) tb_fail($sformatf("%s: %s committed without its device data (exc %0d cause %0d)", what, load.describe(), load.exc, load.cause));
+    if (offer < 0) begin
+      tb_fail($sformatf("%s: no ReadNoSnoop was offered for %s", what, load.describe()));
+      return;
+    end
+    lead = (rise >= 0) ? int'(offer - rise) : -1;
+    tb_info($sformatf("%s: last store committed in cycle %0d, nonint_o rose %0d times (first in cycle %0d), fell early in cycle %0d, ReadNoSnoop offered in cycle %0d, load committed in cycle %0d",
+                      what, group[stores-1].commit_cycle, rises, rise, early_fall, offer, load.commit_cycle));
+
+    if (rises != 1) begin
+      tb_fail_late("io window rises", $sformatf("%s: nonint_o rose %0d times for %s, expected once", what, rises, load.describe()));
+    end
+    if (early_fall >= 0) begin
+      tb_fail_late("io window early fall", $sformatf("%s: nonint_o rose in cycle %0d and fell in cycle %0d, before %s committed in cycle %0d",
+                                                       what, rise, early_fall, load.describe(), load.commit_cycle));
+    end
+    if (rise < 0 || lead < 3) begin
+      tb_fail_late("io window lead", $sformatf("%s: ReadNoSnoop offered in cycle %0d, %0d cycles after nonint_o first rose in cycle %0d, expected at least 3",
+                                                 what, offer, lead, rise));
+    end
+    if (late_high) begin
+      tb_fail_late("io window late fall", $sformatf("%s: nonint_o still high in cycle %0d, two cycles after %s committed", what,
+                                                      load.commit_cycle + 2, load.describe()));
+    end
+    clean = (rises == 1 && early_fall < 0 && lead >= 3 && !late_high);
+  endtask
+
+  // ===========================================================================
+  // Fault responses are not kept in the DTLB
+  // ===========================================================================
+  // Each page starts with an invalid leaf PTE. The access faults, the PTE is
+  // then made valid with no sfence.vma, and the same access must walk again
+  // and succeed. In the third case a load and a store wait on one faulting
+  // walk, and each must take the page fault of its own access type.
+  localparam logic [XLEN-1:0] VA_FAULT = 64'h0000_0000_4015_0000;
+
+  task test_fault_not_kept();
+    setup_sv39();
+    cfg.l2_latency_min = 20;
+    cfg.l2_latency_max = 20;
+    cfg.issue_rate     = 1000;
+    for (int page = 0; page < 3; page++) begin
+      tb_pte_t pte;
+      pte     = '0;
+      pte.ppn = new_frame() >> PAGE_BITS;
+      xlate.set_leaf(0, VA_FAULT + 64'(page) * 64'h1000, pte);
+    end
+    tick(12);
+    fault_not_kept_case(VA_FAULT, 1'b1, 1'b0);
+    if (!failed) fault_not_kept_case(VA_FAULT + 64'h1000, 1'b0, 1'b1);
+    if (!failed) fault_not_kept_case(VA_FAULT + 64'h2000, 1'b1, 1'b1);
+  endtask
+
+  function int unsigned walks_of(logic [VPN_BITS-1:0] vpn);
+    return walker.page_walks.exists(vpn) ? walker.page_walks[vpn] : 0;
+  endfunction
+
+  // The ops are held at commit until every one has completed, so each
+  // completion is seen before a trap removes the younger op
+  task fault_ops(logic [XLEN-1:0] page, bit with_load, bit with_store, string label, output tnl_op ops[$]);
+    ops.delete();
+    if (with_load) ops.push_back(core.new_op(0, page + 64'h100, SIZE_8, 0, 0, label));
+    if (with_store) ops.push_back(core.new_op(1, page + 64'h180, SIZE_8, 0, 0, label));
+    foreach (ops[i]) begin
+      ops[i].hold_commit = 1'b1;
+      ops[i].no_refetch  = 1'b1;
+    end
+  endtask
+
+  task wait_ops_completed(tnl_op ops[$], string what);
+    foreach (ops[i]) wait_op(ops[i], 2000, what, 1'b0);
+  endtask
+
+  task release_ops(tnl_op ops[$], bit flush, string what);
+    if (flush) core.directed_flush = ops[0];
+    foreach (ops[i]) ops[i].hold_commit = 1'b0;
+    wait_settled(3000, what);
+  endtask
+
+  task fault_not_kept_case(logic [XLEN-1:0] page, bit with_load, bit with_store);
+    string               what = $sformatf("fault not kept, %s", choose(with_load && with_store, "load and store on one walk",
+                                                                          choose(with_load, "load", "store")));
+    logic [VPN_BITS-1:0] vpn = page[38:12];
+    tnl_op               ops[$];
+    int unsigned         walks_before;
+    int unsigned         walks_made;
+    bit                  wrong = 1'b0;
+
+    // Faulting walk
+    fault_ops(page, with_load, with_store, "invalid PTE", ops);
+    walks_before = walks_of(vpn);
+    walker.hold_answers = with_load && with_store;
+    foreach (ops[i]) core.push(ops[i]);
+    if (walker.hold_answers) begin
+      int unsigned waited = 0;
+      while (!(walker.walking(vpn) && ops[0].load_issued && ops[1].sta_issued) && waited++ < 500) tick();
+      tick(20);
+      walks_made = walks_of(vpn) - walks_before;
+      walker.hold_answers = 1'b0;
+      if (walks_made != 1) begin
+        tb_fail_late("fault pair walks", $sformatf("%s: the load and store missing on VPN %h made %0d walks while one was in flight, expected 1",
+                                                   what, vpn, walks_made));
+      end
+    end
+    wait_ops_completed(ops, what);
+    if (failed) return;
+    foreach (ops[i]) begin
+      exc_cause_e expected = ops[i].is_store ? EXC_STORE_PAGE : EXC_LOAD_PAGE;
+      if (!ops[i].exc || ops[i].cause != expected || ops[i].tval != ops[i].vaddr) begin
+        tb_fail_late("fault own type", $sformatf("%s: %s completed with exc %0d cause %0d tval %h, expected cause %0d tval %h for an invalid PTE",
+                                                 what, ops[i].describe(), ops[i].exc, ops[i].cause, ops[i].tval, expected, ops[i].vaddr));
+      end
+    end
+    release_ops(ops, 1'b0, what);
+    if (failed) return;
+
+    // PTE made valid, no sfence.vma
+    xlate.map_page(0, page, new_frame(), 1, 1, 0, 1, 1);
+    fault_ops(page, with_load, with_store, "PTE now valid", ops);
+    walks_before = walks_of(vpn);
+    foreach (ops[i]) core.push(ops[i]);
+    wait_ops_completed(ops, what);
+    if (failed) return;
+    walks_made = walks_of(vpn) - walks_before;
+    tb_info($sformatf("%s: %0d walks of VPN %h after the PTE was made valid", what, walks_made, vpn));
+    if (walks_made == 0) begin
+      wrong = 1'b1;
+      tb_fail_late("fault kept", $sformatf("%s: no walk of VPN %h after its PTE was made valid, so the DTLB kept the fault response", what, vpn));
+    end
+    foreach (ops[i]) begin
+      if (ops[i].exc) begin
+        wrong = 1'b1;
+        tb_fail_late("fault repeated", $sformatf("%s: %s completed with cause %0d after its PTE was made valid, expected no exception",
+                                                 what, ops[i].describe(), ops[i].cause));
+      end
+    end
+
+    // A wrong result is flushed, so the models stay consistent for the next case
+    release_ops(ops, wrong, what);
+  endtask
+
+  // ===========================================================================
+  // Store-buffer drain with every line in one set
+  // ===========================================================================
+  // N committed stores to N lines 4 KiB apart, none in the cache, then FENCE
+  // w,rw, from an idle block. The home answers each request after 40 to 80
+  // cycles, so grants come out of order, and each WbAck 40 cycles after its
+  // victim. The fifth round of each N runs at a fixed latency of 40, and the
+  // last two store to new lines of a set that the round before has filled
+  // with dirty lines. The drain must end within L + 5 x N + 40 cycles, where
+  // L is the longest REQ to first GrantData beat of the round.
+  task test_sb_one_set();
+    int unsigned counts[$];
+    int unsigned lines;
+    int unsigned most = (cfg.sb_entries < cfg.mshr_entries) ? cfg.sb_entries : cfg.mshr_entries;
+    int unsigned set = 7;
+    int unsigned in_bound = 0;
+    int unsigned rounds = 0;
+    if ($value$plusargs("sb_lines=%d", lines)) counts.push_back(lines);
+    else counts = '{12, 16};
+    setup_protocol(40);
+    cfg.set_full_speed();
+    home.wback_latency = 40;
+    foreach (counts[i]) begin
+      if (counts[i] > most) begin
+        tb_fail($sformatf("sb one set: %0d lines, more than the %0d ownership requests the SB and MSHRs can hold", counts[i], most));
+        return;
+      end
+      // Five rounds in empty sets, the last at a fixed latency, then two in
+      // the set of the round before, whose dirty lines are then the victims
+      for (int round = 0; round < 7 && !failed; round++) begin
+        bit met;
+        if (round < 5) set++;
+        sb_one_set_round(counts[i], set, (round < 5) ? 0 : 16 * (round - 4), round == 4, met);
+        rounds++;
+        if (met) in_bound++;
+      end
+    end
+    $display("MEASURE sb_one_set %0d of %0d drains within L + 5 x N + 40", in_bound, rounds);
+  endtask
+
+  task sb_one_set_round(int unsigned lines, int unsigned set, int unsigned first_slot, bit fixed, output bit met);
+    string           what = $sformatf("sb one set, %0d lines in set %0d%s", lines, set, choose(first_slot != 0, " already full", ""));
+    logic [XLEN-1:0] base = 64'h8240_0000 + 64'(set) * 64 + 64'(first_slot) * 64'h1000;
+    longint          round_start = cycle;
+    tnl_op           stores[$];
+    tnl_op           fence;
+    int              latency = -1;
+    int              drain;
+    int              bound;
+    met = 1'b0;
+    cfg.l2_latency_min = 40;
+    cfg.l2_latency_max = fixed ? 40 : 80;
+    for (int i = 0; i < int'(lines); i++) stores.push_back(core.new_op(1, base + 64'(i) * 64'h1000 + 64'(8 * (i % 8)), SIZE_8, 0, 0, "one set"));
+    fence = core.new_fence(4'b0001, 4'b0011, 0, "w,rw");
+    foreach (stores[i]) core.push(stores[i]);
+    core.push(fence);
+    wait_op(fence, 10000, what, 1'b0);
+    wait_settled(4000, what);
+    if (failed) return;
+
+    // Longest REQ to first GrantData beat among the requests of the round
+    foreach (stores[i]) begin
+      logic [LINE_ADDR_BITS-1:0] line = va_line(stores[i].vaddr);
+      if (watch.first(CHAN_REQ, -1, line, round_start) == null) begin
+        tb_fail($sformatf("%s: no request for the store line %h", what, stores[i].vaddr & ~64'h3f));
+        return;
+      end
+    end
+    foreach (watch.events[k]) begin
+      tnl_l2_event request = watch.events[k];
+      tnl_l2_event grant;
+      if (request.channel != CHAN_REQ || request.cycle <= round_start || request.line[SET_BITS-1:0] != SET_BITS'(set)) continue;
+      grant = watch.grant_of(request);
+      if (grant == null) begin
+        tb_fail($sformatf("%s: %s has no grant", what, request.describe()));
+        return;
+      end
+      if (int'(grant.cycle - request.cycle) > latency) latency = int'(grant.cycle - request.cycle);
+    end
+
+    drain = int'(fence.complete_cycle - stores[0].commit_cycle);
+    bound = latency + 5 * int'(lines) + 40;
+    met   = (drain <= bound);
+    $display("MEASURE sb_one_set N %0d, %s set, L2 %0d to %0d cycles: L %0d, drained in %0d cycles (bound %0d = L + 5 x %0d + 40)",
+             lines, choose(first_slot != 0, "full", "empty"), cfg.l2_latency_min, cfg.l2_latency_max, latency, drain, bound, lines);
+    if (!met) begin
+      tb_fail_late("sb one set bound", $sformatf("%s: drained in %0d cycles from the first commit in cycle %0d to the FENCE completion in cycle %0d, over the bound of %0d (L %0d)",
+                                                 what, drain, stores[0].commit_cycle, fence.complete_cycle, bound, latency));
+    end
+  endtask
+
+  // ===========================================================================
+  // Exact D bit: a store-type walk is non-interruptible
+  // ===========================================================================
+  // A load fills the DTLB with a page whose A is set and D clear, then a store
+  // to it (or an AMO) at the ROB head walks with its own access type. The
+  // walker refuses the request for 20 cycles, and a few cycles into that hold
+  // the core wants an interrupt kill, or a flush from the op, which is not
+  // fetched again. The core holds either while nonint_o is high. D may be set
+  // only for an op that is performed, and a store-type request must be
+  // offered only inside the window.
+  localparam logic [XLEN-1:0] VA_DWALK = 64'h0000_0000_4016_0000;
+
+  bit          walk_monitor_on;
+  int unsigned walk_outside_window;
+  int unsigned dirty_removed;
+  int unsigned walk_access_changed;
+
+  task test_store_walk_kill();
+    int unsigned page = 0;
+    int unsigned performed = 0;
+    int unsigned removed = 0;
+    int unsigned kills_held;
+    int unsigned flushes_held;
+    setup_sv39();
+    cfg.l2_latency_min = 20;
+    cfg.l2_latency_max = 20;
+    cfg.issue_rate     = 1000;
+    for (int k = 0; k < 16; k++) xlate.map_page(0, VA_DWALK + 64'(k) * 64'h1000, new_frame(), 1, 1, 0, 1, 0);
+    tick(12);
+    walker.head_check_late = 1'b1;
+    start_walk_monitor();
+    kills_held   = core.kills_deferred;
+    flushes_held = core.flushes_deferred;
+    for (int delay = 0; delay < 6 && !failed; delay++) begin
+      for (int flush = 0; flush < 2 && !failed; flush++) begin
+        store_walk_case(VA_DWALK + 64'(page++) * 64'h1000, UOP_STORE, flush, delay, performed, removed);
+      end
+    end
+    for (int flush = 0; flush < 2 && !failed; flush++) store_walk_case(VA_DWALK + 64'(page++) * 64'h1000, UOP_AMO, flush, 0, performed, removed);
+    $display("MEASURE store_walk_kill %0d cases: %0d ops performed, %0d removed (%0d of them with D set), %0d store- or AMO-type requests offered outside the window, %0d cycles of kills and %0d of flushes held by nonint_o",
+             page, performed, removed, dirty_removed, walk_outside_window, core.kills_deferred - kills_held, core.flushes_deferred - flushes_held);
+  endtask
+
+  // A store- or AMO-type request needs nonint_o in the previous cycle, and its
+  // access type holds while it waits
+  task start_walk_monitor();
+    if (walk_monitor_on) return;
+    walk_monitor_on = 1'b1;
+    fork
+      begin
+        bit      nonint_before = 1'b0;
+        bit      waiting = 1'b0;
+        access_e access_before = ACCESS_LOAD;
+        forever begin
+          next_cycle();
+          if (!vif.rst_ni) begin
+            nonint_before = 1'b0;
+            waiting       = 1'b0;
+            continue;
+          end
+          if (vif.walk_req_valid && vif.walk_req.access != ACCESS_LOAD && !nonint_before) begin
+            if (!waiting) walk_outside_window++;
+            tb_fail_late("walk outside window", $sformatf("%s-type walk request for VPN %h offered in cycle %0d with nonint_o low in cycle %0d",
+                                                          choose(vif.walk_req.access == ACCESS_AMO, "AMO", "store"), vif.walk_req.vpn, cycle, cycle - 1));
+          end
+          if (waiting && (!vif.walk_req_valid || vif.walk_req.access != access_before)) begin
+            walk_access_changed++;
+            tb_fail_late("walk access changed", $sformatf("walk request for VPN %h refused in cycle %0d with access %0d, then valid %0d with access %0d",
+                                                          vif.walk_req.vpn, cycle - 1, access_before, vif.walk_req_valid, vif.walk_req.access));
+          end
+          nonint_before = vif.nonint;
+          waiting       = vif.walk_req_valid && !vif.walk_req_ready;
+          access_before = vif.walk_req.access;
+        end
+      end
+    join_none
+  endtask
+
+  task store_walk_case(logic [XLEN-1:0] page, uop_type_e kind, bit flush, int unsigned delay, ref int unsigned performed,
+                       ref int unsigned removed);
+    string               what = $sformatf("store walk, %s with a %s %0d cycles into the hold", choose(kind == UOP_AMO, "AMO", "store"),
+                                          choose(flush, "flush", "kill"), delay);
+    logic [VPN_BITS-1:0] vpn = page[38:12];
+    tnl_op               op;
+    tb_pte_t             pte;
+    int                  level;
+    longint              offered = -1;
+    bit                  asked = 1'b0;
+    bit                  window_fall = 1'b0;
+
+    // DTLB entry with A set and D clear
+    core.push(core.new_op(0, page + 64'h40, SIZE_8, 0, 0, "DTLB fill"));
+    wait_settled(3000, what);
+    if (failed) return;
+    void'(xlate.find_leaf(vpn, pte, level));
+    if (pte.d) begin
+      tb_fail($sformatf("%s: D already set for VPN %h after a load", what, vpn));
+      return;
+    end
+
+    if (kind == UOP_AMO) op = core.new_atomic(UOP_AMO, page + 64'h80, SIZE_8, AMO_ADD, 0, 0, "D clear");
+    else op = core.new_op(1, page + 64'h80, SIZE_8, 0, 0, "D clear");
+    op.no_refetch      = 1'b1;
+    walker.hold_ready  = 1'b1;
+    next_cycle();
+    core.push(op);
+    for (int waited = 0; waited < 3000; waited++) begin
+      next_cycle();
+      if (offered < 0 && vif.walk_req_valid && vif.walk_req.access != ACCESS_LOAD && vif.walk_req.vpn == vpn) offered = cycle;
+      if (offered < 0 && (op.completed || op.killed || waited > 500)) break;
+
+      // The window holds until the op has committed
+      if (offered >= 0 && !op.killed && (!op.committed || cycle == op.commit_cycle) && !vif.nonint && !window_fall) begin
+        window_fall = 1'b1;
+        tb_fail_late("store walk window", $sformatf("%s: nonint_o low in cycle %0d, after the %s-type request was offered in cycle %0d and before %s committed",
+                                                    what, cycle, choose(kind == UOP_AMO, "AMO", "store"), offered, op.describe()));
+      end
+
+      // The kill or flush lands in the cycle after it is asked for
+      if (offered >= 0 && !asked && cycle >= offered + longint'(delay)) begin
+        asked = 1'b1;
+        if (flush) core.wanted_flush = op;
+        else core.directed_kill = 1'b1;
+      end
+      if (offered >= 0 && cycle >= offered + 20) walker.hold_ready = 1'b0;
+      if (asked && !walker.hold_ready && (op.committed || op.killed) && walker.outstanding.size() == 0 && !vif.walk_req_valid &&
+          !vif.nonint && !core.directed_kill && core.wanted_flush == null) break;
+    end
+    walker.hold_ready = 1'b0;
+    if (offered < 0) begin
+      tb_fail($sformatf("%s: %s offered no %s-type walk for VPN %h (completed %0d, killed %0d)", what, op.describe(),
+                        choose(kind == UOP_AMO, "AMO", "store"), vpn, op.completed, op.killed));
+      return;
+    end
+    wait_settled(3000, what);
+    if (failed) return;
+
+    // D only for a performed op
+    void'(xlate.find_leaf(vpn, pte, level));
+    if (op.committed) performed++;
+    else removed++;
+    tb_info($sformatf("%s: request offered in cycle %0d, %s in cycle %0d, D %0d", what, offered,
+                      choose(op.committed, "committed", "removed"), op.committed ? op.commit_cycle : op.kill_cycle, pte.d));
+    if (pte.d && !op.committed) begin
+      dirty_removed++;
+      tb_fail_late("D without store", $sformatf("%s: D set for VPN %h, but %s was removed in cycle %0d and never performed", what, vpn,
+                                                op.describe(), op.kill_cycle));
+    end
+    if (!pte.d && op.committed) tb_fail_late("store without D", $sformatf("%s: %s committed with D still clear for VPN %h", what, op.describe(), vpn));
   endtask
 
 endclass
