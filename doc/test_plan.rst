@@ -133,22 +133,24 @@ entry of its line, which the store buffer does not yet do.
 
 The measured figures are listed below.
 
-===========  ====================================================  ===============
-Run          Measured                                              Target
-===========  ====================================================  ===============
-latency      4 cycles load-to-use on both pipes, plain and         4
-             forwarded
-tput_hit     2.00 loads and 1.00 stores per cycle                  1.9 and 0.95
-tput_miss    0.297 line fills per cycle (missed). REQ to first     0.3
-             beat 40.5 cycles, last beat to GrantAck 3.0,
-             GrantAck to the next REQ of the same MSHR ID 9.4,
-             on average
-tput_dense   0.139 line fills per cycle                            none
-sb_parallel  12 ownership requests outstanding together and a      12, and the
-             drain of 87 cycles, from an idle block and with the   drain time of
-             MSHRs held by loads. 1 of 11 and 631 cycles after     the interface
-             another hart took the lines (fails)                   specification
-===========  ====================================================  ===============
+===============  ====================================================  ===============
+Run              Measured                                              Target
+===============  ====================================================  ===============
+latency          4 cycles load-to-use on both pipes, plain and         4
+                 forwarded
+tput_hit         2.00 loads and 1.00 stores per cycle                  1.9 and 0.95
+tput_miss        0.311 line fills per cycle. REQ to first beat         0.3
+                 40.4 cycles, last beat to GrantAck 3.0, GrantAck
+                 to the next REQ of the same MSHR ID 7.0, on
+                 average
+tput_miss_fixed  0.310 line fills per cycle, and 7.2 cycles from       0.3
+                 GrantAck to the next REQ of the same MSHR ID
+tput_dense       0.139 line fills per cycle                            none
+sb_parallel      12 ownership requests outstanding together and a      12, and the
+                 drain of 87 cycles, from an idle block and with the   drain time of
+                 MSHRs held by loads. 1 of 11 and 631 cycles after     the interface
+                 another hart took the lines (fails)                   specification
+===============  ====================================================  ===============
 
 2.2 Continuous integration
 --------------------------------------------------------------------------------
@@ -363,11 +365,15 @@ tb_top refusal_io      +test=refusal_io            As refusal_commit at offsets 
                                                    must be dropped, and the third as in refusal_commit.
 tb_top tput_hit        +test=tput_hit              Measures loads and stores per cycle on an L1-resident triad
                                                    against the targets 1.9 and 0.95, and prints a missed target.
-tb_top tput_miss       +test=tput_miss             Streaming miss kernel: two load streams and one store stream, each
-                                                   access on a new line, over 192 KiB at default sizes, first beat 40
-                                                   cycles after the REQ. Measures GrantData completions per cycle
-                                                   over 20,000 cycles after 3,000 ops of warm-up against the target
-                                                   0.3, prints a missed target and the MSHR reuse breakdown.
+tb_top tput_miss       +test=tput_miss             Streaming miss kernel: two load streams and one store stream, the
+                                                   three bases in one set and the k-th access of each on line k of
+                                                   its base, at word k mod 8 of the line. 4 ops are dispatched and
+                                                   committed per cycle and the oldest ready op is issued first, and
+                                                   the first beat comes 40 cycles after the REQ. Measures GrantData
+                                                   completions per cycle over 20,000 cycles after 4,000 cycles of
+                                                   warm-up, fails below 0.3, and prints the MSHR reuse breakdown.
+tb_top tput_miss_fixed +test=tput_miss_fixed       As tput_miss with every access at word 0 of its line, so every
+                                                   load reads bank half 0.
 tb_top tput_dense      +test=tput_dense            The dense triad (8-byte accesses to every word), measured and
                                                    printed beside tput_miss with no target of its own.
 tb_top dr2             +test=dr2                   A load miss then a committed store to the same line, two pipes

@@ -474,12 +474,13 @@ top_$(1)_BUILD := top
 top_$(1)_ARGS  := +test=$(1) +seed=1
 endef
 $(foreach test,smoke latency random reset dr1 split_fault snoop_loadload fill_flush \
-  sta_violation dbit store_error tput_hit tput_miss tput_dense dr2 dr4 dr5 dr7 dr10 dreissue \
+  sta_violation dbit store_error tput_hit tput_miss tput_miss_fixed tput_dense dr2 dr4 dr5 dr7 dr10 dreissue \
   amo_ops lrsc lrsc_snoop lrsc_window lrsc_flush aq_rl fence_sets spinlock amo_load atomic_kill \
   fr1 fr2 ack_victim io_basic io_error io_random io_reset storeset storeset_mix storeset_burst reset_first \
   random_atomic, \
   $(eval $(call top_run,$(test))))
-top_tput_miss_TIMEOUT := 1200
+top_tput_miss_TIMEOUT       := 1200
+top_tput_miss_fixed_TIMEOUT := 1200
 
 RUNS += top_random_seed2 top_random_seed3 top_min_random top_max_random top_odd_random
 top_random_seed2_BUILD := top
@@ -758,6 +759,6 @@ mp_max_JOBS := 4
 # The longest runs, with their builds, start ahead of every other run of their
 # lane, longest build plus run first.
 LONG_RUNS := mp_random mp_random_plain mp_random_io mp_random_io_error mp_random_grant_error mp_random_refusal $(filter mp_litmus_%,$(RUNS)) mp_max_random \
-             mp_min_random top_max_random top_random top_reset top_tput_miss top_random_seed2 \
+             mp_min_random top_max_random top_random top_reset top_tput_miss top_tput_miss_fixed top_random_seed2 \
              top_random_seed3 top_random_atomic trace_max_evict trace_max_list trace_evict \
              top_fence_sets top_sb_lock_snoop top_random_refusal

@@ -397,7 +397,8 @@ class tnl_tb_env;
       "dbit":           test_dbit();
       "store_error":    test_store_error();
       "tput_hit":       test_tput_hit();
-      "tput_miss":      test_tput_miss();
+      "tput_miss":      test_tput_miss("tput_miss", 1'b1);
+      "tput_miss_fixed": test_tput_miss("tput_miss_fixed", 1'b0);
       "tput_dense":     test_tput_dense();
       "dr2":            test_dr2();
       "dr4":            test_dr4();
@@ -1379,17 +1380,19 @@ class tnl_tb_env;
   endtask
 
   // Streaming miss kernel: two load streams and one store stream in program
-  // order, each access on a new line, over six times the default cache
-  task test_tput_miss();
-    localparam int unsigned STREAM_LINES = 1024;
-    localparam int unsigned WARMUP_OPS   = 3000;
-    localparam int unsigned WINDOW       = 20000;
+  // order, the three bases in one set, and the k-th access of each stream on
+  // line k of its base. The spread kernel moves each access to the next word
+  // of its line, and the fixed kernel keeps every access at word 0, so every
+  // load reads the same bank half.
+  task test_tput_miss(string label, bit spread);
+    localparam int unsigned WARMUP_CYCLES = 4000;
+    localparam int unsigned WINDOW        = 20000;
     logic [XLEN-1:0] a = 64'h8100_0000;
     logic [XLEN-1:0] b = 64'h8200_0000;
     logic [XLEN-1:0] c = 64'h8300_0000;
     int unsigned     pushed = 0;
-    int unsigned     committed_base = core.committed_loads + core.committed_stores;
-    longint          start_cycle = -1;
+    longint          start_cycle;
+    bit              measuring = 1'b0;
     int unsigned     fills_at_start;
     int unsigned     writebacks_at_start;
     int unsigned     fills;
@@ -1399,17 +1402,18 @@ class tnl_tb_env;
     cfg.l2_latency_min = 40;
     cfg.l2_latency_max = 40;
     tick(12);
-    while (!failed && (start_cycle < 0 || cycle < start_cycle + WINDOW)) begin
+    start_cycle = cycle + WARMUP_CYCLES;
+    while (!failed && cycle < start_cycle + WINDOW) begin
       while (core.fetch_queue.size() < 64) begin
-        int unsigned line = pushed % STREAM_LINES;
-        core.push(core.new_op(0, a + 64 * line + 8 * (pushed % 8), SIZE_8));
-        core.push(core.new_op(0, b + 64 * line + 8 * (pushed % 8), SIZE_8));
-        core.push(core.new_op(1, c + 64 * line + 8 * (pushed % 8), SIZE_8));
+        logic [XLEN-1:0] offset = 64 * pushed + (spread ? 8 * (pushed % 8) : 0);
+        core.push(core.new_op(0, a + offset, SIZE_8));
+        core.push(core.new_op(0, b + offset, SIZE_8));
+        core.push(core.new_op(1, c + offset, SIZE_8));
         pushed++;
       end
       tick();
-      if (start_cycle < 0 && core.committed_loads + core.committed_stores - committed_base >= WARMUP_OPS) begin
-        start_cycle         = cycle;
+      if (!measuring && cycle >= start_cycle) begin
+        measuring           = 1'b1;
         fills_at_start      = home.fills;
         writebacks_at_start = home.writebacks;
         home.clear_reuse_stats();
@@ -1419,16 +1423,16 @@ class tnl_tb_env;
     fills = home.fills - fills_at_start;
     core.fetch_queue.delete();
     wait_idle(cfg.hang_cycles, "streaming miss kernel");
-    if (start_cycle < 0 || cycle < start_cycle + WINDOW) begin
-      tb_fail("streaming miss kernel: the kernel did not run to the end of its measurement window");
+    if (!measuring || cycle < start_cycle + WINDOW) begin
+      tb_fail($sformatf("%s: the kernel did not run to the end of its measurement window", label));
       return;
     end
     fill_rate = real'(fills) / real'(WINDOW);
-    $display("MEASURE tput_miss line fills %0.3f per cycle over %0d cycles after %0d ops of warm-up, %0d dirty victims (target 0.30)",
-             fill_rate, WINDOW, WARMUP_OPS, home.writebacks - writebacks_at_start);
-    $display("MEASURE tput_miss MSHR reuse: %s", home.reuse_stats());
-    $display("MEASURE tput_miss MSHR reuse split: %s", home.reuse_split());
-    if (fill_rate < 0.3) $display("TARGET MISSED tput_miss line fills %0.3f per cycle, target 0.30", fill_rate);
+    $display("MEASURE %s line fills %0.3f per cycle over %0d cycles after %0d cycles of warm-up, %0d dirty victims (target 0.30)",
+             label, fill_rate, WINDOW, WARMUP_CYCLES, home.writebacks - writebacks_at_start);
+    $display("MEASURE %s MSHR reuse: %s", label, home.reuse_stats());
+    $display("MEASURE %s MSHR reuse split: %s", label, home.reuse_split());
+    if (fill_rate < 0.3) tb_fail($sformatf("%s: %0.3f line fills per cycle, below the target of 0.30", label, fill_rate));
   endtask
 
 endclass
