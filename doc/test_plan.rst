@@ -139,11 +139,11 @@ Run              Measured                                              Target
 latency          4 cycles load-to-use on both pipes, plain and         4
                  forwarded
 tput_hit         2.00 loads and 1.00 stores per cycle                  1.9 and 0.95
-tput_miss        0.311 line fills per cycle. REQ to first beat         0.3
-                 40.4 cycles, last beat to GrantAck 3.0, GrantAck
-                 to the next REQ of the same MSHR ID 7.0, on
+tput_miss        0.317 line fills per cycle. REQ to first beat         0.3
+                 40.3 cycles, last beat to GrantAck 3.0, GrantAck
+                 to the next REQ of the same MSHR ID 6.1, on
                  average
-tput_miss_fixed  0.310 line fills per cycle, and 7.2 cycles from       0.3
+tput_miss_fixed  0.324 line fills per cycle, and 5.3 cycles from       0.3
                  GrantAck to the next REQ of the same MSHR ID
 tput_dense       0.139 line fills per cycle                            none
 sb_parallel      12 ownership requests outstanding together and a      12, and the
@@ -269,6 +269,9 @@ tb_dcache              DCACHE_WAYS, DCACHE_SETS,   Loads, fill beats, drains, lo
                                                    words and back-to-back installs were all seen. A phase aims loads
                                                    at each drain word in the cycle it is written, when the old word
                                                    is expected, and one cycle later, and fails unless both were seen.
+                                                   Each load carries an LQ age, and with more than one pipe the run
+                                                   fails unless an older load on a higher pipe won a bank over a
+                                                   younger one on a lower pipe.
 tb_mshr                MSHR_ENTRIES, WBB_ENTRIES,  Misses, ownership requests, snoops and other-hart traffic against
                        LOAD_PIPES, DCACHE_WAYS,    the L2 home and cache models. Every request is answered and every
                        LATENCY, STREAM, CYCLES,    MSHR and WBB entry freed, and cache and home memory agree with the

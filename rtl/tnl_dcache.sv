@@ -104,10 +104,26 @@ module tnl_dcache
   // Load S1: tag port and bank read arbitration
   // ===========================================================================
   // The coherence line read takes every bank, then a drain read takes its
-  // bank. Otherwise the lowest pipe asking for a bank sets its row, and any
-  // pipe asking for the same row shares the read.
+  // bank. Otherwise the oldest load asking for a bank sets its row, and any
+  // load asking for the same row shares the read. Loads are ranked by age, not
+  // by pipe, so that a lower pipe streaming younger loads through a bank
+  // cannot hold a higher pipe's older load off it.
   logic  [   DC_BANKS-1:0]                                bank_claimed;
   logic  [   DC_BANKS-1:0]                                drain_read_gnt;
+  logic  [ LOAD_PIPES-1:0]                                load_first;
+
+  always_comb begin
+    for (int unsigned pipe = 0; pipe < LOAD_PIPES; pipe++) begin
+      load_first[pipe] = load_req_i[pipe].valid;
+      for (int unsigned other = 0; other < LOAD_PIPES; other++) begin
+        if (other != pipe && load_req_i[other].valid
+            && load_req_i[other].bank == load_req_i[pipe].bank
+            && lq_older(load_req_i[other].lq, load_req_i[pipe].lq)) begin
+          load_first[pipe] = 1'b0;
+        end
+      end
+    end
+  end
 
   always_comb begin
     bank_claimed  = '0;
@@ -125,7 +141,7 @@ module tnl_dcache
       end
     end
     for (int unsigned pipe = 0; pipe < LOAD_PIPES; pipe++) begin
-      if (load_req_i[pipe].valid && !bank_claimed[load_req_i[pipe].bank]) begin
+      if (load_first[pipe] && !bank_claimed[load_req_i[pipe].bank]) begin
         bank_claimed[load_req_i[pipe].bank]  = 1'b1;
         bank_read_row[load_req_i[pipe].bank] = load_req_i[pipe].set[SET_W-1:0];
       end
@@ -390,6 +406,12 @@ module tnl_dcache
 
   for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_load_check
     `TNL_ASSERT_ONEHOT0(load_hit_onehot, s2_hit[pipe])
+  end
+
+  for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_load_rank
+    `TNL_ASSERT(oldest_load_granted,
+                (active_q && load_first[pipe] && !tag_write && !coh_data_read
+                 && !drain_read_gnt[load_req_i[pipe].bank]) |-> load_gnt_o[pipe])
   end
 
   `TNL_ASSERT(fill_way_in_range, fill_i.valid |-> (int'(fill_i.way) < DCACHE_WAYS))

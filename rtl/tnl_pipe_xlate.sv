@@ -269,6 +269,7 @@ module tnl_pipe_xlate
     assign dc_req_o.valid       = s1_lookup && s1_load;
     assign dc_req_o.set         = s1_q.vaddr[PAGE_BITS-1:LINE_OFF_BITS];
     assign dc_req_o.bank        = s1_q.vaddr[LINE_OFF_BITS-1:WORD_OFF_BITS];
+    assign dc_req_o.lq          = s1_q.lq;
 
     assign fwd_req_o.valid      = s1_lookup && s1_load;
     assign fwd_req_o.sq         = s1_q.sq;

@@ -617,11 +617,12 @@ package tnl_pkg;
   // ===========================================================================
   // Inside: data cache ports
   // ===========================================================================
-  // S1 load read
+  // S1 load read, ranked by the age of its LQ entry
   typedef struct packed {
     logic                    valid;
     logic [SET_BITS-1:0]     set;
     logic [DC_BANK_BITS-1:0] bank;
+    lq_tag_t                 lq;
   } dc_load_req_t;
 
   // S2 result against the PPN given in S2

@@ -141,6 +141,10 @@ module tb_dcache;
 
   // Counters
   int unsigned n_load_hit, n_load_miss, n_load_refused, n_drain_words, n_fill_beats;
+
+  // Load ages as distances from one LQ head, smallest oldest
+  int unsigned load_age[LOAD_PIPES];
+  int unsigned n_load_age_won;
   int unsigned n_victim, n_victim_dirty, n_victim_retry, n_install, n_snoop_data;
   int unsigned n_snoop_retry, n_snoop_hit, n_snoop_miss, n_probe, n_upgrade, n_events;
   int unsigned n_install_pairs, last_install_cycle, last_install_set;
@@ -779,6 +783,20 @@ module tb_dcache;
       row_next          = 1'b0;
     end
 
+    // Ages of this cycle's loads
+    begin
+      int unsigned head;
+      int unsigned taken[$];
+      int unsigned distance;
+      head = $urandom_range(255);
+      for (int pipe = 0; pipe < LOAD_PIPES; pipe++) begin
+        do distance = $urandom_range(127); while (distance inside {taken});
+        taken.push_back(distance);
+        load_age[pipe]    = distance;
+        load_req[pipe].lq = lq_tag_t'(8'((head + distance) % 256));
+      end
+    end
+
     // Fill beats
     fill = '0;
     if (fill_queue.size() != 0 && $urandom_range(2) != 0) begin
@@ -1054,9 +1072,21 @@ module tb_dcache;
       end
     end
     for (int pipe = 0; pipe < LOAD_PIPES; pipe++) begin
-      if (load_req[pipe].valid && !claimed[load_req[pipe].bank]) begin
+      bit first;
+      bit lower_pipe_younger;
+      first              = load_req[pipe].valid;
+      lower_pipe_younger = 1'b0;
+      for (int other = 0; other < LOAD_PIPES; other++) begin
+        if (other != pipe && load_req[other].valid && load_req[other].bank == load_req[pipe].bank &&
+            load_req[other].set != load_req[pipe].set) begin
+          if (load_age[other] < load_age[pipe]) first = 1'b0;
+          else if (other < pipe) lower_pipe_younger = 1'b1;
+        end
+      end
+      if (first && !claimed[load_req[pipe].bank]) begin
         claimed[load_req[pipe].bank] = 1;
         row[load_req[pipe].bank]     = int'(load_req[pipe].set[SET_W-1:0]);
+        if (lower_pipe_younger && active && !expect_tag_write) n_load_age_won++;
       end
     end
     for (int pipe = 0; pipe < LOAD_PIPES; pipe++) begin
@@ -1379,6 +1409,7 @@ module tb_dcache;
 
     $display("loads hit %0d miss %0d refused %0d, drain words %0d, fill beats %0d", n_load_hit,
              n_load_miss, n_load_refused, n_drain_words, n_fill_beats);
+    $display("banks won by an older load over a lower pipe %0d", n_load_age_won);
     $display("victims %0d dirty %0d retry %0d, installs %0d, upgrades %0d, probes %0d", n_victim,
              n_victim_dirty, n_victim_retry, n_install, n_upgrade, n_probe);
     $display("installs two cycles apart in one set %0d", n_install_pairs);
@@ -1394,7 +1425,7 @@ module tb_dcache;
         && n_snoop_retry != 0 && n_drain_words != 0 && n_install_pairs != 0
         && n_drain_reads != 0 && n_lock_waits != 0 && n_amo_locks != 0
         && n_row_forward_b != 0 && n_row_forward_c != 0 && n_same_row_changed != 0
-        && n_same_row_after != 0) begin
+        && n_same_row_after != 0 && (LOAD_PIPES == 1 || n_load_age_won != 0)) begin
       $display("TEST PASSED tb_dcache");
     end else if (errors == 0) begin
       $display("TEST FAILED tb_dcache: a traffic class was never seen");

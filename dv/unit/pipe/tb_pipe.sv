@@ -661,7 +661,8 @@ module tb_pipe;
     if (fwd_req.valid != (looks_up(s1) && plain(s1))) fail("fwd_req valid");
     if (fwd_req.pred_valid && !fwd_req.valid) fail("prediction without a forwarding request");
     if (looks_up(s1) && plain(s1)) begin
-      if (dc_req.set != s1.va[11:6] || dc_req.bank != s1.va[5:3]) fail("dc_req");
+      if (dc_req.set != s1.va[11:6] || dc_req.bank != s1.va[5:3] || dc_req.lq != s1.lq)
+        fail("dc_req");
       if (fwd_req.sq != s1.sq || fwd_req.word_off != s1.va[11:3] || fwd_req.mask != rec_mask(s1))
         fail("fwd_req");
       if (fwd_req.pred_valid != s1.pred.valid || (s1.pred.valid && fwd_req.pred_sq != s1.pred.sq))

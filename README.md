@@ -101,9 +101,9 @@ says otherwise. Targets are those of the customer requirements.
 |---|---|---|---|
 | Load-to-use, aligned DTLB and L1 hit, plain and SQ-forwarded, both pipes | 4 cycles | 4 cycles | `make test` (`top_latency`) |
 | L1-resident stream, default sizes | at least 1.9 loads + 0.95 stores per cycle | 2.00 loads + 1.00 stores per cycle | `make test` (`top_tput_hit`) |
-| Streaming miss kernel, L2 at 40 cycles, each access at the next word of its line | at least 0.3 line fills per cycle | 0.311 line fills per cycle | `make test` (`top_tput_miss`) |
-| Streaming miss kernel, L2 at 40 cycles, every access at word 0, so every load reads bank half 0 | at least 0.3 line fills per cycle | 0.310 line fills per cycle | `make test` (`top_tput_miss_fixed`) |
-| MSHR reuse on the streaming miss kernel, GrantAck to the next REQ of the same MSHR | at most 3 cycles on average | 7.0 cycles (missed): free to allocation 5.9, allocation to REQ 1.3 for load lines and 2.8 for store lines, and 7.2 cycles at word 0 (6.4, 1.2 and 2.0) | `make test` (`top_tput_miss`, `top_tput_miss_fixed`) |
+| Streaming miss kernel, L2 at 40 cycles, each access at the next word of its line | at least 0.3 line fills per cycle | 0.317 line fills per cycle | `make test` (`top_tput_miss`) |
+| Streaming miss kernel, L2 at 40 cycles, every access at word 0, so every load reads bank half 0 | at least 0.3 line fills per cycle | 0.324 line fills per cycle | `make test` (`top_tput_miss_fixed`) |
+| MSHR reuse on the streaming miss kernel, GrantAck to the next REQ of the same MSHR | at most 3 cycles on average | 6.1 cycles (missed): free to allocation 5.1, allocation to REQ 1.2 for load lines and 2.6 for store lines, and 5.3 cycles at word 0 (4.6, 1.3 and 1.7) | `make test` (`top_tput_miss`, `top_tput_miss_fixed`) |
 | Dense streaming kernel (8-byte accesses to every word), L2 at 40 cycles | none (bound in the architecture specification) | 0.139 line fills per cycle | `make test` (`top_tput_dense`) |
 | The MSHRs alone on a streaming miss pattern, L2 at 40 cycles | | 0.326 line fills per cycle | `make test` (`mshr_stream`) |
 | `tnl_mshr` alone at the layout sizes (16 MSHRs, 4 ways, one load pipe) | | 116,221 cells, and 44,210 at 2 MSHRs with a miss queue of 2 (the size it is laid out at); the three largest parts per MSHR are in the architecture specification, section 12.2 | `make pnr-synth PNR_RUN=mshr` with `PNR_PARAMS_mshr` set to each size |
@@ -270,11 +270,11 @@ reason. Work may land with these; a release may not.
   run, on an earlier revision, caught 12 of 15 rows, with 2 of no effect and
   b7 missed (b7 was caught alone since).
 - On the streaming miss kernel (`top_tput_miss`) GrantAck to the next REQ of
-  the same MSHR averages 7.0 cycles against the target of 3, while the kernel
-  reaches 0.311 line fills per cycle, and 0.310 with every access at word 0
-  (`top_tput_miss_fixed`). Free to allocation takes 5.9 cycles, mostly
-  because the MSHR kept for ownership requests stays free while only loads
-  wait.
+  the same MSHR averages 6.1 cycles against the target of 3, while the kernel
+  reaches 0.317 line fills per cycle, and 5.3 cycles and 0.324 with every
+  access at word 0 (`top_tput_miss_fixed`). Free to allocation takes 5.1
+  cycles, mostly because the MSHR kept for ownership requests stays free while
+  only loads wait.
 - A store-buffer request for a line that is in the cache is looked up twice,
   once in the miss queue and once by its MSHR, which costs latency and
   coherence-port cycles on store hits that need ownership.
