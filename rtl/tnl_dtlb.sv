@@ -303,9 +303,9 @@ module tnl_dtlb
           port_no_slot[p] = !granted[p];
         end else begin
           for (int s = 0; s < PTW_WALKS; s++) begin
-            if (slot_q[s].state == SLOT_FREE && free_rank[s] == ($clog2(
-                    PTW_WALKS + 1
-                ))'(new_count)) begin
+            // Compared at full width, because a narrower count wraps with
+            // more ports than walk slots
+            if (slot_q[s].state == SLOT_FREE && 32'(free_rank[s]) == 32'(new_count)) begin
               granted[p]      = 1'b1;
               port_walk_id[p] = WALK_ID_BITS'(s);
               alloc_valid[s]  = 1'b1;
