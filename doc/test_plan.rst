@@ -222,6 +222,10 @@ tb_dtlb                DTLB_ENTRIES, PTW_WALKS,    Translation in Bare, M mode a
                                                    change from A to B and back, answered from B's table (another
                                                    frame, or a page fault), after a change of ASID and root or of
                                                    the root alone, leaves A's translation to a later lookup.
+                                                   A walk answered with a page or access fault gives it to every
+                                                   op that waited on it (loads and AMOs from the done event, the
+                                                   store-address port from its next lookup), keeps no entry, and
+                                                   the page made valid without sfence.vma walks again.
 tb_lq                  LQ_ENTRIES, SQ_ENTRIES,     Replay choice, wake-up on each wait reason, and the store-address
                        LOAD_PIPES, CYCLES, +seed,  search under random traffic and flushes, with the S3 cancel checked
                        +trace                      every cycle and applied to the modelled pass. Half the stores land

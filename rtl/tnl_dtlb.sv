@@ -61,6 +61,7 @@ module tnl_dtlb
 );
 
   localparam int unsigned ENTRY_BITS = (DTLB_ENTRIES > 1) ? $clog2(DTLB_ENTRIES) : 1;
+  localparam int unsigned STA_PORT   = PORTS - 1;
   localparam logic [3:0] MODE_SV39 = 4'd8;
 
   // A load that looked up in the cycle its walk filled reaches the LQ three
@@ -121,8 +122,6 @@ module tnl_dtlb
     logic                 u;
     logic                 a;
     logic                 d;
-    logic                 page_fault;
-    logic                 access_fault;
   } entry_t;
 
   typedef enum logic [1:0] {
@@ -139,6 +138,21 @@ module tnl_dtlb
     rob_tag_t             rob;
     logic                 stale;
   } slot_t;
+
+  // Last miss of the store-address pipe, which looks up again every cycle
+  typedef struct packed {
+    logic                    valid;
+    logic [WALK_ID_BITS-1:0] id;
+    rob_tag_t                rob;
+    logic [VPN_BITS-1:0]     vpn;
+  } sta_wait_t;
+
+  // A page fault, or else an access fault
+  typedef struct packed {
+    logic                    valid;
+    logic [WALK_ID_BITS-1:0] id;
+    logic                    page_fault;
+  } walk_fault_t;
 
   function automatic logic vpn_match(logic [VPN_BITS-1:0] a, logic [VPN_BITS-1:0] b, logic super1,
                                      logic super2);
@@ -161,6 +175,9 @@ module tnl_dtlb
   logic      [PORTS-1:0][    VPN_BITS-1:0] req_vpn;
   logic      [PORTS-1:0]                   req_store;
   dtlb_rsp_t [PORTS-1:0]                   rsp_base;
+  logic      [PORTS-1:0]                   held_fault;
+  sta_wait_t                               sta_wait_q;
+  walk_fault_t                             walk_fault_q;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_lookup
     logic   [DTLB_ENTRIES-1:0] hit_vec;
@@ -210,6 +227,16 @@ module tnl_dtlb
 
     assign ad_ok = sel.a && (!req_store[p] || sel.d);
 
+    // A store held in S1 on a walk that just answered with a fault takes it
+    // here, because the fault is not kept in an entry.
+    if (p == STA_PORT) begin : g_held
+      assign held_fault[p] = sta_wait_q.valid && walk_fault_q.valid
+          && sta_wait_q.id == walk_fault_q.id && sta_wait_q.rob == req_i[p].rob
+          && sta_wait_q.vpn == req_vpn[p];
+    end else begin : g_not_held
+      assign held_fault[p] = 1'b0;
+    end
+
     // Walk slot already fetching this page
     always_comb begin
       slot_hit[p]    = 1'b0;
@@ -235,9 +262,9 @@ module tnl_dtlb
         rsp_base[p].ppn          = req_i[p].vaddr[PA_BITS-1:PAGE_BITS];
       end else if (!canonical) begin
         rsp_base[p].page_fault = 1'b1;
-      end else if (hit_vec != '0 && (sel.page_fault || sel.access_fault)) begin
-        rsp_base[p].page_fault   = sel.page_fault;
-        rsp_base[p].access_fault = sel.access_fault && !sel.page_fault;
+      end else if (held_fault[p]) begin
+        rsp_base[p].page_fault   = walk_fault_q.page_fault;
+        rsp_base[p].access_fault = !walk_fault_q.page_fault;
       end else if (hit_vec != '0 && !permitted) begin
         rsp_base[p].page_fault = 1'b1;
       end else if (hit_vec != '0 && ad_ok) begin
@@ -446,6 +473,8 @@ module tnl_dtlb
   logic                      victim_from_pointer;
   logic   [  ENTRY_BITS-1:0] pointer_q;
   slot_t                     rsp_slot;
+  logic                      rsp_fault;
+  logic                      rsp_live;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -461,30 +490,51 @@ module tnl_dtlb
 
   assign rsp_slot = slot_q[rsp_q.id];
 
-  // A faulting walk fills a 4 KiB fault entry, so every load that waited on it
-  // takes the fault when it replays. The entry goes on replacement or sfence.vma.
+  assign rsp_fault = rsp_q.page_fault || rsp_q.access_fault;
+  assign rsp_live  = rsp_valid_q && !rsp_slot.stale && !sfence_exec;
+
   always_comb begin
-    fill_entry              = '0;
-    fill_entry.valid        = 1'b1;
-    fill_entry.vpn          = rsp_slot.vpn;
-    fill_entry.asid         = rsp_slot.asid;
-    fill_entry.page_fault   = rsp_q.page_fault;
-    fill_entry.access_fault = rsp_q.access_fault;
-    if (!rsp_q.page_fault && !rsp_q.access_fault) begin
-      fill_entry.is_global = rsp_q.g;
-      fill_entry.super1    = rsp_q.level != 2'd0;
-      fill_entry.super2    = rsp_q.level == 2'd2;
-      fill_entry.ppn       = rsp_q.ppn;
-      fill_entry.r         = rsp_q.r;
-      fill_entry.w         = rsp_q.w;
-      fill_entry.x         = rsp_q.x;
-      fill_entry.u         = rsp_q.u;
-      fill_entry.a         = rsp_q.a;
-      fill_entry.d         = rsp_q.d;
-    end
+    fill_entry           = '0;
+    fill_entry.valid     = 1'b1;
+    fill_entry.vpn       = rsp_slot.vpn;
+    fill_entry.asid      = rsp_slot.asid;
+    fill_entry.is_global = rsp_q.g;
+    fill_entry.super1    = rsp_q.level != 2'd0;
+    fill_entry.super2    = rsp_q.level == 2'd2;
+    fill_entry.ppn       = rsp_q.ppn;
+    fill_entry.r         = rsp_q.r;
+    fill_entry.w         = rsp_q.w;
+    fill_entry.x         = rsp_q.x;
+    fill_entry.u         = rsp_q.u;
+    fill_entry.a         = rsp_q.a;
+    fill_entry.d         = rsp_q.d;
   end
 
-  assign fill_valid = rsp_valid_q && !rsp_slot.stale && !sfence_exec;
+  assign fill_valid = rsp_live && !rsp_fault;
+
+  // ===========================================================================
+  // Faulting walks
+  // ===========================================================================
+  // A fault is handed to the ops that waited on the walk and is not kept.
+  // Loads take it from the done event, which reaches the LQ after every load
+  // that joined the walk has written its wait, and before any load that
+  // joined a later walk of the same ID has. The store-address pipe takes it
+  // in the cycle after the response, from the miss it reported in the cycle
+  // of the response.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_fault_q <= '0;
+      sta_wait_q   <= '0;
+    end else begin
+      walk_fault_q.valid        <= rsp_live && rsp_fault;
+      walk_fault_q.id           <= rsp_q.id;
+      walk_fault_q.page_fault   <= rsp_q.page_fault;
+      sta_wait_q.valid          <= need_walk[STA_PORT] && !port_no_slot[STA_PORT];
+      sta_wait_q.id             <= port_walk_id[STA_PORT];
+      sta_wait_q.rob            <= req_i[STA_PORT].rob;
+      sta_wait_q.vpn            <= req_vpn[STA_PORT];
+    end
+  end
 
   // An older entry for the same page is replaced in place, so a lookup never
   // hits two entries.
@@ -595,8 +645,10 @@ module tnl_dtlb
     if (!rst_ni) begin
       done_q <= '0;
     end else begin
-      done_q[0].valid <= rsp_valid_q;
-      done_q[0].id    <= rsp_q.id;
+      done_q[0].valid        <= rsp_valid_q;
+      done_q[0].id           <= rsp_q.id;
+      done_q[0].page_fault   <= rsp_live && rsp_q.page_fault;
+      done_q[0].access_fault <= rsp_live && rsp_q.access_fault && !rsp_q.page_fault;
       for (int i = 1; i < DONE_DELAY; i++) begin
         done_q[i] <= done_q[i-1];
       end
@@ -633,6 +685,7 @@ module tnl_dtlb
       walk_rsp_for_busy_slot,
       walk_rsp_valid_i |-> 32'(walk_rsp_i.id) < PTW_WALKS && slot_q[walk_rsp_i.id].state == SLOT_BUSY && !(req_valid_q && req_q.id == walk_rsp_i.id))
   `TNL_ASSERT(sfence_ready_pulse, sfence_ready_o |=> !sfence_ready_o)
+  `TNL_ASSERT(fault_not_kept, fill_valid |-> !rsp_fault)
   `TNL_ASSERT_KNOWN(walk_req_valid_known, walk_req_valid_o)
 
   logic unused_state;

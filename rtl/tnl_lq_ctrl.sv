@@ -163,6 +163,7 @@ module tnl_lq_ctrl
   logic    [LQ_ENTRIES-1:0] replayable;
   logic    [LQ_ENTRIES-1:0] wake_now;
   logic    [LQ_ENTRIES-1:0] wake_error;
+  logic    [LQ_ENTRIES-1:0] wake_page_fault;
   logic    [LQ_ENTRIES-1:0] kill_now;
   logic    [LQ_ENTRIES-1:0] ready;
   logic    [LQ_ENTRIES-1:0] urgent;
@@ -208,6 +209,7 @@ module tnl_lq_ctrl
       .result_i        (result_i),
       .wake_o          (wake_now),
       .wake_error_o    (wake_error),
+      .wake_page_fault_o(wake_page_fault),
       .kill_o          (kill_now),
       .ready_o         (ready),
       .urgent_o        (urgent),
@@ -421,9 +423,14 @@ module tnl_lq_ctrl
       if (wake_now[i]) begin
         reason_d[i] = WAIT_RETRY;
       end
+      // A refused fill or a faulting walk. AMO and SC fault as stores.
       if (wake_error[i]) begin
-        exc_d[i]   = 1'b1;
-        cause_d[i] = EXC_LOAD_ACCESS;
+        exc_d[i] = 1'b1;
+        if (uop_type_q[i] inside {UOP_AMO, UOP_SC}) begin
+          cause_d[i] = wake_page_fault[i] ? EXC_STORE_PAGE : EXC_STORE_ACCESS;
+        end else begin
+          cause_d[i] = wake_page_fault[i] ? EXC_LOAD_PAGE : EXC_LOAD_ACCESS;
+        end
       end
       if (selected[i]) begin
         state_d[i]       = ENTRY_PIPE;

@@ -44,6 +44,7 @@ module tnl_lq_wake
 
     output logic [LQ_ENTRIES-1:0] wake_o,
     output logic [LQ_ENTRIES-1:0] wake_error_o,
+    output logic [LQ_ENTRIES-1:0] wake_page_fault_o,
     output logic [LQ_ENTRIES-1:0] kill_o,
     output logic [LQ_ENTRIES-1:0] ready_o,
     output logic [LQ_ENTRIES-1:0] urgent_o,
@@ -149,6 +150,7 @@ module tnl_lq_wake
   logic [LOAD_PIPES-1:0] result_error;
   logic [LQ_ENTRIES-1:0] wake_now;
   logic [LQ_ENTRIES-1:0] wake_error;
+  logic [LQ_ENTRIES-1:0] wake_page_fault;
   logic [LQ_ENTRIES-1:0] kill_now;
   logic [LQ_ENTRIES-1:0] result_now;
   logic [LQ_ENTRIES-1:0] ready;
@@ -168,6 +170,7 @@ module tnl_lq_wake
     for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
       store_gone[i] = !sq_between(wait_id_i[i][SQ_PTR_BITS-1:0], sq_head_i, sq_i[i]);
       wake_error[i] = 1'b0;
+      wake_page_fault[i] = 1'b0;
       case (reason_i[i])
         WAIT_RETRY: wake_now[i] = 1'b1;
         WAIT_STORE_DATA:
@@ -177,8 +180,13 @@ module tnl_lq_wake
         WAIT_STORE_ADDR:
         wake_now[i] = store_gone[i] || (sta_event[0].valid
                                         && sta_event[0].index == wait_id_i[i][SQ_PTR_BITS-1:0]);
-        WAIT_WALK:
-        wake_now[i] = walk_event[0].valid && walk_event[0].id == wait_id_i[i][WALK_ID_BITS-1:0];
+        // An entry waits from the cycle after its result, so the first event of
+        // its ID is that of its own walk, and the fault is its own
+        WAIT_WALK: begin
+          wake_now[i] = walk_event[0].valid && walk_event[0].id == wait_id_i[i][WALK_ID_BITS-1:0];
+          wake_error[i] = walk_done_i.page_fault || walk_done_i.access_fault;
+          wake_page_fault[i] = walk_done_i.page_fault;
+        end
         WAIT_WALK_SLOT: wake_now[i] = slot_event[0];
         WAIT_MSHR: begin
           wake_now[i]   = mshr_event[0].valid && !wait_id_i[i][MSHR_ID_BITS] &&
@@ -192,6 +200,7 @@ module tnl_lq_wake
       endcase
       wake_now[i]   = wake_now[i] && waiting_i[i];
       wake_error[i] = wake_error[i] && wake_now[i];
+      wake_page_fault[i] = wake_page_fault[i] && wake_error[i];
       kill_now[i]   = flush_i.valid && valid_i[i] && !rob_older(rob_i[i], flush_i.rob);
     end
   end
@@ -274,6 +283,7 @@ module tnl_lq_wake
 
   assign wake_o         = wake_now;
   assign wake_error_o   = wake_error;
+  assign wake_page_fault_o = wake_page_fault;
   assign kill_o         = kill_now;
   assign ready_o        = ready;
   assign urgent_o       = urgent;

@@ -609,9 +609,13 @@ package tnl_pkg;
     pma_attr_e attr;
   } pmp_rsp_t;
 
+  // A faulting walk is not kept in the DTLB, so its waiting loads take the
+  // fault from this event
   typedef struct packed {
     logic                    valid;
     logic [WALK_ID_BITS-1:0] id;
+    logic                    page_fault;
+    logic                    access_fault;
   } walk_done_t;
 
   // ===========================================================================

@@ -255,6 +255,16 @@ module tb_dtlb;
   int unsigned done_count            [4];
   int unsigned slot_free_count;
   bit          oldest_vpn            [logic [26:0]];
+  int unsigned page_walk_count       [logic [26:0]];
+
+  // Done events by ID, as the LQ sees them
+  typedef struct {
+    int unsigned cycle;
+    bit          page_fault;
+    bit          access_fault;
+  } done_event_t;
+
+  done_event_t done_events[4][$];
 
   // One response replaced, as from a walker that read another root
   bit          detour_valid;
@@ -320,6 +330,8 @@ module tb_dtlb;
           fail("two walks to one page");
       end
       if (walk_req.access == ACCESS_AMO) fail($sformatf("walk for vpn %h with the AMO type", walk_req.vpn));
+      if (!page_walk_count.exists(walk_req.vpn)) page_walk_count[walk_req.vpn] = 0;
+      page_walk_count[walk_req.vpn]++;
       if (walk_req.access != ACCESS_LOAD) begin
         store_walks++;
         if (!oldest_vpn.exists(walk_req.vpn))
@@ -337,6 +349,8 @@ module tb_dtlb;
     if (rst_n && walk_done.valid) begin
       dones++;
       done_count[walk_done.id]++;
+      done_events[walk_done.id].push_back('{cycle, walk_done.page_fault, walk_done.access_fault});
+      if (walk_done.page_fault && walk_done.access_fault) fail("done event with both faults");
     end
     if (rst_n && walk_slot_free) slot_free_count++;
   end
@@ -347,13 +361,28 @@ module tb_dtlb;
   int unsigned lookups_done;
   int unsigned hits_seen;
   int unsigned faults_seen;
+  int unsigned done_faults_seen;
   int unsigned first_try_hits;
 
   task automatic drive_idle(int p);
     req_drive[p] = '0;
   endtask
 
-  // One lookup, retried after each walk until it resolves
+  // A fault found by a walk is not kept, so an op that waited on the walk
+  // takes it from the walk's own done event
+  function automatic void check_fault(int p, logic [63:0] va, bit page_fault, bit access_fault,
+                                      ref_kind_e kind);
+    if (page_fault && kind != REF_PF)
+      fail($sformatf("port %0d va %h: page fault, expected kind %0d", p, va, kind));
+    if (access_fault && kind != REF_AF)
+      fail($sformatf("port %0d va %h: access fault, expected kind %0d", p, va, kind));
+  endfunction
+
+  // One lookup, retried until it resolves. The store-address port holds its op
+  // and looks up again every cycle. The other ports model the LQ, which waits
+  // for the done event of the walk ID. The LQ writes the wait three cycles
+  // after the lookup, so an event of the ID before that wakes the op without
+  // its fault, and the first event from then on is the op's own.
   task automatic lookup(int p, logic [63:0] va, access_e access, bit oldest,
                         output dtlb_rsp_t result, output int tries);
     ref_kind_e kind;
@@ -361,8 +390,8 @@ module tb_dtlb;
     int unsigned start = cycle;
     tries = 0;
     forever begin
-      int unsigned done_before;
       int unsigned free_before;
+      int unsigned looked_up;
       @(posedge clk);
       #1;
       req_drive[p]        = '0;
@@ -373,7 +402,7 @@ module tb_dtlb;
       if (oldest && access != ACCESS_LOAD) oldest_vpn[va[38:12]] = 1;
       #3;
       result      = rsp[p];
-      done_before = done_count[rsp[p].walk_id];
+      looked_up   = cycle;
       free_before = slot_free_count;
       tries++;
       kind = ref_translate(va, access, oldest, ppn);
@@ -396,10 +425,7 @@ module tb_dtlb;
         break;
       end
       if (result.page_fault || result.access_fault) begin
-        if (result.page_fault && kind != REF_PF)
-          fail($sformatf("port %0d va %h: page fault, expected kind %0d", p, va, kind));
-        if (result.access_fault && kind != REF_AF)
-          fail($sformatf("port %0d va %h: access fault, expected kind %0d", p, va, kind));
+        check_fault(p, va, result.page_fault, result.access_fault, kind);
         faults_seen++;
         break;
       end
@@ -407,9 +433,11 @@ module tb_dtlb;
         fail("response is neither hit, fault nor miss");
         break;
       end
-      if (kind == REF_PF || kind == REF_AF) begin
-        // A fault is only found by walking, so a miss is allowed here
+      if (cycle - start > LOOKUP_TIMEOUT) begin
+        fail($sformatf("port %0d va %h: lookup did not resolve", p, va));
+        break;
       end
+      if (p == PORTS - 1) continue;
       @(posedge clk);
       #1;
       req_drive[p] = '0;
@@ -419,9 +447,28 @@ module tb_dtlb;
           if (cycle - start > LOOKUP_TIMEOUT) break;
         end
       end else begin
-        while (done_count[result.walk_id] == done_before) begin
-          @(posedge clk);
-          if (cycle - start > LOOKUP_TIMEOUT) break;
+        int          id = result.walk_id;
+        done_event_t event_seen;
+        bit          found = 0;
+        while (!found) begin
+          for (int k = done_events[id].size() - 1; k >= 0 && done_events[id][k].cycle >= looked_up; k--) begin
+            event_seen = done_events[id][k];
+            found      = 1;
+          end
+          if (!found) begin
+            @(posedge clk);
+            #4;
+            if (cycle - start > LOOKUP_TIMEOUT) break;
+          end
+        end
+        if (found && event_seen.cycle >= looked_up + 4 && (event_seen.page_fault || event_seen.access_fault)) begin
+          check_fault(p, va, event_seen.page_fault, event_seen.access_fault, kind);
+          result              = '0;
+          result.page_fault   = event_seen.page_fault;
+          result.access_fault = event_seen.access_fault;
+          faults_seen++;
+          done_faults_seen++;
+          break;
         end
       end
       if (cycle - start > LOOKUP_TIMEOUT) begin
@@ -793,6 +840,87 @@ module tb_dtlb;
   endtask
 
   // ===========================================================================
+  // Faulting walks
+  // ===========================================================================
+  // Every op that waited on a faulting walk takes the fault, loads from the
+  // done event and the store-address port from its next lookup. Nothing is
+  // kept, so the same page, made valid without sfence.vma, walks again.
+  task automatic fault_phase();
+    dtlb_rsp_t   r          [PORTS];
+    dtlb_rsp_t   again;
+    int          tries;
+    int unsigned walks_before;
+    int unsigned done_faults_before;
+    for (int i = 0; i < MAPS; i++) maps[i].valid = 0;
+    for (int i = 0; i < 4; i++) begin
+      random_map(i, 0);
+      maps[i].level = 0;
+      maps[i].r = 1;
+      maps[i].w = 1;
+      maps[i].a = 1;
+      maps[i].d = 1;
+      maps[i].u = 0;
+      maps[i].g = 0;
+      maps[i].asid = 1;
+    end
+    satp.asid = 1;
+    priv      = PRIV_S;
+    do_sfence(0, '0, 0, '0);
+    settle();
+    page_walk_count.delete();
+    for (int variant = 0; variant < 4; variant++) begin
+      int          page = variant;
+      logic [63:0] va = map_va(page);
+      maps[page].pf    = (variant % 2 == 0);
+      maps[page].af    = (variant % 2 == 1);
+      walk_latency_min = 20;
+      walk_latency_max = 20;
+      done_faults_before = done_faults_seen;
+      // Loads on every load port and a store on the store-address port, all
+      // waiting on one walk; the last two variants stagger them
+      for (int p = 0; p < PORTS; p++) begin
+        automatic int      port = p;
+        automatic access_e access = (p == PORTS - 1) ? ACCESS_STORE : ((p == 1) ? ACCESS_AMO : ACCESS_LOAD);
+        automatic int      delay = (variant >= 2) ? p * 3 : 0;
+        fork
+          begin
+            int port_tries;
+            repeat (delay) @(posedge clk);
+            lookup(port, va, access, 0, r[port], port_tries);
+          end
+        join_none
+      end
+      wait fork;
+      for (int p = 0; p < PORTS; p++) begin
+        if (maps[page].pf && !r[p].page_fault)
+          fail($sformatf("fault variant %0d: port %0d did not take the page fault of its walk", variant, p));
+        if (maps[page].af && !r[p].access_fault)
+          fail($sformatf("fault variant %0d: port %0d did not take the access fault of its walk", variant, p));
+      end
+      if (PORTS > 1 && done_faults_seen - done_faults_before != PORTS - 1)
+        fail($sformatf("fault variant %0d: %0d loads took the fault from the done event, expected %0d",
+                       variant, done_faults_seen - done_faults_before, PORTS - 1));
+      if (page_walk_count[maps[page].vpn] != 1)
+        fail($sformatf("fault variant %0d: %0d walks for one fault, expected 1", variant,
+                       page_walk_count[maps[page].vpn]));
+      settle();
+
+      // The PTE made valid without sfence.vma: a later op walks again
+      maps[page].pf    = 0;
+      maps[page].af    = 0;
+      walk_latency_min = 2;
+      walk_latency_max = 30;
+      walks_before     = page_walk_count[maps[page].vpn];
+      lookup(variant % PORTS, va, ACCESS_LOAD, 0, again, tries);
+      if (!again.hit) fail($sformatf("fault variant %0d: no translation after the PTE was made valid", variant));
+      if (page_walk_count[maps[page].vpn] != walks_before + 1)
+        fail($sformatf("fault variant %0d: the fault was kept, no new walk", variant));
+      settle();
+    end
+    $display("fault: %0d faults taken from done events", done_faults_seen);
+  endtask
+
+  // ===========================================================================
   // Walk slot pressure
   // ===========================================================================
   task automatic pressure_phase();
@@ -992,6 +1120,7 @@ module tb_dtlb;
 
     d_rule_phase();
     settle();
+    fault_phase();
     pressure_phase();
     sfence_phase();
     settle();
