@@ -225,7 +225,13 @@ tb_dtlb                DTLB_ENTRIES, PTW_WALKS,    Translation in Bare, M mode a
                                                    A walk answered with a page or access fault gives it to every
                                                    op that waited on it (loads and AMOs from the done event, the
                                                    store-address port from its next lookup), keeps no entry, and
-                                                   the page made valid without sfence.vma walks again.
+                                                   the page made valid without sfence.vma walks again. A
+                                                   store-type walk of the oldest store is offered one cycle after
+                                                   nonint_o rises, through a walker stall of 20 cycles, and
+                                                   nonint_o falls one cycle after commit. A kill in the first
+                                                   cycle of the window sends the walk with the load type and
+                                                   leaves D clear, and a store-type walk answered with a page
+                                                   fault keeps the window until the trap.
 tb_lq                  LQ_ENTRIES, SQ_ENTRIES,     Replay choice, wake-up on each wait reason, and the store-address
                        LOAD_PIPES, CYCLES, +seed,  search under random traffic and flushes, with the S3 cancel checked
                        +trace                      every cycle and applied to the modelled pass. Half the stores land

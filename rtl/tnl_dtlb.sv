@@ -57,7 +57,10 @@ module tnl_dtlb
 
     // Walk completion for waiting loads
     output walk_done_t walk_done_o,
-    output logic       walk_slot_free_o
+    output logic       walk_slot_free_o,
+
+    // Store-type walk window
+    output logic nonint_o
 );
 
   localparam int unsigned ENTRY_BITS = (DTLB_ENTRIES > 1) ? $clog2(DTLB_ENTRIES) : 1;
@@ -368,19 +371,41 @@ module tnl_dtlb
   walk_rsp_t                    rsp_q;
   logic                         sfence_exec;
   logic      [   PTW_WALKS-1:0] slot_killed;
+  logic                         req_free;
+  logic                         first_pending;
+  logic      [WALK_ID_BITS-1:0] first_slot;
+  logic                         first_store;
+  logic                         first_in_window;
+  logic                         window_arm;
+  logic                         req_next_store;
+  logic                         window_end;
+  logic                         nonint_q;
+  rob_tag_t                     nonint_rob_q;
+
+  assign req_free = !req_valid_q || walk_req_ready_i;
 
   always_comb begin
-    req_load = 1'b0;
-    req_slot = '0;
-    if (!req_valid_q || walk_req_ready_i) begin
-      for (int s = PTW_WALKS - 1; s >= 0; s--) begin
-        if (slot_q[s].state == SLOT_PENDING) begin
-          req_load = 1'b1;
-          req_slot = WALK_ID_BITS'(s);
-        end
+    first_pending = 1'b0;
+    first_slot    = '0;
+    for (int s = PTW_WALKS - 1; s >= 0; s--) begin
+      if (slot_q[s].state == SLOT_PENDING) begin
+        first_pending = 1'b1;
+        first_slot    = WALK_ID_BITS'(s);
       end
     end
   end
+
+  // A store-type walk leaves only inside the window of its op. The window is
+  // opened while the request register is free and nothing else loads, so the
+  // request follows one cycle after nonint_o rises, and a kill or flush in
+  // that first cycle still turns it into a load-type walk.
+  assign first_store     = first_pending && slot_q[first_slot].access != ACCESS_LOAD;
+  assign first_in_window = nonint_q && nonint_rob_q == slot_q[first_slot].rob;
+  assign window_arm      = req_free && first_store && !first_in_window && !nonint_q
+      && !slot_killed[first_slot];
+  assign req_load        = req_free && first_pending && (!first_store || first_in_window);
+  assign req_slot        = first_slot;
+  assign req_next_store  = first_store && !slot_killed[first_slot];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -390,7 +415,7 @@ module tnl_dtlb
       req_valid_q  <= 1'b1;
       req_q.vpn    <= slot_q[req_slot].vpn;
       req_q.asid   <= slot_q[req_slot].asid;
-      req_q.access <= slot_killed[req_slot] ? ACCESS_LOAD : slot_q[req_slot].access;
+      req_q.access <= req_next_store ? slot_q[req_slot].access : ACCESS_LOAD;
       req_q.id     <= req_slot;
     end else if (walk_req_ready_i) begin
       req_valid_q <= 1'b0;
@@ -399,6 +424,28 @@ module tnl_dtlb
 
   assign walk_req_valid_o = req_valid_q;
   assign walk_req_o       = req_q;
+
+  // ===========================================================================
+  // Store-type walk window
+  // ===========================================================================
+  // The op stays non-interruptible until it commits, because the walker may
+  // set D from the cycle after the request is offered.
+  assign window_end = nonint_q && (rob_older(nonint_rob_q, commit_ptr_i)
+      || (flush_now_i.valid && !rob_older(nonint_rob_q, flush_now_i.rob)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nonint_q     <= 1'b0;
+      nonint_rob_q <= '0;
+    end else if (window_arm) begin
+      nonint_q     <= 1'b1;
+      nonint_rob_q <= slot_q[first_slot].rob;
+    end else if (window_end) begin
+      nonint_q <= 1'b0;
+    end
+  end
+
+  assign nonint_o = nonint_q;
 
   // ===========================================================================
   // Walk slots
@@ -685,6 +732,10 @@ module tnl_dtlb
       walk_rsp_for_busy_slot,
       walk_rsp_valid_i |-> 32'(walk_rsp_i.id) < PTW_WALKS && slot_q[walk_rsp_i.id].state == SLOT_BUSY && !(req_valid_q && req_q.id == walk_rsp_i.id))
   `TNL_ASSERT(sfence_ready_pulse, sfence_ready_o |=> !sfence_ready_o)
+  `TNL_ASSERT(store_walk_in_window, req_load && req_next_store |-> nonint_q)
+  `TNL_ASSERT(store_walk_offered_in_window,
+              walk_req_valid_o && walk_req_o.access != ACCESS_LOAD |-> $past(nonint_q))
+  `TNL_ASSERT(window_opens_free, window_arm |=> !req_valid_q)
   `TNL_ASSERT(fault_not_kept, fill_valid |-> !rsp_fault)
   `TNL_ASSERT_KNOWN(walk_req_valid_known, walk_req_valid_o)
 

@@ -206,6 +206,7 @@ module tnl_top
   logic                                                drained;
   logic                                                amo_nonint;
   logic                                                io_nonint;
+  logic                                                walk_nonint;
   logic                                                amo_drain_wait;
   logic                                                io_drain_wait;
   amo_sta_req_t                                        amo_sta_req;
@@ -235,7 +236,7 @@ module tnl_top
 
   assign drained      = sb_empty && sq_committed_empty;
   assign barrier_wait = amo_drain_wait || io_drain_wait;
-  assign nonint_o     = amo_nonint || io_nonint;
+  assign nonint_o     = amo_nonint || io_nonint || walk_nonint;
 
   // ===========================================================================
   // Allocation
@@ -398,7 +399,8 @@ module tnl_top
       .walk_sfence_valid_o (walk_sfence_valid_o),
       .walk_sfence_o       (walk_sfence_o),
       .walk_done_o         (walk_done),
-      .walk_slot_free_o    (walk_slot_free)
+      .walk_slot_free_o    (walk_slot_free),
+      .nonint_o            (walk_nonint)
   );
 
   // ===========================================================================

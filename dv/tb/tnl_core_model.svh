@@ -55,6 +55,8 @@ class tnl_core_model;
   bit          in_reset = 1'b1;
   bit          nonint_before;
   tnl_op       nonint_op;
+  bit          nonint_rise_check;
+  longint      nonint_rise_cycle;
 
   // ===========================================================================
   // Controls and results visible to tests
@@ -133,6 +135,7 @@ class tnl_core_model;
     sfence_active   = 1'b0;
     nonint_before   = 1'b0;
     nonint_op       = null;
+    nonint_rise_check = 1'b0;
     reservation_valid = 1'b0;
     io_program.delete();
     if (device != null) io_log_seen = device.log.size();
@@ -368,7 +371,9 @@ class tnl_core_model;
       end
       default: begin
         if (!op.effect_known) begin
-          tb_fail_late("AMO without nonint", $sformatf("%s completed but nonint_o did not rise while it held its line", op.describe()));
+          if (!op.walk_window) begin
+            tb_fail_late("AMO without nonint", $sformatf("%s completed but nonint_o did not rise while it held its line", op.describe()));
+          end
           ref_model.perform_atomic(op);
         end
         if (op.effect_deferred) begin
@@ -523,8 +528,9 @@ class tnl_core_model;
     bit want_kill;
     if (trap) begin
       tnl_op head = rob[0];
-      vif.window_fault_kill = vif.nonint && head == nonint_op && head.io && head.kind == UOP_LOAD &&
-                              head.cause == EXC_LOAD_ACCESS;
+      vif.window_fault_kill = vif.nonint && head == nonint_op &&
+                              ((head.io && head.kind == UOP_LOAD && head.cause == EXC_LOAD_ACCESS) ||
+                               (head.walk_window && head.cause inside {EXC_STORE_PAGE, EXC_STORE_ACCESS}));
       remove_from(0, 1'b1, 1'b1);
       return 1'b1;
     end
@@ -556,6 +562,8 @@ class tnl_core_model;
     if (target < 0 && rob.size() != 0 && cfg.flush_rate != 0 && chance(cfg.flush_rate)) begin
       target = rand_below(rob.size());
       if (target == 0 && rob[0].at_head()) target = -1;
+      // nor is a store held non-interruptible by its store-type walk
+      if (target == 0 && vif.nonint) target = -1;
     end
     if (!hold_flush || target >= 0) request_pending = 1'b0;
     directed_flush  = null;
@@ -745,17 +753,35 @@ class tnl_core_model;
   // its reservation check, so its store is entered in the reference model now
   // The flag may stay high from one op to the next, so a head that is still
   // flagged two cycles after the previous op committed counts as raising it.
+  // A store-type walk request offered in the cycle after the rise shows a walk
+  // window, which is not the AMO's or SC's own, so the rise is judged then.
   function void sample_nonint();
     tnl_op head = (rob.size() != 0) ? rob[0] : null;
     bit    raised;
+    if (nonint_rise_check && nonint_op != null) begin
+      tnl_op op = nonint_op;
+      if (vif.walk_req_valid && vif.walk_req.access != ACCESS_LOAD) begin
+        op.walk_window = 1'b1;
+        tb_trace($sformatf("nonint: store-type walk window of %s", op.describe()));
+      end else if (op.kind inside {UOP_AMO, UOP_SC} && op.load_issued && !op.effect_known && !op.completed &&
+                   !op.exp_exc && !op.killed && !op.walk_window) begin
+        ref_model.perform_atomic(op);
+        op.effect_cycle = nonint_rise_cycle;
+        tb_trace($sformatf("nonint: %s performed, result %h", op.describe(), op.expected_result));
+      end
+    end
+    nonint_rise_check = 1'b0;
+    // The flag can pass from an older op's window into a walk window unseen
+    if (vif.nonint && vif.walk_req_valid && vif.walk_req.access != ACCESS_LOAD && head != null &&
+        head == nonint_op && head.store_like()) begin
+      head.walk_window = 1'b1;
+    end
     raised = vif.nonint && (!nonint_before ||
              (nonint_op != null && nonint_op != head && nonint_op.committed && cycle >= nonint_op.commit_cycle + 2));
     if (raised) begin
-      nonint_op = head;
-      if (head != null && head.kind inside {UOP_AMO, UOP_SC} && head.load_issued && !head.effect_known && !head.completed && !head.exp_exc) begin
-        ref_model.perform_atomic(head);
-        tb_trace($sformatf("nonint: %s performed, result %h", head.describe(), head.expected_result));
-      end
+      nonint_op         = head;
+      nonint_rise_check = head != null;
+      nonint_rise_cycle = cycle;
     end
     nonint_before = vif.nonint;
   endfunction
@@ -922,6 +948,13 @@ class tnl_core_model;
     op.wb_data  = wb.data;
     op.wb_cycle = cycle;
     op.wb_seq   = ref_model.seq;
+    // Under the window of its store-type walk nonint_o is already high when
+    // an AMO or SC is performed, so it is entered at its result
+    if (op.walk_window && op.kind inside {UOP_AMO, UOP_SC} && !op.effect_known && !op.exp_exc &&
+        (op.kind == UOP_AMO || wb.data == 0)) begin
+      ref_model.perform_atomic(op);
+      tb_trace($sformatf("walk window: %s entered at its result %h", op.describe(), op.expected_result));
+    end
     return op;
   endfunction
 

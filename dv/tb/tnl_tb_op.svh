@@ -91,6 +91,7 @@ class tnl_op;
   longint               effect_cycle = -1;
   logic [XLEN-1:0]      expected_result;
   bit                   effect_deferred;  // AMO on a line with refused stores in doubt
+  bit                   walk_window;      // nonint_o rose for a store-type walk of this op
   bit                   io_matched;
   tnl_io_access         io_access;
 

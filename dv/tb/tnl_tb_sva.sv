@@ -82,13 +82,14 @@ module tnl_tb_sva
     end
   end
 
-  // Load access fault of the op at the ROB head, kept until a kill or a flush
-  // removes it
+  // Fault of the op at the ROB head that may end its window, kept until a kill
+  // or a flush removes it: the load access fault of an I/O load, and the store
+  // page or access fault of a store, AMO or SC after its store-type walk
   always_comb begin
     head_fault = 1'b0;
-    for (int p = 0; p < LOAD_PIPES; p++) begin
-      if (bus.completion[p].valid && bus.completion[p].exc && bus.completion[p].cause == EXC_LOAD_ACCESS &&
-          bus.completion[p].rob == bus.commit_ptr) begin
+    for (int p = 0; p <= LOAD_PIPES; p++) begin
+      if (bus.completion[p].valid && bus.completion[p].exc && bus.completion[p].rob == bus.commit_ptr &&
+          bus.completion[p].cause inside {EXC_LOAD_ACCESS, EXC_STORE_PAGE, EXC_STORE_ACCESS}) begin
         head_fault = 1'b1;
       end
     end
@@ -225,9 +226,9 @@ module tnl_tb_sva
     else tb_fail("SVA a_store_tval: store completion without exception has a tval");
 
   // A kill in the first cycle of the window cancels the op, so it is legal.
-  // A later kill is legal only as the trap of the I/O load that holds the
-  // window, which the core model flags and the ports must show as a load
-  // access fault of the head op.
+  // A later kill is legal only as the trap of the op that holds the window,
+  // which the core model flags and the ports must show as a fault of the head
+  // op.
   a_nonint_no_kill: assert property (@(posedge clk_i) disable iff (!rst_ni)
     (bus.nonint && $past(bus.nonint)) |-> (!bus.kill || (bus.window_fault_kill && head_fault_q)))
     else tb_fail("SVA a_nonint_no_kill: the core model killed while nonint_o was high");
@@ -241,6 +242,6 @@ module tnl_tb_sva
 
   a_window_fault_kill: assert property (@(posedge clk_i) disable iff (!rst_ni)
     bus.window_fault_kill |-> (bus.kill && head_fault_q))
-    else tb_fail("SVA a_window_fault_kill: trap of the window op flagged without a kill or a load access fault of the head");
+    else tb_fail("SVA a_window_fault_kill: trap of the window op flagged without a kill or a fault of the head");
 
 endmodule

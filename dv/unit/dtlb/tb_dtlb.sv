@@ -51,6 +51,7 @@ module tb_dtlb;
   sfence_t                                          walk_sfence;
   walk_done_t                                       walk_done;
   logic                                             walk_slot_free;
+  logic                                             nonint;
 
   dtlb_req_t                                        req_drive          [PORTS];
   pmp_req_t                                         pmp_drive          [PORTS];
@@ -99,7 +100,8 @@ module tb_dtlb;
       .walk_sfence_valid_o (walk_sfence_valid),
       .walk_sfence_o       (walk_sfence),
       .walk_done_o         (walk_done),
-      .walk_slot_free_o    (walk_slot_free)
+      .walk_slot_free_o    (walk_slot_free),
+      .nonint_o            (nonint)
   );
 
   // ===========================================================================
@@ -353,6 +355,61 @@ module tb_dtlb;
       if (walk_done.page_fault && walk_done.access_fault) fail("done event with both faults");
     end
     if (rst_n && walk_slot_free) slot_free_count++;
+  end
+
+  // ===========================================================================
+  // Store-type walk window
+  // ===========================================================================
+  // The window opens in the cycle before the first store-type request, for the
+  // op that is then the oldest, and closes in the cycle after the commit
+  // pointer passes that op or a kill or flush removes it.
+  int unsigned windows_opened;
+  int unsigned window_kills;
+  rob_tag_t    window_rob;
+  logic        nonint_before;
+  logic        opened_before;
+  flush_t      flush_before;
+  rob_tag_t    commit_before;
+  logic        req_valid_before;
+  logic        req_ready_before;
+  walk_req_t   req_before;
+
+  always begin
+    bit store_offer;
+    bit removed;
+    @(posedge clk);
+    #4;
+    if (rst_n) begin
+      store_offer = walk_req_valid && walk_req.access != ACCESS_LOAD;
+      removed     = flush_before.valid && !rob_older(window_rob, flush_before.rob);
+      if (store_offer && !nonint_before)
+        fail($sformatf("store-type walk for vpn %h offered without nonint_o in the cycle before", walk_req.vpn));
+      if (req_valid_before && !req_ready_before && (!walk_req_valid || walk_req != req_before))
+        fail("walk request changed while it waited for ready");
+      if (opened_before && !removed && !(store_offer && !(req_valid_before && req_before.access != ACCESS_LOAD)))
+        fail("nonint_o rose without a store-type walk request in the next cycle");
+      if (opened_before && removed && store_offer)
+        fail("store-type walk offered after a kill in the first cycle of its window");
+      if (nonint_before && removed) begin
+        if (nonint) fail("nonint_o high in the cycle after a kill of its op");
+        window_kills++;
+      end
+      if (nonint_before && !removed && rob_older(window_rob, commit_before) && nonint)
+        fail("nonint_o high in the cycle after the commit pointer passed its op");
+      if (nonint_before && !removed && !rob_older(window_rob, commit_before) && !nonint)
+        fail("nonint_o fell while its op was neither committed nor removed");
+      opened_before = nonint && !nonint_before;
+      if (opened_before) begin
+        windows_opened++;
+        window_rob = commit_ptr;
+      end
+    end
+    nonint_before    = rst_n && nonint;
+    flush_before     = flush;
+    commit_before    = commit_ptr;
+    req_valid_before = walk_req_valid;
+    req_ready_before = walk_req_ready;
+    req_before       = walk_req;
   end
 
   // ===========================================================================
@@ -842,6 +899,12 @@ module tb_dtlb;
   // ===========================================================================
   // Faulting walks
   // ===========================================================================
+  task automatic commit_advance();
+    @(posedge clk);
+    #1;
+    commit_ptr = rob_tag_t'(commit_ptr + 10'(rnd(1, 255)));
+  endtask
+
   // Every op that waited on a faulting walk takes the fault, loads from the
   // done event and the store-address port from its next lookup. Nothing is
   // kept, so the same page, made valid without sfence.vma, walks again.
@@ -918,6 +981,125 @@ module tb_dtlb;
       settle();
     end
     $display("fault: %0d faults taken from done events", done_faults_seen);
+  endtask
+
+  // ===========================================================================
+  // Store-type walk window
+  // ===========================================================================
+  // An oldest store to a page with D clear on the store-address port. The
+  // walker holds ready low for a while, and the op is either left to commit,
+  // killed in the first cycle of its window, or answered with a page fault
+  // and then killed by its trap.
+  task automatic window_phase();
+    dtlb_rsp_t r;
+    int        tries;
+    for (int i = 0; i < MAPS; i++) maps[i].valid = 0;
+    for (int i = 0; i < 8; i++) begin
+      random_map(i, 0);
+      maps[i].level = 0;
+      maps[i].r = 1;
+      maps[i].w = 1;
+      maps[i].a = 1;
+      maps[i].d = 0;
+      maps[i].u = 0;
+      maps[i].g = 0;
+      maps[i].asid = 1;
+    end
+    satp.asid = 1;
+    priv      = PRIV_S;
+    commit_advance();
+    do_sfence(0, '0, 0, '0);
+    settle();
+    oldest_vpn.delete();
+
+    // Committed: the window lasts through a walker stall of 20 cycles
+    for (int hold = 0; hold < 4; hold++) begin
+      int unsigned stall_end;
+      ready_percent = 0;
+      fork
+        lookup(PORTS - 1, map_va(hold), ACCESS_STORE, 1, r, tries);
+        begin
+          while (!(walk_req_valid && walk_req.access != ACCESS_LOAD)) @(posedge clk);
+          repeat (hold) @(posedge clk);
+          stall_end = cycle + 20;
+          while (cycle < stall_end) begin
+            @(posedge clk);
+            #4;
+            if (!nonint) fail("nonint_o low while the store-type walk waited for ready");
+          end
+          ready_percent = 100;
+        end
+      join
+      if (!r.hit || r.dirty_wait) fail("oldest store did not get its D bit");
+      if (!maps[hold].d) fail("walker did not set D for the committed store");
+      repeat (3) @(posedge clk);
+      #4;
+      if (!nonint) fail("nonint_o low before the store committed");
+      commit_advance();
+      repeat (2) @(posedge clk);
+      #4;
+      if (nonint) fail("nonint_o high after the store committed");
+    end
+
+    // Killed in the first cycle of the window: the walk goes as a load
+    for (int n = 0; n < 2; n++) begin
+      int          page = 4 + n;
+      int unsigned store_walks_before = store_walks;
+      int unsigned walks_before = responses;
+      bit          killed = 0;
+      ready_percent = (n == 0) ? 100 : 0;
+      while (!killed) begin
+        @(posedge clk);
+        #1;
+        flush = '0;
+        if (nonint) begin
+          flush.valid = 1;
+          flush.rob   = commit_ptr;
+          req_drive[PORTS-1] = '0;
+          killed = 1;
+        end else begin
+          req_drive[PORTS-1]        = '0;
+          req_drive[PORTS-1].valid  = 1;
+          req_drive[PORTS-1].vaddr  = map_va(page);
+          req_drive[PORTS-1].access = ACCESS_STORE;
+          req_drive[PORTS-1].rob    = commit_ptr;
+          oldest_vpn[maps[page].vpn] = 1;
+        end
+      end
+      @(posedge clk);
+      #1;
+      flush = '0;
+      repeat (20) @(posedge clk);
+      ready_percent = 100;
+      settle();
+      if (store_walks != store_walks_before) fail("store-type walk sent after a kill in the first cycle of its window");
+      if (responses == walks_before) fail("the walk of a store killed in the first cycle of its window was dropped");
+      if (maps[page].d) fail("walker set D for a store killed in the first cycle of its window");
+      if (nonint) fail("nonint_o high after a kill of its op");
+      commit_advance();
+    end
+
+    // A store-type walk answered with a page fault: the store takes it, and
+    // its trap ends the window
+    ready_percent = 70;
+    maps[6].pf = 1;
+    lookup(PORTS - 1, map_va(6), ACCESS_STORE, 1, r, tries);
+    if (!r.page_fault) fail("store did not take the page fault of its store-type walk");
+    @(posedge clk);
+    #4;
+    if (!nonint) fail("nonint_o low before the trap of the faulting store");
+    @(posedge clk);
+    #1;
+    flush.valid = 1;
+    flush.rob   = commit_ptr;
+    @(posedge clk);
+    #1;
+    flush = '0;
+    #3;
+    if (nonint) fail("nonint_o high after the trap of the faulting store");
+    commit_advance();
+    settle();
+    $display("window: %0d windows opened, %0d ended by a kill", windows_opened, window_kills);
   endtask
 
   // ===========================================================================
@@ -1111,7 +1293,7 @@ module tb_dtlb;
       for (int i = 0; i < MAPS; i++) random_map(i, 1);
       mxr        = rnd(0, 1);
       sum        = rnd(0, 1);
-      commit_ptr = rob_tag_t'(rnd32());
+      commit_advance();
       do_sfence(0, '0, 0, '0);
       oldest_vpn.delete();
       run_agents(60, 1, 30);
@@ -1120,7 +1302,9 @@ module tb_dtlb;
 
     d_rule_phase();
     settle();
+    commit_advance();
     fault_phase();
+    window_phase();
     pressure_phase();
     sfence_phase();
     settle();
@@ -1134,6 +1318,8 @@ module tb_dtlb;
         lookups_done, hits_seen, faults_seen, responses, store_walks, max_outstanding, checks);
     if (dones != responses)
       fail($sformatf("%0d walk_done pulses for %0d responses", dones, responses));
+    if (windows_opened == 0) fail("no store-type walk window opened");
+    if (window_kills == 0) fail("no window ended by a kill");
     if (errors == 0) $display("TEST PASSED tb_dtlb");
     else $display("TEST FAILED tb_dtlb: %0d errors", errors);
     $finish;

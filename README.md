@@ -30,7 +30,7 @@ testbench.
 |---|---|
 | `tnl_alloc` | Four-wide LQ and SQ allocation with wrap bits, registered free counts, two-cycle flush recovery, trap kill |
 | `tnl_pipe` | Address add, 8-byte-crossing split, DTLB and tag lookup in parallel, SQ/SB/cache byte merge, sign, zero and NaN-box extension, wakeup at t+3 and writeback or cancel at t+4, head-op results through a load slot, barrier check |
-| `tnl_dtlb` | Fully associative DTLB with 4 KiB, 2 MiB and 1 GiB pages, ASIDs, up to four walks, no install of a walk that was outstanding across a satp change, faulting walks not kept, PMP and PMA checks, sfence.vma, D bit set only for the oldest store, the translation input register |
+| `tnl_dtlb` | Fully associative DTLB with 4 KiB, 2 MiB and 1 GiB pages, ASIDs, up to four walks, no install of a walk that was outstanding across a satp change, faulting walks not kept, PMP and PMA checks, sfence.vma, D bit set only for the oldest store inside a non-interruptible window, the translation input register |
 | `tnl_lq` | Wait reasons and replay of the oldest ready load per pipe, store-address CAM with the oldest-source violation rule, FENCE and aq barriers, same-line load-load search on snoops and evictions, store-set waits |
 | `tnl_sq` | Byte-masked, age-priority forwarding merged from several stores, blocking-store wait, predicted-store block, AMO and SC entries |
 | `tnl_mdp` | Store-set predictor: 1,024-entry SSIT in four replicated RAMs, 64-entry LFST, training on every ordering violation, periodic clear |
