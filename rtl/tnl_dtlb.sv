@@ -57,10 +57,14 @@ module tnl_dtlb
 
     // Walk completion for waiting loads
     output walk_done_t walk_done_o,
-    output logic       walk_slot_free_o
+    output logic       walk_slot_free_o,
+
+    // Store-type walk window
+    output logic nonint_o
 );
 
   localparam int unsigned ENTRY_BITS = (DTLB_ENTRIES > 1) ? $clog2(DTLB_ENTRIES) : 1;
+  localparam int unsigned STA_PORT   = PORTS - 1;
   localparam logic [3:0] MODE_SV39 = 4'd8;
 
   // A load that looked up in the cycle its walk filled reaches the LQ three
@@ -121,8 +125,6 @@ module tnl_dtlb
     logic                 u;
     logic                 a;
     logic                 d;
-    logic                 page_fault;
-    logic                 access_fault;
   } entry_t;
 
   typedef enum logic [1:0] {
@@ -139,6 +141,21 @@ module tnl_dtlb
     rob_tag_t             rob;
     logic                 stale;
   } slot_t;
+
+  // Last miss of the store-address pipe, which looks up again every cycle
+  typedef struct packed {
+    logic                    valid;
+    logic [WALK_ID_BITS-1:0] id;
+    rob_tag_t                rob;
+    logic [VPN_BITS-1:0]     vpn;
+  } sta_wait_t;
+
+  // A page fault, or else an access fault
+  typedef struct packed {
+    logic                    valid;
+    logic [WALK_ID_BITS-1:0] id;
+    logic                    page_fault;
+  } walk_fault_t;
 
   function automatic logic vpn_match(logic [VPN_BITS-1:0] a, logic [VPN_BITS-1:0] b, logic super1,
                                      logic super2);
@@ -161,6 +178,9 @@ module tnl_dtlb
   logic      [PORTS-1:0][    VPN_BITS-1:0] req_vpn;
   logic      [PORTS-1:0]                   req_store;
   dtlb_rsp_t [PORTS-1:0]                   rsp_base;
+  logic      [PORTS-1:0]                   held_fault;
+  sta_wait_t                               sta_wait_q;
+  walk_fault_t                             walk_fault_q;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_lookup
     logic   [DTLB_ENTRIES-1:0] hit_vec;
@@ -210,6 +230,16 @@ module tnl_dtlb
 
     assign ad_ok = sel.a && (!req_store[p] || sel.d);
 
+    // A store held in S1 on a walk that just answered with a fault takes it
+    // here, because the fault is not kept in an entry.
+    if (p == STA_PORT) begin : g_held
+      assign held_fault[p] = sta_wait_q.valid && walk_fault_q.valid
+          && sta_wait_q.id == walk_fault_q.id && sta_wait_q.rob == req_i[p].rob
+          && sta_wait_q.vpn == req_vpn[p];
+    end else begin : g_not_held
+      assign held_fault[p] = 1'b0;
+    end
+
     // Walk slot already fetching this page
     always_comb begin
       slot_hit[p]    = 1'b0;
@@ -235,9 +265,9 @@ module tnl_dtlb
         rsp_base[p].ppn          = req_i[p].vaddr[PA_BITS-1:PAGE_BITS];
       end else if (!canonical) begin
         rsp_base[p].page_fault = 1'b1;
-      end else if (hit_vec != '0 && (sel.page_fault || sel.access_fault)) begin
-        rsp_base[p].page_fault   = sel.page_fault;
-        rsp_base[p].access_fault = sel.access_fault && !sel.page_fault;
+      end else if (held_fault[p]) begin
+        rsp_base[p].page_fault   = walk_fault_q.page_fault;
+        rsp_base[p].access_fault = !walk_fault_q.page_fault;
       end else if (hit_vec != '0 && !permitted) begin
         rsp_base[p].page_fault = 1'b1;
       end else if (hit_vec != '0 && ad_ok) begin
@@ -303,9 +333,9 @@ module tnl_dtlb
           port_no_slot[p] = !granted[p];
         end else begin
           for (int s = 0; s < PTW_WALKS; s++) begin
-            if (slot_q[s].state == SLOT_FREE && free_rank[s] == ($clog2(
-                    PTW_WALKS + 1
-                ))'(new_count)) begin
+            // Compared at full width, because a narrower count wraps with
+            // more ports than walk slots
+            if (slot_q[s].state == SLOT_FREE && 32'(free_rank[s]) == 32'(new_count)) begin
               granted[p]      = 1'b1;
               port_walk_id[p] = WALK_ID_BITS'(s);
               alloc_valid[s]  = 1'b1;
@@ -341,19 +371,41 @@ module tnl_dtlb
   walk_rsp_t                    rsp_q;
   logic                         sfence_exec;
   logic      [   PTW_WALKS-1:0] slot_killed;
+  logic                         req_free;
+  logic                         first_pending;
+  logic      [WALK_ID_BITS-1:0] first_slot;
+  logic                         first_store;
+  logic                         first_in_window;
+  logic                         window_arm;
+  logic                         req_next_store;
+  logic                         window_end;
+  logic                         nonint_q;
+  rob_tag_t                     nonint_rob_q;
+
+  assign req_free = !req_valid_q || walk_req_ready_i;
 
   always_comb begin
-    req_load = 1'b0;
-    req_slot = '0;
-    if (!req_valid_q || walk_req_ready_i) begin
-      for (int s = PTW_WALKS - 1; s >= 0; s--) begin
-        if (slot_q[s].state == SLOT_PENDING) begin
-          req_load = 1'b1;
-          req_slot = WALK_ID_BITS'(s);
-        end
+    first_pending = 1'b0;
+    first_slot    = '0;
+    for (int s = PTW_WALKS - 1; s >= 0; s--) begin
+      if (slot_q[s].state == SLOT_PENDING) begin
+        first_pending = 1'b1;
+        first_slot    = WALK_ID_BITS'(s);
       end
     end
   end
+
+  // A store-type walk leaves only inside the window of its op. The window is
+  // opened while the request register is free and nothing else loads, so the
+  // request follows one cycle after nonint_o rises, and a kill or flush in
+  // that first cycle still turns it into a load-type walk.
+  assign first_store     = first_pending && slot_q[first_slot].access != ACCESS_LOAD;
+  assign first_in_window = nonint_q && nonint_rob_q == slot_q[first_slot].rob;
+  assign window_arm      = req_free && first_store && !first_in_window && !nonint_q
+      && !slot_killed[first_slot];
+  assign req_load        = req_free && first_pending && (!first_store || first_in_window);
+  assign req_slot        = first_slot;
+  assign req_next_store  = first_store && !slot_killed[first_slot];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -363,7 +415,7 @@ module tnl_dtlb
       req_valid_q  <= 1'b1;
       req_q.vpn    <= slot_q[req_slot].vpn;
       req_q.asid   <= slot_q[req_slot].asid;
-      req_q.access <= slot_killed[req_slot] ? ACCESS_LOAD : slot_q[req_slot].access;
+      req_q.access <= req_next_store ? slot_q[req_slot].access : ACCESS_LOAD;
       req_q.id     <= req_slot;
     end else if (walk_req_ready_i) begin
       req_valid_q <= 1'b0;
@@ -372,6 +424,28 @@ module tnl_dtlb
 
   assign walk_req_valid_o = req_valid_q;
   assign walk_req_o       = req_q;
+
+  // ===========================================================================
+  // Store-type walk window
+  // ===========================================================================
+  // The op stays non-interruptible until it commits, because the walker may
+  // set D from the cycle after the request is offered.
+  assign window_end = nonint_q && (rob_older(nonint_rob_q, commit_ptr_i)
+      || (flush_now_i.valid && !rob_older(nonint_rob_q, flush_now_i.rob)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nonint_q     <= 1'b0;
+      nonint_rob_q <= '0;
+    end else if (window_arm) begin
+      nonint_q     <= 1'b1;
+      nonint_rob_q <= slot_q[first_slot].rob;
+    end else if (window_end) begin
+      nonint_q <= 1'b0;
+    end
+  end
+
+  assign nonint_o = nonint_q;
 
   // ===========================================================================
   // Walk slots
@@ -446,6 +520,8 @@ module tnl_dtlb
   logic                      victim_from_pointer;
   logic   [  ENTRY_BITS-1:0] pointer_q;
   slot_t                     rsp_slot;
+  logic                      rsp_fault;
+  logic                      rsp_live;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -461,30 +537,51 @@ module tnl_dtlb
 
   assign rsp_slot = slot_q[rsp_q.id];
 
-  // A faulting walk fills a 4 KiB fault entry, so every load that waited on it
-  // takes the fault when it replays. The entry goes on replacement or sfence.vma.
+  assign rsp_fault = rsp_q.page_fault || rsp_q.access_fault;
+  assign rsp_live  = rsp_valid_q && !rsp_slot.stale && !sfence_exec;
+
   always_comb begin
-    fill_entry              = '0;
-    fill_entry.valid        = 1'b1;
-    fill_entry.vpn          = rsp_slot.vpn;
-    fill_entry.asid         = rsp_slot.asid;
-    fill_entry.page_fault   = rsp_q.page_fault;
-    fill_entry.access_fault = rsp_q.access_fault;
-    if (!rsp_q.page_fault && !rsp_q.access_fault) begin
-      fill_entry.is_global = rsp_q.g;
-      fill_entry.super1    = rsp_q.level != 2'd0;
-      fill_entry.super2    = rsp_q.level == 2'd2;
-      fill_entry.ppn       = rsp_q.ppn;
-      fill_entry.r         = rsp_q.r;
-      fill_entry.w         = rsp_q.w;
-      fill_entry.x         = rsp_q.x;
-      fill_entry.u         = rsp_q.u;
-      fill_entry.a         = rsp_q.a;
-      fill_entry.d         = rsp_q.d;
-    end
+    fill_entry           = '0;
+    fill_entry.valid     = 1'b1;
+    fill_entry.vpn       = rsp_slot.vpn;
+    fill_entry.asid      = rsp_slot.asid;
+    fill_entry.is_global = rsp_q.g;
+    fill_entry.super1    = rsp_q.level != 2'd0;
+    fill_entry.super2    = rsp_q.level == 2'd2;
+    fill_entry.ppn       = rsp_q.ppn;
+    fill_entry.r         = rsp_q.r;
+    fill_entry.w         = rsp_q.w;
+    fill_entry.x         = rsp_q.x;
+    fill_entry.u         = rsp_q.u;
+    fill_entry.a         = rsp_q.a;
+    fill_entry.d         = rsp_q.d;
   end
 
-  assign fill_valid = rsp_valid_q && !rsp_slot.stale && !sfence_exec;
+  assign fill_valid = rsp_live && !rsp_fault;
+
+  // ===========================================================================
+  // Faulting walks
+  // ===========================================================================
+  // A fault is handed to the ops that waited on the walk and is not kept.
+  // Loads take it from the done event, which reaches the LQ after every load
+  // that joined the walk has written its wait, and before any load that
+  // joined a later walk of the same ID has. The store-address pipe takes it
+  // in the cycle after the response, from the miss it reported in the cycle
+  // of the response.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_fault_q <= '0;
+      sta_wait_q   <= '0;
+    end else begin
+      walk_fault_q.valid        <= rsp_live && rsp_fault;
+      walk_fault_q.id           <= rsp_q.id;
+      walk_fault_q.page_fault   <= rsp_q.page_fault;
+      sta_wait_q.valid          <= need_walk[STA_PORT] && !port_no_slot[STA_PORT];
+      sta_wait_q.id             <= port_walk_id[STA_PORT];
+      sta_wait_q.rob            <= req_i[STA_PORT].rob;
+      sta_wait_q.vpn            <= req_vpn[STA_PORT];
+    end
+  end
 
   // An older entry for the same page is replaced in place, so a lookup never
   // hits two entries.
@@ -595,8 +692,10 @@ module tnl_dtlb
     if (!rst_ni) begin
       done_q <= '0;
     end else begin
-      done_q[0].valid <= rsp_valid_q;
-      done_q[0].id    <= rsp_q.id;
+      done_q[0].valid        <= rsp_valid_q;
+      done_q[0].id           <= rsp_q.id;
+      done_q[0].page_fault   <= rsp_live && rsp_q.page_fault;
+      done_q[0].access_fault <= rsp_live && rsp_q.access_fault && !rsp_q.page_fault;
       for (int i = 1; i < DONE_DELAY; i++) begin
         done_q[i] <= done_q[i-1];
       end
@@ -633,6 +732,11 @@ module tnl_dtlb
       walk_rsp_for_busy_slot,
       walk_rsp_valid_i |-> 32'(walk_rsp_i.id) < PTW_WALKS && slot_q[walk_rsp_i.id].state == SLOT_BUSY && !(req_valid_q && req_q.id == walk_rsp_i.id))
   `TNL_ASSERT(sfence_ready_pulse, sfence_ready_o |=> !sfence_ready_o)
+  `TNL_ASSERT(store_walk_in_window, req_load && req_next_store |-> nonint_q)
+  `TNL_ASSERT(store_walk_offered_in_window,
+              walk_req_valid_o && walk_req_o.access != ACCESS_LOAD |-> $past(nonint_q))
+  `TNL_ASSERT(window_opens_free, window_arm |=> !req_valid_q)
+  `TNL_ASSERT(fault_not_kept, fill_valid |-> !rsp_fault)
   `TNL_ASSERT_KNOWN(walk_req_valid_known, walk_req_valid_o)
 
   logic unused_state;

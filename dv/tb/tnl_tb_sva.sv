@@ -82,8 +82,9 @@ module tnl_tb_sva
     end
   end
 
-  // Load access fault, or store fault, of the op at the ROB head, kept until a
-  // kill or a flush removes it. An AMO completes on a load port.
+  // Fault of the op at the ROB head that may end its window, kept until a kill
+  // or a flush removes it: the load access fault of an I/O load, and the store
+  // page or access fault of a store, AMO or SC after its store-type walk
   always_comb begin
     head_fault = 1'b0;
     for (int p = 0; p <= LOAD_PIPES; p++) begin
