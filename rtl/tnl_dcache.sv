@@ -7,7 +7,8 @@ module tnl_dcache
 #(
     parameter int unsigned DCACHE_WAYS = DEF_DCACHE_WAYS,
     parameter int unsigned DCACHE_SETS = DEF_DCACHE_SETS,
-    parameter int unsigned LOAD_PIPES  = DEF_LOAD_PIPES
+    parameter int unsigned LOAD_PIPES  = DEF_LOAD_PIPES,
+    parameter int unsigned SB_ENTRIES  = DEF_SB_ENTRIES
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -28,6 +29,10 @@ module tnl_dcache
     input  dc_lock_t                       sb_lock_i,
     input  dc_lock_t                       amo_lock_i,
     output lock_wait_t                     lock_wait_o,
+
+    // Lines the store buffer keeps from victim choice
+    input sb_keep_t [SB_ENTRIES-1:0] keep_i,
+    input sb_head_t                  keep_head_i,
 
     // Coherence operations
     input  coh_req_t coh_req_i,
@@ -351,7 +356,8 @@ module tnl_dcache
   tnl_dcache_coh #(
       .DCACHE_WAYS(DCACHE_WAYS),
       .DCACHE_SETS(DCACHE_SETS),
-      .LOAD_PIPES (LOAD_PIPES)
+      .LOAD_PIPES (LOAD_PIPES),
+      .SB_ENTRIES (SB_ENTRIES)
   ) u_coh (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -376,6 +382,8 @@ module tnl_dcache
       .drain_write_way_i(drain_way_q),
       .drain_set_i      (drain_i.set[SET_W-1:0]),
       .drain_block_o    (drain_block),
+      .keep_i           (keep_i),
+      .keep_head_i      (keep_head_i),
       .load_touch_i     (touch_q),
       .load_touch_set_i (touch_set_q),
       .load_touch_way_i (touch_way_q),

@@ -8,6 +8,7 @@ module tnl_dcache_coh
     parameter  int unsigned DCACHE_WAYS = DEF_DCACHE_WAYS,
     parameter  int unsigned DCACHE_SETS = DEF_DCACHE_SETS,
     parameter  int unsigned LOAD_PIPES  = DEF_LOAD_PIPES,
+    parameter  int unsigned SB_ENTRIES  = DEF_SB_ENTRIES,
     localparam int unsigned WAY_W       = $clog2(DCACHE_WAYS),
     localparam int unsigned SET_W       = $clog2(DCACHE_SETS),
     localparam int unsigned HIGH_BITS   = SET_BITS - SET_W,
@@ -44,6 +45,10 @@ module tnl_dcache_coh
     input  logic       [WAY_W-1:0] drain_write_way_i,
     input  logic       [SET_W-1:0] drain_set_i,
     output logic                   drain_block_o,
+
+    // Lines the store buffer keeps, and the line of its head
+    input sb_keep_t [SB_ENTRIES-1:0] keep_i,
+    input sb_head_t                  keep_head_i,
 
     // Load hits for replacement
     input logic [LOAD_PIPES-1:0]            load_touch_i,
@@ -148,8 +153,12 @@ module tnl_dcache_coh
   logic     [  DCACHE_WAYS-1:0] hit_vec;
   logic     [  DCACHE_WAYS-1:0] lock_vec;
   logic     [  DCACHE_WAYS-1:0] shadow_vec;
+  logic     [  DCACHE_WAYS-1:0] keep_vec;
   logic     [  DCACHE_WAYS-1:0] allowed_vec;
+  logic     [  DCACHE_WAYS-1:0] spare_vec;
   logic     [  DCACHE_WAYS-1:0] free_vec;
+  logic     [  DCACHE_WAYS-1:0] candidate_vec;
+  logic                         head_victim;
   logic     [        WAY_W-1:0] hit_way;
   logic                         victim_found;
   logic     [        WAY_W-1:0] victim_way;
@@ -185,15 +194,28 @@ module tnl_dcache_coh
         shadow_vec[way] |= shadow_q[slot].valid && (shadow_q[slot].set == b_set)
                            && (shadow_q[slot].way == WAY_W'(way));
       end
+      keep_vec[way] = 1'b0;
+      for (int unsigned entry = 0; entry < SB_ENTRIES; entry++) begin
+        keep_vec[way] |= keep_i[entry].valid && (keep_i[entry].set[SET_W-1:0] == b_set)
+                         && (keep_i[entry].way == WAY_BITS'(way));
+      end
       if (hit_vec[way]) begin
         hit_way |= WAY_W'(way);
       end
     end
   end
 
-  // Victim candidates: prefer an invalid way, never the line itself
-  assign allowed_vec = ~lock_vec & ~shadow_vec & ~hit_vec & ~b_req_q.exclude[DCACHE_WAYS-1:0];
-  assign free_vec    = allowed_vec & ~valid_vec;
+  // Victim candidates: an invalid way first, then a way no store-buffer
+  // entry keeps, and a kept way only for the line of the store-buffer head,
+  // because every entry behind the head waits for that one. The line itself
+  // is never a candidate.
+  assign head_victim   = keep_head_i.valid && (keep_head_i.line == b_req_q.line);
+  assign allowed_vec   = ~lock_vec & ~shadow_vec & ~hit_vec & ~b_req_q.exclude[DCACHE_WAYS-1:0];
+  assign spare_vec     = allowed_vec & ~keep_vec;
+  assign free_vec      = spare_vec & ~valid_vec;
+  assign candidate_vec = (free_vec != '0) ? free_vec :
+                         (spare_vec != '0) ? spare_vec :
+                         head_victim ? allowed_vec : '0;
 
   // Operation outcome
   logic                 b_retry;
@@ -267,7 +289,7 @@ module tnl_dcache_coh
       .touch_set_i     ({install_touch_q.set, load_touch_set_i}),
       .touch_way_i     ({install_touch_q.way, load_touch_way_i}),
       .lookup_set_i    (b_set),
-      .lookup_allowed_i((free_vec != '0) ? free_vec : allowed_vec),
+      .lookup_allowed_i(candidate_vec),
       .lookup_found_o  (victim_found),
       .lookup_way_o    (victim_way)
   );
@@ -483,5 +505,9 @@ module tnl_dcache_coh
       drain_write_i |-> (state_q[drain_write_set_i][drain_write_way_i] inside {MESI_E, MESI_M}))
   `TNL_ASSERT(victim_way_allowed,
               (b_valid_q && is_victim && victim_found) |-> allowed_vec[victim_way])
+  `TNL_ASSERT(victim_spares_kept_way,
+              (b_valid_q && is_victim && victim_found && !head_victim) |-> !keep_vec[victim_way])
+  `TNL_ASSERT(victim_kept_way_last,
+              (b_valid_q && is_victim && victim_found && keep_vec[victim_way]) |-> (spare_vec == '0))
 
 endmodule

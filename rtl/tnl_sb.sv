@@ -34,6 +34,10 @@ module tnl_sb
     input  logic          [DC_BANKS-1:0] drain_gnt_i,
     output dc_lock_t                     lock_o,
 
+    // Held lines kept from the victim choice of younger requests
+    output sb_keep_t [SB_ENTRIES-1:0] keep_o,
+    output sb_head_t                  keep_head_o,
+
     // Atomics
     input  sb_atomic_req_t   atomic_req_i,
     output logic             atomic_req_ready_o,
@@ -59,6 +63,7 @@ module tnl_sb
   localparam int unsigned URGENT_CYCLES = 8;
   localparam int unsigned REFUSE_BITS = $clog2(URGENT_CYCLES + 1);
   localparam int unsigned LINE_BITS = LINE_BYTES * 8;
+  localparam int unsigned KEEP_WAIT_BITS = 9;
 
   typedef logic [SB_ENTRIES-1:0] vec_t;
   typedef logic [IDX_BITS-1:0] idx_t;
@@ -760,6 +765,44 @@ module tnl_sb
   assign empty_o   = (count_q == '0);
 
   // ===========================================================================
+  // Kept lines
+  // ===========================================================================
+  // Every entry that holds its line keeps its way from the victim choices of
+  // younger requests, so a line granted out of order waits for its turn to
+  // drain. Only the head's own request may take a kept way, which is enough
+  // for progress as long as the head can get an MSHR and its grant.
+  //
+  // Both can wait on kept ways, through MSHRs that younger requests hold
+  // while no way is free for them, or through another hart whose head needs
+  // a grant parked here. A head that has waited for its line for
+  // 2^KEEP_WAIT_BITS - 1 cycles therefore lifts every keep until it leaves.
+  // This is well above one L2 round trip, so it does not fire on a drain
+  // that only waits for its own grant.
+  logic [KEEP_WAIT_BITS-1:0] keep_wait_q;
+  logic                      keep_off;
+
+  assign keep_off = &keep_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      keep_wait_q <= '0;
+    end else if (!head_live || head_io || owned_q[head_q] || head_done) begin
+      keep_wait_q <= '0;
+    end else if (!keep_off) begin
+      keep_wait_q <= keep_wait_q + 1'b1;
+    end
+  end
+
+  for (genvar e = 0; e < SB_ENTRIES; e++) begin : g_keep
+    assign keep_o[e].valid = valid_q[e] && !linger_q[e] && !io_q[e] && owned_q[e] && !keep_off;
+    assign keep_o[e].set   = line_q[e][SET_BITS-1:0];
+    assign keep_o[e].way   = way_q[e];
+  end
+
+  assign keep_head_o.valid = head_live && !head_io;
+  assign keep_head_o.line  = line_q[head_q];
+
+  // ===========================================================================
   // Forwarding
   // ===========================================================================
   // An entry stays visible for one cycle after its last grant (linger_q),
@@ -823,6 +866,9 @@ module tnl_sb
   `TNL_ASSERT(a_known_way,
               (commit_i.valid && known_q && (known_line_q == line0)) |-> (way0 == known_way_q))
   `TNL_ASSERT(a_one_writer, accept |-> !(atomic_fire || atomic_active_q))
+  // The keeps are lifted only for a head that still waits for its line
+  `TNL_ASSERT(a_keep_lifted_for_head, keep_off |-> (head_live && !head_io))
+  `TNL_ASSERT(a_keep_head_owner, keep_head_o.valid |-> !linger_q[head_q])
   for (genvar e = 0; e < SB_ENTRIES; e++) begin : g_held_way
     `TNL_ASSERT(a_held_way, (commit_i.valid && held0[e]) |-> (way_q[e] == way0))
     `TNL_ASSERT(a_filled_mask, filled_q[e] == (mask_q[e] != '0))
