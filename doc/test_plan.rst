@@ -258,7 +258,10 @@ tb_sb                  SB_ENTRIES, LOAD_PIPES,     Merging, drain in allocation 
                                                    the line held in that cycle, stop forwarding them in that cycle
                                                    and leave later stores of the line to a new entry. The run fails
                                                    unless a pulse dropped two entries at once and one dropped an
-                                                   entry with its request in flight.
+                                                   entry with its request in flight. Every entry that holds its line
+                                                   must show its set and way as kept, and the head its line. A
+                                                   phase holds some grants 700 cycles and fails unless the keeps
+                                                   were lifted while an entry held its line.
 tb_dcache              DCACHE_WAYS, DCACHE_SETS,   Loads, fill beats, drains, locks and coherence operations against
                        LOAD_PIPES, +seed, +cycles  the line model and PLRU, in phases on a few hot sets, back-to-back
                                                    installs into one set, all sets, and a reset in mid-traffic. Drain
@@ -267,6 +270,10 @@ tb_dcache              DCACHE_WAYS, DCACHE_SETS,   Loads, fill beats, drains, lo
                                                    words and back-to-back installs were all seen. A phase aims loads
                                                    at each drain word in the cycle it is written, when the old word
                                                    is expected, and one cycle later, and fails unless both were seen.
+                                                   A phase keeps random ways for store-buffer entries and names the
+                                                   line of a victim choice as the head's. It fails unless a victim
+                                                   was retried for kept ways, a victim spared a kept way, and the
+                                                   head's victim took a kept way and also spared one.
 tb_mshr                MSHR_ENTRIES, WBB_ENTRIES,  Misses, ownership requests, snoops and other-hart traffic against
                        LOAD_PIPES, DCACHE_WAYS,    the L2 home and cache models. Every request is answered and every
                        LATENCY, STREAM, CYCLES,    MSHR and WBB entry freed, and cache and home memory agree with the

@@ -18,6 +18,7 @@ module tb_dcache;
   localparam int unsigned LEVELS = $clog2(DCACHE_WAYS);
   localparam int unsigned LEAVES = 1 << LEVELS;
   localparam int unsigned AGENTS = 4;
+  localparam int unsigned KEEPS = 16;
   localparam int unsigned SHADOW = 6;
   localparam int unsigned TAG_POOL = 3 * DCACHE_WAYS;
   localparam int unsigned WATCHDOG = 400000;
@@ -91,11 +92,14 @@ module tb_dcache;
   logic                                           coh_ready;
   coh_rsp_t                                       coh_rsp;
   line_event_t                                    line_event;
+  sb_keep_t        [     KEEPS-1:0]               keep;
+  sb_head_t                                       keep_head;
 
   tnl_dcache #(
       .DCACHE_WAYS(DCACHE_WAYS),
       .DCACHE_SETS(DCACHE_SETS),
-      .LOAD_PIPES (LOAD_PIPES)
+      .LOAD_PIPES (LOAD_PIPES),
+      .SB_ENTRIES (KEEPS)
   ) u_dut (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -110,6 +114,8 @@ module tb_dcache;
       .sb_lock_i    (sb_lock),
       .amo_lock_i   (amo_lock),
       .lock_wait_o  (lock_wait),
+      .keep_i       (keep),
+      .keep_head_i  (keep_head),
       .coh_req_i    (coh_req),
       .coh_ready_o  (coh_ready),
       .coh_rsp_o    (coh_rsp),
@@ -144,6 +150,7 @@ module tb_dcache;
   int unsigned n_victim, n_victim_dirty, n_victim_retry, n_install, n_snoop_data;
   int unsigned n_snoop_retry, n_snoop_hit, n_snoop_miss, n_probe, n_upgrade, n_events;
   int unsigned n_install_pairs, last_install_cycle, last_install_set;
+  int unsigned n_keep_retry, n_keep_spared, n_keep_head, n_keep_head_spare;
 
   function automatic int unsigned set_of(logic [37:0] line);
     return int'(line[SET_W-1:0]);
@@ -290,6 +297,10 @@ module tb_dcache;
   int unsigned   n_same_row_changed;
   int unsigned   n_same_row_after;
 
+  // Ways the store buffer keeps, and the line of its head
+  int unsigned   k_cycles           [     KEEPS];
+  int unsigned   h_cycles;
+
   // Plain line lock, on the SB or the AMO lock port
   bit            l_amo;
   int unsigned   l_cycles;
@@ -302,6 +313,7 @@ module tb_dcache;
   int unsigned   p_mshr;
   int unsigned   p_drain;
   int unsigned   p_lock;
+  int unsigned   p_keep;
   int unsigned   hot_sets;
 
   function automatic logic [31:0] pool_tag(int unsigned index);
@@ -346,6 +358,22 @@ module tb_dcache;
     return 1'b0;
   endfunction
 
+  // A valid way of a hot set that no entry keeps yet, so that the keeps can
+  // cover a whole set
+  function automatic bit keep_pick(output int unsigned set, output int unsigned way);
+    int unsigned first = $urandom_range(DCACHE_WAYS - 1);
+    set = (hot_sets != 0) ? $urandom_range(hot_sets - 1) : $urandom_range(DCACHE_SETS - 1);
+    for (int unsigned step = 0; step < DCACHE_WAYS; step++) begin
+      bit kept = 0;
+      way = (first + step) % DCACHE_WAYS;
+      foreach (keep[entry]) begin
+        if (keep[entry].valid && int'(keep[entry].set[SET_W-1:0]) == set && int'(keep[entry].way) == way) kept = 1;
+      end
+      if (m_state[set][way] != MESI_I && !kept) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // ===========================================================================
   // Coherence stage B of the model
   // ===========================================================================
@@ -357,8 +385,11 @@ module tb_dcache;
     logic        [15:0] hit_vec = '0;
     logic        [15:0] valid_vec = '0;
     logic        [15:0] shadow_vec = '0;
+    logic        [15:0] keep_vec = '0;
     logic        [15:0] allowed;
+    logic        [15:0] spare;
     logic        [15:0] free_ways;
+    bit                 head_line;
     int                 hit_way = -1;
     mesi_e              old_state;
     mesi_e              next_state;
@@ -381,6 +412,12 @@ module tb_dcache;
         shadow_vec[shadow[slot].way] = 1'b1;
       end
     end
+    foreach (keep[entry]) begin
+      if (keep[entry].valid && int'(keep[entry].set[SET_W-1:0]) == set) begin
+        keep_vec[keep[entry].way] = 1'b1;
+      end
+    end
+    head_line = keep_head.valid && (keep_head.line == b_item.line);
 
     wanted.retry = 0;
     wanted.hit   = 0;
@@ -437,10 +474,21 @@ module tb_dcache;
       end
       COH_VICTIM: begin
         int pick;
+        // A kept way goes last, and only to the line of the store-buffer head
         allowed = ~lock_vec & ~shadow_vec & ~hit_vec & ~b_exclude;
         for (int unsigned index = DCACHE_WAYS; index < 16; index++) allowed[index] = 1'b0;
-        free_ways = allowed & ~valid_vec;
-        pick      = tree_pick(set, (free_ways != 0) ? free_ways : allowed);
+        spare     = allowed & ~keep_vec;
+        free_ways = spare & ~valid_vec;
+        if (free_ways != 0) pick = tree_pick(set, free_ways);
+        else if (spare != 0) pick = tree_pick(set, spare);
+        else if (head_line) pick = tree_pick(set, allowed);
+        else pick = -1;
+        if (pick < 0 && allowed != 0) n_keep_retry++;
+        if (pick >= 0 && keep_vec[pick]) n_keep_head++;
+        if (pick >= 0 && !keep_vec[pick] && (allowed & keep_vec) != 0) begin
+          if (head_line) n_keep_head_spare++;
+          else n_keep_spared++;
+        end
         if (pick < 0) begin
           wanted.retry = 1;
           n_victim_retry++;
@@ -870,6 +918,41 @@ module tb_dcache;
       sb_lock.set   = SET_BITS'(l_set);
       sb_lock.way   = WAY_BITS'(l_way);
     end
+
+    // Kept ways, mostly on lines of the model, and a head line that is often
+    // the line of an agent choosing its victim. Phases without keeps draw no
+    // random numbers here, so their stimulus stays as it was.
+    for (int entry = 0; entry < KEEPS; entry++) begin
+      if (k_cycles[entry] != 0) begin
+        k_cycles[entry]--;
+        if (k_cycles[entry] == 0) keep[entry] = '0;
+      end else if (p_keep != 0 && $urandom_range(99) < p_keep) begin
+        int unsigned set;
+        int unsigned way;
+        if (keep_pick(set, way) || $urandom_range(7) == 0) begin
+          keep[entry].valid = 1'b1;
+          keep[entry].set   = SET_BITS'(set);
+          keep[entry].way   = WAY_BITS'(way);
+          k_cycles[entry]   = $urandom_range(10, 120);
+        end
+      end
+    end
+    if (p_keep == 0) begin
+      keep_head = '0;
+    end else if (h_cycles != 0) begin
+      h_cycles--;
+    end else begin
+      int agent = $urandom_range(AGENTS - 1);
+      keep_head = '0;
+      h_cycles  = $urandom_range(1, 20);
+      if (a_state[agent] == AGENT_VICTIM && $urandom_range(1) == 0) begin
+        keep_head.valid = 1'b1;
+        keep_head.line  = a_line[agent];
+      end else if ($urandom_range(3) == 0) begin
+        keep_head.valid = 1'b1;
+        keep_head.line  = random_line();
+      end
+    end
   endtask
 
   task automatic s2_load_ppn();
@@ -1235,6 +1318,10 @@ module tb_dcache;
     drain        = '0;
     sb_lock      = '0;
     amo_lock     = '0;
+    keep         = '0;
+    keep_head    = '0;
+    h_cycles     = 0;
+    foreach (k_cycles[entry]) k_cycles[entry] = 0;
     coh_req      = '0;
     repeat (cycles) @(posedge clk_i);
     #1 rst_ni = 1'b1;
@@ -1267,11 +1354,13 @@ module tb_dcache;
     int unsigned saved_snoop = p_snoop;
     int unsigned saved_drain = p_drain;
     int unsigned saved_lock = p_lock;
+    int unsigned saved_keep = p_keep;
     int unsigned guard = 0;
     p_mshr  = 0;
     p_snoop = 0;
     p_drain = 0;
     p_lock  = 0;
+    p_keep  = 0;
     while ((coh_queue.size() != 0 || coh_present || rsp_expect.size() != 0
             || fill_queue.size() != 0 || d_active || r_active || read_expect.size() != 0
             || busy_agents() != 0) && guard < 2000) begin
@@ -1284,6 +1373,7 @@ module tb_dcache;
     p_snoop = saved_snoop;
     p_drain = saved_drain;
     p_lock  = saved_lock;
+    p_keep  = saved_keep;
   endtask
 
   function automatic int busy_agents();
@@ -1365,6 +1455,20 @@ module tb_dcache;
     same_row = 0;
     sweep();
 
+    // Ways kept by store-buffer entries on a few hot sets, with the head's
+    // line among the victim choices
+    p_load   = 40;
+    p_snoop  = 6;
+    p_mshr   = 40;
+    p_drain  = 10;
+    p_lock   = 2;
+    p_keep   = 30;
+    hot_sets = 1;
+    run(cycles / 4, 1'b0);
+    settle();
+    p_keep = 0;
+    sweep();
+
     // Reset in mid-traffic, then traffic again from the first cycle
     reset_all(2);
     p_load   = 70;
@@ -1382,6 +1486,8 @@ module tb_dcache;
     $display("victims %0d dirty %0d retry %0d, installs %0d, upgrades %0d, probes %0d", n_victim,
              n_victim_dirty, n_victim_retry, n_install, n_upgrade, n_probe);
     $display("installs two cycles apart in one set %0d", n_install_pairs);
+    $display("victims with kept ways: retried %0d, spared %0d, kept way to the head %0d, head spared %0d",
+             n_keep_retry, n_keep_spared, n_keep_head, n_keep_head_spare);
     $display("snoops hit %0d miss %0d retry %0d with data %0d, line events %0d", n_snoop_hit,
              n_snoop_miss, n_snoop_retry, n_snoop_data, n_events);
     $display("drain reads %0d, lock waits %0d, AMO locks %0d", n_drain_reads, n_lock_waits,
@@ -1394,7 +1500,8 @@ module tb_dcache;
         && n_snoop_retry != 0 && n_drain_words != 0 && n_install_pairs != 0
         && n_drain_reads != 0 && n_lock_waits != 0 && n_amo_locks != 0
         && n_row_forward_b != 0 && n_row_forward_c != 0 && n_same_row_changed != 0
-        && n_same_row_after != 0) begin
+        && n_same_row_after != 0 && n_keep_retry != 0 && n_keep_spared != 0
+        && n_keep_head != 0 && n_keep_head_spare != 0) begin
       $display("TEST PASSED tb_dcache");
     end else if (errors == 0) begin
       $display("TEST FAILED tb_dcache: a traffic class was never seen");

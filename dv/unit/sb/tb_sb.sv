@@ -13,6 +13,7 @@ module tb_sb;
 
   localparam int unsigned WATCHDOG = CYCLES * 4 + 40000;
   localparam int unsigned STALL    = 3000;
+  localparam int unsigned KEEP_WAIT = 511;
 
   // ===========================================================================
   // DUT
@@ -43,6 +44,8 @@ module tb_sb;
   io_store_t                                   io_store;
   logic                                        io_store_done;
   lock_wait_t                                  lock_wait;
+  sb_keep_t    [SB_ENTRIES-1:0]                keep;
+  sb_head_t                                    keep_head;
 
   tnl_sb #(
     .SB_ENTRIES (SB_ENTRIES),
@@ -63,6 +66,8 @@ module tb_sb;
     .drain_o         (drain),
     .drain_gnt_i     (drain_gnt),
     .lock_o          (lock),
+    .keep_o          (keep),
+    .keep_head_o     (keep_head),
     .atomic_req_i       (atomic_req),
     .atomic_req_ready_o (atomic_req_ready),
     .atomic_write_i     (atomic_write),
@@ -151,6 +156,7 @@ module tb_sb;
   pending_t    pend     [$];
   pulse_t      pulses   [$];
   int          last_progress;
+  int          keep_wait;
 
   // Address pools
   logic [37:0] store_lines [5];
@@ -208,6 +214,7 @@ module tb_sb;
   int          p_atomic;
   int          p_lock_wait;
   int          hot_line;
+  int          p_slow;
 
   // Counters
   int n_stores;
@@ -235,6 +242,8 @@ module tb_sb;
   int n_yield_holds;
   int n_lock_waits;
   int n_inherited;
+  int n_kept;
+  int n_keep_off;
   bit first_after_reset;
 
   function automatic void fail(string what);
@@ -360,6 +369,40 @@ module tb_sb;
     end
     for (int p = 0; p < LOAD_PIPES; p++) begin
       if (s2[p].valid) check_load(p);
+    end
+    check_keep(h);
+  endtask
+
+  // Every entry holding its line keeps its way, until the head has waited
+  // KEEP_WAIT cycles for its own line
+  task automatic check_keep(int h);
+    logic [SB_ENTRIES-1:0] want = '0;
+    logic [3:0]            way  [SB_ENTRIES];
+    logic [5:0]            set  [SB_ENTRIES];
+    foreach (active[i]) begin
+      int id = active[i];
+      if (ent[id].owned && !ent[id].io && keep_wait < int'(KEEP_WAIT)) begin
+        want[ent[id].slot] = 1'b1;
+        way[ent[id].slot]  = ent[id].way;
+        set[ent[id].slot]  = ent[id].line[5:0];
+      end
+    end
+    for (int e = 0; e < int'(SB_ENTRIES); e++) begin
+      if (keep[e].valid !== want[e]) begin
+        fail($sformatf("keep of slot %0d is %0b, expected %0b", e, keep[e].valid, want[e]));
+      end else if (want[e] && (keep[e].set !== set[e] || keep[e].way !== way[e])) begin
+        fail($sformatf("keep of slot %0d names set %0d way %0d, expected set %0d way %0d", e, keep[e].set,
+                       keep[e].way, set[e], way[e]));
+      end
+    end
+    if (keep_head.valid !== (h >= 0 && !ent[h].io)) begin
+      fail($sformatf("head line valid %0b", keep_head.valid));
+    end else if (keep_head.valid && keep_head.line !== ent[h].line) begin
+      fail("head line");
+    end
+    if (want != '0) n_kept++;
+    if (keep_wait >= int'(KEEP_WAIT)) begin
+      foreach (active[i]) if (ent[active[i]].owned && !ent[active[i]].io) n_keep_off++;
     end
   endtask
 
@@ -520,6 +563,10 @@ module tb_sb;
       end
     end
 
+    // The head's wait for its own line, which lifts the keeps
+    if (h < 0 || ent[h].io || ent[h].owned || head_done) keep_wait = 0;
+    else if (keep_wait < int'(KEEP_WAIT)) keep_wait++;
+
     // Snoops waiting on the head line
     waited_d = (h >= 0) && ((waited && !(line_event.valid && line_event.line == ent[h].line))
                             || (lock_wait.valid && lock_wait.line == ent[h].line));
@@ -572,7 +619,8 @@ module tb_sb;
         ent[id].asked = 1;
         ent[id].outstanding = 1;
         pend.push_back('{slot: int'(seen_own_req.entry), line: seen_own_req.line,
-                         due: cycle + 1 + $urandom_range(25), refuse: 0});
+                         due: cycle + 1 + $urandom_range(25)
+                              + ((p_slow != 0 && $urandom_range(99) < p_slow) ? 700 : 0), refuse: 0});
       end
     end
 
@@ -1223,6 +1271,7 @@ module tb_sb;
     started = 0;
     exp_urgent = 0;
     exp_lock = '0;
+    keep_wait = 0;
     for (int p = 0; p < LOAD_PIPES; p++) begin
       s1[p].valid = 0;
       s2[p].valid = 0;
@@ -1281,6 +1330,7 @@ module tb_sb;
     started = 0;
     exp_urgent = 0;
     exp_lock = '0;
+    keep_wait = 0;
     last_progress = 0;
     commit_hold = 0;
     first_after_reset = 0;
@@ -1356,6 +1406,27 @@ module tb_sb;
       p_lock_wait = 4;
     end
 
+    // Grants now and then held back far beyond an L2 round trip, so that a
+    // head whose line was taken waits past the keep limit while younger
+    // entries hold theirs
+    begin
+      int off_before;
+      off_before = n_keep_off;
+      p_commit = 60;
+      p_gnt    = 70;
+      p_event  = 25;
+      p_slow   = 3;
+      p_atomic = 0;
+      for (int i = 0; i < CYCLES / 4; i++) begin
+        drive_cycle(1'b1);
+        tick();
+      end
+      p_slow   = 0;
+      p_atomic = 25;
+      $display("slow grants: %0d entry cycles with the keeps lifted", n_keep_off - off_before);
+      if (n_keep_off == off_before) fail("slow-grant phase: the keeps were never lifted while an entry held its line");
+    end
+
     // Drain what is left
     hot_bank = -1;
     p_gnt = 70;
@@ -1400,6 +1471,8 @@ module tb_sb;
     if (n_drops == 0 || n_multi_drops == 0 || n_drops_in_flight == 0) begin
       fail("no pulse dropped two entries at once or an entry with its request in flight");
     end
+    $display("cycles with a kept way %0d, entry cycles with the keeps lifted %0d", n_kept, n_keep_off);
+    if (n_kept == 0) fail("no entry ever kept its way");
     if (n_merges == 0 || n_splits == 0 || n_events == 0 || n_rerequests == 0 || n_again_requests == 0 || n_errors == 0
         || n_urgent == 0 || n_linger_fwd == 0 || n_fwd_bytes == 0 || n_inherited == 0) begin
       fail("a stimulus class never occurred");
