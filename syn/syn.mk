@@ -35,8 +35,9 @@ synth-small:
 	$(call synth_steps,small,$(BUILD)/synth-small,$(PNR_SIZES),tnl_top)
 
 # One unit alone at its default sizes (UNIT=tnl_lq, UNIT_PARAMS="LQ_ENTRIES 16").
-# Its ports carry 30 % of the period each way, so paths that cross the unit
-# are pessimistic and only its register-to-register group is final.
+# Its ports take the budget of the ports of tnl_top, so paths that cross the
+# unit are judged against the wrong times and only its register-to-register
+# group is final. make pnr-synth times a unit with its own boundary times.
 UNIT        ?= tnl_lq
 UNIT_PARAMS ?=
 synth-unit:
@@ -120,18 +121,24 @@ PNR_PARAMS_lq       := LQ_ENTRIES 16 SQ_ENTRIES 12 LOAD_PIPES 1
 
 # $(1) run name; the flow's own folders hold each run under its name
 pnr_flow = $(ORFS) $(SYN_CONFIG) DESIGN_NAME=$(PNR_UNIT_$(1)) FLOW_VARIANT=$(1) \
-  WORK_HOME=$(abspath $(PNR_HOME)) TNL_PARAMS="$(PNR_PARAMS_$(1))" NUM_CORES=$(PNR_CORES)
+  WORK_HOME=$(abspath $(PNR_HOME)) TNL_PARAMS="$(PNR_PARAMS_$(1))" NUM_CORES=$(PNR_CORES) \
+  TNL_PORT_BUDGET=$(abspath $(PNR_HOME)/budget/$(1).tcl)
+pnr_results = $(PNR_HOME)/results/asap7/$(PNR_UNIT_$(1))/$(1)
 
-.PHONY: pnr-unit pnr-report pnr-synth
+.PHONY: pnr-unit pnr-report pnr-synth pnr-budget
 
-pnr:
+# Boundary times of the nets between runs
+pnr-budget:
+	python3 syn/port_budget.py check
+
+pnr: pnr-budget
 	@mkdir -p $(PNR_HOME)
 	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(foreach run,$(PNR_RUNS),$(PNR_HOME)/$(run).done) || true
 	python3 syn/pnr_report.py $(PNR_HOME) $(PNR_RUNS)
 
 # One run alone (PNR_RUN=dtlb)
 PNR_RUN ?= io
-pnr-unit:
+pnr-unit: pnr-budget
 	@mkdir -p $(PNR_HOME)
 	@rm -f $(PNR_HOME)/$(PNR_RUN).done
 	@$(MAKE) --no-print-directory $(PNR_HOME)/$(PNR_RUN).done
@@ -140,14 +147,27 @@ pnr-unit:
 pnr-report:
 	python3 syn/pnr_report.py $(PNR_HOME) $(PNR_RUNS)
 
-# Synthesis alone of one run, for its cells per sub-module
-pnr-synth:
-	@mkdir -p $(PNR_HOME)
+# Synthesis alone of one run, for its cells per sub-module and its timing
+# before placement. The port lines of the timing report give the slack of
+# every port, from which the boundary times are set.
+pnr-synth: $(PNR_HOME)/budget/$(PNR_RUN).tcl
 	TMPDIR=/tmp $(call pnr_flow,$(PNR_RUN)) synth > $(PNR_HOME)/$(PNR_RUN).synth.log 2>&1
 	python3 syn/unit_cells.py $(PNR_HOME)/reports/asap7/$(PNR_UNIT_$(PNR_RUN))/$(PNR_RUN)/synth_stat.txt \
 	  $(PNR_UNIT_$(PNR_RUN))
+	WC_LIB_FILES="$$($(ORFS) $(SYN_CONFIG) FLOW_VARIANT=$(PNR_RUN) print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //')" \
+	BC_LIB_FILES="$$($(ORFS) $(SYN_CONFIG) FLOW_VARIANT=$(PNR_RUN) print-BC_LIB_FILES | sed 's/^BC_LIB_FILES: //')" \
+	TIMING_ODB=$(call pnr_results,$(PNR_RUN))/1_synth.odb TIMING_SDC=$(call pnr_results,$(PNR_RUN))/1_synth.sdc \
+	  $(OPENROAD) -exit -no_init syn/timing.tcl > $(PNR_HOME)/$(PNR_RUN).timing.txt
+	@grep -A4 "group\|TIMING corner" $(PNR_HOME)/$(PNR_RUN).timing.txt | grep -E "TIMING|MET|VIOLATED"
 
-$(PNR_HOME)/%.done:
+# A changed boundary time takes the run back to the end of synthesis, where
+# the flow reads the constraints
+$(PNR_HOME)/budget/%.tcl: syn/port_budget.txt syn/port_budget.py $(RTL_FILES)
+	@mkdir -p $(@D)
+	python3 syn/port_budget.py tcl $* $@
+	rm -f $(call pnr_results,$*)/1_synth.odb
+
+$(PNR_HOME)/%.done: $(PNR_HOME)/budget/%.tcl
 	TMPDIR=/tmp $(call pnr_flow,$*) > $(PNR_HOME)/$*.log 2>&1
 	touch $@
 

@@ -25,3 +25,34 @@ foreach corner {WC BC} {
 # Ten worst setup paths at the slow corner
 puts "TIMING worst setup paths, slow corner"
 report_checks -corner WC -path_delay max -group_path_count 10 -endpoint_path_count 1 -digits 1
+
+# Port-to-port pairs of a unit, worst path per output bit
+puts "TIMING port to port"
+foreach path [find_timing_paths -corner WC -path_delay max -path_group in2out -group_path_count 100000 \
+                -endpoint_path_count 1 -unique_paths_to_endpoint] {
+  regsub {\[[0-9]+\]$} [get_full_name [get_property $path startpoint]] {} source
+  regsub {\[[0-9]+\]$} [get_full_name [get_property $path endpoint]] {} target
+  puts [format "THROUGH %s %s %.1f" $source $target [get_property $path slack]]
+}
+
+# Worst slow-corner delay per port, for the boundary times of syn/port_budget.txt:
+# from the clock at a register to each output, from each input to a register
+puts "TIMING port delays"
+set port_names {}
+foreach port [concat $data_inputs [all_outputs]] {
+  regsub {\[[0-9]+\]$} [get_full_name $port] {} name
+  dict set port_names $name 1
+}
+foreach name [dict keys $port_names] {
+  set ports [get_ports -quiet [list $name "$name\\\[*\\\]"]]
+  if {[get_property [lindex $ports 0] direction] == "output"} {
+    set paths [find_timing_paths -corner WC -path_delay max -from [all_registers -clock_pins] -to $ports]
+    set kind OUT
+  } else {
+    set paths [find_timing_paths -corner WC -path_delay max -from $ports -to [all_registers -data_pins]]
+    set kind IN
+  }
+  foreach path $paths {
+    puts [format "PORT %s %s %.1f" $kind $name [get_property $path slack]]
+  }
+}
