@@ -1654,15 +1654,46 @@ store-address pipe are two runs of ``tnl_pipe``. The data register files and
 tag RAMs of ``tnl_dcache`` are placed by the flow's macro placer with a halo of
 2 um on each side.
 
-Every port of a unit carries 30 % of the period as its maximum delay and 2 %
-as its minimum. The delays are counted from the clock at a register of the
-unit, which stands for the register at the other end of the path in the
-neighbouring unit on the same balanced tree. Delays counted from the ideal
-clock at the port failed hold on every input after clock-tree synthesis,
-because the registers see the tree's insertion delay and the port does not.
-A path between two sub-modules of a unit has its whole cycle inside the unit,
-but 70 % of it at a register and 40 % from port to port when the sub-module
-is laid out alone.
+Every net between two runs has one boundary time, counted from the clock
+edge at a register. The sending run must deliver the net by that time and the
+receiving run has the rest of the cycle, so a path between two units is met
+in the block when both runs are met. A net takes 1,250 ps unless
+``syn/port_budget.txt`` gives its sending port another time, which is needed
+where a run's port-to-port path or a long path on one side does not fit the
+even split. A port fed through gates of the parent module takes the latest
+time of its sources or a later one from the table. The ports of ``tnl_top``
+itself keep an external budget. The port delays of a run follow from these
+times as listed below.
+
+======================  =====================  =============================
+Port                    Maximum delay          Minimum delay
+======================  =====================  =============================
+Input between runs      boundary time          55 ps
+Output between runs     period less the time   -35 ps
+Input of ``tnl_top``    750 ps                 55 ps
+Output of ``tnl_top``   750 ps                 -35 ps
+======================  =====================  =============================
+
+The delays are counted from the clock at a register of the unit, which
+stands for the register at the other end of the path in the neighbouring
+unit on the same balanced tree. Delays counted from the ideal clock at the
+port failed hold on every input after clock-tree synthesis, because the
+registers see the tree's insertion delay and the port does not.
+
+The minimum output delay is minus the largest flip-flop hold in the BC
+library (34.6 ps for ``DFFASRHQNx1``), so the sender alone covers a net that
+runs straight from its register into one of the receiver's. The receiver
+counts on that hold and the hold uncertainty. Every input is driven by a
+``BUFx2_ASAP7_75t_R`` and every output carries 3 fF, about four gate inputs
+and their wire.
+
+``syn/port_budget.py`` reads the connections by name in ``tnl_top``,
+``tnl_lq`` and ``tnl_mshr`` and writes the times of each run. ``make pnr``
+first checks that both ends of every net have the same time, that no port
+fed through gates comes before its sources, and that every port-to-port path
+listed in the table fits between the times of its ports with the setup
+uncertainty to spare. The times in the table leave at least 150 ps on each
+side of every net and every port-to-port path at WC before placement.
 
 The clock carries 50 ps of setup uncertainty and 20 ps of hold uncertainty.
 Jitter does not count between a launch and a capture on the same edge, and
