@@ -26,13 +26,20 @@ foreach corner {WC BC} {
 puts "TIMING worst setup paths, slow corner"
 report_checks -corner WC -path_delay max -group_path_count 10 -endpoint_path_count 1 -digits 1
 
-# Port-to-port pairs of a unit, worst path per output bit
+# Port-to-port paths of a unit, worst path from each input to each output bit
 puts "TIMING port to port"
-foreach path [find_timing_paths -corner WC -path_delay max -path_group in2out -group_path_count 100000 \
-                -endpoint_path_count 1 -unique_paths_to_endpoint] {
-  regsub {\[[0-9]+\]$} [get_full_name [get_property $path startpoint]] {} source
-  regsub {\[[0-9]+\]$} [get_full_name [get_property $path endpoint]] {} target
-  puts [format "THROUGH %s %s %.1f" $source $target [get_property $path slack]]
+set input_names {}
+foreach port $data_inputs {
+  regsub {\[[0-9]+\]$} [get_full_name $port] {} name
+  dict set input_names $name 1
+}
+foreach name [dict keys $input_names] {
+  set ports [get_ports -quiet [list $name "$name\\\[*\\\]"]]
+  foreach path [find_timing_paths -corner WC -path_delay max -from $ports -to [all_outputs] \
+                  -group_path_count 100000 -endpoint_path_count 1 -unique_paths_to_endpoint] {
+    regsub {\[[0-9]+\]$} [get_full_name [get_property $path endpoint]] {} target
+    puts [format "THROUGH %s %s %.1f" $name $target [get_property $path slack]]
+  }
 }
 
 # Worst slow-corner delay per port, for the boundary times of syn/port_budget.txt:
