@@ -23,7 +23,7 @@ define synth_steps
 	TIMING_ODB=$(2)/results/asap7/$(4)/$(1)/1_synth.odb \
 	TIMING_SDC=$(2)/results/asap7/$(4)/$(1)/1_synth.sdc \
 	  $(OPENROAD) -exit -no_init syn/timing.tcl > $(2)/timing.txt
-	@grep -A4 "group\|TIMING" $(2)/timing.txt | grep -E "TIMING|group|MET|VIOLATED"
+	@grep -A6 "group\|TIMING corner" $(2)/timing.txt | grep -v WARNING | grep -E "TIMING|group|MET|VIOLATED"
 endef
 
 # Full-size build
@@ -158,7 +158,7 @@ pnr-synth: $(PNR_HOME)/budget/$(PNR_RUN).tcl
 	BC_LIB_FILES="$$($(ORFS) $(SYN_CONFIG) FLOW_VARIANT=$(PNR_RUN) print-BC_LIB_FILES | sed 's/^BC_LIB_FILES: //')" \
 	TIMING_ODB=$(call pnr_results,$(PNR_RUN))/1_synth.odb TIMING_SDC=$(call pnr_results,$(PNR_RUN))/1_synth.sdc \
 	  $(OPENROAD) -exit -no_init syn/timing.tcl > $(PNR_HOME)/$(PNR_RUN).timing.txt
-	@grep -A4 "group\|TIMING corner" $(PNR_HOME)/$(PNR_RUN).timing.txt | grep -E "TIMING|MET|VIOLATED"
+	@grep -A6 "group\|TIMING corner" $(PNR_HOME)/$(PNR_RUN).timing.txt | grep -v WARNING | grep -E "TIMING|group|MET|VIOLATED"
 
 # A changed boundary time takes the run back to the end of synthesis, where
 # the flow reads the constraints
