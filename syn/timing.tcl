@@ -25,3 +25,41 @@ foreach corner {WC BC} {
 # Ten worst setup paths at the slow corner
 puts "TIMING worst setup paths, slow corner"
 report_checks -corner WC -path_delay max -group_path_count 10 -endpoint_path_count 1 -digits 1
+
+# Port-to-port paths of a unit, worst path from each input to each output bit
+puts "TIMING port to port"
+set input_names {}
+foreach port $data_inputs {
+  regsub {\[[0-9]+\]$} [get_full_name $port] {} name
+  dict set input_names $name 1
+}
+foreach name [dict keys $input_names] {
+  set ports [get_ports -quiet [list $name "$name\\\[*\\\]"]]
+  foreach path [find_timing_paths -corner WC -path_delay max -from $ports -to [all_outputs] \
+                  -group_path_count 100000 -endpoint_path_count 1 -unique_paths_to_endpoint] {
+    regsub {\[[0-9]+\]$} [get_full_name [get_property $path endpoint]] {} target
+    puts [format "THROUGH %s %s %.1f" $name $target [get_property $path slack]]
+  }
+}
+
+# Worst slow-corner delay per port, for the boundary times of syn/port_budget.txt:
+# from the clock at a register to each output, from each input to a register
+puts "TIMING port delays"
+set port_names {}
+foreach port [concat $data_inputs [all_outputs]] {
+  regsub {\[[0-9]+\]$} [get_full_name $port] {} name
+  dict set port_names $name 1
+}
+foreach name [dict keys $port_names] {
+  set ports [get_ports -quiet [list $name "$name\\\[*\\\]"]]
+  if {[get_property [lindex $ports 0] direction] == "output"} {
+    set paths [find_timing_paths -corner WC -path_delay max -from [all_registers -clock_pins] -to $ports]
+    set kind OUT
+  } else {
+    set paths [find_timing_paths -corner WC -path_delay max -from $ports -to [all_registers -data_pins]]
+    set kind IN
+  }
+  foreach path $paths {
+    puts [format "PORT %s %s %.1f" $kind $name [get_property $path slack]]
+  }
+}
