@@ -368,8 +368,14 @@ store-load order        Every executed load records the oldest SQ store it forwa
                         request. A younger overlapping load that searched the SQ before
                         the address was written and has not returned data is cancelled
                         in S3 and replays.
-drained                 The SB is empty and no committed store is left in the SQ.         yes
-                        sfence.vma waits for it, and FENCE, AMO, LR, SC and I/O will.
+drained                 The SB is empty and no committed store is left in the SQ. A       yes
+                        store that the commit pointer passes in the current cycle
+                        already counts as left in the SQ. ``tnl_alloc`` flags it on
+                        ``sq_committing_o`` and ``tnl_top`` holds drained low for it.
+                        sfence.vma reads the SB and SQ flags only from the second
+                        cycle of its request, when such a store already shows in the
+                        SQ. Drained is therefore exact in the commit cycle for I/O
+                        loads, FENCE, AMO, LR, SC and sfence.vma, which all wait for it.
 predicted dependence    The SSIT gives a store set at dispatch and the LFST names its     yes
                         last store. The LQ keeps that store for the load and the load
                         pipe asks the SQ to block on it. The load waits until the store

@@ -1239,9 +1239,10 @@ core.
 ================================================================================
 
 The block is drained when the store buffer is empty and no committed store is
-left in the store queue. sfence.vma waits for this before it completes, and
-FENCE (predecessor W or O), AMO, LR, SC and I/O loads wait for it before they
-execute at the ROB head.
+left in the store queue. A store counts as committed from the cycle in which
+``commit_ptr_i`` passes it, so the condition is exact in that cycle.
+sfence.vma waits for this before it completes, and FENCE (predecessor W or O),
+AMO, LR, SC and I/O loads wait for it before they execute at the ROB head.
 
 Committed stores to lines that are not in the cache overlap their misses. Each
 new store-buffer entry asks for its line as soon as it is allocated, and the
