@@ -449,7 +449,7 @@ Struct      Field                Bits  Meaning
 ==========  ===================  ====  ===========================================================
 walk_req_t  vpn                  27    VA[38:12]
 walk_req_t  asid                 16    ASID from satp_i
-walk_req_t  access               2     access_e: 0 load, 1 store, 2 AMO
+walk_req_t  access               2     access_e: 0 load, 1 store (store, AMO or SC), 2 reserved
 walk_req_t  id                   2     walk ID, one of PTW_WALKS
 walk_rsp_t  id                   2     ID of the request answered
 walk_rsp_t  ppn                  32    PPN of the leaf PTE
@@ -464,8 +464,11 @@ every accepted request exactly once, in any order, and an ID is used again only
 after its response. A miss to a page that already has a walk in flight waits
 for that walk. For a 2 MiB or 1 GiB page the physical address takes its low 21
 or 30 bits from the virtual address. A misaligned superpage is reported by the
-walker as a page fault. A fault response is not kept in the DTLB, and each op
-waiting on it takes the fault of its own access type.
+walker as a page fault. A fault response is not kept in the DTLB. Each op that
+waited on the walk takes the fault of its own access type: load page fault
+(13) or load access fault (5) for a load or LR, store page fault (15) or store
+access fault (7) for a store, AMO or SC. An op that looks up the page after the
+response walks again.
 
 A change of ``satp_i`` makes every walk that is not answered before the cycle
 of the change stale, including a walk that a lookup made before the change
