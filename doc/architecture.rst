@@ -624,7 +624,10 @@ line is locked in the SB, and no snoop can take the line between that point
 and the write. An AMO killed before its arm cycle, or in it, still finishes
 its read and then writes the old word back unchanged, because an RMW entry in
 the SB cannot be dropped once its read has been granted. The line is left in
-M with its bytes as they were, and no result is sent.
+M with its bytes as they were, and no result is sent. An AMO or SC that walked
+with the store type at the head is already inside the DTLB window of section 7
+at its arm step, so ``nonint_o`` shows no rise there and the core must not
+kill the op.
 
 The AMO arithmetic works on 64-bit operands. For a .w op both operands are the
 sign-extended 32-bit values, which gives the right sum, logic results and both
@@ -1178,14 +1181,17 @@ flops and is looked up in S1 by each pipe. A miss allocates one of
 ``PTW_WALKS`` walk slots, and later misses to the same page wait on its walk
 ID. An entry with A clear is not used and the access walks again. A store
 that finds D clear walks with the store type when it is the oldest uncommitted
-op, and is otherwise held as described in section 4. PMP and PMA are compared
-on the physical address in S2 for all accesses, including Bare mode, and
-applied in S3. Every lookup and PMP check reads ``satp``, the privilege, MXR,
-SUM, PMP and PMA from a register that ``tnl_dtlb`` loads from the ports at each
-edge (section 10). sfence.vma waits until the block is drained, invalidates the
-matching entries (keeping global entries for an ASID-specific fence), marks the
-walks in flight stale so that their responses are dropped, and is forwarded to
-the walker.
+op, and is otherwise held as described in section 4. A store-type walk leaves
+only inside a non-interruptible window of its op, because the walker may set D
+from the cycle after the request is offered. ``tnl_dtlb`` opens the window in a
+cycle in which its request register is free, so ``nonint_o`` rises one cycle
+before the request is offered. PMP and PMA are compared on the physical address
+in S2 for all accesses, including Bare mode, and applied in S3. Every lookup
+and PMP check reads ``satp``, the privilege, MXR, SUM, PMP and PMA from a
+register that ``tnl_dtlb`` loads from the ports at each edge (section 10).
+sfence.vma waits until the block is drained, invalidates the matching entries
+(keeping global entries for an ASID-specific fence), marks the walks in flight
+stale so that their responses are dropped, and is forwarded to the walker.
 
 A change of ``satp`` also marks every walk in flight stale, because the walker
 may answer it from the new root while its slot holds the old ASID. The change
@@ -1198,10 +1204,12 @@ response and walks again.
 An AMO or SC needs both read and write permission. The DTLB checks W, which a
 valid leaf never has without R, and the PMP checks both bits. The walker sets
 D for an AMO exactly as for a store, so an AMO that walks as the oldest op is
-sent with the store access type and the walker never sees the AMO type. An AMO
-that finds D clear before it is the oldest op is translated and waits for the
-head as usual. Its address pass through the store-address pipe at the head
-then walks with the store type and sets D.
+sent with the store access type and the walker never sees the AMO type. An SC
+walks with the store type as well, so an SC that then fails its reservation
+check leaves D set. The walk must come before the check, which needs the
+physical address. An AMO that finds D clear before it is the oldest op is
+translated and waits for the head as usual. Its address pass through the
+store-address pipe at the head then walks with the store type and sets D.
 
 8 Flush, kill and reset
 ================================================================================
@@ -1223,9 +1231,12 @@ itself are kept by short paths that use the inputs directly:
   the free counts to zero. It restores the LQ and SQ tails two cycles after
   the flush and holds the free counts at zero meanwhile.
 * ``tnl_amo`` and ``tnl_io`` check the head op and the op in their window.
-* ``tnl_dtlb`` turns a pending store-type walk of a removed store into a
-  load-type walk. No walk gets the store type in the flush cycle or the cycle
-  after it, because a removed store can still reach S1 in that cycle.
+* ``tnl_dtlb`` holds a store-type walk until the op's non-interruptible
+  window is open, turns the pending walk of an op removed in the window's
+  first cycle into a load-type walk, and closes the window on the op's commit
+  or on a kill or flush that removes it. No walk gets the store type in the
+  flush cycle or the cycle after it, because a removed store can still reach
+  S1 in that cycle.
 * ``tnl_top`` keeps the dispatch group of the flush cycle from the predictor.
 
 The result registers of the load pipes, the SQ completion and the LQ flush

@@ -341,15 +341,15 @@ wakeup already sent is closed by its cancel.
 
 The ROB control signals are listed below.
 
-=============  ===  =========  ================================================
+=============  ===  =========  ======================================================
 Signal         Dir  Type       Meaning
-=============  ===  =========  ================================================
+=============  ===  =========  ======================================================
 commit_ptr_i   in   rob_tag_t  ROB tag of the oldest uncommitted op
 flush_valid_i  in   logic      flush flush_rob_i and all younger ops
 flush_rob_i    in   rob_tag_t  oldest op to flush
 kill_i         in   logic      kill all uncommitted ops (trap or interrupt)
-nonint_o       out  logic      non-interruptible window (sections 5.3 and 6.1)
-=============  ===  =========  ================================================
+nonint_o       out  logic      non-interruptible window (sections 3.6, 5.3 and 6.1)
+=============  ===  =========  ======================================================
 
 An op is committed once its ROB tag is older than ``commit_ptr_i``. The pointer
 moves forward by 0 to 4 ops per cycle, never backwards, and never past an op
@@ -363,6 +363,10 @@ stores on either side of it in order.
 ``flush_rob_i`` or younger. ``kill_i`` removes the same ops as a flush at
 ``commit_ptr_i``, and also clears the reservation and the hold (section 5.4).
 When both are high the kill applies. A flush never names a committed op.
+
+While ``nonint_o`` is high for an op, the core must neither flush that op nor
+assert ``kill_i``, except in the first cycle of the window or to take an
+exception with which that op has completed. Younger ops can be flushed.
 
 Flush recovery follows each flush and kill. In the two cycles after the cycle
 of the flush, ``lq_free_o`` and ``sq_free_o`` read 0, so no dispatch arrives while the queue tails are restored. A flush or
@@ -477,10 +481,22 @@ ID, writes nothing into the DTLB and raises no fault, and each op waiting on it
 looks up again and walks anew.
 
 The walker sets A in the PTE on each successful walk, and D as well when the
-access is a store. A store-type walk is requested only for the oldest
-uncommitted op, whose ROB tag equals ``commit_ptr_i``. A store that misses the
-DTLB while it is not the oldest uncommitted op walks with the load access type.
-A DTLB entry with A clear is not used, and the access walks again.
+access is a store. A DTLB entry with A clear is not used, and the access walks
+again. A store that misses the DTLB while it is not the oldest uncommitted op
+walks with the load access type.
+
+A store-type walk is requested only for the oldest uncommitted op, whose ROB
+tag equals ``commit_ptr_i``, and only inside a non-interruptible window of that
+op. ``nonint_o`` rises in the cycle before the request is first offered. It
+stays high until the cycle in which ``commit_ptr_i`` has moved past the op, and
+falls in the next cycle, or falls in the cycle after a kill or flush that
+removes the op. A kill or flush in the first cycle of the window removes the
+op, and its walk is then requested with the load access type. In any later
+cycle of the window the core must neither flush the op nor assert ``kill_i``,
+except to take the store page or access fault with which the op completes.
+The access type of an offered request never changes. AMO and SC walk with the
+store type and open the same window, so an SC that then fails its reservation
+check leaves D set.
 
 A store that finds its page with D clear while it is not the oldest uncommitted
 op is translated and written to the SQ with its address. It forwards to
@@ -992,12 +1008,17 @@ effect. The core must not kill, interrupt or flush the op in any later cycle
 of the window. No flush request of the block names such an op. LR and FENCE
 do not raise the flag, and neither does an SC that fails or an op that takes
 an exception. The same output is raised by the uncached path for its own
-accesses.
+accesses, and by the DTLB for a store-type walk (section 3.6). An AMO or SC
+that walks with the store type at the ROB head is therefore non-interruptible
+from the cycle before its walk until the cycle after its commit, and
+``nonint_o`` then shows no rise when the op is performed, which still happens
+when its old word is read or its reservation check passes.
 
 An AMO can be killed, or flushed, at any time before its window opens and in
-its first cycle. If its read has already been requested, the read still
-completes and the old word is written back unchanged under the same lock.
-The line is then left in M with its bytes unchanged, and no result is sent.
+its first cycle, unless a store-type walk has already made it non-interruptible
+(section 3.6). If its read has already been requested, the read still completes
+and the old word is written back unchanged under the same lock. The line is
+then left in M with its bytes unchanged, and no result is sent.
 
 5.4 Requests that meet
 --------------------------------------------------------------------------------
@@ -1115,14 +1136,14 @@ no writeback.
 The load is non-interruptible from the cycle before it is handed to the L2
 request path. ``nonint_o`` rises in that cycle, and the ReadNoSnoop is offered
 on REQ three cycles later at the earliest. The flag stays high until the cycle
-after ``commit_ptr_i`` has passed the load, and falls in the cycle after a
-kill or flush that removes the load. A kill or flush of the load in the first cycle of the window cancels it, so
-nothing is sent and ``nonint_o`` falls in the next cycle. In any later cycle
-of the window the core must neither flush the load nor assert ``kill_i``,
-except to take the access fault of this load itself. The read is not
-cancelled if the core does so anyway. Its ReadData is dropped, and a load
-fetched again at that address is sent as a second ReadNoSnoop after that
-ReadData has arrived.
+in which ``commit_ptr_i`` has moved past the load, and falls in the next cycle,
+or falls in the cycle after a kill or flush that removes the load. A kill or
+flush of the load in the first cycle of the window cancels it, so nothing is
+sent and ``nonint_o`` falls in the next cycle. In any later cycle of the window
+the core must neither flush the load nor assert ``kill_i``, except to take the
+access fault of this load itself. The read is not cancelled if the core does so
+anyway. Its ReadData is dropped, and a load fetched again at that address is
+sent as a second ReadNoSnoop after that ReadData has arrived.
 
 6.2 Stores
 --------------------------------------------------------------------------------
