@@ -1064,10 +1064,16 @@ compared and the younger joins the older. A request that needs ownership the
 pending request will not give sets a flag, and the MSHR follows a grant in S
 with an Upgrade. One allocation per set is made per cycle. The MSHR chooses a
 victim by PLRU among ways that are not locked, not reserved, not held after a
-fill and do not hold the line, and reserves it. An Upgrade reserves the way of
-its S copy, which stays reserved if a snoop invalidates it. Loads leave one
-MSHR free, which any ownership request of the SB may take, because every such
-request comes from a committed store or the ROB head.
+fill and do not hold the line, and reserves it. A way whose line a store-buffer
+entry holds (owned, not yet drained) is kept. A kept way is chosen only when no
+other way qualifies, and only for the line of the store-buffer head. Any other
+request retries its victim choice. The store buffer lifts every keep once its
+head has waited 511 cycles for its own line, until the head holds it, so that
+the head still makes progress when the MSHRs it needs are held by younger
+requests waiting for a way, or when another hart's grant is parked. An Upgrade
+reserves the way of its S copy, which stays reserved if a snoop invalidates it.
+Loads leave one MSHR free, which any ownership request of the SB may take,
+because every such request comes from a committed store or the ROB head.
 
 A miss that finds no MSHR it may take waits in the miss queue of
 ``tnl_mshr`` (MISS_QUEUE_ENTRIES entries, 8 by default) instead of going back

@@ -669,8 +669,9 @@ The block keeps these rules:
   its MSHR has chosen a victim (section 9), and the victim choices of one set
   are made one at a time, about 5 cycles apart. Each choice also waits for a
   free write-back buffer line and victim ID, and for a way that is not locked,
-  not reserved by another MSHR, not held after a fill, and not holding the line
-  of an older store-buffer entry that has not yet drained it.
+  not reserved by another MSHR, not held after a fill, and not holding a line
+  that a store-buffer entry holds and has not drained (the store-buffer head's
+  own request may take such a way).
 * No RSP message for a line is sent before the GrantAck of that line's latest
   grant. The two may leave in the same cycle.
 * WriteBack is sent only for a line held in M, and snoop data only by the
@@ -1289,8 +1290,10 @@ in N different sets        at most L + 2 x N + 40
 all in one set             at most L + 5 x N + 40
 =========================  ==========================
 
-The bounds are derived from the design, with the 40 cycles covering the first
-request, the last grant, install and drain, and the FENCE. ``make test``
+Up to DCACHE_WAYS + 4 requests of one set are outstanding together, because a
+grant is written only into a reserved way or held in one of the 4 early-grant
+slots. The bounds are derived from the design, with the 40 cycles covering the
+first request, the last grant, install and drain, and the FENCE. ``make test``
 measures them in the top_sb_parallel run for N different sets and in the
 top_sb_one_set run for one set.
 
