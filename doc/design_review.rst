@@ -314,6 +314,29 @@ DR-38  With a register that chose the MSHR       false report   The checker plac
        later given to the sd, and the checker
        placed that byte of the sd at a line
        image taken before the sd drained.
+DR-39  One to four stores and an I/O load        interrupt      drained counts a store passed by the      tb_top io_window on the default,
+       dispatched together, committed at once.                  commit pointer in the same cycle          smallest and largest builds, assertions
+       nonint_o rose for one cycle when the                     (sq_committing_o of tnl_alloc), so it is  a_window_held and
+       commit pointer reached the load and                      exact for every reader.                   drained_without_late_store.
+       fell the next, about 20 cycles before
+       the ReadNoSnoop, because drained lagged
+       the commit pointer by one cycle.
+DR-40  A load to a page with an invalid leaf     architectural  The fault travels on the walk's done      tb_top fault_not_kept, tb_dtlb fault
+       took its page fault, the PTE was made                    event to the ops waiting on it, each      phase.
+       valid without sfence.vma, and the load                   taking the cause of its own access type,
+       faulted again with no walk: the DTLB                     and no entry is filled.
+       kept a 4 KiB fault entry.
+DR-41  Sixteen committed stores to lines of one  performance    A way holding a line that a store-buffer  tb_top sb_one_set (known failure at
+       8-way set, grants 40 to 80 cycles late.                  entry owns is kept from every victim      N = 16), tb_dcache and tb_sb keep
+       Younger entries' fills evicted lines                     choice but the head's, and the keeps are  phases, assertions
+       granted to older entries before they                     lifted after the head waits 511 cycles.   victim_spares_kept_way and
+       drained, and the drain fell to one line                  Sixteen lines still miss the bound by up  victim_kept_way_last.
+       per round trip (343 to 1,209 cycles).                    to 7 cycles (known issue).
+DR-42  The walker held a store-type walk off     architectural  A store, AMO or SC that walks with the    tb_top store_walk_kill on three builds,
+       for 20 cycles and the core killed or                     store type is non-interruptible from the  tb_dtlb window phase.
+       flushed the store meanwhile. The                         cycle before its request is offered
+       request stayed valid and the walker set                  until it commits (interface
+       D for a store never performed.                           specification, section 3.6).
 =====  ========================================  =============  ========================================  ========================================
 
 7 Review of the miss queue
