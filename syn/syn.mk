@@ -125,11 +125,12 @@ pnr_flow = $(ORFS) $(SYN_CONFIG) DESIGN_NAME=$(PNR_UNIT_$(1)) FLOW_VARIANT=$(1) 
   TNL_PORT_BUDGET=$(abspath $(PNR_HOME)/budget/$(1).tcl)
 pnr_results = $(PNR_HOME)/results/asap7/$(PNR_UNIT_$(1))/$(1)
 
-.PHONY: pnr-unit pnr-report pnr-synth pnr-budget
+.PHONY: pnr-unit pnr-report pnr-synth pnr-budget pnr-solve
 
 # Boundary times of the nets between runs
 pnr-budget:
 	python3 syn/port_budget.py check
+pnr-solve: ; python3 syn/port_budget_solve.py $(PNR_HOME) 150 $(PNR_RUNS)
 
 pnr: pnr-budget
 	@mkdir -p $(PNR_HOME)
