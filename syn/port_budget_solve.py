@@ -43,7 +43,8 @@ def solve(home, target, runs):
             parent[find(receiver)] = find(source)
     nets = {find(key) for key in parent}
     members = {net: sorted(key for key in parent if find(key) == net) for net in nets}
-    fixed = {find(key): pb.EXTERNAL_ARRIVAL for key in parent if key[0] == "" and key[1].endswith(("_i", "_ni"))}
+    fixed = {find(key): pb.EXTERNAL_ARRIVAL for key in parent
+             if key[0] == "" and key[1].endswith(("_i", "_ni"))}
     top_outputs = {find(key) for key in parent if key[0] == "" and key[1].endswith("_o")}
     glue = {(find(source), find(receiver)) for receiver, source, direct in links if not direct}
 
@@ -69,19 +70,23 @@ def solve(home, target, runs):
         for source, target_port, slack in re.findall(r"^THROUGH (\w+) (\w+) (-?[\d.]+)", text, re.M):
             if (path, source) in times and (path, target_port) in times:
                 need = run_times[target_port] - run_times[source] - float(slack)
-                edge = (find((path, source)), find((path, target_port)))
-                if need > through.get(edge, (-PERIOD,))[0]:
-                    through[edge] = (need, path, source, target_port)
+                key = (path, source, target_port)
+                ends = (find((path, source)), find((path, target_port)))
+                through[key] = max(through.get(key, (-PERIOD,)), (need, *ends))
 
     def default(net):
         return pb.EXTERNAL_REQUIRED if net in top_outputs else pb.DEFAULT_TIME
 
-    # Nets that fit the default with the target margin stay on it
-    involved = {net for edge in list(through) + list(glue) for net in edge}
+    # A net keeps its present time, or else its default, where either fits the
+    # target margin, so that only the nets that must move change
+    present = {find(key): time for key, time in times.items()}
+    involved = {net for edge in [item[1:] for item in through.values()] + list(glue) for net in edge}
     pinned = dict(fixed)
     for net in nets - involved - set(fixed):
-        if lower.get(net, -PERIOD) + target <= default(net) <= upper.get(net, 2 * PERIOD) - target:
-            pinned[net] = default(net)
+        for time in (present.get(net, default(net)), default(net)):
+            if net not in pinned and lower.get(net, -PERIOD) + target <= time <= upper.get(net, 2 * PERIOD) \
+                    - target:
+                pinned[net] = time
     tight = {}
 
     # Difference constraints x[v] - x[u] <= w, with "zero" as the origin
@@ -96,15 +101,19 @@ def solve(home, target, runs):
             latest = pb.EXTERNAL_REQUIRED if net in top_outputs else PERIOD - 100
             result.append(("zero", net, min(upper.get(net, PERIOD - 200) - margin, latest)))
             result.append((net, "zero", -max(lower.get(net, 200) + margin, 100)))
-        for (source, receiver), (need, *_) in through.items():
+        for need, source, receiver in through.values():
             if source not in pinned or receiver not in pinned:
                 result.append((receiver, source, -(need + path_margin(source, receiver, margin))))
         for source, receiver in glue:
             result.append((receiver, source, -GLUE_DELAY))
         return result
 
+    # A path between two held nets keeps the margin they were held at, less
+    # 3 ps for their rounding
     def path_margin(source, receiver, margin):
-        return min(tight.get(source, margin + 3) - 3, tight.get(receiver, margin + 3) - 3, margin)
+        if source in tight and receiver in tight:
+            return min(tight[source], tight[receiver]) - 3
+        return margin
 
     def shortest(graph, reverse=False):
         distance = dict.fromkeys(nets, float("inf"))
@@ -130,27 +139,36 @@ def solve(home, target, runs):
         margin = min(low, target)
         graph = edges(margin)
         greatest = shortest(graph)
+        if greatest is None:
+            sys.exit("port_budget_solve: no times fit, even at a margin of -500 ps")
         least = {net: -value for net, value in shortest(graph, reverse=True).items()}
         if low >= target:
             break
-        setting = [net for net in nets if net not in pinned and greatest[net] - least[net] < 20]
+        setting = sorted((net for net in nets if net not in pinned and greatest[net] - least[net] < 20),
+                         key=lambda net: members[net])
         if not setting:
             sys.exit(f"port_budget_solve: margin {low:.0f} ps and no net sets it")
         for net in setting:
             pinned[net] = round(least[net])
             tight[net] = low
-            print(f"# {low:.0f} ps margin: " + " ".join(a + "." + b for a, b in members[net][:3]), file=sys.stderr)
+            names = " ".join(instance + "." + port for instance, port in members[net][:3])
+            print(f"# {low:.0f} ps margin: {names}", file=sys.stderr)
 
-    # Times one by one, each in the middle of the range the others leave. The
-    # margin gives up 2 ps, so that every range holds a whole picosecond.
+    # Times one by one, each kept or moved to the nearest end of the range the
+    # others leave. The margin gives up 2 ps, so that every range holds a
+    # whole picosecond.
     solved = dict(pinned)
     graph = edges(margin - 2)
     greatest = shortest(graph)
     least = {net: -value for net, value in shortest(graph, reverse=True).items()}
     for net in sorted(nets - set(pinned), key=lambda net: members[net]):
         earliest, latest = math.ceil(least[net]), math.floor(greatest[net])
-        rounded = round((greatest[net] + least[net]) / 20) * 10
-        solved[net] = rounded if earliest <= rounded <= latest else earliest
+        time = present.get(net, default(net))
+        if time < earliest:
+            time = earliest if math.ceil(earliest / 10) * 10 > latest else math.ceil(earliest / 10) * 10
+        elif time > latest:
+            time = latest if math.floor(latest / 10) * 10 < earliest else math.floor(latest / 10) * 10
+        solved[net] = time
         graph = edges(margin - 2, solved)
         greatest = shortest(graph)
         least = {net: -value for net, value in shortest(graph, reverse=True).items()}
@@ -164,18 +182,19 @@ def solve(home, target, runs):
                 return False
             if net in top_outputs and times[net] > pb.EXTERNAL_REQUIRED:
                 return False
-        for (source, receiver), (need, *_) in through.items():
+        for need, source, receiver in through.values():
             if times[receiver] - times[source] < need + path_margin(source, receiver, margin) - 2:
                 return False
         return all(times[receiver] - times[source] >= GLUE_DELAY for source, receiver in glue)
 
-    # Fewest rows: back to the default wherever every constraint still holds
+    # Fewest rows: a moved net goes back to the default wherever every
+    # constraint still holds
     if not fits(solved):
         sys.exit("port_budget_solve: rounded times do not fit")
     free = [net for net in nets if net not in fixed]
     for _ in range(4):
         for net in sorted(free, key=lambda net: -abs(solved[net] - pb.DEFAULT_TIME)):
-            if net in tight:
+            if net in tight or solved[net] == present.get(net):
                 continue
             old = solved[net]
             sources = [solved[source] for source, receiver in glue if receiver == net]
@@ -200,10 +219,10 @@ def solve(home, target, runs):
             rows += [(key, solved[net]) for key in keys]
     print(f"# {margin:.0f} ps margin on every other net and path, {len(rows)} rows off the default")
     for (instance, port), time in sorted(rows):
-        print(f"{instance:<15} {port:<21} {time:>5}")
+        print(f"{instance:<16}{port:<22}{time:>4}")
     print()
-    for need, path, source, target_port in sorted(through.values(), key=lambda item: item[1:]):
-        print(f"through  {path:<15} {source:<18} {target_port:<18} {need - pb.SETUP_UNCERTAINTY:>5.0f}")
+    for (path, source, target_port), (need, *_) in sorted(through.items()):
+        print(f"through  {path:<16}{source:<19}{target_port:<22}{need - pb.SETUP_UNCERTAINTY:>4.0f}")
 
 
 def main():
