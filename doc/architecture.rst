@@ -1731,13 +1731,16 @@ and their wire.
 first checks that both ends of every net have the same time, that no port
 fed through gates comes before its sources, and that every port-to-port path
 listed in the table fits between the times of its ports with the setup
-uncertainty to spare. Before placement at WC, the times leave 150 ps on each
-side of every net and every port-to-port path, except on two chains that
-cross three units. The chain from the drain request of ``tnl_sb`` through the
-grant of ``tnl_dcache`` and the atomic response of ``tnl_sb`` into
-``tnl_amo`` keeps 20 ps, and the chain from the PMP response of ``tnl_dtlb``
-through the store-address pipe into the scheduler of ``tnl_lq_ctrl`` keeps
-94 ps.
+uncertainty to spare. ``syn/port_budget_solve.py`` (``make pnr-solve``)
+solves the times from the port slacks that ``make pnr-synth`` prints for
+every run. Before placement at WC, the times leave 150 ps on each side of
+every net and every port-to-port path, except on three chains. The chain from
+the drain request of ``tnl_sb`` through the grant of ``tnl_dcache`` and the
+atomic response of ``tnl_sb`` into ``tnl_amo`` keeps 34 ps. The chain from
+the PMP response of ``tnl_dtlb`` through the store-address pipe into the
+scheduler of ``tnl_lq_ctrl`` keeps 105 ps. The chain from the commit pointer
+of ``tnl_alloc`` through the commit of ``tnl_sq``, the commit handshake of
+``tnl_sb`` and the release of ``tnl_sq`` back to ``tnl_alloc`` keeps 143 ps.
 
 The clock carries 50 ps of setup uncertainty and 20 ps of hold uncertainty.
 Jitter does not count between a launch and a capture on the same edge, and
