@@ -158,7 +158,7 @@ pnr-synth: $(PNR_HOME)/budget/$(PNR_RUN).tcl
 	WC_LIB_FILES="$$($(ORFS) $(SYN_CONFIG) FLOW_VARIANT=$(PNR_RUN) print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //')" \
 	BC_LIB_FILES="$$($(ORFS) $(SYN_CONFIG) FLOW_VARIANT=$(PNR_RUN) print-BC_LIB_FILES | sed 's/^BC_LIB_FILES: //')" \
 	TIMING_ODB=$(call pnr_results,$(PNR_RUN))/1_synth.odb TIMING_SDC=$(call pnr_results,$(PNR_RUN))/1_synth.sdc \
-	  $(OPENROAD) -exit -no_init syn/timing.tcl > $(PNR_HOME)/$(PNR_RUN).timing.txt
+	TIMING_PORTS=1 $(OPENROAD) -exit -no_init syn/timing.tcl > $(PNR_HOME)/$(PNR_RUN).timing.txt
 	@grep -A6 "group\|TIMING corner" $(PNR_HOME)/$(PNR_RUN).timing.txt | grep -v WARNING | grep -E "TIMING|group|MET|VIOLATED"
 
 # A changed boundary time takes the run back to the end of synthesis, where

@@ -26,6 +26,10 @@ foreach corner {WC BC} {
 puts "TIMING worst setup paths, slow corner"
 report_checks -corner WC -path_delay max -group_path_count 10 -endpoint_path_count 1 -digits 1
 
+# Port sections for the boundary times of a layout run only, because they
+# take hours on the whole block
+if {![info exists ::env(TIMING_PORTS)]} { exit }
+
 # Port-to-port paths of a unit, worst path from each input to each output bit
 puts "TIMING port to port"
 set input_names {}
