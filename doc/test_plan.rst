@@ -127,9 +127,9 @@ listed in dv/known_failures.txt with its reason.
 2.1 Results
 --------------------------------------------------------------------------------
 
-dv/known_failures.txt lists three runs, top_refusal_io, top_random_refusal
-and mp_random_refusal. They expect a bus error to drop every store-buffer
-entry of its line, which the store buffer does not yet do.
+dv/known_failures.txt lists one run, top_sb_one_set. Sixteen committed
+stores to lines of one 8-way set drain up to 7 cycles over the bound of the
+interface specification, section 9, in 4 of its 7 rounds of 16 lines.
 
 The measured figures are listed below.
 
@@ -147,9 +147,12 @@ tput_miss_fixed  0.324 line fills per cycle, and 5.3 cycles from       0.3
                  GrantAck to the next REQ of the same MSHR ID
 tput_dense       0.139 line fills per cycle                            none
 sb_parallel      12 ownership requests outstanding together and a      12, and the
-                 drain of 87 cycles, from an idle block and with the   drain time of
-                 MSHRs held by loads. 1 of 11 and 631 cycles after     the interface
-                 another hart took the lines (fails)                   specification
+                 drain of 88 cycles, from an idle block and with the   drain time of
+                 MSHRs held by loads. 26 cycles after another hart     the interface
+                 took the lines                                        specification
+sb_one_set       12 lines of one set in 122 to 159 cycles, within      L + 5 x N + 40
+                 every bound. 16 lines in 142 to 205 cycles, 4 of 7    cycles
+                 rounds over the bound by up to 7 cycles (fails)
 ===============  ====================================================  ===============
 
 2.2 Continuous integration
@@ -392,7 +395,7 @@ tb_top tput_miss       +test=tput_miss             Streaming miss kernel: two lo
                                                    the first beat comes 40 cycles after the REQ. Measures GrantData
                                                    completions per cycle over 20,000 cycles after 4,000 cycles of
                                                    warm-up, fails below 0.3, and prints the MSHR reuse breakdown.
-tb_top tput_miss_fixed +test=tput_miss_fixed       As tput_miss with every access at word 0 of its line, so every
+tb_top                 +test=tput_miss_fixed       As tput_miss with every access at word 0 of its line, so every
                                                    load reads bank half 0.
 tb_top tput_dense      +test=tput_dense            The dense triad (8-byte accesses to every word), measured and
                                                    printed beside tput_miss with no target of its own.
@@ -563,8 +566,10 @@ reached the device.
 
 The reference model enters the store of an AMO, and of an SC that passed, in
 the cycle nonint_o rises with the op at the ROB head, because the block may
-write the line before the op commits. The AMO result must equal the value the
-store replaced. An SC may succeed only with an LR of the same address before
+write the line before the op commits. An AMO or SC whose store-type walk has
+already raised nonint_o shows no rise when it is performed, so it is entered
+at its result instead. The AMO result must equal the value the store
+replaced. An SC may succeed only with an LR of the same address before
 it, no SC, kill or reset between them, and no other hart's write to the line
 since the LR read it.
 
