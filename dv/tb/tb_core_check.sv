@@ -33,6 +33,7 @@ module tb_core_check
   } result_t;
 
   result_t         results[$];
+  tnl_op           held_loads[$];
   lq_tag_t         lq_tail;
   sq_tag_t         sq_tail;
   tnl_op           head_busy;
@@ -179,7 +180,11 @@ module tb_core_check
   function automatic void sample_block();
     if (bus.issue_load_valid[0] && core.load_pick[0] != null) begin
       tnl_op op = core.load_pick[0];
-      if (op.kind == UOP_LOAD && !op.io) begin
+      // A load waits for an older AMO or SC of its word, as the block's does,
+      // so its value is read after the atomic is entered in the reference model
+      if (op.kind == UOP_LOAD && !op.io && atomic_ahead(op)) begin
+        held_loads.push_back(op);
+      end else if (op.kind == UOP_LOAD && !op.io) begin
         result_t entry;
         entry.due  = cycle + 4;
         entry.op   = op;
@@ -194,6 +199,20 @@ module tb_core_check
         results.push_back(entry);
       end
     end
+    for (int i = 0; i < held_loads.size(); i++) begin
+      if (held_loads[i].killed) begin
+        held_loads.delete(i);
+        i--;
+      end else if (!atomic_ahead(held_loads[i])) begin
+        result_t entry;
+        entry.due  = free_slot(cycle + 4);
+        entry.op   = held_loads[i];
+        entry.wake = 1'b1;
+        results.push_back(entry);
+        held_loads.delete(i);
+        i--;
+      end
+    end
     foreach (core.rob[i]) begin
       tnl_op op = core.rob[i];
       if (op.kind == UOP_STORE && op.sta_issued && op.std_issued && !op.completed && !store_queued.exists(op.serial)) begin
@@ -201,6 +220,31 @@ module tb_core_check
         store_done.push_back(op);
       end
     end
+  endfunction
+
+  // First result cycle from the given one that no other result or head op takes
+  function automatic longint free_slot(longint from);
+    longint due = from;
+    bit     taken;
+    do begin
+      taken = head_busy != null && due <= head_start + 5;
+      foreach (results[i]) taken |= results[i].due == due;
+      if (taken) due++;
+    end while (taken);
+    return due;
+  endfunction
+
+  // An older AMO or SC of the load's word that is not yet entered in the
+  // reference model
+  function automatic bit atomic_ahead(tnl_op load);
+    foreach (core.rob[i]) begin
+      if (core.rob[i] == load) return 1'b0;
+      if (core.rob[i].kind inside {UOP_AMO, UOP_SC} && !core.rob[i].effect_known && !core.rob[i].completed &&
+          !core.rob[i].killed && core.rob[i].vaddr[XLEN-1:3] == load.vaddr[XLEN-1:3]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // Wakeups of the next cycle are driven from the results queue
@@ -254,6 +298,7 @@ module tb_core_check
     core.in_reset = 1'b0;
     bus.rst_ni    = 1'b1;
     results.delete();
+    held_loads.delete();
     store_done.delete();
     store_queued.delete();
     head_busy     = null;
