@@ -35,7 +35,7 @@ testbench.
 | `tnl_sq` | Byte-masked, age-priority forwarding merged from several stores, blocking-store wait, predicted-store block, AMO and SC entries |
 | `tnl_mdp` | Store-set predictor: 1,024-entry SSIT in four replicated RAMs, 64-entry LFST, training on every ordering violation, periodic clear |
 | `tnl_sb` | Line write-combining, in-order drain of up to one word per bank per cycle, early ownership requests, forwarding, atomic read-modify-write, in-order I/O stores |
-| `tnl_dcache` | 4 banks split into 8 one-read one-write halves, tag copy per load pipe plus a coherence copy, MESI, PLRU, coherence pipe, line locks |
+| `tnl_dcache` | 4 banks split into 8 one-read one-write halves granted to loads by age, tag copy per load pipe plus a coherence copy, MESI, PLRU, victim choice that keeps lines held by store-buffer entries, coherence pipe, line locks |
 | `tnl_mshr` | MSHRs with load merging, a miss queue for misses and ownership requests that find no MSHR free, victim entries with their own IDs, write-back buffer, early-grant slots, snoop races, uncached requests, L2 channels |
 | `tnl_amo` | AMO (all RV64A operations, .w and .d), LR and SC with a bounded reservation hold, FENCE, the non-interruptible flag |
 | `tnl_io` | Uncached loads at the ROB head, sent exactly once, and uncached stores from the store-buffer head in program order |
@@ -81,7 +81,7 @@ time that cannot be read fails the run.
 | `make model` | rumur on the two Murphi models in `model/` (outside CI; needs the Debian package `rumur`) |
 | `make synth` | OpenROAD flow synthesis and pre-placement timing of the default build (outside CI); `make synth-small` the same for the layout build |
 | `make synth-unit UNIT=tnl_lq` | The same for one unit alone at its default sizes, with 30 % of the period on each of its ports (outside CI) |
-| `make pnr` | OpenROAD flow layout of every unit of the layout build, each its own design, then `syn/pnr_report.py` (outside CI); `make pnr-unit PNR_RUN=dtlb` one unit alone, `make pnr-synth PNR_RUN=sq` its synthesis alone with cells per sub-module |
+| `make pnr` | OpenROAD flow layout of every unit of the layout build, each its own design, then `syn/pnr_report.py` (outside CI); `make pnr-unit PNR_RUN=dtlb` one unit alone, `make pnr-synth PNR_RUN=sq` its synthesis alone with cells per sub-module and its port timing before placement, `make pnr-solve` the boundary times of `syn/port_budget.txt` from that timing |
 | `make gate-test` | One random top-level run with the reference model on the layout build's netlist, with the ASAP7 cell models (outside CI) |
 | `make gate-reset` | The same netlist in Icarus from unknown state: every control output known after reset (outside CI) |
 | `make gate-cells` | The flip-flop models of the Verilator netlist runs against an expected shift, and the flow's models beside them (outside CI) |
@@ -112,14 +112,15 @@ says otherwise. Targets are those of the customer requirements.
 | Ordering flush requests and S3 cancels on the aliasing store-set mix, per 1,000 committed loads, first half and second half of the run | none | flush requests 10.7 and 1.3, cancels 12.0 and 5.3 (seed 1); before the predictor trained on cancels 10.7 and 0.0, and 5.3 and 1.3 | `make test` (`top_storeset_mix`) |
 | Snoops retried on the store-buffer drain lock, a fill beat in the head's first drain cycle and a snoop of its line swept around it | | 11 in 402 rounds, with the head split by a fill beat in 105 of them; every snoop response held none or all of the head's stores | `make test` (`top_sb_lock_snoop`) |
 | Drain of 12 committed stores to lines not in the cache, one line and set each, L2 at 40 cycles | ownership requests outstanding together, drain within the interface specification's bound (section 9) | 12 requests outstanding together and a drain of 88 cycles (bound 104) from an idle block, 12 and 88 cycles (bound 144) with 15 MSHRs held by load misses, and every line that another hart took behind a held head asked for again before the head's grant, then drained in 26 cycles | `make test` (`top_sb_parallel`) |
-| RVWMO axiom checker over four harts, random runs on the default, smallest and largest builds, and shared counters by AMO and by LR/SC | no violation | no violation, with grant refusals at 5 per mille in the random runs, 20 in `mp_random_grant_error` (88 refused, 50 stores dropped) and 40 with bursts of stores to one line in `mp_random_refusal` (127 refused, 172 stores dropped); counters reach 100 of 100 | `make test` (`mp_random*`, `mp_counter_*`) |
+| Drain of 12 and 16 committed stores to lines of one set, L2 at 40 to 80 cycles per request, default and largest builds | within L + 5 x N + 40 cycles (interface specification, section 9) | 12 lines: 122 to 159 cycles against bounds of 140 to 180, every round within its bound. 16 lines: 142 to 205 cycles against 160 to 199, over the bound in 4 of 7 rounds by up to 7 cycles (missed). Largest build, 16 lines: 159 to 176 against 191 to 200 | `make test` (`top_sb_one_set`, `top_max_sb_one_set`) |
+| RVWMO axiom checker over four harts, random runs on the default, smallest and largest builds, and shared counters by AMO and by LR/SC | no violation | no violation, with grant refusals at 5 per mille in the random runs, 20 in `mp_random_grant_error` (79 refused, 55 stores dropped) and 40 with bursts of stores to one line in `mp_random_refusal` (140 refused, 148 stores dropped); counters reach 100 of 100 | `make test` (`mp_random*`, `mp_counter_*`) |
 | Litmus tests, four harts, random latencies and line placement | no forbidden outcome | none seen in 41 tests of 30 instances each and a 2+2W run of 48; relaxed outcomes seen in 2+2W, MP, R and SB | `make test` (`mp_litmus_*`) |
 | Trace replay against the instruction-set simulator, with AMO, LR, SC and FENCE, on the top-level builds | no mismatch | no mismatch in 18 runs of 9 programs (29,664 loads and 358 atomics compared) | `make test` (`trace_*`) |
 | Deliberate test bugs against the four-hart runs | every row caught | not run on this revision; the last full run, on an earlier revision, caught 12 of 15, with 2 of no effect (test plan, section 6.6) and b7 missed, which was caught alone since | `make mp-checker-bugs` |
-| Line and branch coverage of `rtl/` per unit, over every run of `make test` (Verilator counts only procedural code and no continuous assignment) | 90 % of lines and of branches in each unit | 100 % of lines in every unit and 99.2 % of branches overall, the lowest unit at 96.7 % (lq) | `make coverage` |
-| Toggle coverage of the control state (valid bits, states, pointers), rise and fall of each bit in the top-level and four-hart runs, with the list of untoggled bits (test plan, section 9.4) | none set | 96.2 % of 8,030 edges; tnl_dtlb 87.7 % and tnl_mshr 60.9 %, every other unit 100 % | `make coverage` |
+| Line and branch coverage of `rtl/` per unit, over every run of `make test` (Verilator counts only procedural code and no continuous assignment) | 90 % of lines and of branches in each unit | 100 % of lines in every unit and 99.0 % of branches overall, the lowest unit at 95.2 % (lq) | `make coverage` |
+| Toggle coverage of the control state (valid bits, states, pointers), rise and fall of each bit in the top-level and four-hart runs, with the list of untoggled bits (test plan, section 9.4) | none set | 96.5 % of 8,030 edges; tnl_dtlb 83.6 % and tnl_mshr 65.2 %, every other unit 100 % | `make coverage` |
 | Cover points of the test plan (sections 4.1, 4.2 and 9.3: every state of every state machine, every LQ wait reason and replay cause, every L2 message type with and without error, the refusal windows) | every point hit | 117 hit and 3 missed (`held_lr_refused`, `sb_refusal_taken` and `sb_refusal_pair`, each in the known-misses list with its reason) | `make coverage` |
-| SymbiYosys proofs at LQ 4, SQ 4, one load pipe, the MSHR proofs at 2 MSHRs and 2 sets, and store-buffer freeing at SB 2 (test plan, section 8) | every proof passes | 26 of 26 pass in `make ci`: 6 unbounded (the entry proofs `fv_free` and `fv_free_sq` among them), 9 bounded at their stated depth (`fv_free_mshr` 21, `fv_mshr_snoop_prefix` 28, `fv_ll_snoop_lap` 37 among them) and 11 cover runs; the longest, `fv_mshr_snoop_prefix_cover`, took 334 s | `make formal` |
+| SymbiYosys proofs at LQ 4, SQ 4, one load pipe, the MSHR proofs at 2 MSHRs and 2 sets, and store-buffer freeing at SB 2 (test plan, section 8) | every proof passes | 26 of 26 pass in `make ci`: 6 unbounded (the entry proofs `fv_free` and `fv_free_sq` among them), 9 bounded at their stated depth (`fv_free_mshr` 21, `fv_mshr_snoop_prefix` 28, `fv_ll_snoop_lap` 37 among them) and 11 cover runs; the longest, `fv_lrsc_block`, took 487 s on a loaded machine | `make formal` |
 | L1-L2 message model with split acknowledgment channels, 3 caches, 1 line | no error | 120,836 states, no error | `make model` |
 | Load, store-buffer and snoop pipeline model | no error | 166,032 states, no error | `make model` |
 | Planted faults caught (deliberate test bugs of `dv/mutants/mutants.tsv`) | every row, at most 2 waived | 38 of 39 caught, 1 waived with its reason | `make mutants` |
@@ -129,74 +130,81 @@ says otherwise. Targets are those of the customer requirements.
 `make synth` (default build) and `make synth-small` (layout build) synthesize
 with the OpenROAD flow and time the netlist before placement at the slow and
 fast corners, with ideal clocks and no wires. Hold is not judged before
-clock-tree synthesis. Neither was run on this revision. The last runs were
-made on the revision that added the translation input register, before the
-store buffer's refusal rule, the satp rule of the DTLB, the move of that
-register into `tnl_dtlb` and the predictor's training on cancelled loads.
-Their worst setup slack per path group is listed below.
+clock-tree synthesis, and neither is the reset recovery group, because the
+reset net has no buffer tree before placement. Both ran on the RTL of this
+revision. Their worst setup slack per path group is listed below.
 
 | Path group | Default build, WC | Default build, BC | Layout build, WC | Layout build, BC |
 |---|---|---|---|---|
-| in to register | +122.1 ps | +948.3 ps | +273.3 ps | +1,019.6 ps |
-| register to register | +118.9 ps | +1,353.9 ps | +229.5 ps | +1,391.1 ps |
-| register to out | +776.9 ps | +1,262.0 ps | +877.4 ps | +1,310.1 ps |
-| in to out | +336.5 ps | +654.8 ps | +404.3 ps | +687.4 ps |
+| in to register | +105.7 ps | +944.4 ps | +266.2 ps | +1,021.9 ps |
+| register to register | +167.2 ps | +1,368.7 ps | +186.1 ps | +1,375.1 ps |
+| register to out | +709.0 ps | +1,235.2 ps | +734.6 ps | +1,249.5 ps |
+| in to out | +326.2 ps | +650.9 ps | +419.5 ps | +696.4 ps |
 
-The default build came to 797,757 cells and the layout build (on the
-revision before the register) to 397,524.
+The default build came to 794,346 cells and the layout build to 401,368. The
+worst in-to-register and register-to-register paths of both end in the
+release register of `tnl_mshr_wake`.
 
 ### Layout
 
 `make pnr` lays out every unit of the layout build as its own design
-(architecture specification, section 13.1). `tnl_mshr` stays above 40,000
-cells at every size of its range because of its line data, so it is laid out
-whole at the smallest sizes (2 MSHRs, a miss queue of 2), and four of its
-sub-modules are also laid out alone at the layout build's sizes. `tnl_dtlb` is
-laid out at 32 entries and `tnl_sb` at 9, the largest sizes below 40,000
-cells. The translation input register is part of `tnl_dtlb`, so `tnl_top` has
-no flip-flops of its own. The figures after layout are those of
-`syn/pnr_report.py` (`make pnr-unit PNR_RUN=<run>`), with setup and hold at
-WC and BC, no unrouted net and no router violation for every run marked met.
+(architecture specification, section 13.1). Every net between two runs has
+one boundary time from `syn/port_budget.txt`: the sending run must deliver by
+that time and the receiving run has the rest of the period, so the two runs
+together never allow more than one period less the uncertainty. The sender
+also holds its output for the largest flip-flop hold of the fast corner, so a
+net that runs straight from register to register is checked. Inputs are
+driven by a `BUFx2` and outputs carry 3 fF. `make pnr` first checks the
+table against the connections of `tnl_top`, `tnl_lq` and `tnl_mshr`.
+
+`tnl_mshr` stays above 40,000 cells at every size of its range because of its
+line data, so it is laid out whole at 2 MSHRs and a miss queue of 2, and four
+of its sub-modules are also laid out alone at the layout build's sizes.
+`tnl_dtlb` is laid out at 32 entries and `tnl_sb` at 9. The figures below are
+those of `syn/pnr_report.py` (`make pnr-unit PNR_RUN=<run>`) on the RTL of
+this revision, with the table solved on it. A run marked met has no negative
+setup or hold slack at WC and BC, no unrouted net and no router violation.
 
 | Run | Unit | Sizes | Cells after synthesis | Area after layout | WC setup / hold | BC setup / hold | Result |
 |---|---|---|---|---|---|---|---|
-| `io` | `tnl_io` | none | 2,291 | 373.5 um2 | +872.4 / +19.1 ps | +1,281.6 / +16.5 ps | met |
-| `amo` | `tnl_amo` | LRSC window 64 | 7,063 | 997.1 um2 | +541.7 / +17.0 ps | +907.1 / +15.6 ps | met |
-| `alloc` | `tnl_alloc` | LQ 16, SQ 12 | 8,187 | 1,120.0 um2 | +322.6 / +8.7 ps | +666.2 / +14.3 ps | met |
-| `pipe` | `tnl_pipe` | load pipe 0 | 7,437 | 1,068.1 um2 | +460.5 / +10.8 ps | +720.3 / +5.1 ps | met |
-| `sta_pipe` | `tnl_pipe` | store-address pipe | 7,221 | 872.3 um2 | +440.7 / +11.0 ps | +716.9 / +2.0 ps | met |
-| `mshr` | `tnl_mshr` | 2 MSHRs, miss queue 2, LQ 16, one load pipe, 4 ways | 44,210 | 6,029.3 um2 | +58.0 / +37.6 ps | +567.1 / +8.4 ps | met, on the revision before the refusal rule added the drop output of `tnl_mshr_wake` |
-| `mshr_snoop` | `tnl_mshr_snoop` | snoop queue of 2 | 4,261 | 644.8 um2 | +695.7 / +32.4 ps | +833.1 / +22.1 ps | met |
-| `mshr_wake` | `tnl_mshr_wake` | 16 MSHRs | 5,842 | 784.8 um2 | +42.6 / +29.4 ps | +515.4 / +6.5 ps | met, before the drop output |
-| `mshr_queue` | `tnl_mshr_queue` | miss queue of 8, LQ 16, one load pipe | 6,460 | 865.5 um2 | +206.9 / +27.5 ps | +615.4 / +25.9 ps | met |
-| `mshr_victim` | `tnl_mshr_victim` | 32 victim entries | 6,366 | 1,035.2 um2 | +1,000.9 / +35.6 ps | +1,375.9 / +17.7 ps | met |
-| `sq` | `tnl_sq` | SQ 12, one load pipe | 27,671 | 3,741.9 um2 | -177.1 / +25.5 ps | +420.8 / +17.4 ps | missed (first attempt): `fwd_ppn_i` to `fwd_rsp_o`, port to port |
-| `lq_ctrl` | `tnl_lq_ctrl` | LQ 16, SQ 12, one load pipe | 26,060 | | -28.6 ps after global route | | not finished (first attempt): stopped in detailed route to free the machine for `make ci`; `std_sq_i` to `selected_o`, port to port |
-| `lq_addr` | `tnl_lq_addr` | LQ 16, one load pipe | 22,905 | | +344.9 ps after global route | | not finished in two attempts (detailed route stopped at 1,381 violations), on the revision before the cancel training |
-| `mdp` | `tnl_mdp` | LQ 16, SQ 12 | 25,130 | | | | not laid out |
-| `dtlb` | `tnl_dtlb` | 32 entries, 2 ports | | | | | not laid out |
-| `dcache` | `tnl_dcache` | 4 ways, one load pipe | 34,115 | | | | not laid out |
-| `sb` | `tnl_sb` | 9 entries, one load pipe | 38,884 | | | | not laid out |
+| `io` | `tnl_io` | none | 2,027 | 340.2 um2 | +200.0 / +30.3 ps | +584.2 / +6.7 ps | met |
+| `amo` | `tnl_amo` | LRSC window 64 | 7,063 | 1,002.9 um2 | +8.1 / +25.1 ps | +177.2 / +3.2 ps | met |
+| `alloc` | `tnl_alloc` | LQ 16, SQ 12 | 8,074 | 1,091.0 um2 | +89.1 / +14.8 ps | +329.6 / +4.2 ps | met |
+| `dtlb` | `tnl_dtlb` | 32 entries, 2 ports | 35,158 | | -19.6 ps after global route | | not finished (first attempt): stopped in detailed route after two hours. Worst path `priv_q` to `pmp_rsp_o`, on the PMP chain, under a table that gave `pmp_rsp_o` 661 ps where the final one gives 682 ps |
+| `pipe` | `tnl_pipe` | load pipe 0 | 7,445 | | | | not laid out under these budgets |
+| `sta_pipe` | `tnl_pipe` | store-address pipe | 7,229 | | | | not laid out under these budgets |
+| `mdp` | `tnl_mdp` | LQ 16, SQ 12 | 25,920 | | | | not laid out under these budgets |
+| `dcache` | `tnl_dcache` | 4 ways, one load pipe | 34,338 | | | | not laid out under these budgets |
+| `sq` | `tnl_sq` | SQ 12, one load pipe | 27,671 | | | | not laid out under these budgets |
+| `lq_ctrl` | `tnl_lq_ctrl` | LQ 16, SQ 12, one load pipe | 26,600 | | | | not laid out under these budgets |
+| `lq_addr` | `tnl_lq_addr` | LQ 16, one load pipe | 23,017 | | | | not laid out under these budgets |
+| `sb` | `tnl_sb` | 9 entries, one load pipe | 40,367 | | | | not laid out under these budgets, and now above 40,000 cells at 9 entries |
+| `mshr` | `tnl_mshr` | 2 MSHRs, miss queue 2, LQ 16, one load pipe, 4 ways | 44,338 | | | | not laid out under these budgets |
+| `mshr_queue` | `tnl_mshr_queue` | miss queue of 8, LQ 16, one load pipe | 6,460 | | | | not laid out under these budgets |
+| `mshr_snoop` | `tnl_mshr_snoop` | snoop queue of 2 | 4,261 | | | | not laid out under these budgets |
+| `mshr_victim` | `tnl_mshr_victim` | 32 victim entries | 6,366 | | | | not laid out under these budgets |
+| `mshr_wake` | `tnl_mshr_wake` | 16 MSHRs | 6,075 | | | | not laid out under these budgets |
 
-The `mshr` run replaces the runs of `mshr_coh`, `mshr_l2`, `mshr_entry`,
-`mshr_intake` and `mshr_wbb`, whose port-to-port misses came from budgets
-that only the split imposed. Inside the whole unit its worst path runs from
-`coh_rsp_i` through the line compares of `tnl_mshr_l2` into the snoop data
-register. The `sq` miss is of the same kind: `fwd_ppn_i` comes from a
-register of the load pipe and `fwd_rsp_o` goes into one, so in the block the
-path has the whole cycle, and the unit run gives it 40 % of it.
+The cells are those of `make pnr-synth` on this revision. `io` and `amo` ran
+under the table before its last solve. It gave their ports the same times, or
+an input a later arrival than the final one does, so their results hold under
+the final table.
+
+Runs made under the former port budgets (30 % of the period on every port),
+listed in earlier revisions of this file, show nothing about these budgets
+and are not repeated.
 
 ### Netlist checks
 
 `make gate-test` runs one random top-level test on the layout build's netlist
-and `make gate-reset` starts it from unknown state in Icarus (architecture
-specification, section 13.2). Neither was run on this revision. On the
-netlist of `make synth-small` of the revision before the translation input
-register, `make gate-test` passed (5,017 cycles, 831 ops, 197 loads checked
-against the reference model, 4 grant errors, 111 snoops), and `make
-gate-reset` found every control output known in each of the 200 cycles after
-reset and 3,417 unknown control outputs without reset. `make gate-cells`
-passes with the testbench's flip-flop models and fails with the flow's.
+from `make synth-small`, and `make gate-reset` starts that netlist from
+unknown state in Icarus (architecture specification, section 13.2). Both ran
+on the netlist of this revision's RTL. `make gate-test` passed: 3,177 cycles,
+736 ops dispatched, 200 loads checked against the reference model, 10 grant
+errors and 85 snoops. `make gate-reset` found every control output known in
+each of the 200 cycles after reset, and 3,417 unknown control outputs without
+reset. `make gate-cells` passes with the testbench's flip-flop models and
+fails with the flow's.
 
 ## Known issues
 
@@ -204,39 +212,56 @@ Each line is a missing feature, a missed target or a failing test, with its
 reason. Work may land with these; a release may not.
 
 - `make ci` misses its aims of 30 wall minutes on 8 cores and 150 CPU minutes.
-  `bash .ci/run` on a clean clone of this revision with an empty HOME passed
-  in 35.1 wall minutes and 271.3 CPU minutes (an earlier run of the revision
-  before the last `tnl_top` change took 30.7 and 230.1). The four-hart builds
-  with coverage are the largest jobs (`mp_max` about 2,250 and `mp` about
-  1,340 CPU seconds to build). Trace replay now runs on the top-level builds,
-  which saves three builds (about 15 CPU minutes). Compiling at `-O0` and with
-  clang was measured and not taken (test plan, section 2.2). Dropping coverage
-  from the four-hart builds would need the points only they reach, one branch
-  of `tnl_mshr_queue` among them, to be reached by top-level runs, and was not
-  done.
-- `make pnr`: ten of its 17 runs reached the end of the flow and meet setup
-  and hold at both corners with no unrouted net and no router violation: `io`,
-  `amo`, `alloc`, `pipe`, `sta_pipe`, `mshr` (the whole `tnl_mshr` at 2 MSHRs
-  and a miss queue of 2, 44,210 cells), `mshr_snoop`, `mshr_wake`,
-  `mshr_queue` and `mshr_victim`. `mshr` and `mshr_wake` ran before the
-  refusal rule added a 38-bit drop register to `tnl_mshr_wake`, and the other
-  eight on RTL that is the same in this revision. `sq` misses setup at WC by
-  177.1 ps on the path from `fwd_ppn_i` to `fwd_rsp_o`, which has 40 % of the
-  period from port to port in the unit run and a whole cycle between registers
-  of the load pipe in the block (first attempt). `lq_ctrl` missed setup after
-  global route by 28.6 ps, also from port to port (`std_sq_i` to
-  `selected_o`), and was stopped in detailed route to free the machine for
-  `make ci`. `lq_addr` did not finish detailed route in two attempts on an
-  earlier revision. `mdp`, `dtlb`, `dcache` and `sb` were not laid out,
-  because a run of 25,000 to 39,000 cells takes one to two hours here and the
-  machine was shared with the rest of the work. `dtlb`, `mdp`, `sb` and
-  `lq_addr` changed RTL since their last attempts.
-- `make synth` and `make synth-small` were not run on this revision. The
-  figures in Measured results are of an earlier revision, before the store
-  buffer's refusal rule, the translation input register's move into
-  `tnl_dtlb`, the satp rule of the DTLB and the predictor's training on
-  cancelled loads. `make gate-test` and `make gate-reset` were likewise run
-  only on an earlier layout-build netlist.
+  `bash .ci/run` on a clean clone of this revision's RTL with an empty HOME,
+  beside a synthesis and two layout runs, took 47.9 wall minutes and 299.7 CPU
+  minutes. It passed every test, proof, mutant, lint, elaboration and coverage
+  check except `core_check`, whose scripted block returned a load before an
+  older AMO of its word was entered in the reference model. The scripted block
+  was corrected and `core_check` passes, but the whole run was not repeated.
+  The four-hart builds with coverage are the largest jobs (`mp_max` about
+  2,400 and `mp` about 1,500 CPU seconds to build). Dropping coverage from
+  them would need the points only they reach to be reached by top-level runs,
+  and was not done.
+- `make pnr` under the boundary times ran for 4 of its 17 runs: `io`, `amo`
+  and `alloc` met, and `dtlb` was stopped in detailed route after global route
+  had left -19.6 ps on the PMP chain. The other 13 runs were not laid out
+  under these budgets, because a run of 20,000 to 44,000 cells takes one to
+  three hours here and the machine was shared with the synthesis and netlist
+  runs. Before
+  placement every data group of every run is positive at both corners, but
+  three chains across units keep less than the 150 ps of the other nets
+  (architecture specification, section 13.1): the drain request of `tnl_sb`
+  through the grant of `tnl_dcache` into `tnl_amo` (34 ps), the PMP response
+  of `tnl_dtlb` through the store-address pipe into `tnl_lq_ctrl` (105 ps),
+  and the SQ commit loop through `tnl_sb` (143 ps). On a layout of `sta_pipe`
+  under an earlier table, placement used up the PMP chain's margin (WC setup
+  -14.1 ps after global route on `sta_o`). A register on that chain is the
+  fix if the layout misses. The glue logic of `tnl_top` (the flush filter of
+  the result ports, `drained` and the predictor's dispatch filter) is in no
+  layout run, and the sending times of the `tnl_mshr` sub-modules that are not
+  laid out alone are assumed (200 ps), not measured.
+- Sixteen committed stores to lines of one 8-way set do not always drain
+  within the bound of the interface specification, section 9 (`top_sb_one_set`,
+  a known failure): 4 of 7 rounds come to 200 to 205 cycles against bounds of
+  197 to 199, while every round of 12 lines meets its bound (122 to 159
+  cycles against 140 to 180) and the largest build meets it for 16 lines. Only
+  DCACHE_WAYS + 4 requests of one set can be outstanding, because a grant is
+  written only into a reserved way or held in one of the 4 early-grant slots,
+  so the last four requests leave after the head drains and take a second
+  round trip. Giving freed ways to requests not yet sent ahead of parked
+  grants would save about 10 cycles and was not built.
+- A way whose line a store-buffer entry holds is kept from younger victim
+  choices, and the store buffer lifts every keep once its head has waited 511
+  cycles for its own line. That lift is what ends a wait in which the MSHRs
+  the head needs are held by younger requests waiting for a way, or another
+  hart's head needs a grant parked here. It is a time-out, not a structural
+  guarantee, and no run reaches it.
+- An AMO or SC whose walk opens the non-interruptible window shows no rise of
+  `nonint_o` when it is performed, so the core model enters it in the
+  reference model at its result. A write by another agent to its line between
+  the op's write and its result would be reported as a wrong result.
+- The GrantAck bound of the interface specification, section 3.8, is checked
+  by no run. The home model only fails a GrantAck later than 4,000 cycles.
 - The cover points of the two refusal windows, `sb_refusal_taken` (a
   refusal of a younger entry's own MSHR while the MSHR intake holds an older
   entry's request of the line) and `sb_refusal_pair` (a closed head dropped
