@@ -1681,7 +1681,21 @@ out at 9 entries.
 13 Implementation flow
 ================================================================================
 
-13.1 Layout runs
+13.1 Synthesis
+--------------------------------------------------------------------------------
+
+``make synth`` synthesizes the default build and ``make synth-small`` the
+layout build with the OpenROAD flow, from the flow configuration and SDC of
+the layout runs, and ``syn/unit_cells.py`` lists the cells of each unit. The
+netlist is then timed before placement at the slow (WC) and fast (BC)
+corners, with ideal clocks and no wires. The report gives the worst slack of
+each path group (input to register, register to register, register to
+output and input to output) and the ten worst setup paths at WC. Hold is not
+judged before clock-tree synthesis. The reset recovery group is not judged
+either, because the reset net has no buffer tree before placement. ``make
+synth-unit`` takes one unit alone through the same steps (section 10).
+
+13.2 Layout runs
 --------------------------------------------------------------------------------
 
 ``make pnr`` takes every unit that ``tnl_top`` instantiates through the stock
@@ -1692,6 +1706,21 @@ ways) unless the unit is above 40,000 cells there. The load pipe and the
 store-address pipe are two runs of ``tnl_pipe``. The data register files and
 tag RAMs of ``tnl_dcache`` are placed by the flow's macro placer with a halo of
 2 um on each side.
+
+The units that are laid out otherwise are listed below, with the reason for
+each.
+
+============  ================================================  ===============================================
+Unit          Laid out as                                       Reason
+============  ================================================  ===============================================
+tnl_mshr      whole at 2 MSHRs and a miss queue of 2, and four  above 40,000 cells at every size of its range,
+              sub-modules alone at the layout build's sizes     because of its line data (section 12.2)
+tnl_lq        its two halves, tnl_lq_ctrl and tnl_lq_addr       above 40,000 cells whole (section 5.1)
+tnl_dtlb      32 entries                                        above 40,000 cells at its default 48 entries
+                                                                (43,214 when last synthesized at that size)
+tnl_sb        8 entries                                         above 40,000 cells at 9 entries (40,367) and
+                                                                at its default 16 (section 12.3)
+============  ================================================  ===============================================
 
 Every net between two runs has one boundary time, counted from the clock
 edge at a register. The sending run must deliver the net by that time and the
@@ -1741,6 +1770,15 @@ the PMP response of ``tnl_dtlb`` through the store-address pipe into the
 scheduler of ``tnl_lq_ctrl`` keeps 105 ps. The chain from the commit pointer
 of ``tnl_alloc`` through the commit of ``tnl_sq``, the commit handshake of
 ``tnl_sb`` and the release of ``tnl_sq`` back to ``tnl_alloc`` keeps 143 ps.
+Before placement every data path group of every run has positive setup slack
+at both corners. A layout of ``sta_pipe`` under an earlier table used up the
+margin of the PMP chain in placement (WC setup -14.1 ps on ``sta_o`` after
+global route), and a register on that chain is the fix if its layout misses.
+
+The glue logic of ``tnl_top`` (the flush filter of the result ports,
+``drained`` and the predictor's dispatch filter) is in no layout run. The
+sub-modules of ``tnl_mshr`` that are not laid out alone send at an assumed
+time of 200 ps, not a measured one.
 
 The clock carries 50 ps of setup uncertainty and 20 ps of hold uncertainty.
 Jitter does not count between a launch and a capture on the same edge, and
@@ -1774,7 +1812,7 @@ unrouted nets. ``syn/pnr_report.py`` prints them per run with the router's
 violation count, and fails when a run, a report or a figure is missing, when
 a line does not parse, or when a unit misses.
 
-13.2 Netlist simulation
+13.3 Netlist simulation
 --------------------------------------------------------------------------------
 
 ``make gate-test`` runs the top-level random test on the layout build's
