@@ -131,29 +131,47 @@ dv/known_failures.txt lists one run, top_sb_one_set. Sixteen committed
 stores to lines of one 8-way set drain up to 7 cycles over the bound of the
 interface specification, section 9, in 4 of its 7 rounds of 16 lines.
 
-The measured figures are listed below.
+The measured figures of the top-level runs are listed below. The MSHR reuse
+figures are averages, and the store-set figures count per 1,000 committed
+loads in the first and second half of the run.
 
-===============  ====================================================  ===============
-Run              Measured                                              Target
-===============  ====================================================  ===============
-latency          4 cycles load-to-use on both pipes, plain and         4
-                 forwarded
-tput_hit         2.00 loads and 1.00 stores per cycle                  1.9 and 0.95
-tput_miss        0.317 line fills per cycle. REQ to first beat         0.3
-                 40.3 cycles, last beat to GrantAck 3.0, GrantAck
-                 to the next REQ of the same MSHR ID 6.1, on
-                 average
-tput_miss_fixed  0.324 line fills per cycle, and 5.3 cycles from       0.3
-                 GrantAck to the next REQ of the same MSHR ID
-tput_dense       0.139 line fills per cycle                            none
-sb_parallel      12 ownership requests outstanding together and a      12, and the
-                 drain of 88 cycles, from an idle block and with the   drain time of
-                 MSHRs held by loads. 26 cycles after another hart     the interface
-                 took the lines                                        specification
-sb_one_set       12 lines of one set in 122 to 159 cycles, within      L + 5 x N + 40
-                 every bound. 16 lines in 142 to 205 cycles, 4 of 7    cycles
-                 rounds over the bound by up to 7 cycles (fails)
-===============  ====================================================  ===============
+==================  ====================================================  ===============
+Run                 Measured                                              Target
+==================  ====================================================  ===============
+latency             4 cycles load-to-use on both pipes, plain and         4
+                    forwarded
+tput_hit            2.00 loads and 1.00 stores per cycle                  1.9 and 0.95
+tput_miss           0.317 line fills per cycle. REQ to first beat         0.3
+                    40.3 cycles, last beat to GrantAck 3.0, GrantAck
+                    to the next REQ of the same MSHR ID 6.1, made of
+                    free to allocation 5.1 and allocation to REQ 1.2
+                    for a load line and 2.6 for a store line
+tput_miss_fixed     0.324 line fills per cycle, and 5.3 cycles from       0.3
+                    GrantAck to the next REQ of the same MSHR ID, made
+                    of 4.6, 1.3 and 1.7
+tput_dense          0.139 line fills per cycle                            none
+storeset_mix        flush requests 10.7 and 1.3, S3 cancels 12.0 and      none
+                    5.3 (seed 1). Before the predictor trained on
+                    cancels, flush requests 10.7 and 0.0, cancels 5.3
+                    and 1.3.
+sb_lock_snoop       11 snoops retried on the drain lock in 402 rounds,    none
+                    with the head split by a fill beat in 105 of them.
+                    Every snoop response held none or all of the
+                    head's stores.
+sb_parallel         12 ownership requests outstanding together and a      12, and the
+                    drain of 88 cycles, from an idle block (bound 104)    drain time of
+                    and with 15 MSHRs held by load misses (bound 144).    the interface
+                    Every line that another hart took behind a held       specification
+                    head was asked for again before the head's grant,
+                    and the block drained 26 cycles after that grant.
+sb_one_set          12 lines of one set in 122 to 159 cycles against      L + 5 x N + 40
+                    bounds of 140 to 180, within every bound. 16 lines    cycles
+                    in 142 to 205 cycles against 160 to 199, over the
+                    bound in 4 of 7 rounds by up to 7 cycles (200 to
+                    205 against 197 to 199, fails)
+max_sb_one_set      16 lines of one set in 159 to 176 cycles against      L + 5 x N + 40
+                    bounds of 191 to 200                                  cycles
+==================  ====================================================  ===============
 
 2.2 Continuous integration
 --------------------------------------------------------------------------------
@@ -162,8 +180,16 @@ sb_one_set       12 lines of one set in 122 to 159 cycles, within      L + 5 x N
 mutants and the coverage report as one pool of make jobs on the cores of the
 machine. The Verilator runtime is compiled first and linked into every build.
 Each build is then made once, and all of its runs and mutant rows follow it.
-The aims are 30 minutes of wall time on 8 idle cores and 150 CPU minutes, and
-``.ci/run`` prints both figures at the end.
+The pool is split into lanes (proofs, lint and elaboration, four-hart, top
+level with trace replay, units), so that each run starts soon after its
+build. Every test build carries the coverage instrumentation, so the coverage
+step only merges and reports. The mutant rows of one run share one copy of
+rtl/ and one build. The aims are 30 minutes of wall time on 8 idle
+cores and 150 CPU minutes.
+
+``.ci/run`` installs the packages it needs, calls ``make ci TIMES=1`` and
+prints the wall and CPU minutes of the whole run and the ten jobs with the
+most CPU time. A time that cannot be read fails the run.
 
 The CPU time goes mostly to C++ compiles of the Verilator builds. The choices
 that bound it are listed below with what each gives up.
@@ -199,6 +225,17 @@ One choice was measured and not taken. The design compiled at -O0 with the
 testbench classes at -O1 cut the ``mp_min`` build from 794 to 612 CPU s, but
 its run ``mp_min_random`` took 181 s against 55 s, so the four-hart builds
 stay at -O1.
+
+The last whole run of ``.ci/run``, on a clean clone with an empty HOME and
+beside a synthesis and two layout runs, took 47.9 wall minutes and 299.7 CPU
+minutes. It passed every test, proof, mutant, lint, elaboration and coverage
+check except core_check, whose scripted block returned a load before an older
+AMO of its word was entered in the reference model. The scripted block now
+waits for such an AMO and core_check passes, but the whole run has not been
+repeated. The largest jobs are the four-hart builds with coverage (about
+2,400 CPU seconds for mp_max and 1,500 for mp). Dropping coverage from them
+would need the points that only they reach to be reached by top-level runs,
+and has not been done.
 
 3 Tests
 ================================================================================
@@ -1140,6 +1177,12 @@ relaxed outcome in 4 of 30 instances with ``+warm=ordered +start=tight
 mp_litmus_2p2w_long. The event counts of the checker are printed for every
 random run.
 
+The RVWMO checker found no violation in the random and counter runs of this
+revision. The random runs refused grants at 5 per mille, mp_random_grant_error
+at 20 (79 refused, 55 stores dropped) and mp_random_refusal at 40 with bursts
+of stores to one line (140 refused, 148 stores dropped). Both counter runs
+reached 100 of 100.
+
 6.8 Relaxed outcomes in this block
 --------------------------------------------------------------------------------
 
@@ -1350,7 +1393,8 @@ every line says PASS. A proof listed in the known failures may instead say
 FAIL, which needs a counterexample. A crash, an sby error, a time-out
 (FORMAL_LIMIT, 3600 s of wall time per proof) and an UNKNOWN result each fail
 it, and ``make ci`` fails through the same report.
-CI runs the proofs in its job pool. Every property is also written as
+CI runs the proofs in its job pool, where the longest, fv_lrsc_block, took
+487 s of wall time on a loaded machine. Every property is also written as
 concurrent SVA, bound into a unit testbench and run by ``make test`` (runs
 alloc_fv_sva, sq_fv_sva, sb_fv_sva, lq_fv_sva, amo_fv_sva, mshr_fv_sva and
 mshr_4_2_2_64_q2).
@@ -1772,7 +1816,11 @@ out of the package.
 The two sb_refusal points came later. No run has hit them yet, so both are in
 the known-misses list. Random runs with refusals drop two or more entries of
 a line at once, but none so far with the head among them, and none has
-refused an MSHR while the intake held an older request of its line.
+refused an MSHR while the intake held an older request of its line. The
+random runs with refusals are top_random_refusal and mp_random_refusal. The
+drop rule of these windows is therefore shown only by the store-buffer unit
+testbench, which drops two or more entries at once and entries with requests
+in flight.
 
 9.4 Toggle coverage of the control state
 --------------------------------------------------------------------------------
