@@ -1371,15 +1371,10 @@ now 0.57 ns in the free count, 0.41 ns in the head choice, 0.71 ns in the
 intake and 0.66 ns in the queue entry write. The head's allocation one cycle after its choice costs one cycle of
 MSHR reuse (section 11.3).
 
-At the default sizes the unit alone still fails in to out by 103.5 ps, in to
-register by 4.2 ps and register to out by 26.4 ps, under the 30 % budget on
-each port. The first two start at ``l2_ack_in_i``, a WbAck that clears its
-victim entry from the intake's victim check, and at ``miss_req_i``. The last
-is the miss response of the row above. In the whole default build
-(``make synth``) these ports meet their real paths, register to register
-meets with 96.2 ps to spare, and the only failing endpoint is the wake-up
-release register, 30.2 ps short on a path from ``pmp_cfg_i``. The layout
-build was not synthesized again with this change.
+In the whole default build (``make synth``) every path group of the block
+meets setup at both corners before placement. Its worst in-to-register
+(+105.7 ps) and register-to-register (+167.2 ps) paths end in the release
+register of the wake-up logic.
 
 The core changes the translation inputs only while no memory op is in flight
 (the interface specification, section 3.5), so all seven are registered at the
@@ -1487,11 +1482,11 @@ the offset.
 =======================  ===========================================  =======
 Resource                 Use per fill                                 Ceiling
 =======================  ===========================================  =======
-MSHRs (16)               reuse of 51.5 cycles: REQ to first beat      0.31
-                         40.4, beats 1, last beat to GrantAck 3.0,
-                         GrantAck to the next REQ 7.1 (free to
-                         allocation 5.9, allocation to REQ
-                         1.3 for a load line and 2.7 for a
+MSHRs (16)               reuse of 50.4 cycles: REQ to first beat      0.32
+                         40.3, beats 1, last beat to GrantAck 3.0,
+                         GrantAck to the next REQ 6.1 (free to
+                         allocation 5.1, allocation to REQ
+                         1.2 for a load line and 2.6 for a
                          store line). Loads may use 15.
 Victim entries (32)      about 46 cycles from eviction to WbAck       0.70
 WBB (4 lines)            about 7 cycles per dirty victim, 1 in 3      1.7
@@ -1519,17 +1514,19 @@ SB occupancy (16)        a store line held about 50 cycles, early     0.96
 
 Only the MSHRs are below 0.4, as planned, and the coherence tag port is next at
 0.43. The MSHR figures are measured by ``make test`` in the top_tput_miss run,
-which prints each part of the reuse and reaches 0.311 line fills per cycle.
-A waiting miss is chosen in the cycle after the install that frees an MSHR,
-takes the MSHR one cycle later, and its REQ leaves one cycle after that, so
-GrantAck to the next REQ is 2 cycles when a miss waits that may take the
-MSHR. Most of the rest is the one MSHR that loads leave to the SB: it stays
-free while only loads wait, and its idle cycles count in the reuse of
-whichever MSHR it is. The choice one cycle ahead of the allocation (section
-10) added 0.8 cycles to the reuse, and the fill rate was 0.315 before it. The
-MSHRs alone reach 0.326 line fills per cycle in the mshr_stream run of ``make
-test`` (0.334 before the change). The other ceilings are computed from the use
-per fill and are not measured.
+which prints each part of the reuse and reaches 0.317 line fills per cycle.
+With every access at word 0 (top_tput_miss_fixed) the kernel reaches 0.324
+with a reuse gap of 5.3 cycles. A waiting miss is chosen in the cycle after
+the install that frees an MSHR, takes the MSHR one cycle later, and its REQ
+leaves one cycle after that, so GrantAck to the next REQ is 2 cycles when a
+miss waits that may take the MSHR. The budget of the MSHRs is a gap of at
+most 3 cycles on average from GrantAck to the next REQ of the same MSHR,
+which a waiting miss that takes a freed MSHR within one cycle meets. Most of
+the measured gap above 2 cycles comes from the one MSHR that loads leave to
+the SB. It stays free while only loads wait, and its idle cycles count in the
+reuse of whichever MSHR it is. The MSHRs alone reach 0.326 line
+fills per cycle in the mshr_stream run of ``make test``. The other ceilings
+are computed from the use per fill and are not measured.
 
 12 Area
 ================================================================================
@@ -1675,8 +1672,8 @@ Head line read on the one-hot head              68,254      36,182
 The line data cannot go into the ASAP7 RAM macros, because every entry takes
 byte-masked writes while all of its words are read for the drain and for
 forwarding. The unit stays above the 40,000 cells of one layout run at 16
-entries. It came to 38,884 cells at 9 entries and 43,179 at 10, so it is laid
-out at 9 entries.
+entries. It comes to 40,367 cells at 9 entries and 36,365 at 8 (``make
+pnr-synth``), so it is laid out at 8 entries.
 
 13 Implementation flow
 ================================================================================

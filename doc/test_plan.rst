@@ -1168,8 +1168,8 @@ caught are listed below.
 dv/mp/litmus_table.py, with each outcome marked allowed, relaxed or forbidden
 and each relaxed outcome marked seen or not seen. In the last run of ``make
 ci`` no forbidden outcome was seen in the 42 runs. Relaxed outcomes were seen
-in MP, R and SB, and not in 2+2W, IRIW, ISA2, LB, MP with a writer-side fence,
-S, SB with fence.tso and WRC. Section 6.8 gives which of these the block can
+in 2+2W, R and SB, and not in IRIW, ISA2, LB, MP, MP with a writer-side fence,
+S, SB with fence.tso, WRC and the 2+2W run of 48 instances. Section 6.8 gives which of these the block can
 produce at all. Runs with fixed placement, made on the revision before the
 store-buffer ownership and snoop changes, showed more of them: IRIW gave its
 relaxed outcome in 4 of 30 instances with ``+warm=ordered +start=tight
@@ -1671,7 +1671,7 @@ sources and the full lists (uncovered.txt, untoggled.txt) are written to
 * No toggle point in the data.
 
 A branch is one arm of an if, case or conditional operator. Verilator counts
-only procedural code, so continuous assignments carry no point, and 1,859
+only procedural code, so continuous assignments carry no point, and 2,098
 lines of rtl/ are measured. Verilator 5.052 never counts a function arm whose
 statement is a return, and its counts include the evaluation before the first
 reset. Points are kept per instance and united over instances, builds and
@@ -1680,58 +1680,29 @@ runs.
 9.1 Line and branch coverage
 --------------------------------------------------------------------------------
 
-The figures listed below are those of the make ci run that preceded this
-revision, in which every build of make test carried the instrumentation. The
-runs that failed in it (five, each for a test or limit reason since fixed or
-listed as a known failure) wrote no data file, so their coverage is missing
-from these figures. Every unit is at 100 % of lines, and the branches missed
-are in tnl_lq_order (3), tnl_mshr_entry and tnl_mshr_queue (one each) and
-tnl_pipe_xlate and tnl_pipe_agu (3).
+The figures listed below are those of the last whole make ci run, on the RTL
+of this revision, in which every build of make test carried the
+instrumentation. Every unit is at 100 % of lines. The branches missed are in
+tnl_lq_order and tnl_lq_ctrl (6), tnl_mshr_entry and tnl_mshr_queue (3),
+tnl_pipe_xlate (2) and tnl_sb (1). build/coverage/uncovered.txt lists them.
 
 =======  ==================  ==================
 Unit     Lines               Branches
 =======  ==================  ==================
 alloc    114/114 (100 %)     40/40 (100 %)
 amo      114/114 (100 %)     100/100 (100 %)
-dcache   154/154 (100 %)     96/96 (100 %)
-dtlb     146/146 (100 %)     88/88 (100 %)
+dcache   161/161 (100 %)     104/104 (100 %)
+dtlb     163/163 (100 %)     90/90 (100 %)
 io       17/17 (100 %)       20/20 (100 %)
-lq       382/382 (100 %)     105/108 (97.2 %)
-mdp      78/78 (100 %)       42/42 (100 %)
-mshr     480/480 (100 %)     377/379 (99.5 %)
-pipe     178/178 (100 %)     89/92 (96.7 %)
-sb       161/161 (100 %)     94/94 (100 %)
+lq       404/404 (100 %)     120/126 (95.2 %)
+mdp      78/78 (100 %)       56/56 (100 %)
+mshr     523/523 (100 %)     394/397 (99.2 %)
+pipe     178/178 (100 %)     90/92 (97.8 %)
+sb       177/177 (100 %)     101/102 (99.0 %)
 sq       159/159 (100 %)     70/70 (100 %)
-top      6/6 (100 %)         8/8 (100 %)
-total    1989/1989 (100 %)   1129/1137 (99.3 %)
+top      10/10 (100 %)       8/8 (100 %)
+total    2098/2098 (100 %)   1193/1205 (99.0 %)
 =======  ==================  ==================
-
-The older figures of the last separate coverage build are kept below for
-comparison.
-
-=======  ==================  ==================
-Unit     Lines               Branches
-=======  ==================  ==================
-alloc    113 of 113          40 of 40
-amo      113 of 113          100 of 100
-dcache   154 of 154          96 of 96
-dtlb     146 of 146          88 of 88
-io       17 of 31            20 of 20
-lq       365 of 368          103 of 106
-mdp      78 of 78            42 of 42
-mshr     368 of 368          291 of 291
-pipe     175 of 175          90 of 92
-sb       148 of 148          80 of 80
-sq       159 of 159          70 of 70
-total    1,836 (99.1 %)      1,020 (99.5 %)
-=======  ==================  ==================
-
-Note that io then stood at 55 % of its lines, below the 90 % that each unit
-must now reach, because its missed lines are return arms that Verilator never
-counts. The same run missed the cover points of drain_spin_snoop,
-drain_snoop_wait and lock_between_entries, which then asked for a snoop
-waiting on the drain lock. They now ask for a snoop between two entries of a
-line and have not been measured since.
 
 9.2 Exclusions
 --------------------------------------------------------------------------------
@@ -1853,10 +1824,10 @@ mshr    valid bit and phase of every MSHR, valid bit and state of every victim e
         state and active flag, the uncached busy flag
 ======  ==================================================================================
 
-The make ci run that preceded this revision toggled 7,731 of 8,030 edges
-(96.3 %). Every edge of alloc, pipe, lq, sq, sb, amo, io, mdp and dcache
-toggled. tnl_dtlb toggled 124 of 146 (its valid bits 53 and up exist only at
-larger sizes than the runs reach in use), and tnl_mshr 467 of 744: the phases
-and valid bits of the highest MSHRs and most victim entries of the largest
-build, and the fall of the snoop queue's active flag, were not toggled. The
+The last whole make ci run toggled 7,747 of 8,030 edges (96.5 %). Every edge
+of alloc, pipe, lq, sq, sb, amo, io, mdp and dcache toggled. tnl_dtlb toggled
+122 of 146 (its valid bits 52 and up exist only at larger sizes than the runs
+reach in use), and tnl_mshr 485 of 744: the phases and valid bits of the
+highest MSHRs and most victim entries of the largest build, and the fall of
+the snoop queue's active flag, were not toggled. The
 whole list is written to build/coverage/untoggled.txt.

@@ -36,7 +36,7 @@ export HOLD_SLACK_MARGIN   = 5
 # These sub-modules of tnl_mshr have more port bits than a die of 40 %
 # utilization has pin positions, so their cores are sized for the ports with
 # about 10 % of the positions spare. Port bits against positions at 40 %:
-# snoop 2,081 against 1,552, wake 2,223 against about 1,780, intake 4,149
+# snoop 2,081 against 1,552, wake 2,223 against about 1,780, intake 4,194
 # against about 2,210 and l2 5,543 against about 3,690.
 UTILIZATION_tnl_mshr_snoop  = 17
 UTILIZATION_tnl_mshr_wake   = 20

@@ -48,7 +48,7 @@ synth-unit:
 # =============================================================================
 # Every unit of tnl_top at the layout build's sizes, each its own flow design.
 # Units above 40,000 cells after synthesis run at the reduced sizes below,
-# and the README gives the reason for each.
+# and the architecture specification, section 13.2, gives the reason for each.
 PNR_HOME  ?= $(BUILD)/pnr
 PNR_JOBS  ?= 2
 PNR_CORES ?= 3

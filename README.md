@@ -114,7 +114,8 @@ of Spike, which is not packaged here. The programs are built with Debian's
 
 The figures below are printed by `make test` (lines starting `MEASURE`) and
 by the other targets named in the table, on this revision unless the row
-says otherwise. Targets are those of the customer requirements.
+says otherwise. Targets are those of the customer requirements, except where
+the row names the specification that sets one.
 
 | Figure | Target | Measured | Make target (run) |
 |---|---|---|---|
@@ -122,7 +123,7 @@ says otherwise. Targets are those of the customer requirements.
 | L1-resident stream, default sizes | at least 1.9 loads + 0.95 stores per cycle | 2.00 loads + 1.00 stores per cycle | `make test` (`top_tput_hit`) |
 | Streaming miss kernel, L2 at 40 cycles, each access at the next word of its line | at least 0.3 line fills per cycle | 0.317 line fills per cycle | `make test` (`top_tput_miss`) |
 | Streaming miss kernel, L2 at 40 cycles, every access at word 0 | at least 0.3 line fills per cycle | 0.324 line fills per cycle | `make test` (`top_tput_miss_fixed`) |
-| MSHR reuse on the streaming miss kernel, GrantAck to the next REQ of the same MSHR | at most 3 cycles on average | 6.1 cycles (missed), and 5.3 cycles at word 0 | `make test` (`top_tput_miss`, `top_tput_miss_fixed`) |
+| MSHR reuse on the streaming miss kernel, GrantAck to the next REQ of the same MSHR | at most 3 cycles on average (architecture specification, section 11.3) | 6.1 cycles (missed), and 5.3 cycles at word 0 | `make test` (`top_tput_miss`, `top_tput_miss_fixed`) |
 | Dense streaming kernel (8-byte accesses to every word), L2 at 40 cycles | none (bound in the architecture specification) | 0.139 line fills per cycle | `make test` (`top_tput_dense`) |
 | The MSHRs alone on a streaming miss pattern, L2 at 40 cycles | none | 0.326 line fills per cycle | `make test` (`mshr_stream`) |
 | `tnl_mshr` alone at the layout sizes (16 MSHRs, 4 ways, one load pipe) | none | 116,221 cells, and 44,210 at 2 MSHRs with a miss queue of 2 | `make pnr-synth PNR_RUN=mshr` with `PNR_PARAMS_mshr` set to each size |
@@ -133,7 +134,7 @@ says otherwise. Targets are those of the customer requirements.
 | Drain of 12 committed stores to lines not in the cache, one line and set each, L2 at 40 cycles | ownership requests outstanding together, drain within the interface specification's bound (section 9) | 12 requests outstanding together and a drain of 88 cycles, both from an idle block and with 15 MSHRs held by load misses | `make test` (`top_sb_parallel`) |
 | Drain of 12 and 16 committed stores to lines of one set, L2 at 40 to 80 cycles per request, default and largest builds | within L + 5 x N + 40 cycles (interface specification, section 9) | 12 lines within the bound in every round. 16 lines over it in 4 of 7 rounds by up to 7 cycles (missed), and within it on the largest build | `make test` (`top_sb_one_set`, `top_max_sb_one_set`) |
 | RVWMO axiom checker over four harts, random runs on the default, smallest and largest builds, and shared counters by AMO and by LR/SC | no violation | no violation, with grants refused at 5, 20 and 40 per mille in the random runs, and counters that reach 100 of 100 | `make test` (`mp_random*`, `mp_counter_*`) |
-| Litmus tests, four harts, random latencies and line placement | no forbidden outcome | none seen in 41 tests of 30 instances each and a 2+2W run of 48. Relaxed outcomes seen in 2+2W, MP, R and SB | `make test` (`mp_litmus_*`) |
+| Litmus tests, four harts, random latencies and line placement | no forbidden outcome | none seen in 41 tests of 30 instances each and a 2+2W run of 48. Relaxed outcomes seen in 2+2W, R and SB | `make test` (`mp_litmus_*`) |
 | Trace replay against the instruction-set simulator, with AMO, LR, SC and FENCE, on the top-level builds | no mismatch | no mismatch in 18 runs of 9 programs (29,664 loads and 358 atomics compared) | `make test` (`trace_*`) |
 | Deliberate test bugs against the four-hart runs | every row caught | not run on this revision. The last full run caught 12 of 15, with 2 of no effect and b7 missed (test plan, section 6.6) | `make mp-checker-bugs` |
 | Line and branch coverage of `rtl/` per unit, over every run of `make test` | 90 % of lines and of branches in each unit | 100 % of lines in every unit and 99.0 % of branches overall, the lowest unit at 95.2 % (lq) | `make coverage` |
