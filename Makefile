@@ -107,10 +107,10 @@ include dv/tests.mk
 include formal/formal.mk
 include dv/coverage/coverage.mk
 
-# Every build carries the coverage instrumentation, so make coverage only
-# merges and reports
+# The coverage options of each build come from coverage.mk, so make coverage
+# only merges and reports
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
-          -Irtl -Idv -Idv/tb --x-assign unique --x-initial unique $(COVERAGE_FLAGS)
+          -Irtl -Idv -Idv/tb --x-assign unique --x-initial unique
 
 # Runs of LONG_RUNS start first, the rest follow in file order
 LONG_RESULTS := $(foreach run,$(filter $(RUNS),$(LONG_RUNS)),$(BUILD)/test/$(run).result)
@@ -133,8 +133,8 @@ python3 dv/mp/litmus_table.py $(BUILD)/test --known dv/known_failures.txt \
 endef
 
 # Verilator runtime, compiled once and linked into every build. The delay in the
-# module pulls in the timing runtime, and the coverage flags of VFLAGS the
-# coverage runtime. A build option that needs another runtime file, such as
+# module pulls in the timing runtime, and the coverage flags the coverage
+# runtime that the instrumented builds need. A build option that needs another runtime file, such as
 # tracing, will fail to link until it is added here.
 RUNTIME_DIR  := $(BUILD)/test/runtime
 RUNTIME_OBJS := $(foreach name,verilated verilated_timing verilated_threads verilated_cov, \
@@ -144,7 +144,7 @@ $(RUNTIME_DIR)/Vruntime:
 	@mkdir -p $(RUNTIME_DIR)
 	@echo "build runtime"
 	@printf 'module tnl_runtime;\n  initial #1 $$finish;\nendmodule\n' > $(RUNTIME_DIR)/tnl_runtime.sv
-	@$(call timed,$(BUILD)/test/runtime.build) $(VERILATOR) $(VFLAGS) -j 3 --top-module tnl_runtime \
+	@$(call timed,$(BUILD)/test/runtime.build) $(VERILATOR) $(VFLAGS) $(COVERAGE_FLAGS) -j 3 --top-module tnl_runtime \
 	  -Mdir $(RUNTIME_DIR) -o Vruntime $(RUNTIME_DIR)/tnl_runtime.sv > $(BUILD)/test/runtime.build.log 2>&1 || \
 	  { echo "build runtime FAILED, see $(BUILD)/test/runtime.build.log"; rm -f $@; exit 1; }
 
@@ -157,6 +157,7 @@ $(BUILD)/test/$(1)/V$(1): $$($(1)_SRC) $$($(1)_DEPS) $(RTL_FILES) $(MACRO_FILES)
 	@mkdir -p $(BUILD)/test/$(1)
 	@echo "build $(1)"
 	@$(call timed,$(BUILD)/test/$(1).build) $(VERILATOR) $(VFLAGS) -j $$(or $$($(1)_JOBS),2) \
+	  $$(call coverage_flags,$(1)) \
 	  --top-module $$($(1)_TOP) $$($(1)_PARAMS) \
 	  -MAKEFLAGS "OPT_FAST=$$(or $$($(1)_OPT),-O0) OPT_SLOW=-O0 VM_GLOBAL_FAST= \
 	    $$(if $$($(1)_OPT),,VM_PARALLEL_BUILDS=0)" \

@@ -184,10 +184,12 @@ Trace replay on the top-level builds       No check. The replay of the smallest 
                                            to -O1, and the top-level bench holds more variables than
                                            the replay bench did, so the random start values of a run
                                            differ from the old ones.
-Coverage in every build, four-hart         Nothing, at the cost of about a fifth of each four-hart
-builds included                            compile. Without it the points that only four harts reach
-                                           would be lost, among them one branch of tnl_mshr_queue and
-                                           state, toggle and cover points of their sizes.
+Coverage in every build but mp             Any point that only the 53 runs of mp would reach. On
+                                           this revision they reach no line, branch, toggle or cover
+                                           point that the other runs miss, and they run about 2.6
+                                           times faster without the counters (mp_random 183 CPU s
+                                           against 71 s). mp_min keeps coverage, because only its run
+                                           reaches two branches of tnl_lq_order.
 =========================================  ===========================================================
 
 The replay of the smallest sizes shows what the shared builds save. The
@@ -1593,15 +1595,15 @@ restrictions below apply.
 9 Coverage
 ================================================================================
 
-Every build of ``make test`` carries Verilator line and user coverage
-(``--coverage-line --coverage-user --coverage-per-instance``), and every run
-writes its own data file beside its log. dv/coverage/coverage.vlt turns
-coverage off under dv/, so the line and branch points come from rtl/ only.
-The cover modules are compiled into a build by what it contains:
-tnl_tb_cover.sv into every build of tb_top, tnl_tb_cover_row.sv into every
-build with tnl_dcache, and tnl_tb_cover_state.sv with tnl_tb_cover_toggle.sv
-into every build with tnl_top. A run added to dv/tests.mk is therefore
-measured with no change to the coverage files.
+Every build of ``make test`` except mp carries Verilator line and user
+coverage (``--coverage-line --coverage-user --coverage-per-instance``), and
+each of its runs writes its own data file beside its log.
+dv/coverage/coverage.vlt turns coverage off under dv/, so the line and branch
+points come from rtl/ only. The cover modules are compiled into a build by
+what it contains: tnl_tb_cover.sv into every build of tb_top,
+tnl_tb_cover_row.sv into every build with tnl_dcache, and tnl_tb_cover_state.sv
+with tnl_tb_cover_toggle.sv into every build with tnl_top. A run added to
+dv/tests.mk is therefore measured with no change to the coverage files.
 
 ``make ci`` merges and reports after its job pool. ``make coverage`` runs what
 is out of date in ``make test`` and then does the same, and ``make
@@ -1723,10 +1725,10 @@ tnl_lq_ctrl.sv         the four arms of is_barrier, the case points     As for t
 --------------------------------------------------------------------------------
 
 dv/tb/tnl_tb_cover_state.sv is bound into every tnl_top, so each point below
-counts in the top-level, four-hart and trace replay runs and never in a unit
-testbench. Its groups are listed below. A point is named by the group prefix
-and the value in lower case, for example ``lq_wait_mshr_full`` or
-``l2_gnt_data_error``.
+counts in the top-level, trace replay and four-hart runs (those of mp
+excepted) and never in a unit testbench. Its groups are listed below. A point
+is named by the group prefix and the value in lower case, for example
+``lq_wait_mshr_full`` or ``l2_gnt_data_error``.
 
 ==================  ================================================================  ======
 Group               Hit when                                                          Points
@@ -1780,10 +1782,10 @@ refused an MSHR while the intake held an older request of its line.
 Line coverage sees no continuous assignment, so the control state is also
 measured by toggles. tnl_tb_cover_toggle.sv places a rise and a fall cover
 point on each bit of the signals listed below, read from tnl_top by
-hierarchical reference. An edge counts when some top-level, four-hart or trace
-replay run hits it, over every build size, so a bit that exists only at the
-largest sizes counts once. The requirements set no toggle target, so the
-figure is reported and not judged.
+hierarchical reference. An edge counts when some top-level, trace replay or
+four-hart run outside mp hits it, over every build size, so a bit that exists
+only at the largest sizes counts once. The requirements set no toggle target,
+so the figure is reported and not judged.
 
 ======  ==================================================================================
 Unit    Signals

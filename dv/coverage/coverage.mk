@@ -9,6 +9,20 @@ COVERAGE_REPORT := python3 dv/coverage/coverage_report.py
 .PHONY: coverage coverage-report coverage-unique
 
 # -----------------------------------------------------------------------------
+# Builds without instrumentation
+# -----------------------------------------------------------------------------
+# The runs of mp reach no line, branch, toggle or cover point that the other
+# runs miss, and the counters made them run about 2.6 times longer. mp_min
+# keeps its instrumentation, because only mp_min_random reaches two branches
+# of tnl_lq_order.
+COVERAGE_OFF := mp
+
+coverage_flags = $(if $(filter $(1),$(COVERAGE_OFF)),,$(COVERAGE_FLAGS))
+
+# Runs that write a data file
+COVERAGE_RUNS = $(foreach run,$(RUNS),$(if $(filter $($(run)_BUILD),$(COVERAGE_OFF)),,$(run)))
+
+# -----------------------------------------------------------------------------
 # Cover modules bound into the builds of make test
 # -----------------------------------------------------------------------------
 # Chosen by what a build compiles, so that a new build gets them unasked: the
@@ -32,7 +46,7 @@ $(foreach build,$(BUILDS),$(eval $(build)_DEPS += dv/coverage/coverage.vlt))
 # what is out of date, like make test without its clean start, then merges
 # and reports. make ci calls only the report.
 COVERAGE_REPORT_CALL = $(COVERAGE_REPORT) --build $(BUILD)/test --out $(COVERAGE_DIR) \
-  --known dv/known_failures.txt $(RUNS)
+  --known dv/known_failures.txt $(COVERAGE_RUNS)
 
 coverage:
 	@$(MAKE) --no-print-directory POOL_STEPS=test pool
@@ -46,4 +60,4 @@ coverage-report:
 # the data that the last make test left, to show what a build adds
 coverage-unique:
 	@test -n "$(UNIQUE)" || { echo "coverage-unique: set UNIQUE, for example UNIQUE=^mp_"; exit 1; }
-	@python3 dv/coverage/coverage_unique.py --build $(BUILD)/test --match '$(UNIQUE)' $(RUNS)
+	@python3 dv/coverage/coverage_unique.py --build $(BUILD)/test --match '$(UNIQUE)' $(COVERAGE_RUNS)
