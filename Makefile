@@ -112,6 +112,12 @@ include dv/coverage/coverage.mk
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
           -Irtl -Idv -Idv/tb --x-assign unique --x-initial unique
 
+# Verilator unrolls loops of up to 64 passes by default, which copies every
+# inlined testbench task into each pass (dcache_16_64_3: 114 MB of C++ and 426
+# CPU s to build, 14 MB and 36 s with rolled loops). The builds of
+# ROLLED_BUILDS keep their loops rolled, which costs run time instead.
+build_loops = $(if $(filter $(1),$(ROLLED_BUILDS)),--unroll-count 1)
+
 # Runs of LONG_RUNS start first, the rest follow in file order
 LONG_RESULTS := $(foreach run,$(filter $(RUNS),$(LONG_RUNS)),$(BUILD)/test/$(run).result)
 TEST_RESULTS := $(LONG_RESULTS) \
@@ -157,7 +163,7 @@ $(BUILD)/test/$(1)/V$(1): $$($(1)_SRC) $$($(1)_DEPS) $(RTL_FILES) $(MACRO_FILES)
 	@mkdir -p $(BUILD)/test/$(1)
 	@echo "build $(1)"
 	@$(call timed,$(BUILD)/test/$(1).build) $(VERILATOR) $(VFLAGS) -j $$(or $$($(1)_JOBS),2) \
-	  $$(call coverage_flags,$(1)) \
+	  $$(call build_loops,$(1)) $$(call coverage_flags,$(1)) \
 	  --top-module $$($(1)_TOP) $$($(1)_PARAMS) \
 	  -MAKEFLAGS "OPT_FAST=$$(or $$($(1)_OPT),-O0) OPT_SLOW=-O0 VM_GLOBAL_FAST= \
 	    $$(if $$($(1)_OPT),,VM_PARALLEL_BUILDS=0)" \

@@ -113,7 +113,8 @@ Tonbridge-LSU interface specification, section 9.
 ================================================================================
 
 ``make test`` builds each testbench listed in dv/tests.mk with Verilator
-(``--binary --timing --assert`` and the coverage options of section 9), runs
+(``--binary --timing --assert``, the loop option of section 2.2 and the
+coverage options of section 9), runs
 it with a timeout of 1200 s of wall time unless the entry sets another, and passes a run
 when its log has a line that begins with ``TEST PASSED`` and no ``TEST
 FAILED``. dv/known_failures.txt lists the runs that are expected to fail,
@@ -190,6 +191,16 @@ Coverage in every build but mp             Any point that only the 53 runs of mp
                                            times faster without the counters (mp_random 183 CPU s
                                            against 71 s). mp_min keeps coverage, because only its run
                                            reaches two branches of tnl_lq_order.
+Loops rolled in the builds of              Run time. Verilator unrolls loops of up to 64 passes, which
+ROLLED_BUILDS                              copies every testbench task called in them into each pass.
+                                           Rolled loops cut dcache_16_64_3 from 114 MB of C++ and 426
+                                           CPU s to 14 MB and 36 s, while its run went from 3.9 to
+                                           11.2 s. A build is listed only where it was measured and
+                                           saves more than its runs lose. sq_96_1, sq_96_3,
+                                           lq_128_96_3, lq_fv_sva_2 and sb_fv_sva_16_2 did not. On
+                                           top_min the build went from 281 to 164 CPU s and its runs
+                                           from 68 to 84 s, which on the 91 runs of top would cost
+                                           about what its build saves.
 =========================================  ===========================================================
 
 The replay of the smallest sizes shows what the shared builds save. The

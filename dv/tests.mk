@@ -3,7 +3,8 @@
 # =============================================================================
 # A build is one Verilator binary: <build>_TOP, <build>_SRC, <build>_PARAMS,
 # optional <build>_OPT (C++ optimization, -O0 by default), <build>_JOBS (compile
-# jobs, 2 by default) and <build>_DEPS.
+# jobs, 2 by default) and <build>_DEPS. ROLLED_BUILDS lists the builds that
+# keep their loops rolled.
 # A run executes a build: <run>_BUILD, <run>_ARGS, optional <run>_TIMEOUT.
 # A run that takes over a minute of CPU belongs in LONG_RUNS at the end.
 
@@ -758,6 +759,11 @@ BUILDS := $(filter-out $(foreach pair,$(SHARED_BUILDS),$(call shared_plain,$(pai
 # entries stays at -O0, because its build at -O1 cost more than its one run
 # saved (244 and 11 CPU s, against 106 and 72).
 lq_128_96_3_OPT := -O1
+
+# Builds whose loops stay rolled, because the build saves more CPU time than
+# the runs lose
+ROLLED_BUILDS := dcache_4_64_1 dcache_8_64_2 dcache_16_64_3 dcache_8_2_1 dcache_12_64_3 dcache_4_2_2 \
+                 mdp_16_12 mdp_64_48 mdp_128_96 sq_12_3 sq_48_2 sb_16_3 top_min
 
 # Lanes of the job pool, each a list of builds. A build in no list goes to the
 # unit lane. Every run of a build goes to its lane, and so does every mutant
