@@ -778,8 +778,9 @@ mp_min_JOBS := 4
 mp_max_JOBS := 4
 
 # The longest runs, with their builds, start ahead of every other run of their
-# lane, longest build plus run first.
-LONG_RUNS := mp_random mp_random_plain mp_random_io mp_random_io_error mp_random_grant_error mp_random_refusal $(filter mp_litmus_%,$(RUNS)) mp_max_random \
-             mp_min_random top_max_random top_random top_reset top_tput_miss top_tput_miss_fixed top_random_seed2 \
-             top_random_seed3 top_random_atomic trace_max_evict trace_max_list trace_evict \
-             top_fence_sets top_sb_lock_snoop top_random_refusal
+# lane, longest build plus run first. mp_max_random heads the list because its
+# build and run are the longest chain of make ci.
+LONG_RUNS := mp_max_random mp_random mp_random_plain mp_random_io mp_random_io_error mp_random_grant_error \
+             mp_random_refusal $(filter mp_litmus_%,$(RUNS)) mp_min_random top_max_random top_random top_reset \
+             top_tput_miss top_tput_miss_fixed top_random_seed2 top_random_seed3 top_random_atomic \
+             trace_max_evict trace_max_list trace_evict top_fence_sets top_sb_lock_snoop top_random_refusal
