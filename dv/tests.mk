@@ -3,7 +3,8 @@
 # =============================================================================
 # A build is one Verilator binary: <build>_TOP, <build>_SRC, <build>_PARAMS,
 # optional <build>_OPT (C++ optimization, -O0 by default), <build>_JOBS (compile
-# jobs, 2 by default) and <build>_DEPS.
+# jobs, 2 by default) and <build>_DEPS. ROLLED_BUILDS lists the builds that
+# keep their loops rolled.
 # A run executes a build: <run>_BUILD, <run>_ARGS, optional <run>_TIMEOUT.
 # A run that takes over a minute of CPU belongs in LONG_RUNS at the end.
 
@@ -759,6 +760,11 @@ BUILDS := $(filter-out $(foreach pair,$(SHARED_BUILDS),$(call shared_plain,$(pai
 # saved (244 and 11 CPU s, against 106 and 72).
 lq_128_96_3_OPT := -O1
 
+# Builds whose loops stay rolled, because the build saves more CPU time than
+# the runs lose
+ROLLED_BUILDS := dcache_4_64_1 dcache_8_64_2 dcache_16_64_3 dcache_8_2_1 dcache_12_64_3 dcache_4_2_2 \
+                 mdp_16_12 mdp_64_48 mdp_128_96 sq_12_3 sq_48_2 sb_16_3 top_min
+
 # Lanes of the job pool, each a list of builds. A build in no list goes to the
 # unit lane. Every run of a build goes to its lane, and so does every mutant
 # whose run does.
@@ -772,8 +778,9 @@ mp_min_JOBS := 4
 mp_max_JOBS := 4
 
 # The longest runs, with their builds, start ahead of every other run of their
-# lane, longest build plus run first.
-LONG_RUNS := mp_random mp_random_plain mp_random_io mp_random_io_error mp_random_grant_error mp_random_refusal $(filter mp_litmus_%,$(RUNS)) mp_max_random \
-             mp_min_random top_max_random top_random top_reset top_tput_miss top_tput_miss_fixed top_random_seed2 \
-             top_random_seed3 top_random_atomic trace_max_evict trace_max_list trace_evict \
-             top_fence_sets top_sb_lock_snoop top_random_refusal
+# lane, longest build plus run first. mp_max_random heads the list because its
+# build and run are the longest chain of make ci.
+LONG_RUNS := mp_max_random mp_random mp_random_plain mp_random_io mp_random_io_error mp_random_grant_error \
+             mp_random_refusal $(filter mp_litmus_%,$(RUNS)) mp_min_random top_max_random top_random top_reset \
+             top_tput_miss top_tput_miss_fixed top_random_seed2 top_random_seed3 top_random_atomic \
+             trace_max_evict trace_max_list trace_evict top_fence_sets top_sb_lock_snoop top_random_refusal
