@@ -183,8 +183,9 @@ machine. The Verilator runtime is compiled first and linked into every build.
 Each build is then made once, and all of its runs and mutant rows follow it.
 The pool is split into lanes (proofs, lint and elaboration, four-hart, top
 level with trace replay, units), so that each run starts soon after its
-build. Every test build carries the coverage instrumentation, so the coverage
-step only merges and reports. The mutant rows of one run share one copy of
+build. Every test build but mp carries the coverage instrumentation, so the
+coverage step only merges and reports. The runs of mp reach no point that the
+other runs miss. The mutant rows of one run share one copy of
 rtl/ and one build. The aims are 30 minutes of wall time on 8 idle
 cores and 150 CPU minutes.
 
@@ -1695,7 +1696,8 @@ runs.
 
 The figures listed below are those of the last whole make ci run, on the RTL
 of this revision, in which every build of make test carried the
-instrumentation. Every unit is at 100 % of lines. The branches missed are in
+instrumentation. The figures without the mp runs, as make ci now merges them,
+are the same. Every unit is at 100 % of lines. The branches missed are in
 tnl_lq_order and tnl_lq_ctrl (6), tnl_mshr_entry and tnl_mshr_queue (3),
 tnl_pipe_xlate (2) and tnl_sb (1). build/coverage/uncovered.txt lists them.
 
