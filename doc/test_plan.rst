@@ -1374,10 +1374,8 @@ LQ and SQ entries freed once               tnl_alloc,   fv_free,              LQ
                                            tnl_sq       fv_free_sq                                          (k 2)
 store buffer drains in order               tnl_sb       fv_sb_order           SB 4               abc bmc3   depth 11
 store-buffer entries freed within a bound  tnl_sb       fv_free_sb            SB 2               abc bmc3   depth 45
-same-line load order across a snoop        tnl_lq       fv_ll_snoop           LQ 4, SQ 4, one    abc bmc3   depth 16
-                                                                              pipe
-same-line load order after a full lap      tnl_lq       fv_ll_snoop_lap       LQ 4, SQ 4, one    abc bmc3   depth 37
-                                                                              pipe
+same-line load order across a snoop        tnl_lq       fv_ll_snoop           LQ 4, SQ 4, one    yices      unbounded
+                                                                              pipe                          (k 3)
 LR/SC reservation check                    tnl_amo      fv_lrsc               LRSC_WINDOW 6      abc pdr    unbounded
 LR after a snoop that waited on the hold   tnl_amo      fv_lrsc_block         LRSC_WINDOW 6      abc pdr    unbounded
 SC progress within 10 cycles of the head   tnl_amo      fv_lrsc_progress      LRSC_WINDOW 18     abc bmc3   depth 25
@@ -1394,8 +1392,8 @@ Each proof except fv_free_sq, fv_lrsc_block, fv_lrsc_progress and
 fv_lrsc_lock has a cover run of the same name with ``_cover`` (smtbmc with
 yices, boolector for fv_mshr_snoop and fv_mshr_snoop_prefix, at the depth of
 its proof, depth 4 for forwarding, depth 9 for fv_free, depth 12 for
-fv_free_sb). The bounds and
-restrictions below apply.
+fv_free_sb, depth 16 for fv_ll_snoop). The bounds and restrictions below
+apply.
 
 * fv_free is unbounded, by k-induction over two steps (smtbmc with yices).
   Invariants, written as assertions in the harness and checked like the
@@ -1480,33 +1478,24 @@ restrictions below apply.
 * fv_sq_fwd and fv_sq_fwd_sb prove the forwarding logic alone, with free entry
   state shaped as the queue keeps it. The hand-over between S1 and S2 is not
   modelled.
-* fv_ll_snoop: depth 16 leaves 6 cycles beyond the shortest case. The
-  stimulus has loads only, on two lines of two words. Its cover run reaches
-  the first wrap of the LQ head at step 12 and of the ROB tag at step 13, so
-  the proof holds loads on both sides of each wrap. It does not hold a full
-  lap. A cover run at depth 28 (FV_COVER_DEEP, run by hand) reached the LQ
-  head back at its start with its wrap bit clear at step 19, a check due
-  after the first wrap of the head at step 18, and a full lap of the 8-entry
-  ROB tag range at step 27. A proof at depth 20 or more from reset is not
-  run, because each cycle past depth 15 cost about three times the one before
-  (62 s of CPU time for cycle 16), and abc pdr did not close in 8 minutes of
-  wall time. An older load that reaches S2 one or two cycles after the
-  younger load's S2 is left to the cache, which by then holds the line
-  invalid.
-* fv_ll_snoop_lap runs the same harness and check from a constrained start
-  (FV_LAP). From reset, 8 loads on two lines are allocated one per cycle,
-  issued oldest first, translated, completed at their first pass and retired
-  at once, with no flush or line event. At step 21 the LQ and the pipe are
-  empty, every LQ entry has been used twice, the LQ tags are back at their
-  reset value after one full lap and the ROB tag is half way round. Every
-  input is free for the 16 cycles that follow, as in fv_ll_snoop from reset,
-  so the proof holds the same cases over stale entries and over the second
-  half of the ROB tag range. The checks run in the fixed cycles too. Its
-  cover run reaches the end of the fixed cycles at step 21, a check due at
-  step 30, the next wrap of the LQ head at step 31 and the end of a full lap
-  of the ROB tags at step 32. The proof is bounded at depth 37 (83 s of CPU
-  time). Starts with the LQ not empty after a lap, and a flush or line event
-  among the loads of the first lap, are left to fv_ll_snoop.
+* fv_ll_snoop is unbounded, by k-induction over three steps (smtbmc with
+  yices, about 60 s of CPU time). Invariants, written as assertions in the
+  harness and checked like the property, make the induction close. They tie the
+  pointers, ROB tags and entry copies of the core model to the LQ entries
+  (valid bits, which drop one cycle after a retirement, tags, states and
+  recorded words), place every pass from its claim to WB on one live entry
+  that is not done, keep the mark of every done entry and of every pass in
+  S3 or WB that an invalidation met, and keep a flush request held in the
+  order unit within three retirements of the head. The proof therefore holds
+  every lap of the LQ ring and of the ROB tags, over stale entries. The
+  stimulus has loads only, on two lines of two words. An older load that
+  reaches S2 one or two cycles after the younger load's S2 is left to the
+  cache, which by then holds the line invalid. The cover run (depth 16)
+  reaches a check due at step 11 and the first wraps of the LQ head and of
+  the ROB tag at steps 12 and 13. On a copy of the RTL whose order unit does
+  not mark a load in S2 that an invalidation meets, the induction fails, a
+  bounded run from reset fails the invariant on marks in S3 at step 6, and
+  with the invariants removed the property itself fails at step 11.
 * fv_lrsc_progress assumes that the store-address pipe waits at most one cycle
   and the SQ head comes within 6 cycles, and fv_lrsc_lock that the store buffer
   answers a held access within 2 cycles. Both are bounded and have no cover

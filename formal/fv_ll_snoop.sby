@@ -3,15 +3,15 @@
 # =============================================================================
 
 [options]
-mode bmc
-# Bounded. The LQ head first wraps at step 12 and the ROB tag at step 13, but
-# a full lap of the LQ ring needs step 19 and of the ROB tags step 27. Each
-# cycle past 15 took about three times the one before, and pdr did not close
-# in 8 minutes. fv_ll_snoop_lap checks the same from a start after a full lap.
-depth 16
+mode prove
+# Unbounded, by k-induction over three steps, the length of the search and
+# select stages of the order unit. The invariants in fv_ll_snoop.sv tie the
+# core model, the pipe and the LQ entries to one another, so every lap of the
+# LQ ring and of the ROB tags is covered.
+depth 3
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS tnl_pkg.sv tnl_lq_oldest.sv tnl_lq_sched.sv tnl_lq_cam.sv tnl_lq_order.sv tnl_lq_head.sv tnl_lq_pred.sv tnl_lq_wake.sv tnl_lq_ctrl.sv tnl_lq_addr.sv tnl_lq.sv fv_ll_snoop.sv --top fv_ll_snoop

@@ -430,87 +430,191 @@ module fv_ll_snoop
     end
   end
 
-`ifdef FV_LAP
   // ===========================================================================
-  // Constrained start
+  // Invariants
   // ===========================================================================
-  // A fixed run from reset takes LAP_LOADS loads through the LQ, issued
-  // oldest first, translated, completed and retired at once, with no flush
-  // or line event. It ends with the LQ and the pipe empty, the LQ tags back
-  // at their reset value after one full lap, every entry used twice and the
-  // ROB tag half way round. Every input is free after it.
-  localparam int unsigned LAP_LOADS = 2 * LQ_ENTRIES;
+  // They hold in every reachable state and make the induction close. They
+  // tie the core model, the pipe and the load queue's own entry state to one
+  // another, so the proof starts from any state a run can reach, over every
+  // lap of the LQ ring and of the ROB tags.
+  localparam int unsigned LQ_NUM_BITS = LQ_PTR_BITS + 1;
+  localparam int unsigned ROB_NUM_BITS = $clog2(ROB_SPAN) + 1;
 
-  logic [            3:0] lap_count_q;
-  logic                   lap_q;
-  logic [LQ_PTR_BITS-1:0] lap_issue;
-  logic                   lap_idle;
+  typedef logic [LQ_NUM_BITS-1:0] lq_num_t;
+  typedef logic [ROB_NUM_BITS-1:0] rob_num_t;
+
+  function automatic lq_num_t lq_num(lq_tag_t tag);
+    return {tag.wrap, tag.idx[LQ_PTR_BITS-1:0]};
+  endfunction
+
+  function automatic rob_num_t rob_num(rob_tag_t rob);
+    return {rob.wrap, rob.idx[ROB_NUM_BITS-2:0]};
+  endfunction
+
+  // Pass of each entry in flight: claimed, in the replay register, S1 to WB
+  typedef enum logic [2:0] {
+    FLIGHT_CLAIM  = 3'd0,
+    FLIGHT_REPLAY = 3'd1,
+    FLIGHT_S1     = 3'd2,
+    FLIGHT_S2     = 3'd3,
+    FLIGHT_S3     = 3'd4,
+    FLIGHT_WB     = 3'd5
+  } flight_e;
+
+  localparam int unsigned FLIGHTS = 6;
+
+  logic     [    FLIGHTS-1:0]                  flight_valid;
+  lq_tag_t  [    FLIGHTS-1:0]                  flight_lq;
+  rob_tag_t [    FLIGHTS-1:0]                  flight_rob;
+  logic     [    FLIGHTS-1:0][LQ_ENTRIES-1:0]  flight_at;
+  logic     [ LQ_ENTRIES-1:0]                  in_flight;
+  logic     [ LQ_ENTRIES-1:0][   FLIGHTS-1:0]  flight_entry;
+  logic     [ LQ_ENTRIES-1:0]                  lagging;
+  logic     [ LQ_ENTRIES-1:0][LQ_PTR_BITS-1:0] distance;
+  rob_num_t                                    head_rob;
+  lq_tag_t                                     head_seen;
+
+  assign head_seen = u_lq.u_ctrl.head_seen_q;
+  assign head_rob  = rob_num(rob_q) - rob_num_t'(count);
 
   always_comb begin
-    lap_issue = '0;
-    for (int k = LQ_ENTRIES - 1; k >= 0; k--) begin
-      if (valid_q[head_q.idx + LQ_PTR_BITS'(k)] && !issued_q[head_q.idx + LQ_PTR_BITS'(k)]) begin
-        lap_issue = head_q.idx + LQ_PTR_BITS'(k);
+    flight_valid                = '0;
+    flight_lq                   = '0;
+    flight_rob                  = '0;
+    flight_valid[FLIGHT_CLAIM]  = u_lq.u_ctrl.u_sched.claim_q[0];
+    flight_lq[FLIGHT_CLAIM].idx = LQ_IDX_BITS'(u_lq.u_ctrl.u_sched.claim_row_q[0]);
+    flight_lq[FLIGHT_CLAIM].wrap =
+        entry_lq_q[u_lq.u_ctrl.u_sched.claim_row_q[0][LQ_PTR_BITS-1:0]].wrap;
+    flight_rob[FLIGHT_CLAIM] = entry_rob_q[u_lq.u_ctrl.u_sched.claim_row_q[0][LQ_PTR_BITS-1:0]];
+    flight_valid[FLIGHT_REPLAY] = replay[0].valid;
+    flight_lq[FLIGHT_REPLAY]    = replay[0].lq;
+    flight_rob[FLIGHT_REPLAY]   = replay[0].rob;
+    flight_valid[FLIGHT_S1]     = s1_q.valid;
+    flight_lq[FLIGHT_S1]        = s1_q.lq;
+    flight_rob[FLIGHT_S1]       = s1_q.rob;
+    flight_valid[FLIGHT_S2]     = s2_q.valid;
+    flight_lq[FLIGHT_S2]        = s2_q.lq;
+    flight_rob[FLIGHT_S2]       = s2_q.rob;
+    flight_valid[FLIGHT_S3]     = s3_q.valid;
+    flight_lq[FLIGHT_S3]        = s3_q.lq;
+    flight_rob[FLIGHT_S3]       = s3_q.rob;
+    flight_valid[FLIGHT_WB]     = wb_q.valid;
+    flight_lq[FLIGHT_WB]        = wb_q.lq;
+    flight_rob[FLIGHT_WB]       = wb_q.rob;
+
+    flight_at = '0;
+    in_flight = '0;
+    for (int unsigned f = 0; f < FLIGHTS; f++) begin
+      for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
+        flight_at[f][i] = flight_valid[f] && flight_lq[f].idx == LQ_IDX_BITS'(i);
+        flight_entry[i][f] = flight_at[f][i];
+        in_flight[i] |= flight_at[f][i];
       end
+    end
+
+    for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
+      distance[i] = LQ_PTR_BITS'(i) - head_q.idx[LQ_PTR_BITS-1:0];
+      lagging[i]  = head_seen != head_q && head_seen.idx == LQ_IDX_BITS'(i);
     end
   end
 
-  assign lap_idle = 32'(lap_count_q) == LAP_LOADS && valid_q == '0 && !s1_q.valid && !s2_q.valid &&
-                    !s3_q.valid && !wb_q.valid && !claim_q;
+  // A flush request waiting in the order unit names a load at most three
+  // retirements behind the head and never past the tail
+  function automatic logic near_head(rob_tag_t rob);
+    return 32'(rob.idx) < ROB_SPAN &&
+           rob_num(rob) - head_rob + rob_num_t'(3) <= rob_num_t'(LQ_ENTRIES + 2);
+  endfunction
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lap_count_q <= '0;
-      lap_q       <= 1'b1;
-    end else begin
-      if (lap_q && alloc) begin
-        lap_count_q <= lap_count_q + 1'b1;
-      end
-      if (lap_idle) begin
-        lap_q <= 1'b0;
-      end
-    end
-  end
-
-  always_comb begin
-    if (rst_ni && lap_q) begin
-      assume (alloc_i == (32'(lap_count_q) < LAP_LOADS));
-      assume (alloc_word_i[3:0] == {lap_count_q[1], 2'b00, lap_count_q[0]});
-      assume (issue_i && issue_index_i == lap_issue);
-      assume (translated_i && complete_i && retire_i && !flush_i && !line_event_i.valid);
-    end
-  end
-`endif
-
-
-  // Laps of the LQ ring and of the ROB tag range. A flush can move the ROB
-  // tag back across the wrap, so its lap counts only a step from the last
-  // tag with the wrap bit set.
-  logic head_wrapped_q;
-  logic rob_wrapped_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_wrapped_q <= 1'b0;
-      rob_wrapped_q  <= 1'b0;
-    end else begin
-      head_wrapped_q <= head_wrapped_q || head_q.wrap;
-      if (alloc && rob_q.wrap && 32'(rob_q.idx) == ROB_SPAN - 1) begin
-        rob_wrapped_q <= 1'b1;
-      end
-    end
-  end
-
-`ifdef FV_COVER_LAP
+  // Core model and pipe
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      c_lap_start : cover (!lap_q);
-      c_lap_due : cover (!lap_q && due != '0);
-      c_lap_head_wrap : cover (!lap_q && head_q.wrap);
-      c_lap_rob_lap : cover (!lap_q && rob_wrapped_q);
+      a_inv_replay_claim : assert (!replay[0].valid || (claim_q && !replay[0].done));
+      a_inv_s3_word : assert (!s3_q.valid ||
+                              s3_word_q == entry_word_q[s3_q.lq.idx[LQ_PTR_BITS-1:0]]);
+      a_inv_wb_word : assert (!wb_q.valid ||
+                              wb_word_q == entry_word_q[wb_q.lq.idx[LQ_PTR_BITS-1:0]]);
+      a_inv_s3_part : assert (!(s3_q.valid && translated_q) ||
+                              u_lq.u_addr.part_valid_q[s3_q.lq.idx[LQ_PTR_BITS-1:0]][0]);
+      a_inv_s3_mark : assert (!(s3_q.valid && translated_q && recent_valid_q[0] &&
+                                recent_line_q[0] == s3_word_q[LINE_LSB]) ||
+                              u_lq.u_addr.u_order.mark_q[s3_q.lq.idx[LQ_PTR_BITS-1:0]]);
+      a_inv_wb_part : assert (!(wb_q.valid && wb_translated_q) ||
+                              u_lq.u_addr.part_valid_q[wb_q.lq.idx[LQ_PTR_BITS-1:0]][0]);
+      a_inv_wb_mark : assert (!(wb_q.valid && wb_translated_q &&
+                                ((recent_valid_q[0] && recent_line_q[0] == wb_word_q[LINE_LSB]) ||
+                                 (recent_valid_q[1] && recent_line_q[1] == wb_word_q[LINE_LSB]))) ||
+                              u_lq.u_addr.u_order.mark_q[wb_q.lq.idx[LQ_PTR_BITS-1:0]]);
+      a_inv_pending : assert (!u_lq.u_addr.u_order.pending_q.valid ||
+                              near_head(u_lq.u_addr.u_order.pending_q.rob));
+      a_inv_load_load : assert (!u_lq.u_addr.u_order.load_load_q.valid ||
+                                near_head(u_lq.u_addr.u_order.load_load_q.rob));
+      a_inv_seen : assert (32'(head_seen.idx) < LQ_ENTRIES && (head_seen == head_q || lq_next(head_seen) == head_q));
+      a_inv_head_range : assert (32'(head_q.idx) < LQ_ENTRIES && 32'(tail_q.idx) < LQ_ENTRIES);
+      a_inv_rob_range : assert (32'(rob_q.idx) < ROB_SPAN);
+      a_inv_count : assert (lq_num(tail_q) - lq_num(head_q) == lq_num_t'(count));
+      a_inv_recover : assert (recover_q != 2'd3);
     end
   end
-`endif
+
+  for (genvar g = 0; g < LQ_ENTRIES; g++) begin : g_inv_entry
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        a_inv_ring : assert (valid_q[g] == (32'(distance[g]) < 32'(count)));
+        a_inv_word : assert (entry_word_q[g][WORD_ADDR_BITS-1:4] == '0 && entry_word_q[g][2:1] == '0);
+        a_inv_rob_idx : assert (32'(entry_rob_q[g].idx) < ROB_SPAN);
+        a_inv_tag : assert (!valid_q[g] ||
+                            (entry_lq_q[g].idx == LQ_IDX_BITS'(g) &&
+                             lq_num(entry_lq_q[g]) == lq_num(head_q) + lq_num_t'(distance[g])));
+        a_inv_rob : assert (!valid_q[g] ||
+                            rob_num(entry_rob_q[g]) == head_rob + rob_num_t'(distance[g]));
+        a_inv_issued : assert (!valid_q[g] || !done_q[g] || issued_q[g]);
+
+        // Load queue entry state
+        a_inv_lq_valid : assert (u_lq.u_ctrl.valid_q[g] == (valid_q[g] || lagging[g]));
+        a_inv_lq_tag : assert (!u_lq.u_ctrl.valid_q[g] ||
+                               (u_lq.u_ctrl.wrap_q[g] == entry_lq_q[g].wrap &&
+                                u_lq.u_ctrl.rob_q[g] == entry_rob_q[g] &&
+                                u_lq.u_ctrl.uop_type_q[g] == UOP_LOAD));
+        a_inv_lq_lag_tag : assert (!lagging[g] ||
+                                   (entry_lq_q[g] == head_seen &&
+                                    rob_num(entry_rob_q[g]) == head_rob - rob_num_t'(1)));
+        a_inv_lq_lag_done : assert (!lagging[g] || u_lq.u_ctrl.state_q[g] == 2'd3);
+        a_inv_lq_done : assert (!valid_q[g] || ((u_lq.u_ctrl.state_q[g] == 2'd3) == done_q[g]));
+        a_inv_lq_idle : assert (!valid_q[g] ||
+                                ((u_lq.u_ctrl.state_q[g] == 2'd0) ==
+                                 (!issued_q[g] || (flight_at[FLIGHT_S1][g] && s1_q.first))));
+        a_inv_lq_pipe : assert (!valid_q[g] ||
+                                ((u_lq.u_ctrl.state_q[g] == 2'd1) ==
+                                 (in_flight[g] && !(flight_at[FLIGHT_S1][g] && s1_q.first))));
+        a_inv_lq_ready : assert (!u_lq.u_ctrl.u_sched.ready_q[g] || !u_lq.u_ctrl.valid_q[g] ||
+                                 u_lq.u_ctrl.u_sched.selected_q[g] ||
+                                 u_lq.u_ctrl.state_q[g] == 2'd2);
+        a_inv_lq_selected : assert (u_lq.u_ctrl.u_sched.selected_q[g] == flight_at[FLIGHT_CLAIM][g]);
+        a_inv_part_split : assert (!u_lq.u_addr.part_valid_q[g][1]);
+        a_inv_part_word : assert (!u_lq.u_ctrl.valid_q[g] || !u_lq.u_addr.part_valid_q[g][0] ||
+                                  u_lq.u_addr.part_word_q[g][0] == entry_word_q[g]);
+        a_inv_part_done : assert (!valid_q[g] || !done_q[g] || u_lq.u_addr.part_valid_q[g][0]);
+        a_inv_mark : assert (!exposed[g] || u_lq.u_addr.u_order.mark_q[g]);
+        a_inv_flight_once : assert ((flight_entry[g] & (flight_entry[g] - 1'b1)) == '0);
+      end
+    end
+  end
+
+  // Passes in flight
+  for (genvar f = 0; f < FLIGHTS; f++) begin : g_inv_flight
+    logic [LQ_PTR_BITS-1:0] index;
+
+    assign index = flight_lq[f].idx[LQ_PTR_BITS-1:0];
+
+    always_ff @(posedge clk_i) begin
+      if (rst_ni && flight_valid[f]) begin
+        a_inv_flight : assert (32'(flight_lq[f].idx) < LQ_ENTRIES && valid_q[index] &&
+                               entry_lq_q[index] == flight_lq[f] &&
+                               entry_rob_q[index] == flight_rob[f] && !done_q[index] &&
+                               issued_q[index]);
+      end
+    end
+  end
 
 `ifdef FV_COVER
   always_ff @(posedge clk_i) begin
@@ -518,17 +622,6 @@ module fv_ll_snoop
       c_due : cover (due != '0);
       c_head_wrap : cover (head_q.wrap);
       c_rob_wrap : cover (rob_q.wrap);
-    end
-  end
-`endif
-
-  // Laps that need more cycles than the proof depth
-`ifdef FV_COVER_DEEP
-  always_ff @(posedge clk_i) begin
-    if (rst_ni) begin
-      c_head_lap : cover (head_wrapped_q && !head_q.wrap);
-      c_rob_lap : cover (rob_wrapped_q);
-      c_due_wrapped : cover (due != '0 && head_wrapped_q);
     end
   end
 `endif

@@ -4,7 +4,7 @@
 
 [options]
 mode cover
-# The covers of the load order proof within its own depth
+# A check due and the first wraps of the LQ head and of the ROB tag
 depth 16
 
 [engines]
