@@ -1571,13 +1571,79 @@ apply.
   out: a third allocation of one entry
   later than step 21, all four victim IDs in use at once, uncached accesses
   and a second load pipe. That every entry is freed in the end is not
-  checked, because the home may hold a grant or a WbAck back for ever. On a
+  checked here, because this home may hold a grant or a WbAck back for ever
+  (fv_live_mshr below adds the fairness rules). On a
   copy of the RTL whose victim table keeps a sent victim past its WbAck, the
   proof failed at step 11 (a_victim_state). The SVA form runs in
   mshr_fv_sva_2_1_1_2, mshr_fv_sva_16_4_2_64 and mshr_4_2_2_64_q2, which
   reuse an MSHR 700, 1,822 and 3,519 times, free a victim by its WbAck 501,
   326 and 2,405 times, and send a second request under one allocation 1, 14
   and 92 times.
+
+``make formal-long`` runs the proofs of formal/long, which are outside
+``make ci`` because they take longer than CI allows. They run one at a time
+under FORMAL_LONG_LIMIT (7,200 s of wall time each) and report as ``make
+formal`` does. Neither proof below closes yet, so their two lines fail and
+only the cover run passes.
+
+* fv_live_mshr is the fv_free_mshr harness with FV_LIVE: the home, the
+  channels and the cache keep the fairness rules listed below, and every
+  MSHR, victim ID and WBB line counts the cycles it is busy, which must stay
+  below 512 for an MSHR and below 64 for a victim ID or a WBB line. The
+  freeing checks of fv_free_mshr are off in this build. Engine abc pdr,
+  unbounded.
+
+  ==============================  ==============================================================
+  Input                           Rule
+  ==============================  ==============================================================
+  REQ and RSP ready               low at most 2 cycles in a row while a message waits
+  grants                          a request is due after 4 cycles in which the home may answer
+                                  it, not counting cycles in which another core's transaction
+                                  on the line waits for this core's snoop response, and a
+                                  second beat is due at once. Every cycle with a due request
+                                  answers one of them
+  WbAck                           due 4 cycles after the last flit of its WriteBack or Evict,
+                                  and every cycle with one due carries a due WbAck or a Grant
+  victim choice                   a way outside the exclude mask whenever the set has one
+  line locks                      retry a victim choice or a snoop at most once in a row
+  ==============================  ==============================================================
+
+  The bounds are sums of the longest wait of each step under these rules. A
+  victim ID waits at most 3 cycles for its coherence response, then at most
+  13 RSP flits of 3 cycles each (a second WriteBack flit, two snoop
+  responses of two flits, the messages of the other three victim IDs and a
+  GrantAck of its line), then at most 6 cycles for its WbAck, 48 cycles in
+  all. A WBB line is released with the last flit of its WriteBack or of the
+  snoop response that took its data, within the same 48 cycles. An MSHR
+  sends at most two requests per allocation, and each round waits at most
+  22 cycles for its coherence operations (two snoops, an install and the
+  other MSHR ahead on the port, 3 cycles of latency, one retry and the
+  8-cycle post-fill hold while every way is excluded), 48 for a free victim
+  ID and WBB line, 48 for the WbAck of a victim of its line, 6 for the REQ
+  channel, 54 for its grant (4 cycles, two other answers and a snoop response
+  of its line), 22 for its install behind the snoops of its line and 6 for
+  its wake, owner responses and GrantAck, 206 cycles. Two rounds give 412.
+  The limits round these up to 64 and 512. They are not confirmed, because
+  the proof does not close. abc pdr stopped at a limit of 900 s of wall time
+  on a loaded machine with no counterexample and none of the 8 outputs
+  proved, most of them timing out near frame 10. Its cover run,
+  fv_live_mshr_cover (smtbmc with yices, depth 20, about 60 s of CPU time),
+  shows that the fairness rules still let the home answer: a victim freed
+  by its WbAck, a WBB line released and an MSHR allocated again (step 10),
+  and an MSHR busy for 10 cycles (step 14).
+* fv_free_mshr_induct runs the checks of fv_free_mshr by k-induction over
+  ten steps (smtbmc with yices) with the invariants of FV_INDUCT, which tie
+  the entry table, the victim table, the WBB, the snoop queue, the REQ, RSP
+  and ACK out registers and the coherence pipe to the home, the cache model
+  and the shadow entries. The base case holds at depth 10, but the
+  induction fails (about 60 s of CPU time) on a start with a miss queue
+  head for the line of a busy MSHR. The invariants still missing tie the
+  miss queue and the ownership request register to the MSHRs, and the
+  home's directory to the cache model. smtbmc stops with an error while it
+  writes the witness of that induction trace, after the VCD, so the line
+  says ERROR. The two builds give LQ kills only in a flush cycle, as tnl_top
+  does, because a queue head chosen in the cycle its loads are killed would
+  otherwise name a dropped entry.
 
 9 Coverage
 ================================================================================

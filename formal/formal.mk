@@ -62,3 +62,46 @@ $(BUILD)/formal/%.result: formal/%.sby $(wildcard formal/*.sv) $(RTL_FILES)
 	esac; \
 	times=$$(awk '/^[0-9.]+ [0-9.]+ [0-9.]+$$/ {printf "%.0fs %.0fs", $$1, $$2 + $$3}' $(BUILD)/formal/$*.time 2>/dev/null); \
 	echo "$* $${status:-ERROR} $$(echo $$engine | tr ' ' '_') $$bound $${times:-- -}" > $@
+
+# =============================================================================
+# Proofs outside make ci
+# =============================================================================
+# Every formal/long/*.sby, run one at a time because each can take hours.
+# The report has the same form as that of make formal.
+FORMAL_LONG        := $(sort $(basename $(notdir $(wildcard formal/long/*.sby))))
+FORMAL_LONG_LIMIT  ?= 7200
+
+.PHONY: formal-long
+
+formal-long:
+	@rm -f $(foreach proof,$(FORMAL_LONG),$(BUILD)/formal_long/$(proof).result)
+	@for proof in $(FORMAL_LONG); do \
+	  $(MAKE) --no-print-directory $(BUILD)/formal_long/$$proof.result || true; \
+	done
+	@failed=0; \
+	for proof in $(FORMAL_LONG); do \
+	  line=$$(cat $(BUILD)/formal_long/$$proof.result 2>/dev/null || echo "$$proof ERROR - - - -"); \
+	  echo "formal-long: $$line"; \
+	  set -- $$line; \
+	  [ "$$2" = PASS ] || failed=$$((failed + 1)); \
+	done; \
+	if [ $$failed -eq 0 ]; then echo "formal-long: every proof passed"; \
+	else echo "formal-long: $$failed failed"; exit 1; fi
+
+$(BUILD)/formal_long/%.result: formal/long/%.sby $(wildcard formal/*.sv) $(RTL_FILES)
+	@mkdir -p $(@D)
+	@rm -f $@ $(BUILD)/formal_long/$*.time
+	@( cd formal/long && /usr/bin/time -f '%e %U %S' -o $(abspath $(BUILD))/formal_long/$*.time \
+	  timeout -k 10 $(FORMAL_LONG_LIMIT) $(SBY) -f -d $(abspath $(BUILD))/formal_long/$* $*.sby ) \
+	  > $(BUILD)/formal_long/$*.log 2>&1; \
+	status=$$(sed -n 's/.*DONE (\([A-Z]*\),.*/\1/p' $(BUILD)/formal_long/$*.log | tail -n 1); \
+	engine=$$(awk '/^\[engines\]/ {getline; print; exit}' $<); \
+	mode=$$(awk '$$1 == "mode" {print $$2; exit}' $<); \
+	depth=$$(awk '$$1 == "depth" {print $$2; exit}' $<); \
+	case "$$mode:$$engine" in \
+	  prove:abc*pdr*) bound=unbounded ;; \
+	  prove:*)        bound="unbounded(k=$${depth:-20})" ;; \
+	  *)              bound="depth=$${depth:-20}" ;; \
+	esac; \
+	times=$$(awk '/^[0-9.]+ [0-9.]+ [0-9.]+$$/ {printf "%.0fs %.0fs", $$1, $$2 + $$3}' $(BUILD)/formal_long/$*.time 2>/dev/null); \
+	echo "$* $${status:-ERROR} $$(echo $$engine | tr ' ' '_') $$bound $${times:-- -}" > $@

@@ -58,6 +58,18 @@ module fv_free_mshr
 );
 
   localparam int unsigned LINES = 8;
+
+  // The induction and liveness builds give LQ kills only in a flush cycle,
+  // as tnl_top does, because a queue head chosen in the cycle its loads are
+  // killed would otherwise name a dropped entry. The bounded proof keeps
+  // them free.
+`ifdef FV_INDUCT
+  localparam logic KILL_WITH_FLUSH = 1'b1;
+`elsif FV_LIVE
+  localparam logic KILL_WITH_FLUSH = 1'b1;
+`else
+  localparam logic KILL_WITH_FLUSH = 1'b0;
+`endif
   localparam int unsigned VICTIMS = 2 * MSHR_ENTRIES;
   localparam int unsigned ID_W = $clog2(MSHR_ENTRIES);
   localparam int unsigned VICTIM_W = $clog2(VICTIMS);
@@ -155,7 +167,7 @@ module fv_free_mshr
       .miss_rsp_o        (miss_rsp),
       .miss_grant_o      (miss_grant),
       .flush_i           (rst_n && flush_i),
-      .lq_kill_i         (rst_n ? lq_kill_i : '0),
+      .lq_kill_i         (rst_n && (flush_i || !KILL_WITH_FLUSH) ? lq_kill_i : '0),
       .own_req_i         (own_req),
       .own_req_ready_o   (own_req_ready),
       .own_rsp_o         (own_rsp),
@@ -710,9 +722,687 @@ module fv_free_mshr
     end
   end
 
+`ifdef FV_INDUCT
+  // ===========================================================================
+  // Invariants
+  // ===========================================================================
+  // Candidates for the k-induction run in formal/long, checked like the
+  // properties. They tie the entry tables, the channel registers and the
+  // coherence pipe to the home, the cache model and the shadow entries.
+  function automatic logic line_ok(logic [LINE_ADDR_BITS-1:0] line);
+    return (line & ~LINE_MASK) == '0;
+  endfunction
+
+  mshr_entry_t   [MSHR_ENTRIES-1:0] entry;
+  victim_entry_t [     VICTIMS-1:0] victim;
+  logic          [     VICTIMS-1:0] first_due;   // first flit of its message in the RSP register
+  logic          [     VICTIMS-1:0] second_due;  // second WriteBack flit still to go
+  logic          [MSHR_ENTRIES-1:0] req_due;     // REQ register holds its request
+  logic          [MSHR_ENTRIES-1:0] ack_due;     // ACK out holds its GrantAck
+  logic          [MSHR_ENTRIES-1:0] may_send;    // about to send a request
+  logic          [MSHR_ENTRIES-1:0] busy_ops;    // probes and victim choices in flight
+
+  assign entry  = u_mshr.entry_q;
+  assign victim = u_mshr.victim_table;
+
+  always_comb begin
+    for (int unsigned v = 0; v < VICTIMS; v++) begin
+      first_due[v] = u_mshr.u_l2.rsp_valid_q && u_mshr.u_l2.rsp_q.op != RSP_SNOOP &&
+                     !u_mshr.u_l2.rsp_q.beat && u_mshr.u_l2.rsp_q.id == TXN_ID_BITS'(v);
+      second_due[v] = (u_mshr.u_l2.wb_second_q && u_mshr.u_l2.wb_head_q.id == TXN_ID_BITS'(v)) ||
+                      (u_mshr.u_l2.rsp_valid_q && u_mshr.u_l2.rsp_q.op == RSP_WRITEBACK &&
+                       u_mshr.u_l2.rsp_q.beat && u_mshr.u_l2.rsp_q.id == TXN_ID_BITS'(v));
+    end
+    for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
+      req_due[i]  = u_mshr.u_l2.req_valid_q && u_mshr.u_l2.req_q.id == TXN_ID_BITS'(i);
+      ack_due[i]  = u_mshr.u_l2.ack_valid_q && u_mshr.u_l2.ack_q.id == TXN_ID_BITS'(i);
+      may_send[i] = entry[i].valid && !entry[i].sent && !entry[i].granted &&
+                    entry[i].phase inside {PHASE_REQUEST, PHASE_VICTIM, PHASE_VICTIM_BUSY};
+    end
+  end
+
+  // Cache model ways and the index bits the MSHRs keep for them. An install
+  // writes those bits as it leaves for the cache, one cycle before the model
+  // writes the way.
+  for (genvar gs = 0; gs < DCACHE_SETS; gs++) begin : g_inv_set
+    for (genvar gw = 0; gw < DCACHE_WAYS; gw++) begin : g_inv_way
+      logic [LINE_ADDR_BITS-1:0] way_line;
+      logic                      installing;
+
+      assign installing = stage_b_q.valid && stage_b_q.op == COH_INSTALL && b_set == 1'(gs) &&
+                          stage_b_q.way == WAY_BITS'(gw);
+      assign way_line   = installing ? stage_b_q.line : line_of(way_line_q[gs][gw]);
+
+      always_ff @(posedge clk_i) begin
+        if (rst_n) begin
+          a_inv_way_set : assert (way_line_q[gs][gw][0] == 1'(gs));
+          a_inv_way_high : assert (u_mshr.u_coh.g_high.high_q[gs][gw] == way_line[SET_BITS-1:1]);
+        end
+      end
+    end
+  end
+
+  // Victims, WBB lines and their messages
+  always_ff @(posedge clk_i) begin
+    if (rst_n) begin
+      a_inv_mshr_lines : assert (!(entry[0].valid && entry[1].valid) ||
+                                 entry[0].line != entry[1].line);
+      a_inv_rsp_second : assert (u_mshr.u_l2.wb_second_q ==
+                                 (u_mshr.u_l2.rsp_valid_q && u_mshr.u_l2.rsp_q.op == RSP_WRITEBACK &&
+                                  !u_mshr.u_l2.rsp_q.beat));
+      a_inv_rsp_head : assert (!u_mshr.u_l2.wb_second_q ||
+                               (u_mshr.u_l2.wb_head_q.id == u_mshr.u_l2.rsp_q.id &&
+                                u_mshr.u_l2.wb_head_q.line == u_mshr.u_l2.rsp_q.line &&
+                                u_mshr.u_l2.wb_head_q.op == RSP_WRITEBACK));
+      a_inv_rsp_evict : assert (!(u_mshr.u_l2.rsp_valid_q && u_mshr.u_l2.rsp_q.op == RSP_EVICT) ||
+                                (!u_mshr.u_l2.rsp_q.beat && u_mshr.u_l2.rsp_q.last));
+      a_inv_rsp_writeback : assert (!(u_mshr.u_l2.rsp_valid_q && u_mshr.u_l2.rsp_q.op == RSP_WRITEBACK) ||
+                                    (u_mshr.u_l2.rsp_q.beat == u_mshr.u_l2.rsp_q.last));
+      a_inv_rsp_op : assert (!u_mshr.u_l2.rsp_valid_q || u_mshr.u_l2.rsp_q.op != 2'd3);
+      a_inv_rsp_victim : assert (!(u_mshr.u_l2.rsp_valid_q && u_mshr.u_l2.rsp_q.op != RSP_SNOOP) ||
+                                 (32'(u_mshr.u_l2.rsp_q.id) < VICTIMS &&
+                                  victim[u_mshr.u_l2.rsp_q.id[VICTIM_W-1:0]].line ==
+                                  u_mshr.u_l2.rsp_q.line));
+    end
+  end
+
+  for (genvar g = 0; g < VICTIMS; g++) begin : g_inv_victim
+    always_ff @(posedge clk_i) begin
+      if (rst_n) begin
+        a_inv_victim_line : assert (!(victim[g].valid && victim[g].state != VICTIM_NONE) ||
+                                    (line_ok(victim[g].line) && 32'(victim[g].wbb) < WBB_ENTRIES));
+        a_inv_victim_full : assert (u_ref.victim_full_q[g] ==
+                                    (victim[g].valid && victim[g].state != VICTIM_NONE));
+        a_inv_victim_sent : assert (u_ref.victim_sent_q[g] ==
+                                    (victim[g].valid && victim[g].state == VICTIM_SENT &&
+                                     !first_due[g]));
+        a_inv_victim_wback : assert (wback_q[g] == (u_ref.victim_sent_q[g] && !second_due[g]));
+        a_inv_victim_due : assert (!(first_due[g] || second_due[g]) ||
+                                   (victim[g].valid && victim[g].state == VICTIM_SENT));
+      end
+    end
+  end
+
+  for (genvar g = 0; g < WBB_ENTRIES; g++) begin : g_inv_wbb
+    always_ff @(posedge clk_i) begin
+      if (rst_n) begin
+        a_inv_wbb_line : assert (!u_mshr.u_wbb.entry_q[g].full || line_ok(u_mshr.u_wbb.entry_q[g].line));
+        a_inv_wbb_live : assert (u_ref.wbb_live_q[g] == u_mshr.u_wbb.entry_q[g].busy &&
+                                 u_ref.wbb_full_q[g] == u_mshr.u_wbb.entry_q[g].full);
+      end
+    end
+  end
+
+  // MSHRs, their requests at the home and their GrantAcks
+  for (genvar g = 0; g < MSHR_ENTRIES; g++) begin : g_inv_mshr
+    always_ff @(posedge clk_i) begin
+      if (rst_n) begin
+        a_inv_mshr_line : assert (!entry[g].valid || line_ok(entry[g].line));
+        a_inv_mshr_phase : assert (!entry[g].valid ||
+                                   (32'(entry[g].phase) <= 32'(PHASE_DONE) &&
+                                    entry[g].op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE}));
+        a_inv_request_op : assert (!request_q[g].valid ||
+                                   (request_q[g].op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE} &&
+                                    request_q[g].step != 2'd3));
+        a_inv_mshr_sent : assert (!(entry[g].valid && (entry[g].sent || entry[g].granted)) ||
+                                  (!(entry[g].sent && entry[g].granted) &&
+                                   entry[g].phase inside {PHASE_VICTIM, PHASE_VICTIM_BUSY, PHASE_GRANT}));
+        a_inv_mshr_grant : assert (!(entry[g].valid && entry[g].phase == PHASE_GRANT) ||
+                                   entry[g].sent || entry[g].granted);
+        a_inv_mshr_early : assert (!(entry[g].valid && (entry[g].sent || entry[g].granted) &&
+                                     entry[g].phase inside {PHASE_VICTIM, PHASE_VICTIM_BUSY}) ||
+                                   entry[g].slot_valid);
+        a_inv_mshr_way : assert (!entry[g].valid ||
+                                 (entry[g].way_valid ==
+                                  (entry[g].phase inside {PHASE_REQUEST, PHASE_GRANT, PHASE_INSTALL,
+                                                          PHASE_INSTALL_BUSY, PHASE_DONE})));
+        a_inv_mshr_slot : assert (!(entry[g].valid && entry[g].slot_valid) ||
+                                  (32'(entry[g].slot) < MSHR_ENTRIES &&
+                                   (!entry[g].way_valid || (entry[g].held != '0 && !entry[g].error)) &&
+                                   entry[g].phase inside {PHASE_VICTIM, PHASE_VICTIM_BUSY, PHASE_GRANT}));
+        a_inv_mshr_held : assert (!(entry[g].valid && entry[g].held != '0) || entry[g].slot_valid);
+        a_inv_mshr_slot_use : assert (!(entry[g].valid && entry[g].slot_valid) ||
+                                      entry[g].sent || entry[g].granted);
+        a_inv_mshr_beats : assert (!(entry[g].valid && entry[g].held != '0) ||
+                                   entry[g].granted ||
+                                   (request_q[g].valid && request_q[g].step == GRANT_BEAT &&
+                                    !entry[g].held[1]));
+        a_inv_mshr_done : assert (!(entry[g].valid &&
+                                    (entry[g].follow || entry[g].ack_pending || entry[g].wake_pending ||
+                                     entry[g].own_ready || entry[g].own_error || entry[g].bus_due)) ||
+                                  entry[g].phase == PHASE_DONE);
+        a_inv_mshr_done_clear : assert (!(entry[g].valid && entry[g].phase == PHASE_DONE) ||
+                                        (!entry[g].sent && !entry[g].granted && !entry[g].slot_valid));
+        a_inv_mshr_probe : assert (!(entry[g].valid &&
+                                     entry[g].phase inside {PHASE_PROBE, PHASE_PROBE_BUSY}) ||
+                                   (!entry[g].sent && !entry[g].granted && !entry[g].slot_valid));
+        a_inv_mshr_blocker : assert (!(entry[g].valid && entry[g].blocked) ||
+                                     32'(entry[g].blocker) < VICTIMS);
+        a_inv_txn_open : assert (u_ref.txn_open_q[g] == request_q[g].valid);
+        a_inv_txn_done : assert (!request_q[g].valid ||
+                                 (u_ref.txn_done_q[g] == (request_q[g].step == GRANT_ACK)));
+        a_inv_txn_op : assert (!request_q[g].valid || u_ref.req_op_q[g] == request_q[g].op);
+        a_inv_txn_line : assert (!(request_q[g].valid && entry[g].valid) ||
+                                 line_of(request_q[g].line) == entry[g].line);
+        a_inv_txn_gen : assert (!(request_q[g].valid && entry[g].valid) ||
+                                u_ref.txn_gen_q[g] == u_ref.mshr_gen_q[g]);
+        a_inv_req_due : assert (!req_due[g] ||
+                                (entry[g].valid && entry[g].sent && !entry[g].granted &&
+                                 !request_q[g].valid && u_mshr.u_l2.req_q.op == entry[g].op &&
+                                 u_mshr.u_l2.req_q.addr[PA_BITS-1:LINE_OFF_BITS] == entry[g].line));
+        a_inv_sent : assert (!(entry[g].valid && entry[g].sent) ||
+                             req_due[g] || (request_q[g].valid && request_q[g].step != GRANT_ACK));
+        a_inv_wait : assert (!(request_q[g].valid && request_q[g].step != GRANT_ACK) ||
+                             (entry[g].valid && entry[g].sent && !entry[g].granted &&
+                              request_q[g].op == entry[g].op &&
+                              line_of(request_q[g].line) == entry[g].line));
+        a_inv_granted : assert (!(entry[g].valid &&
+                                  (entry[g].granted || entry[g].ack_pending ||
+                                   entry[g].phase inside {PHASE_INSTALL, PHASE_INSTALL_BUSY})) ||
+                                (request_q[g].valid && request_q[g].step == GRANT_ACK));
+        a_inv_ack_due : assert (!ack_due[g] ||
+                                (request_q[g].valid && request_q[g].step == GRANT_ACK &&
+                                 !(entry[g].valid && (entry[g].granted || entry[g].ack_pending ||
+                                   entry[g].phase inside {PHASE_INSTALL, PHASE_INSTALL_BUSY}))));
+        a_inv_acked : assert (!(request_q[g].valid && request_q[g].step == GRANT_ACK) ||
+                              ack_due[g] ||
+                              (entry[g].valid && !entry[g].sent &&
+                               (entry[g].granted || entry[g].ack_pending ||
+                                entry[g].phase inside {PHASE_INSTALL, PHASE_INSTALL_BUSY})));
+        a_inv_ack_owed : assert (!(request_q[g].valid && !entry[g].valid) ||
+                                 (ack_due[g] && u_ref.ack_owed_q[g]));
+        a_inv_count : assert (u_ref.req_count_q[g] <= 2'd2);
+        a_inv_count_zero : assert (!(entry[g].valid && u_ref.req_count_q[g] == '0) ||
+                                   (!entry[g].granted && !entry[g].ack_pending &&
+                                    !request_q[g].valid && (!entry[g].sent || req_due[g]) &&
+                                    !(entry[g].phase inside {PHASE_INSTALL, PHASE_INSTALL_BUSY})));
+        a_inv_count_start : assert (!(entry[g].valid &&
+                                      entry[g].phase inside {PHASE_PROBE, PHASE_PROBE_BUSY,
+                                                             PHASE_VICTIM, PHASE_VICTIM_BUSY}) ||
+                                    u_ref.req_count_q[g] == (request_q[g].valid ? 2'd1 : 2'd0));
+        a_inv_count_two : assert (!(entry[g].valid && u_ref.req_count_q[g] == 2'd2) ||
+                                  (!entry[g].follow &&
+                                   u_ref.req_op_q[g] inside {REQ_UPGRADE, REQ_READ_UNIQUE}));
+        a_inv_follow : assert (!(entry[g].valid && entry[g].follow) ||
+                               (u_ref.req_count_q[g] == 2'd1 &&
+                                u_ref.req_op_q[g] == REQ_READ_SHARED &&
+                                entry[g].op inside {REQ_UPGRADE, REQ_READ_UNIQUE}));
+        a_inv_send : assert (!(may_send[g] || req_due[g]) || !request_q[g].valid);
+        a_inv_send_count : assert (!(may_send[g] || (req_due[g] && !request_q[g].valid)) ||
+                                   (entry[g].valid &&
+                                    (u_ref.req_count_q[g] == '0 ||
+                                     (u_ref.req_count_q[g] == 2'd1 &&
+                                      u_ref.req_op_q[g] == REQ_READ_SHARED &&
+                                      entry[g].op inside {REQ_UPGRADE, REQ_READ_UNIQUE}))));
+      end
+    end
+  end
+
+  // Coherence operations in flight, from the request register to the
+  // response. Lookups of queued requests travel the same stages.
+  localparam int unsigned STAGES = 4;
+  localparam int unsigned SNOOP_DEPTH_FV = 2;
+
+  coh_req_t [STAGES-1:0]                  stage;
+  logic     [STAGES-1:0]                  stage_pre;
+  logic     [STAGES-1:0][MSHR_ENTRIES-1:0] stage_busy;
+  logic     [STAGES-1:0][QUEUE_ENTRIES-1:0] stage_lookup;
+  logic     [MSHR_ENTRIES-1:0][STAGES-1:0] busy_stages;
+
+  always_comb begin
+    stage[0]            = u_mshr.u_coh.coh_q;
+    stage[1]            = stage_b_q;
+    stage[2]            = '0;
+    stage[2].valid      = stage_c_q.valid;
+    stage[2].op         = stage_c_q.op;
+    stage[2].id         = stage_c_q.id;
+    stage[3]            = '0;
+    stage[3].valid      = rsp_q.valid;
+    stage[3].op         = rsp_q.op;
+    stage[3].id         = rsp_q.id;
+    stage_pre[0]        = u_mshr.u_coh.pre_q;
+    stage_pre[1]        = u_mshr.u_coh.pre_pipe_valid_q[0];
+    stage_pre[2]        = u_mshr.u_coh.pre_pipe_valid_q[1];
+    stage_pre[3]        = u_mshr.u_coh.pre_pipe_valid_q[2];
+    stage_lookup        = '0;
+    for (int unsigned q = 0; q < QUEUE_ENTRIES; q++) begin
+      stage_lookup[0][q] = u_mshr.u_coh.pre_q && u_mshr.u_coh.pre_index_q == 1'(q);
+      for (int unsigned k = 1; k < STAGES; k++) begin
+        stage_lookup[k][q] = u_mshr.u_coh.pre_pipe_valid_q[k-1] &&
+                             u_mshr.u_coh.pre_pipe_index_q[k-1] == 1'(q);
+      end
+    end
+    for (int unsigned k = 0; k < STAGES; k++) begin
+      for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
+        stage_busy[k][i] = stage[k].valid && !stage_pre[k] && stage[k].id == MSHR_ID_BITS'(i) &&
+                           stage[k].op inside {COH_PROBE, COH_VICTIM};
+        busy_stages[i][k] = stage_busy[k][i];
+      end
+    end
+  end
+
+  for (genvar gk = 0; gk < STAGES; gk++) begin : g_inv_stage
+    always_ff @(posedge clk_i) begin
+      if (rst_n) begin
+        a_inv_stage_pre : assert (!stage_pre[gk] || (stage[gk].valid && stage[gk].op == COH_PROBE));
+        a_inv_stage_id : assert (!(stage[gk].valid && !stage_pre[gk] &&
+                                   stage[gk].op inside {COH_PROBE, COH_VICTIM}) ||
+                                 (32'(stage[gk].id) < MSHR_ENTRIES &&
+                                  entry[stage[gk].id[ID_W-1:0]].valid &&
+                                  entry[stage[gk].id[ID_W-1:0]].phase ==
+                                  (stage[gk].op == COH_PROBE ? PHASE_PROBE_BUSY : PHASE_VICTIM_BUSY)));
+      end
+    end
+  end
+
+  // The snoop at the head of the snoop queue is the only snoop in flight
+  logic [STAGES-1:0] snoop_stages;
+
+  always_comb begin
+    for (int unsigned k = 0; k < STAGES; k++) begin
+      snoop_stages[k] = stage[k].valid && stage[k].op inside {COH_SNP_SHARED, COH_SNP_INVAL};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_n) begin
+      a_inv_snoop_busy : assert ((u_mshr.u_snoop.state_q == 2'd1) == (snoop_stages != '0) &&
+                                 (snoop_stages & (snoop_stages - 1'b1)) == '0);
+      a_inv_snoop_state : assert (u_mshr.u_snoop.state_q != 2'd3 &&
+                                  (u_mshr.u_snoop.state_q == 2'd0 ||
+                                   u_mshr.u_snoop.valid_q[u_mshr.u_snoop.head_q]));
+      a_inv_snoop_line : assert (!(stage[0].valid && stage[0].op inside {COH_SNP_SHARED, COH_SNP_INVAL}) ||
+                                 stage[0].line == u_mshr.u_snoop.queue_q[u_mshr.u_snoop.head_q].line);
+      a_inv_snoop_line_b : assert (!(stage_b_q.valid && stage_b_q.op inside {COH_SNP_SHARED, COH_SNP_INVAL}) ||
+                                   stage_b_q.line == u_mshr.u_snoop.queue_q[u_mshr.u_snoop.head_q].line);
+    end
+  end
+
+  // Another core's transaction stays open at the home from its snoop until
+  // the last flit of the response, and no grant of the line moves meanwhile
+  for (genvar g = 0; g < LINES; g++) begin : g_inv_open
+    logic [SNOOP_DEPTH_FV+1:0] holders;
+    logic [MSHR_ENTRIES-1:0]   granting;
+
+    always_comb begin
+      holders[0] = snp_valid_q && id_of(snp_q.line) == 3'(g);
+      holders[1] = u_mshr.u_l2.rsp_valid_q && u_mshr.u_l2.rsp_q.op == RSP_SNOOP &&
+                   u_mshr.u_l2.rsp_q.last && id_of(u_mshr.u_l2.rsp_q.line) == 3'(g);
+      for (int unsigned k = 0; k < SNOOP_DEPTH_FV; k++) begin
+        holders[k+2] = u_mshr.u_snoop.valid_q[k] && id_of(u_mshr.u_snoop.queue_q[k].line) == 3'(g);
+      end
+      for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
+        granting[i] = request_q[i].valid && request_q[i].line == 3'(g) &&
+                      request_q[i].step != GRANT_WAIT;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (rst_n) begin
+        a_inv_open : assert (open_q[g] == (holders != '0) && (holders & (holders - 1'b1)) == '0);
+        a_inv_open_grant : assert (!open_q[g] || granting == '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_n) begin
+      a_inv_snp_line : assert (!snp_valid_q || line_ok(snp_q.line));
+    end
+  end
+
+  for (genvar g = 0; g < SNOOP_DEPTH_FV; g++) begin : g_inv_snoop_queue
+    always_ff @(posedge clk_i) begin
+      if (rst_n) begin
+        a_inv_snoop_queue_line : assert (!u_mshr.u_snoop.valid_q[g] ||
+                                         line_ok(u_mshr.u_snoop.queue_q[g].line));
+      end
+    end
+  end
+
+  for (genvar g = 0; g < MSHR_ENTRIES; g++) begin : g_inv_busy
+    always_ff @(posedge clk_i) begin
+      if (rst_n) begin
+        a_inv_busy_once : assert (
+            (entry[g].valid && entry[g].phase inside {PHASE_PROBE_BUSY, PHASE_VICTIM_BUSY}) ==
+            (busy_stages[g] != '0) &&
+            (busy_stages[g] & (busy_stages[g] - 1'b1)) == '0);
+        a_inv_install_busy : assert (
+            (entry[g].valid && entry[g].phase == PHASE_INSTALL_BUSY) ==
+            (stage[0].valid && stage[0].id == MSHR_ID_BITS'(g) &&
+             stage[0].op inside {COH_INSTALL, COH_SET_STATE}));
+        a_inv_reserved : assert (!(entry[g].valid && entry[g].phase == PHASE_VICTIM_BUSY) ||
+                                 (32'(entry[g].victim_id) < VICTIMS &&
+                                  32'(entry[g].victim_wbb) < WBB_ENTRIES &&
+                                  victim[entry[g].victim_id[VICTIM_W-1:0]].valid &&
+                                  victim[entry[g].victim_id[VICTIM_W-1:0]].state == VICTIM_NONE &&
+                                  u_mshr.u_wbb.entry_q[entry[g].victim_wbb[0]].busy &&
+                                  !u_mshr.u_wbb.entry_q[entry[g].victim_wbb[0]].full));
+      end
+    end
+  end
+
+  // Reservations of victim IDs and WBB lines belong to one victim choice each
+  for (genvar g = 0; g < VICTIMS; g++) begin : g_inv_reserve
+    logic [MSHR_ENTRIES-1:0] owner;
+
+    always_comb begin
+      for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
+        owner[i] = entry[i].valid && entry[i].phase == PHASE_VICTIM_BUSY &&
+                   entry[i].victim_id == VICTIM_ID_BITS'(g);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (rst_n) begin
+        a_inv_victim_owner : assert ((victim[g].valid && victim[g].state == VICTIM_NONE) ==
+                                     (owner != '0) && (owner & (owner - 1'b1)) == '0);
+      end
+    end
+  end
+
+  // WBB lines: reserved by a victim choice, filled, claimed by a snoop, or
+  // on their way out as a WriteBack
+  for (genvar g = 0; g < WBB_ENTRIES; g++) begin : g_inv_wbb_use
+    logic [MSHR_ENTRIES-1:0] owner;
+    logic [     VICTIMS-1:0] holder;
+    logic [     VICTIMS-1:0] sender;
+    logic                    snoop_claim;
+    logic                    release_due;
+
+    always_comb begin
+      for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
+        owner[i] = entry[i].valid && entry[i].phase == PHASE_VICTIM_BUSY &&
+                   entry[i].victim_wbb == WBB_ID_BITS'(g);
+      end
+      for (int unsigned v = 0; v < VICTIMS; v++) begin
+        holder[v] = victim[v].valid && victim[v].state == VICTIM_WRITEBACK &&
+                    victim[v].wbb == WBB_ID_BITS'(g);
+        sender[v] = victim[v].valid && victim[v].state == VICTIM_SENT &&
+                    victim[v].wbb == WBB_ID_BITS'(g) &&
+                    ((first_due[v] && u_mshr.u_l2.rsp_q.op == RSP_WRITEBACK) || second_due[v]);
+      end
+      snoop_claim = u_mshr.u_snoop.state_q == 2'd2 && u_mshr.u_snoop.claimed_q &&
+                    u_mshr.u_snoop.claim_index_q == 1'(g);
+      release_due = u_mshr.u_l2.rsp_valid_q && u_mshr.u_l2.rsp_release_q &&
+                    u_mshr.u_l2.rsp_release_index_q == 1'(g);
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (rst_n) begin
+        a_inv_wbb_reserved : assert ((u_mshr.u_wbb.entry_q[g].busy && !u_mshr.u_wbb.entry_q[g].full) ==
+                                     (owner != '0) && (owner & (owner - 1'b1)) == '0);
+        a_inv_wbb_full : assert (u_mshr.u_wbb.entry_q[g].full ==
+                                 ((holder | sender) != '0 || u_mshr.u_wbb.entry_q[g].claimed));
+        a_inv_wbb_busy : assert (!u_mshr.u_wbb.entry_q[g].full || u_mshr.u_wbb.entry_q[g].busy);
+        a_inv_wbb_holder : assert (((holder | sender) & ((holder | sender) - 1'b1)) == '0);
+        a_inv_wbb_started : assert (u_mshr.u_wbb.entry_q[g].started == (sender != '0));
+        a_inv_wbb_claimed : assert (u_mshr.u_wbb.entry_q[g].claimed ==
+                                    (snoop_claim || (release_due && u_mshr.u_l2.rsp_q.op == RSP_SNOOP)));
+        a_inv_wbb_one_use : assert (!(u_mshr.u_wbb.entry_q[g].started && u_mshr.u_wbb.entry_q[g].claimed));
+        a_inv_wbb_claim_once : assert (!(snoop_claim && release_due &&
+                                         u_mshr.u_l2.rsp_q.op == RSP_SNOOP));
+        a_inv_wbb_release : assert (!release_due ||
+                                    (u_mshr.u_wbb.entry_q[g].full && u_mshr.u_l2.rsp_q.last));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_n) begin
+      a_inv_rsp_release : assert (!(u_mshr.u_l2.rsp_valid_q && u_mshr.u_l2.rsp_q.op == RSP_WRITEBACK &&
+                                    u_mshr.u_l2.rsp_q.beat) ||
+                                  (u_mshr.u_l2.rsp_release_q &&
+                                   u_mshr.u_l2.rsp_release_index_q ==
+                                   victim[u_mshr.u_l2.rsp_q.id[VICTIM_W-1:0]].wbb[0]));
+      a_inv_rsp_release_op : assert (!(u_mshr.u_l2.rsp_valid_q && u_mshr.u_l2.rsp_release_q) ||
+                                     (u_mshr.u_l2.rsp_q.op == RSP_WRITEBACK && u_mshr.u_l2.rsp_q.beat) ||
+                                     u_mshr.u_l2.rsp_q.op == RSP_SNOOP);
+      a_inv_snoop_flit : assert (!(u_mshr.u_snoop.state_q == 2'd2 && u_mshr.u_snoop.flit_q) ||
+                                 (u_mshr.u_l2.rsp_valid_q && u_mshr.u_l2.rsp_q.op == RSP_SNOOP &&
+                                  !u_mshr.u_l2.rsp_q.last && u_mshr.u_snoop.has_data_q &&
+                                  u_mshr.u_l2.rsp_q.line ==
+                                  u_mshr.u_snoop.queue_q[u_mshr.u_snoop.head_q].line));
+      a_inv_wb_index : assert (!u_mshr.u_l2.wb_second_q ||
+                               u_mshr.u_l2.wb_index_q ==
+                               victim[u_mshr.u_l2.wb_head_q.id[VICTIM_W-1:0]].wbb[0]);
+    end
+  end
+
+  // Requests waiting for an MSHR
+  always_ff @(posedge clk_i) begin
+    if (rst_n) begin
+      a_inv_req_reg : assert (!u_mshr.u_l2.req_valid_q || 32'(u_mshr.u_l2.req_q.id) < MSHR_ENTRIES);
+      a_inv_ack_reg : assert (!u_mshr.u_l2.ack_valid_q || 32'(u_mshr.u_l2.ack_q.id) < MSHR_ENTRIES);
+      a_inv_own_hold : assert (!own_hold_q ||
+                               (own_last_q.valid && line_ok(own_last_q.line) &&
+                                32'(own_last_q.entry) < SB_ENTRIES));
+      a_inv_own_line : assert (!u_mshr.u_intake.own_q.valid ||
+                               (line_ok(u_mshr.u_intake.own_q.line) &&
+                                32'(u_mshr.u_intake.own_q.entry) < SB_ENTRIES));
+      a_inv_head_live : assert (!u_mshr.u_queue.head_q.valid ||
+                                (u_mshr.queue[u_mshr.u_queue.head_q.index].valid &&
+                                 u_mshr.queue[u_mshr.u_queue.head_q.index].line ==
+                                 u_mshr.u_queue.head_q.line));
+    end
+  end
+
+  for (genvar g = 0; g < QUEUE_ENTRIES; g++) begin : g_inv_queue
+    logic [STAGES-1:0] lookups;
+
+    always_comb begin
+      for (int unsigned k = 0; k < STAGES; k++) begin
+        lookups[k] = stage_lookup[k][g];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (rst_n) begin
+        a_inv_queue_line : assert (!u_mshr.queue[g].valid || line_ok(u_mshr.queue[g].line));
+        a_inv_queue_lookup : assert ((u_mshr.queue[g].valid &&
+                                      u_mshr.queue[g].probe == QUEUE_PROBE_BUSY) ==
+                                     (lookups != '0) && (lookups & (lookups - 1'b1)) == '0);
+        a_inv_queue_owner : assert (!(u_mshr.queue[g].valid &&
+                                      u_mshr.queue[g].probe inside {QUEUE_PROBE_NONE, QUEUE_PROBE_BUSY}) ||
+                                    u_mshr.queue[g].owners != '0);
+        a_inv_queue_blocker : assert (!(u_mshr.queue[g].valid && u_mshr.queue[g].blocked) ||
+                                      32'(u_mshr.queue[g].blocker) < VICTIMS);
+      end
+    end
+  end
+`endif
+
+`ifdef FV_LIVE
+  // ===========================================================================
+  // Fair environment
+  // ===========================================================================
+  // REQ and RSP are held off at most READY_LIMIT cycles in a row. A request
+  // is due once it has waited GRANT_LIMIT cycles in which the home may answer
+  // it (cycles in which another core's transaction on the line waits for this
+  // core's snoop response do not count), and its second beat is due at once.
+  // Every cycle with a due request gives one of them a beat or a Grant. A
+  // WriteBack or Evict is due WBACK_LIMIT cycles after its last flit, and
+  // every cycle with one due carries a WbAck of a due victim or a Grant.
+  localparam int unsigned READY_LIMIT = 2;
+  localparam int unsigned GRANT_LIMIT = 4;
+  localparam int unsigned WBACK_LIMIT = 4;
+  localparam int unsigned WAIT_W     = 3;
+
+  logic [WAIT_W-1:0]                    req_stall_q;
+  logic [WAIT_W-1:0]                    rsp_stall_q;
+  logic [MSHR_ENTRIES-1:0][WAIT_W-1:0]  grant_wait_q;
+  logic [     VICTIMS-1:0][WAIT_W-1:0]  wback_wait_q;
+  logic [MSHR_ENTRIES-1:0]              grant_due;
+  logic [     VICTIMS-1:0]              wback_due;
+
+  always_comb begin
+    for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
+      grant_due[i] = request_q[i].valid &&
+                     (request_q[i].step == GRANT_BEAT ||
+                      (request_q[i].step == GRANT_WAIT && !open_q[request_q[i].line] &&
+                       32'(grant_wait_q[i]) >= GRANT_LIMIT));
+    end
+    for (int unsigned v = 0; v < VICTIMS; v++) begin
+      wback_due[v] = wback_q[v] && 32'(wback_wait_q[v]) >= WBACK_LIMIT;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      req_stall_q  <= '0;
+      rsp_stall_q  <= '0;
+      grant_wait_q <= '0;
+      wback_wait_q <= '0;
+    end else begin
+      req_stall_q <= (l2_req_valid && !req_ready_i) ? req_stall_q + 1'b1 : '0;
+      rsp_stall_q <= (l2_rsp_valid && !rsp_ready_i) ? rsp_stall_q + 1'b1 : '0;
+
+      for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
+        if (request_q[i].valid && request_q[i].step == GRANT_WAIT && !open_q[request_q[i].line] &&
+            32'(grant_wait_q[i]) < GRANT_LIMIT) begin
+          grant_wait_q[i] <= grant_wait_q[i] + 1'b1;
+        end
+      end
+      if (l2_req_valid && req_ready_i && int'(l2_req.id) < MSHR_ENTRIES) begin
+        grant_wait_q[l2_req.id[ID_W-1:0]] <= '0;
+      end
+
+      for (int unsigned v = 0; v < VICTIMS; v++) begin
+        if (wback_q[v] && 32'(wback_wait_q[v]) < WBACK_LIMIT) begin
+          wback_wait_q[v] <= wback_wait_q[v] + 1'b1;
+        end
+      end
+      if (l2_rsp_valid && rsp_ready_i && l2_rsp.last && l2_rsp.op != RSP_SNOOP &&
+          int'(l2_rsp.id) < VICTIMS) begin
+        wback_wait_q[l2_rsp.id[VICTIM_W-1:0]] <= '0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assume (!(l2_req_valid && 32'(req_stall_q) >= READY_LIMIT) || req_ready_i);
+      assume (!(l2_rsp_valid && 32'(rsp_stall_q) >= READY_LIMIT) || rsp_ready_i);
+      if (grant_due != '0) begin
+        assume ((beat_ok && int'(beat_id_i) < MSHR_ENTRIES && grant_due[beat_id_i[ID_W-1:0]]) ||
+                (grant_ok && grant_due[grant_id_i[ID_W-1:0]]));
+      end
+      if (wback_due != '0) begin
+        assume ((wback_ok && wback_due[wback_id_i[VICTIM_W-1:0]]) || grant_ok);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Fair cache
+  // ===========================================================================
+  // The victim choice takes a way outside the exclude mask whenever the set
+  // has one, as the cache's own choice does. A line lock retries a victim
+  // choice or a snoop at most once in a row, because the cache holds a lock
+  // for a bounded time and the retried operation comes back later.
+  logic [MSHR_ENTRIES-1:0] victim_retried_q;
+  logic                    snoop_retried_q;
+  logic                    victim_way_exists;
+
+  always_comb begin
+    victim_way_exists = 1'b0;
+    for (int unsigned w = 0; w < DCACHE_WAYS; w++) begin
+      if (!stage_b_q.exclude[w] && !(way_valid[b_set][w] && way_line_q[b_set][w] == b_line)) begin
+        victim_way_exists = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      victim_retried_q <= '0;
+      snoop_retried_q  <= 1'b0;
+    end else if (rsp_q.valid) begin
+      if (rsp_q.op == COH_VICTIM) begin
+        victim_retried_q[rsp_q.id[ID_W-1:0]] <= rsp_q.retry;
+      end
+      if (rsp_q.op inside {COH_SNP_SHARED, COH_SNP_INVAL}) begin
+        snoop_retried_q <= rsp_q.retry;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && stage_b_q.valid) begin
+      if (stage_b_q.op == COH_VICTIM) begin
+        assume (!victim_way_exists || victim_ok);
+        assume (!victim_retried_q[stage_b_q.id[ID_W-1:0]] || !lock_i);
+      end
+      if (stage_b_q.op inside {COH_SNP_SHARED, COH_SNP_INVAL}) begin
+        assume (!snoop_retried_q || !lock_i);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Busy time
+  // ===========================================================================
+  localparam int unsigned BUSY_W       = 10;
+  localparam int unsigned MSHR_LIMIT   = 512;
+  localparam int unsigned VICTIM_LIMIT = 64;
+  localparam int unsigned WBB_LIMIT    = 64;
+
+  logic [MSHR_ENTRIES-1:0][BUSY_W-1:0] mshr_busy_q;
+  logic [     VICTIMS-1:0][BUSY_W-1:0] victim_busy_q;
+  logic [ WBB_ENTRIES-1:0][BUSY_W-1:0] wbb_busy_q;
+  logic [ WBB_ENTRIES-1:0]             wbb_busy;
+
+  always_comb begin
+    for (int unsigned b = 0; b < WBB_ENTRIES; b++) begin
+      wbb_busy[b] = u_mshr.u_wbb.entry_q[b].busy;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      mshr_busy_q   <= '0;
+      victim_busy_q <= '0;
+      wbb_busy_q    <= '0;
+    end else begin
+      for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
+        mshr_busy_q[i] <= !mshr_valid[i] ? '0 : mshr_busy_q[i] + (mshr_busy_q[i] != '1);
+      end
+      for (int unsigned v = 0; v < VICTIMS; v++) begin
+        victim_busy_q[v] <= !victim_valid[v] ? '0 : victim_busy_q[v] + (victim_busy_q[v] != '1);
+      end
+      for (int unsigned b = 0; b < WBB_ENTRIES; b++) begin
+        wbb_busy_q[b] <= !wbb_busy[b] ? '0 : wbb_busy_q[b] + (wbb_busy_q[b] != '1);
+      end
+    end
+  end
+`endif
+
   // ===========================================================================
   // Properties
   // ===========================================================================
+`ifdef FV_LIVE
+  for (genvar g = 0; g < MSHR_ENTRIES; g++) begin : g_mshr_busy
+    always_ff @(posedge clk_i) begin
+      if (rst_n) begin
+        a_mshr_busy : assert (32'(mshr_busy_q[g]) < MSHR_LIMIT);
+      end
+    end
+  end
+  for (genvar g = 0; g < VICTIMS; g++) begin : g_victim_busy
+    always_ff @(posedge clk_i) begin
+      if (rst_n) begin
+        a_victim_busy : assert (32'(victim_busy_q[g]) < VICTIM_LIMIT);
+      end
+    end
+  end
+  for (genvar g = 0; g < WBB_ENTRIES; g++) begin : g_wbb_busy
+    always_ff @(posedge clk_i) begin
+      if (rst_n) begin
+        a_wbb_busy : assert (32'(wbb_busy_q[g]) < WBB_LIMIT);
+      end
+    end
+  end
+`else
   always_ff @(posedge clk_i) begin
     if (rst_n) begin
       a_mshr_alloc_free : assert (mshr_alloc_ok);
@@ -731,6 +1421,18 @@ module fv_free_mshr
       a_wbb_state : assert (wbb_state_ok);
     end
   end
+`endif
+
+`ifdef FV_LIVE_COVER
+  always_ff @(posedge clk_i) begin
+    if (rst_n) begin
+      c_live_reuse : cover (cover_mshr_reuse);
+      c_live_wback : cover (cover_victim_wback);
+      c_live_wbb : cover (cover_wbb_release);
+      c_live_busy : cover (32'(mshr_busy_q[0]) == 10);
+    end
+  end
+`endif
 
 `ifdef FV_COVER
   always_ff @(posedge clk_i) begin

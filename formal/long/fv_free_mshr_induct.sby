@@ -1,0 +1,40 @@
+# =============================================================================
+# fv_free_mshr_induct.sby : MSHR entry free checks by k-induction
+# =============================================================================
+
+[options]
+mode prove
+depth 10
+# k-induction over ten steps with the invariants of FV_INDUCT. The tag rows
+# and slot data are mapped to registers for the SMT solver.
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -D FV_INDUCT -I . --top fv_free_mshr tnl_pkg.sv tnl_mshr_pkg.sv tnl_rr_arb.sv tnl_wbb.sv tnl_mshr_victim.sv tnl_mshr_snoop.sv tnl_mshr_intake.sv tnl_mshr_entry.sv tnl_mshr_l2.sv tnl_mshr_coh.sv tnl_mshr_wake.sv tnl_mshr_queue.sv tnl_mshr.sv fv_free_mshr_ref.sv fv_free_mshr.sv
+prep -top fv_free_mshr
+# Part-selects out of range give x, which is left free
+flatten
+memory_map
+techmap
+opt -fast
+setundef -anyseq
+
+[files]
+../../rtl/tnl_assert.svh
+../../rtl/tnl_pkg.sv
+../../rtl/tnl_mshr_pkg.sv
+../../rtl/tnl_rr_arb.sv
+../../rtl/tnl_wbb.sv
+../../rtl/tnl_mshr_victim.sv
+../../rtl/tnl_mshr_snoop.sv
+../../rtl/tnl_mshr_intake.sv
+../../rtl/tnl_mshr_entry.sv
+../../rtl/tnl_mshr_l2.sv
+../../rtl/tnl_mshr_coh.sv
+../../rtl/tnl_mshr_wake.sv
+../../rtl/tnl_mshr_queue.sv
+../../rtl/tnl_mshr.sv
+../fv_free_mshr_ref.sv
+../fv_free_mshr.sv
