@@ -93,6 +93,7 @@ The targets outside CI are listed below.
 |---|---|
 | `make coverage-unique UNIQUE=<regex>` | The coverage points of the last `make test` that only the runs matching the expression hit, to show what a build adds |
 | `make mp-checker-bugs` | Deliberate test bugs of `dv/mp/checker_bugs.tsv` against the four-hart runs |
+| `make formal-long` | The proofs of `formal/long` one at a time, which do not close yet (`fv_live_mshr`, `fv_free_mshr_induct`) |
 | `make trace-checks` | Copies of the atomics trace with one wrong AMO, LR or SC result each, which must all be reported |
 | `make traces` | Rebuilds the committed traces of `dv/tests/cases/traces` (needs `gcc-riscv64-unknown-elf` and the PyPI package `unicorn`) |
 | `make model` | rumur on the two Murphi models in `model/` (needs the Debian package `rumur`) |
@@ -140,7 +141,7 @@ the row names the specification that sets one.
 | Line and branch coverage of `rtl/` per unit, over every run of `make test` | 90 % of lines and of branches in each unit | 100 % of lines in every unit and 99.0 % of branches overall, the lowest unit at 95.2 % (lq) | `make coverage` |
 | Toggle coverage of the control state, rise and fall of each bit in the top-level and four-hart runs | none | 96.5 % of 8,030 edges. `tnl_dtlb` 83.6 % and `tnl_mshr` 65.2 %, every other unit 100 % | `make coverage` |
 | Cover points of the test plan, sections 4.1, 4.2 and 9.3 | every point hit | 117 hit and 3 missed (`held_lr_refused`, `sb_refusal_taken` and `sb_refusal_pair`, each in the known-misses list with its reason) | `make coverage` |
-| SymbiYosys proofs at the sizes of the test plan, section 8 | every proof passes | 26 of 26 pass in `make ci`, which are 6 unbounded proofs, 9 proofs bounded at their stated depths and 11 cover runs | `make formal` |
+| SymbiYosys proofs at the sizes of the test plan, section 8 | every proof passes | 24 of 24 pass in `make ci`, which are 7 unbounded proofs, 7 proofs bounded at their stated depths and 10 cover runs | `make formal` |
 | L1-L2 message model with split acknowledgment channels, 3 caches, 1 line | no error | 120,836 states, no error | `make model` |
 | Load, store-buffer and snoop pipeline model | no error | 166,032 states, no error | `make model` |
 | Planted faults caught (deliberate test bugs of `dv/mutants/mutants.tsv`) | every row, at most 2 waived | 38 of 39 caught, 1 waived with its reason | `make mutants` |
@@ -258,11 +259,12 @@ its reason. Work may land with these, and a release may not.
   the pulse and the SQ free count does not yet show it gone, and settle it
   from a later load, line data or the end of the run.
 - MSHR, victim-table and WBB entry freeing is proved only to depth 21
-  (`fv_free_mshr`), and eventual freeing is not proved. Two MSHR races and
-  same-line load order after a full LQ lap are proved only from one fixed
-  start (`fv_mshr_snoop_prefix`, `fv_ll_snoop_lap`), and `fv_sb_order`,
-  `fv_free_sb`, `fv_lrsc_progress` and `fv_lrsc_lock` are bounded at the
-  depths of the test plan, section 8.
+  (`fv_free_mshr`, 2 MSHRs). Eventual freeing under a fair home
+  (`fv_live_mshr`) and the freeing checks by k-induction
+  (`fv_free_mshr_induct`) are in `make formal-long`, and neither closes. Two
+  MSHR races are proved only from one fixed start (`fv_mshr_snoop_prefix`,
+  depth 28), and `fv_sb_order`, `fv_free_sb`, `fv_lrsc_progress` and
+  `fv_lrsc_lock` are bounded at the depths of the test plan, section 8.
 - Training the store-set predictor on loads cancelled in S3 does not lower
   cancels or flushes in `top_storeset_mix`. Over seeds 1 to 9, second-half
   cancels came to 20 before the change and 23 after, and flushes to 7 and 7.
