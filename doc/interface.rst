@@ -453,7 +453,9 @@ Struct      Field                Bits  Meaning
 ==========  ===================  ====  ===========================================================
 walk_req_t  vpn                  27    VA[38:12]
 walk_req_t  asid                 16    ASID from satp_i
-walk_req_t  access               2     access_e: 0 load, 1 store (store, AMO or SC), 2 reserved
+walk_req_t  access               2     access_e: 0 load, 1 store (store, AMO or SC). The value 2
+                                       (ACCESS_AMO) is a lookup type inside the block and is never
+                                       sent.
 walk_req_t  id                   2     walk ID, one of PTW_WALKS
 walk_rsp_t  id                   2     ID of the request answered
 walk_rsp_t  ppn                  32    PPN of the leaf PTE
