@@ -344,10 +344,10 @@ class tnl_rvwmo_checker;
   endfunction
 
   // A load may forward from the youngest older store of its hart to the byte
-  // when that store was dropped after the load was dispatched
+  // when that store was dropped by a pulse after the load's dispatch cycle
   function bit forwarded_dropped(tnl_mp_event ev, int unsigned i, tnl_mp_event youngest);
     if (youngest == null || !youngest.dropped || ev.kind != UOP_LOAD) return 1'b0;
-    if (ev.dispatch_cycle > youngest.drop_cycle) return 1'b0;
+    if (ev.dispatch_cycle >= youngest.drop_cycle) return 1'b0;
     return youngest.wdata[longint'(ev.byte_addr(i)) - longint'(youngest.addr)] == ev.rdata[i];
   endfunction
 

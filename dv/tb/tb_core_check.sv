@@ -51,6 +51,12 @@ module tb_core_check
   bit              force_result;
   uop_type_e       force_kind;
 
+  // A bus error pulse a number of cycles after the dispatch of a load, and
+  // the stores whose bytes the block returns for it
+  tnl_op           pulse_load;
+  int              pulse_offset;
+  tnl_op           pulse_source;
+
   function automatic logic [XLEN-1:0] model_value(tnl_op op);
     logic [XLEN-1:0] value = '0;
     for (int i = 0; i < int'(op.bytes); i++) value[8*i+:8] = ref_model.current_byte(op.byte_paddr[i], 0);
@@ -178,6 +184,13 @@ module tb_core_check
   endfunction
 
   function automatic void sample_block();
+    if (pulse_load != null && pulse_load.dispatch_cycle >= 0 && cycle == pulse_load.dispatch_cycle + pulse_offset) begin
+      void'(ref_model.drop_pending(line_of(pulse_load.byte_paddr[0]), 0));
+      force_result  = 1'b1;
+      force_kind    = UOP_LOAD;
+      forced_result = pulse_source.store_data;
+      pulse_load    = null;
+    end
     if (bus.issue_load_valid[0] && core.load_pick[0] != null) begin
       tnl_op op = core.load_pick[0];
       // A load waits for an older AMO or SC of its word, as the block's does,
@@ -310,6 +323,7 @@ module tb_core_check
     early_atomic  = 1'b0;
     read_twice    = 1'b0;
     force_result  = 1'b0;
+    pulse_load    = null;
     failed        = 1'b0;
     late_failed   = 1'b0;
     error_count   = 0;
@@ -329,6 +343,26 @@ module tb_core_check
 
   logic [XLEN-1:0] data_a = 64'h8000_3000;
   logic [XLEN-1:0] io_a   = 64'h1000_0040;
+
+  // Two stores of one word commit, then a load of it is dispatched and the
+  // pulse comes offset cycles later. The block answers with the younger or
+  // the older store's bytes.
+  task automatic pulse_case(string name, int offset, bit youngest, bit breach);
+    tnl_op older;
+    tnl_op younger;
+    fresh();
+    older   = core.new_op(1, data_a + 16, SIZE_8);
+    younger = core.new_op(1, data_a + 16, SIZE_8);
+    core.push(older);
+    core.push(younger);
+    for (int waited = 0; waited < 100 && !younger.committed; waited++) @(posedge clk);
+    repeat (2) @(posedge clk);
+    pulse_load   = core.new_op(0, data_a + 16, SIZE_8);
+    pulse_offset = offset;
+    pulse_source = youngest ? younger : older;
+    core.push(pulse_load);
+    finish_case(name, breach);
+  endtask
 
   initial begin
     tnl_op op;
@@ -420,6 +454,11 @@ module tb_core_check
       repeat (2) @(posedge clk);
     end
     finish_case("device read with no I/O op", 1'b1);
+
+    // Loads around a bus error pulse that drops two stores of their word
+    pulse_case("load in the pulse cycle reads a dropped store", 0, 1'b1, 1'b1);
+    pulse_case("load before the pulse reads the youngest dropped store", 1, 1'b1, 1'b0);
+    pulse_case("load before the pulse reads an older dropped store", 1, 1'b0, 1'b1);
 
     $display("core check: %0d cases, %0d breaches caught", cases, caught);
     foreach (missed[i]) $display("core check: %s", missed[i]);

@@ -82,8 +82,9 @@ class tnl_byte_state;
   logic [7:0]  value;
   logic [7:0]  next_fresh;
   tb_hist_t    hist[$];
-  int unsigned own_seq[MAX_HARTS];  // seq at which the hart's youngest store was applied
-  int unsigned floor[MAX_HARTS];    // coherence position read by the hart's last load
+  int unsigned own_seq[MAX_HARTS];    // seq at which the hart's youngest store was applied
+  int unsigned own_order[MAX_HARTS];  // commit position of that store, plus one
+  int unsigned floor[MAX_HARTS];      // coherence position read by the hart's last load
 
   function new(logic [7:0] initial_value);
     this.initial_value = initial_value;
@@ -513,7 +514,10 @@ class tnl_ref_model;
     for (int k = 0; k < matched; k++) begin
       seq++;
       for (int b = 0; b < 64; b++) begin
-        if (pending[0].mask[b]) apply_byte({line, 6'(b)}, pending[0].data[b], 1'b1, hart);
+        if (pending[0].mask[b]) begin
+          apply_byte({line, 6'(b)}, pending[0].data[b], 1'b1, hart);
+          byte_state({line, 6'(b)}).own_order[hart] = pending[0].sq_index + 1;
+        end
       end
       void'(pending.pop_front());
       void'(state.pending[hart].pop_front());
@@ -782,14 +786,16 @@ class tnl_ref_model;
           break;
         end
       end
+      // A dropped store may still be read by a load dispatched before its
+      // pulse cycle, and only while it is the youngest older store to the byte
       if (exact < 0) begin
-        bit forwarded = 1'b0;
+        tnl_store_piece youngest = null;
         foreach (lstate.dropped[op.hart][k]) begin
           tnl_store_piece gone = lstate.dropped[op.hart][k];
-          if (gone.mask[offset] && gone.drop_seq >= op.dispatch_seq && gone.drop_cycle >= op.dispatch_cycle &&
-              gone.data[offset] == raw[i]) forwarded = 1'b1;
+          if (gone.mask[offset] && (youngest == null || gone.sq_index > youngest.sq_index)) youngest = gone;
         end
-        if (forwarded) continue;
+        if (youngest != null && youngest.sq_index >= bstate.own_order[op.hart] && youngest.drop_seq >= op.dispatch_seq &&
+            youngest.drop_cycle > op.dispatch_cycle && youngest.data[offset] == raw[i]) continue;
       end
       if (exact >= 0) begin
         if (raw[i] != exact[7:0]) begin

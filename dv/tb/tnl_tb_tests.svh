@@ -357,6 +357,7 @@ class tnl_tb_tests extends tnl_tb_env;
       "fault_not_kept":       test_fault_not_kept();
       "sb_one_set":           test_sb_one_set();
       "store_walk_kill":      test_store_walk_kill();
+      "refusal_load":         test_refusal_load();
       default:          super.run_test(name);
     endcase
   endtask
@@ -4478,6 +4479,107 @@ class tnl_tb_tests extends tnl_tb_env;
                                                 op.describe(), op.kill_cycle));
     end
     if (!pte.d && op.committed) tb_fail_late("store without D", $sformatf("%s: %s committed with D still clear for VPN %h", what, op.describe(), vpn));
+  endtask
+
+  // ===========================================================================
+  // Loads dispatched around a bus error pulse
+  // ===========================================================================
+  // Two stores of a line, the second over the upper half of the first, wait
+  // in the SB on an ownership request whose grant the home refuses. A load of
+  // their word is held at dispatch and released at an offset from the release
+  // of the grant, so that it is dispatched before, in or after the pulse
+  // cycle. The reference model judges every value it returns.
+  task test_refusal_load();
+    int unsigned index = 0;
+    int unsigned ahead = 0;
+    int unsigned in_pulse = 0;
+    int unsigned after = 0;
+    int unsigned forwarded = 0;
+    setup_protocol(20);
+    cfg.set_full_speed();
+    for (int kind = 0; kind < 2 && !failed; kind++) begin
+      for (int offset = -2; offset <= 12 && !failed; offset++) begin
+        refusal_load_round(index++, kind == 1, offset, ahead, in_pulse, after, forwarded);
+      end
+    end
+    if (failed) return;
+    $display("MEASURE refusal_load %0d rounds: load dispatched before the pulse cycle in %0d (%0d of them read the dropped stores), in it in %0d, after it in %0d",
+             index, ahead, forwarded, in_pulse, after);
+    if (in_pulse == 0 || ahead == 0 || after == 0) begin
+      tb_fail($sformatf("refusal_load: the dispatch offsets did not reach a load before, in and after the pulse cycle (%0d, %0d, %0d)",
+                        ahead, in_pulse, after));
+    end
+  endtask
+
+  task refusal_load_round(int unsigned index, bit upgrade, int offset, ref int unsigned ahead, ref int unsigned in_pulse,
+                          ref int unsigned after, ref int unsigned forwarded);
+    string                     what = $sformatf("refusal_load round %0d (%s, offset %0d)", index, upgrade ? "Grant" : "GrantData", offset);
+    logic [XLEN-1:0]           line_va = 64'h81f0_0000 + 64'(index) * 64'h1040;
+    logic [LINE_ADDR_BITS-1:0] line = va_line(line_va);
+    tnl_l2_line                state = home_line(line_va);
+    tnl_op                     first = core.new_op(1, line_va, SIZE_8, 0, 0, "in the SB");
+    tnl_op                     second = core.new_op(1, line_va + 4, SIZE_4, 0, 0, "in the SB");
+    tnl_op                     load = core.new_op(0, line_va, SIZE_8, 0, 0, "around the pulse");
+    tnl_l2_event               grant;
+    logic [63:0]               dropped_word;
+    longint                    start;
+    int unsigned               base;
+    int unsigned               waited = 0;
+    int                        grant_at = 4;
+    int                        lead;
+
+    if (upgrade) share_line(line_va, what);
+    if (failed) return;
+    start = cycle;
+    base  = state.request_count;
+    state.hold_grant           = 1'b1;
+    state.error_next_ownership = 1'b1;
+    core.push(first);
+    core.push(second);
+    wait_committed(second, 2000, what);
+    wait_request(line_va, base, 400, what);
+    tick(20);
+
+    // Release the grant and the load's dispatch against each other
+    core.hold_dispatch = 1'b1;
+    core.push(load);
+    for (int t = 0; t <= grant_at + offset || t <= grant_at; t++) begin
+      state.hold_grant   = (t < grant_at);
+      core.hold_dispatch = (t != grant_at + offset);
+      tick();
+    end
+    core.hold_dispatch = 1'b0;
+    while (home.bus_errors_due(line) != 0 && !failed) begin
+      tick();
+      if (++waited > 2000) tb_fail($sformatf("%s: no bus_error_o for line %h within 2000 cycles of the refused grant", what, line_va));
+    end
+    wait_settled(3000, what);
+    if (failed) return;
+
+    grant = upgrade ? watch.first(CHAN_ACK_IN, ACK_GRANT, line, start) : watch.first(CHAN_GNT, GNT_DATA, line, start);
+    if (grant == null || !grant.error) begin
+      tb_fail($sformatf("%s: expected the ownership request answered with %s with error%s", what, upgrade ? "Grant" : "GrantData",
+                        watch.history(line, start)));
+      return;
+    end
+    if (!store_dropped(done_op(first, what)) || !store_dropped(done_op(second, what))) begin
+      tb_fail($sformatf("%s: a store that waited in the refused entry was written", what));
+      return;
+    end
+
+    // The committed copy counts, since a load that met the refused fill traps and is fetched again
+    load = done_op(load, what);
+    if (failed) return;
+    dropped_word = {done_op(second, what).store_data[31:0], done_op(first, what).store_data[31:0]};
+    lead = int'(load.dispatch_cycle - state.bus_error_cycle);
+    if (lead < 0) begin
+      ahead++;
+      if (load.wb_data == dropped_word) forwarded++;
+    end else if (lead == 0) in_pulse++;
+    else after++;
+    tb_info($sformatf("%s: refused grant in cycle %0d, bus_error_o %0d cycles later, load dispatched %0d cycles from the pulse, read %h (dropped stores %h)",
+                      what, grant.cycle, state.bus_error_cycle - grant.cycle, lead, load.wb_data, dropped_word));
+    take_back(line_va, what);
   endtask
 
 endclass
