@@ -543,8 +543,9 @@ top_min_store_walk_kill_ARGS  := +test=store_walk_kill +seed=1
 top_max_store_walk_kill_BUILD := top_max
 top_max_store_walk_kill_ARGS  := +test=store_walk_kill +seed=1
 
-# Loads dispatched around a bus error pulse
-$(eval $(call top_run,refusal_load))
+# Loads dispatched around a bus error pulse, and another agent's write to the
+# line of a walk-window AMO or SC after the op's write
+$(foreach test,refusal_load walk_atomic_snoop,$(eval $(call top_run,$(test))))
 
 
 # -----------------------------------------------------------------------------

@@ -57,6 +57,14 @@ module tb_core_check
   int              pulse_offset;
   tnl_op           pulse_source;
 
+  // A head AMO or SC that walks with the store type under nonint_o, whose
+  // line leaves with its write and whose word another agent then writes
+  bit              window_walk;
+  bit              window_snoop;
+  bit              window_late;
+  logic [63:0]     window_new;
+  logic [XLEN-1:0] window_result;
+
   function automatic logic [XLEN-1:0] model_value(tnl_op op);
     logic [XLEN-1:0] value = '0;
     for (int i = 0; i < int'(op.bytes); i++) value[8*i+:8] = ref_model.current_byte(op.byte_paddr[i], 0);
@@ -84,6 +92,8 @@ module tb_core_check
     bus.l2_snp_ready     = 1'b1;
     bus.l2_gnt_ready     = 1'b1;
     bus.walk_req_valid   = 1'b0;
+    bus.walk_req_ready   = 1'b1;
+    bus.walk_rsp_valid   = 1'b0;
     bus.walk_sfence_valid = 1'b0;
     bus.sfence_ready     = 1'b0;
 
@@ -117,7 +127,8 @@ module tb_core_check
       request.mask = size_mask(head_busy.size, head_busy.byte_paddr[0][2:0]);
       void'(device.access(0, request));
     end
-    if (head_busy != null && cycle == head_start + 4) begin
+    if (head_busy != null && window_walk && head_busy.kind inside {UOP_AMO, UOP_SC}) drive_window(head_busy);
+    if (head_busy != null && cycle == head_start + head_delay()) begin
       result_t entry;
       entry.due  = cycle + 1;
       entry.op   = head_busy;
@@ -134,7 +145,8 @@ module tb_core_check
       if (results[i].due == cycle) begin
         tnl_op           op = results[i].op;
         logic [XLEN-1:0] data;
-        if (op.kind == UOP_AMO) data = op.effect_known ? op.expected_result : model_value(op);
+        if (window_walk && op.kind inside {UOP_AMO, UOP_SC}) data = window_result;
+        else if (op.kind == UOP_AMO) data = op.effect_known ? op.expected_result : model_value(op);
         else if (op.kind == UOP_SC) data = core.reservation_valid ? 64'd0 : 64'd1;
         else if (op.io) data = (device.log.size() != 0) ? device.log[$].data >> (8 * op.byte_paddr[0][2:0]) : '0;
         else data = model_value(op);
@@ -158,6 +170,57 @@ module tb_core_check
     if (store_done.size() != 0) begin
       bus.completion[1].valid = 1'b1;
       bus.completion[1].rob   = store_done.pop_front().rob;
+    end
+  endfunction
+
+  function automatic int head_delay();
+    return window_walk ? 10 : 4;
+  endfunction
+
+  // Window of a store-type walk: the request in the cycle after the rise,
+  // its answer two cycles later, the access, then the line data and the
+  // other agent's write
+  function automatic void drive_window(tnl_op op);
+    logic [LINE_ADDR_BITS-1:0] line = line_of(op.byte_paddr[0]);
+    if (cycle == head_start + 3) begin
+      bus.walk_req_valid  = 1'b1;
+      bus.walk_req        = '0;
+      bus.walk_req.vpn    = op.vaddr[38:12];
+      bus.walk_req.access = ACCESS_STORE;
+    end
+    if (cycle == head_start + 5) begin
+      bus.walk_rsp_valid = 1'b1;
+      bus.walk_rsp       = '0;
+      bus.walk_rsp.a     = 1'b1;
+      bus.walk_rsp.d     = 1'b1;
+    end
+    if (cycle == head_start + 6) begin
+      logic [63:0] old_value = '0;
+      for (int i = 0; i < int'(op.bytes); i++) old_value[8*i+:8] = ref_model.current_byte(op.byte_paddr[i], 0);
+      window_new    = (op.kind == UOP_AMO) ? amo_compute(op.amo_op, old_value, op.store_data, op.size == SIZE_4) : op.store_data;
+      window_result = (op.kind == UOP_AMO) ? ref_model.amo_result(op, old_value) : (core.reservation_valid ? 64'd0 : 64'd1);
+    end
+    if (cycle == head_start + 7 && window_snoop) begin
+      logic [511:0] data;
+      string        error;
+      for (int b = 0; b < 64; b++) data[8*b+:8] = ref_model.current_byte({line, 6'(b)}, 0);
+      if (op.kind == UOP_AMO || window_result == 0) begin
+        for (int i = 0; i < int'(op.bytes); i++) data[8*op.byte_paddr[i][5:0]+:8] = window_new[8*i+:8];
+      end
+      error = ref_model.resolve_line(line, data, "snoop data", 0);
+      if (error != "") tb_fail(error);
+    end
+    if (cycle == head_start + 8 && window_snoop) begin
+      logic [63:0]  mask = '0;
+      logic [511:0] data = '0;
+      logic [63:0]  now = '0;
+      for (int i = 0; i < int'(op.bytes); i++) begin
+        mask[op.byte_paddr[i][5:0]]      = 1'b1;
+        data[8*op.byte_paddr[i][5:0]+:8] = ref_model.fresh_value(op.byte_paddr[i]);
+        now[8*i+:8]                      = data[8*op.byte_paddr[i][5:0]+:8];
+      end
+      ref_model.external_write(1, line, mask, data);
+      if (window_late && op.kind == UOP_AMO) window_result = ref_model.amo_result(op, now);
     end
   endfunction
 
@@ -240,7 +303,7 @@ module tb_core_check
     longint due = from;
     bit     taken;
     do begin
-      taken = head_busy != null && due <= head_start + 5;
+      taken = head_busy != null && due <= head_start + head_delay() + 1;
       foreach (results[i]) taken |= results[i].due == due;
       if (taken) due++;
     end while (taken);
@@ -324,6 +387,9 @@ module tb_core_check
     read_twice    = 1'b0;
     force_result  = 1'b0;
     pulse_load    = null;
+    window_walk   = 1'b0;
+    window_snoop  = 1'b0;
+    window_late   = 1'b0;
     failed        = 1'b0;
     late_failed   = 1'b0;
     error_count   = 0;
@@ -361,6 +427,34 @@ module tb_core_check
     pulse_offset = offset;
     pulse_source = youngest ? younger : older;
     core.push(pulse_load);
+    finish_case(name, breach);
+  endtask
+
+  // An AMO after a store of its word, or an SC after its LR. With a snoop the
+  // line leaves with the op's write and another agent writes the word before
+  // the result. A late value answers the AMO with the word after that write
+  // (the SC with failure), a wrong one with the right result corrupted.
+  task automatic window_case(string name, uop_type_e kind, amo_op_e amo, bit snoop, bit late, bit breach);
+    tnl_op op;
+    fresh();
+    window_walk  = 1'b1;
+    window_snoop = snoop;
+    if (kind == UOP_AMO) begin
+      core.push(core.new_op(1, data_a + 24, SIZE_8));
+      op = core.new_atomic(UOP_AMO, data_a + 24, SIZE_8, amo);
+      if (amo == AMO_OR) op.store_data = '0;
+      window_late = late;
+      if (breach && !late) corrupt_value = 1'b1;
+    end else begin
+      core.push(core.new_atomic(UOP_LR, data_a + 24, SIZE_8));
+      op = core.new_atomic(UOP_SC, data_a + 24, SIZE_8);
+      if (late) begin
+        force_result  = 1'b1;
+        force_kind    = UOP_SC;
+        forced_result = 64'd1;
+      end
+    end
+    core.push(op);
     finish_case(name, breach);
   endtask
 
@@ -459,6 +553,15 @@ module tb_core_check
     pulse_case("load in the pulse cycle reads a dropped store", 0, 1'b1, 1'b1);
     pulse_case("load before the pulse reads the youngest dropped store", 1, 1'b1, 1'b0);
     pulse_case("load before the pulse reads an older dropped store", 1, 1'b0, 1'b1);
+
+    // Atomics under the window of their own store-type walk
+    window_case("window AMO, no line data before its result", UOP_AMO, AMO_ADD, 1'b0, 1'b0, 1'b0);
+    window_case("window AMO, another agent writes after its write", UOP_AMO, AMO_ADD, 1'b1, 1'b0, 1'b0);
+    window_case("window AMO reads the other agent's write", UOP_AMO, AMO_ADD, 1'b1, 1'b1, 1'b1);
+    window_case("window AMO result wrong", UOP_AMO, AMO_ADD, 1'b1, 1'b0, 1'b1);
+    window_case("window AMO that changes nothing", UOP_AMO, AMO_OR, 1'b1, 1'b0, 1'b0);
+    window_case("window SC, another agent writes after its write", UOP_SC, AMO_ADD, 1'b1, 1'b0, 1'b0);
+    window_case("window SC fails after its write left", UOP_SC, AMO_ADD, 1'b1, 1'b1, 1'b1);
 
     $display("core check: %0d cases, %0d breaches caught", cases, caught);
     foreach (missed[i]) $display("core check: %s", missed[i]);

@@ -140,6 +140,7 @@ class tnl_core_model;
     nonint_op       = null;
     nonint_rise_check = 1'b0;
     reservation_valid = 1'b0;
+    ref_model.window_atomic[hart] = null;
     io_program.delete();
     if (device != null) io_log_seen = device.log.size();
     for (int p = 0; p < MAX_PIPES; p++) begin
@@ -358,17 +359,19 @@ class tnl_core_model;
           if (!reservation_valid || line_of(reservation_paddr) != line_of(op.byte_paddr[0])) begin
             tb_fail($sformatf("%s succeeded without a reservation for its address (reservation %0d at %h)",
                               op.describe(), reservation_valid, reservation_paddr));
-          end else if (!ref_model.reservation_intact(op.byte_paddr[0], reservation_seq)) begin
-            tb_fail($sformatf("%s succeeded after another hart wrote its line since the LR", op.describe()));
           end
           if (!op.effect_known) begin
             tb_fail_late("SC without nonint", $sformatf("%s passed but nonint_o did not rise before its result", op.describe()));
             ref_model.perform_atomic(op);
           end
+          if (reservation_valid && !ref_model.reservation_intact(op.byte_paddr[0], reservation_seq, op.effect_seq)) begin
+            tb_fail($sformatf("%s succeeded after another hart wrote its line since the LR", op.describe()));
+          end
         end else begin
           sc_failed++;
           if (op.wb_data != 1) tb_fail($sformatf("%s wrote back %h, an SC result is 0 or 1", op.describe(), op.wb_data));
-          if (op.effect_known) tb_fail($sformatf("%s failed after nonint_o showed it passing its reservation check", op.describe()));
+          if (op.effect_known) tb_fail($sformatf("%s failed after %s showed it passing its reservation check", op.describe(),
+                                                 op.walk_window ? "line data holding its write" : "nonint_o"));
         end
         reservation_valid = 1'b0;
       end
@@ -393,6 +396,7 @@ class tnl_core_model;
 
   function void check_exception(tnl_op op);
     bit allowed;
+    if (op.walk_window && op.effect_known) tb_fail($sformatf("%s completed with cause %0d after line data held its write", op.describe(), op.cause));
     allowed = op.exp_exc && op.cause == op.exp_cause && op.tval == op.exp_tval;
     // A load waiting on a refused fill completes with an access fault
     if (!allowed && op.kind == UOP_LOAD && op.cause == EXC_LOAD_ACCESS && ref_model.grant_error_between(op) &&
@@ -601,6 +605,7 @@ class tnl_core_model;
       if (op.effect_known && !trapped_op) tb_fail($sformatf("%s removed by a %s after nonint_o showed it performed", op.describe(), choose(kill, "kill", "flush")));
       op.killed     = 1'b1;
       op.kill_cycle = cycle;
+      if (ref_model.window_atomic[hart] == op) ref_model.window_atomic[hart] = null;
       retire(op);
       recent_killed.push_back(op);
     end
@@ -754,6 +759,7 @@ class tnl_core_model;
     if (vif.walk_sfence_valid && !sfence_done) tb_fail("walk_sfence_valid_o without an sfence.vma transfer");
 
     sample_nonint();
+    track_window_walk();
     while (device != null && io_log_seen < device.log.size()) begin
       tnl_io_access entry = device.log[io_log_seen];
       io_log_seen++;
@@ -799,6 +805,18 @@ class tnl_core_model;
       nonint_rise_cycle = cycle;
     end
     nonint_before = vif.nonint;
+  endfunction
+
+  // A window AMO or SC can be performed from the answer of its own walk on,
+  // and a walk that faults leaves it unperformed
+  function void track_window_walk();
+    tnl_op op = (rob.size() != 0) ? rob[0] : null;
+    if (op == null || !op.walk_window || !(op.kind inside {UOP_AMO, UOP_SC}) || op.effect_known || op.completed) return;
+    if (vif.walk_req_valid && vif.walk_req_ready && vif.walk_req.access != ACCESS_LOAD) op.walk_id = vif.walk_req.id;
+    if (op.walk_id >= 0 && vif.walk_rsp_valid && vif.walk_rsp.id == op.walk_id) begin
+      if (!vif.walk_rsp.page_fault && !vif.walk_rsp.access_fault) ref_model.window_atomic[hart] = op;
+      op.walk_id = -1;
+    end
   endfunction
 
   // Uncached accesses reach the device exactly once and in program order
@@ -964,11 +982,12 @@ class tnl_core_model;
     op.wb_cycle = cycle;
     op.wb_seq   = ref_model.seq;
     // Under the window of its store-type walk nonint_o is already high when
-    // an AMO or SC is performed, so it is entered at its result
-    if (op.walk_window && op.kind inside {UOP_AMO, UOP_SC} && !op.effect_known && !op.exp_exc &&
-        (op.kind == UOP_AMO || wb.data == 0)) begin
-      ref_model.perform_atomic(op);
-      tb_trace($sformatf("walk window: %s entered at its result %h", op.describe(), op.expected_result));
+    // an AMO or SC is performed, so one that no line data has placed is
+    // entered at its result
+    if (op.walk_window && op.kind inside {UOP_AMO, UOP_SC} && !op.exp_exc) begin
+      bit placed = op.effect_known;
+      ref_model.close_window_atomic(op, op.wb_data);
+      if (!placed && op.effect_known) tb_trace($sformatf("walk window: %s entered at its result %h", op.describe(), op.expected_result));
     end
     return op;
   endfunction

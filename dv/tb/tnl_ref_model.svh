@@ -138,6 +138,7 @@ class tnl_line_state;
   longint         refusal_cycles[MAX_HARTS][$];       // refused ownership grants not yet pulsed
   bit             written_after_refusal[MAX_HARTS];
   int unsigned    external_seq;   // seq of the latest write by another hart
+  int unsigned    external_seqs[$];
 endclass
 
 // ===========================================================================
@@ -167,6 +168,12 @@ class tnl_ref_model;
   int unsigned   doubts_made;
   int unsigned   doubts_settled;
   tnl_store_piece drop_report[MAX_HARTS][$];
+
+  // AMO or SC under the window of its own store-type walk, whose walk has
+  // been answered and which is not yet entered
+  tnl_op         window_atomic[MAX_HARTS];
+  int unsigned   window_placed;
+  int unsigned   window_unchanged;
 
   function new();
     log = new();
@@ -435,6 +442,7 @@ class tnl_ref_model;
     tnl_line_state state = line_state(line);
     string         error = "";
     int            drained;
+    place_window_atomic(line, data, hart);
     if (state.doubtful[hart].size() != 0) begin
       int unsigned fits[$];
       bit          applies = 1'b0;
@@ -536,6 +544,7 @@ class tnl_ref_model;
     int unsigned        logged = 0;
     seq++;
     line_state(line).external_seq = seq;
+    line_state(line).external_seqs.push_back(seq);
     for (int b = 0; b < 64; b++) begin
       if (mask[b]) begin
         apply_byte({line, 6'(b)}, data[8*b+:8], 1'b0);
@@ -646,55 +655,142 @@ class tnl_ref_model;
     return $sformatf("%s returned %h, which no count of the dropped stores gives (%s)", op.describe(), op.wb_data, doubt_text(line, op.hart));
   endfunction
 
+  function logic [63:0] atomic_new_value(tnl_op op, logic [63:0] old_value);
+    if (op.kind == UOP_AMO) return amo_compute(op.amo_op, old_value, op.store_data, op.size == SIZE_4);
+    return op.store_data;
+  endfunction
+
+  function tnl_op atomic_effect(tnl_op op, logic [63:0] new_value);
+    tnl_op effect = new();
+    effect.hart       = op.hart;
+    effect.serial     = op.serial;
+    effect.bytes      = op.bytes;
+    effect.byte_paddr = op.byte_paddr;
+    effect.store_data = new_value;
+    return effect;
+  endfunction
+
+  function void log_atomic(tnl_op op, logic [63:0] old_value, logic [63:0] new_value);
+    tnl_mem_event record;
+    logic [7:0]   read_bytes[8];
+    logic [7:0]   written[8];
+    for (int i = 0; i < 8; i++) begin
+      read_bytes[i] = old_value[8*i+:8];
+      written[i]    = new_value[8*i+:8];
+    end
+    record = log.log_access(op.hart, 1'b1, op.byte_paddr, op.bytes, read_bytes, seq);
+    record.kind    = op.kind;
+    record.aq      = op.aq;
+    record.rl      = op.rl;
+    record.written = written;
+  endfunction
+
   // An AMO that holds its line, or an SC that passed, enters its store now.
   // The AMO reads the value it replaces here, so its result is exact.
   function void perform_atomic(tnl_op op);
     logic [63:0] old_value;
     logic [63:0] new_value;
-    bit          word = (op.size == SIZE_4);
-    int unsigned n = op.bytes;
     if (defer_atomic(op)) begin
       op.effect_known    = 1'b1;
       op.effect_deferred = 1'b1;
       op.effect_cycle    = cycle;
+      op.effect_seq      = seq;
       return;
     end
     old_value = atomic_old_value(op);
-    if (op.kind == UOP_AMO) begin
-      new_value          = amo_compute(op.amo_op, old_value, op.store_data, word);
-      op.expected_result = amo_result(op, old_value);
-    end else begin
-      new_value          = op.store_data;
-      op.expected_result = '0;
-    end
-    op.effect_known = 1'b1;
-    op.effect_cycle = cycle;
-    begin
-      tnl_op effect = new();
-      tnl_mem_event record;
-      logic [7:0] read_bytes[8];
-      logic [7:0] written[8];
-      effect.hart       = op.hart;
-      effect.serial     = op.serial;
-      effect.bytes      = n;
-      effect.byte_paddr = op.byte_paddr;
-      effect.store_data = new_value;
-      for (int i = 0; i < 8; i++) begin
-        read_bytes[i] = old_value[8*i+:8];
-        written[i]    = new_value[8*i+:8];
-      end
-      enter_pending(effect);
-      record = log.log_access(op.hart, 1'b1, op.byte_paddr, n, read_bytes, seq);
-      record.kind    = op.kind;
-      record.aq      = op.aq;
-      record.rl      = op.rl;
-      record.written = written;
+    new_value = atomic_new_value(op, old_value);
+    op.expected_result = (op.kind == UOP_AMO) ? amo_result(op, old_value) : '0;
+    op.effect_known    = 1'b1;
+    op.effect_cycle    = cycle;
+    op.effect_seq      = seq;
+    enter_pending(atomic_effect(op, new_value));
+    log_atomic(op, old_value, new_value);
+  endfunction
+
+  // ===========================================================================
+  // Atomics under the window of their own store-type walk
+  // ===========================================================================
+  // The counts of doubtful stores under which line data holds a prefix of
+  // the pending stores, or, when op is given, every pending store and the
+  // op's write after them
+  function void fitting_counts(logic [LINE_ADDR_BITS-1:0] line, logic [511:0] data, int unsigned hart, tnl_op op,
+                               output int unsigned fits[$]);
+    tnl_line_state state = line_state(line);
+    int unsigned   counts[$];
+    fits.delete();
+    if (state.doubtful[hart].size() == 0) counts.push_back(0);
+    else counts = state.doubt_options[hart];
+    foreach (counts[i]) begin
+      tnl_store_piece kept[$] = state.pending[hart];
+      tnl_store_piece gone[$] = state.dropped[hart];
+      string          error;
+      int             drained;
+      drop_doubtful(state, hart, counts[i]);
+      if (op != null) enter_pending(atomic_effect(op, atomic_new_value(op, atomic_old_value(op))));
+      error = match_line(line, data, "", hart, 1'b1, drained);
+      if (error == "" && (op == null || drained == state.pending[hart].size())) fits.push_back(counts[i]);
+      state.pending[hart] = kept;
+      state.dropped[hart] = gone;
     end
   endfunction
 
-  // No other hart wrote the line since the LR read it
-  function bit reservation_intact(logic [PA_BITS-1:0] paddr, int unsigned lr_seq);
-    return line_state(line_of(paddr)).external_seq <= lr_seq;
+  // nonint_o shows no rise when such an op is performed, so line data that
+  // leaves the hart before its result decides. The op is entered here when
+  // the data holds its write and fits no state without it. A write that
+  // leaves its word as it was cannot be seen, so the value it would have
+  // read is kept as a second choice for its result.
+  function void place_window_atomic(logic [LINE_ADDR_BITS-1:0] line, logic [511:0] data, int unsigned hart);
+    tnl_op       op = window_atomic[hart];
+    int unsigned plain[$];
+    int unsigned written[$];
+    logic [63:0] old_value;
+    if (op == null || line_of(op.byte_paddr[0]) != line) return;
+    fitting_counts(line, data, hart, null, plain);
+    fitting_counts(line, data, hart, op, written);
+    if (written.size() == 0) return;
+    if (plain.size() == 0) begin
+      if (in_doubt(line, hart)) settle_doubt(line, hart, written[0]);
+      window_atomic[hart] = null;
+      perform_atomic(op);
+      window_placed++;
+      tb_trace($sformatf("walk window: %s entered at line data of %h, result %h", op.describe(), {line, 6'b0}, op.expected_result));
+      return;
+    end
+    if (op.kind != UOP_AMO || in_doubt(line, hart)) return;
+    old_value = atomic_old_value(op);
+    if (atomic_new_value(op, old_value) != old_value) return;
+    op.unchanged_old.push_back(old_value);
+    op.unchanged_cycle.push_back(cycle);
+    window_unchanged++;
+  endfunction
+
+  // The result of a window AMO or SC that no line data has placed. It was
+  // performed after the last line data of its line left, or, with a write
+  // that changed nothing, before it.
+  function void close_window_atomic(tnl_op op, logic [XLEN-1:0] result);
+    if (window_atomic[op.hart] == op) window_atomic[op.hart] = null;
+    if (op.effect_known || (op.kind == UOP_SC && result != 0)) return;
+    if (op.kind == UOP_AMO && !in_doubt(line_of(op.byte_paddr[0]), op.hart) && result != amo_result(op, atomic_old_value(op))) begin
+      foreach (op.unchanged_old[i]) begin
+        if (amo_result(op, op.unchanged_old[i]) != result) continue;
+        op.expected_result = result;
+        op.effect_known    = 1'b1;
+        op.effect_cycle    = op.unchanged_cycle[i];
+        op.effect_seq      = seq;
+        log_atomic(op, op.unchanged_old[i], op.unchanged_old[i]);
+        return;
+      end
+    end
+    perform_atomic(op);
+  endfunction
+
+  // No other hart wrote the line between the LR's read and the SC's write
+  function bit reservation_intact(logic [PA_BITS-1:0] paddr, int unsigned lr_seq, int unsigned sc_seq);
+    tnl_line_state state = line_state(line_of(paddr));
+    foreach (state.external_seqs[i]) begin
+      if (state.external_seqs[i] > lr_seq && state.external_seqs[i] <= sc_seq) return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
   // ===========================================================================
@@ -857,6 +953,7 @@ class tnl_ref_model;
     end
     store_backlog[hart] = 1'b1;
     sq_handed[hart]     = sq_commits[hart];
+    window_atomic[hart] = null;
     foreach (bytes[key]) begin
       logic [7:0] value = memory.read_byte(key[PA_BITS-1:0]);
       if (value != bytes[key].value) apply_byte(key[PA_BITS-1:0], value, 1'b0);

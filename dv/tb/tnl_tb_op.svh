@@ -92,6 +92,10 @@ class tnl_op;
   logic [XLEN-1:0]      expected_result;
   bit                   effect_deferred;  // AMO on a line with refused stores in doubt
   bit                   walk_window;      // nonint_o rose for a store-type walk of this op
+  int                   walk_id = -1;     // ID of that walk once the walker took it
+  int unsigned          effect_seq;
+  logic [63:0]          unchanged_old[$]; // values a window AMO may have read, see close_window_atomic
+  longint               unchanged_cycle[$];
   bit                   io_matched;
   tnl_io_access         io_access;
 

@@ -358,6 +358,7 @@ class tnl_tb_tests extends tnl_tb_env;
       "sb_one_set":           test_sb_one_set();
       "store_walk_kill":      test_store_walk_kill();
       "refusal_load":         test_refusal_load();
+      "walk_atomic_snoop":    test_walk_atomic_snoop();
       default:          super.run_test(name);
     endcase
   endtask
@@ -4580,6 +4581,137 @@ class tnl_tb_tests extends tnl_tb_env;
     tb_info($sformatf("%s: refused grant in cycle %0d, bus_error_o %0d cycles later, load dispatched %0d cycles from the pulse, read %h (dropped stores %h)",
                       what, grant.cycle, state.bus_error_cycle - grant.cycle, lead, load.wb_data, dropped_word));
     take_back(line_va, what);
+  endtask
+
+  // ===========================================================================
+  // Another agent writes the line of a walk-window AMO or SC
+  // ===========================================================================
+  // Each op is the only one of its page, which has A set and D clear, so at
+  // the ROB head it walks with the store type and nonint_o is already high
+  // when it is performed. An AMO follows a load of its word, and an SC its
+  // LR. A first op of each kind runs alone and gives the cycles from the
+  // answer of its walk to its result. Another agent then writes the op's
+  // word through the home, the request queued from 20 cycles before that
+  // time to 4 after it, and the op's commit is held until the write is done.
+  // The snoop that takes the line is performed before the op's read or after
+  // its write, and the offsets must reach the second case for each kind.
+  localparam logic [XLEN-1:0] VA_WALK_ATOMIC = 64'h0000_0000_4017_0000;
+
+  task test_walk_atomic_snoop();
+    int unsigned page = 0;
+    int unsigned written[2] = '{0, 0};
+    int unsigned ahead[2] = '{0, 0};
+    int unsigned later[2] = '{0, 0};
+    int          span[2] = '{0, 0};
+    setup_sv39();
+    start_watch();
+    cfg.l2_latency_min = 20;
+    cfg.l2_latency_max = 20;
+    cfg.issue_rate     = 1000;
+    for (int k = 0; k < 64; k++) xlate.map_page(0, VA_WALK_ATOMIC + 64'(k) * 64'h1000, new_frame(), 1, 1, 0, 1, 0);
+    tick(12);
+    for (int kind = 0; kind < 2 && !failed; kind++) begin
+      uop_type_e op_kind = (kind == 0) ? UOP_AMO : UOP_SC;
+      walk_atomic_case(VA_WALK_ATOMIC + 64'(page++) * 64'h1000, op_kind, -1, span[kind], written[kind], ahead[kind], later[kind]);
+      for (int delay = span[kind] - 20; delay <= span[kind] + 4 && !failed; delay++) begin
+        int unused;
+        walk_atomic_case(VA_WALK_ATOMIC + 64'(page++) * 64'h1000, op_kind, (delay < 0) ? 0 : delay, unused, written[kind],
+                         ahead[kind], later[kind]);
+      end
+    end
+    if (failed) return;
+    $display("MEASURE walk_atomic_snoop %0d cases, walk answer to result %0d cycles for the AMO and %0d for the SC alone: the other agent's snoop taken after the op's write for %0d AMOs and %0d SCs (answered before the result for %0d and %0d), and before the op's access for %0d AMOs and %0d SCs",
+             page, span[0], span[1], written[0], written[1], ahead[0], ahead[1], later[0], later[1]);
+    if (written[0] == 0 || written[1] == 0) begin
+      tb_fail($sformatf("walk_atomic_snoop: no snoop took the line after the write of an AMO (%0d) or an SC (%0d)", written[0], written[1]));
+    end
+  endtask
+
+  // A negative delay runs the op alone and returns the cycles from the
+  // answer of its walk to its result
+  task walk_atomic_case(logic [XLEN-1:0] page, uop_type_e kind, int delay, output int span, ref int unsigned written,
+                        ref int unsigned ahead, ref int unsigned later);
+    string                     what = $sformatf("walk_atomic_snoop, %s, %s", choose(kind == UOP_AMO, "AMO", "SC"),
+                                                (delay < 0) ? "alone" : $sformatf("write %0d cycles after the walk", delay));
+    logic [XLEN-1:0]           vaddr = page + 64'h80 + 64'(8 * ((delay + 8) % 8));
+    logic [LINE_ADDR_BITS-1:0] line;
+    logic [VPN_BITS-1:0]       vpn = page[38:12];
+    tnl_op                     op;
+    tnl_l2_txn                 txn = null;
+    tnl_l2_event               snoop;
+    tnl_l2_event               answer;
+    longint                    offered = -1;
+    longint                    answered = -1;
+    tb_pte_t                   pte;
+    int                        level;
+    span = 0;
+
+    // DTLB entry with D clear, and the line in the cache
+    if (kind == UOP_AMO) begin
+      core.push(core.new_op(0, vaddr, SIZE_8, 0, 0, "DTLB fill"));
+      wait_settled(3000, what);
+      if (failed) return;
+      op = core.new_atomic(UOP_AMO, vaddr, SIZE_8, AMO_ADD, 0, 0, "D clear");
+    end else begin
+      core.push(core.new_atomic(UOP_LR, vaddr, SIZE_8, AMO_ADD, 0, 0, "D clear"));
+      op = core.new_atomic(UOP_SC, vaddr, SIZE_8, AMO_ADD, 0, 0, "D clear");
+    end
+    op.hold_commit = (delay >= 0);
+    core.push(op);
+
+    // The write is queued at the offset from the walk's answer
+    for (int waited = 0; waited < 3000 && !failed; waited++) begin
+      next_cycle();
+      if (offered < 0 && vif.walk_req_valid && vif.walk_req.access != ACCESS_LOAD && vif.walk_req.vpn == vpn) offered = cycle;
+      if (offered >= 0 && answered < 0 && vif.walk_rsp_valid) answered = cycle;
+      if (delay >= 0 && answered >= 0 && txn == null && cycle >= answered + longint'(delay)) begin
+        line = line_of(op.byte_paddr[0]);
+        txn  = home.add_virtual(TXN_VIRTUAL_WRITE, line, home.ports);
+        txn.write_mask = 64'hff << (8 * vaddr[5:3]);
+      end
+      if (op.hold_commit && (txn != null && txn.done || waited > 400)) op.hold_commit = 1'b0;
+      if (op.committed || op.killed || (offered < 0 && waited > 500)) break;
+    end
+    op.hold_commit = 1'b0;
+    if (failed) return;
+    if (offered < 0 || (delay >= 0 && txn == null)) begin
+      tb_fail($sformatf("%s: %s made no store-type walk for VPN %h (committed %0d)", what, op.describe(), vpn, op.committed));
+      return;
+    end
+    if (txn != null) wait_txn(txn, 2000, what);
+    wait_settled(3000, what);
+    if (failed) return;
+    op = done_op(op, what);
+    if (failed) return;
+    line = line_of(op.byte_paddr[0]);
+    void'(xlate.find_leaf(vpn, pte, level));
+    if (!pte.d) tb_fail($sformatf("%s: %s committed with D still clear for VPN %h", what, op.describe(), vpn));
+    if (delay < 0) begin
+      span = int'(op.wb_cycle - answered);
+      tb_info($sformatf("%s: walk answered in cycle %0d, %s result %h in cycle %0d", what, answered, op.describe(), op.wb_data, op.wb_cycle));
+      wait_txn(home.add_virtual(TXN_INVALIDATE, line, home.ports), 2000, what);
+      return;
+    end
+
+    // Where the snoop of the other agent met the op
+    snoop = watch.first(CHAN_SNP, -1, line, answered);
+    if (snoop == null) begin
+      tb_fail($sformatf("%s: no snoop of line %h was sent%s", what, {line, 6'b0}, watch.history(line, answered)));
+      return;
+    end
+    answer = watch.response_to(snoop);
+    if (answer == null) begin
+      tb_fail($sformatf("%s: %s has no response", what, snoop.describe()));
+      return;
+    end
+    if (watch.count(CHAN_REQ, -1, line, answer.cycle, op.wb_cycle) != 0) later++;
+    else if (answer.last_cycle < op.commit_cycle && (kind == UOP_AMO || op.wb_data == 0)) begin
+      written++;
+      if (answer.last_cycle <= op.wb_cycle) ahead++;
+    end
+    tb_info($sformatf("%s: walk answered in cycle %0d, snoop answered in cycle %0d (data %0d), %s result %h in cycle %0d, committed in cycle %0d",
+                      what, answered, answer.last_cycle, answer.has_data, op.describe(), op.wb_data, op.wb_cycle, op.commit_cycle));
+    wait_txn(home.add_virtual(TXN_INVALIDATE, line, home.ports), 2000, what);
   endtask
 
 endclass
