@@ -99,7 +99,9 @@ tb_home_check.sv      rule checks of the L2 home: two scripted caches send legal
                       raise no error, and one breach of each block rule, which must raise one
 tb_core_check.sv      result checks of the core and reference models: a scripted block answers a load,
                       a store, an AMO, an LR/SC pair, a FENCE and an uncached load correctly, which
-                      must raise no error, then breaks one rule per case, which must raise one
+                      must raise no error, then breaks one rule per case, which must raise one. The
+                      cases include loads around a bus error pulse and an AMO or SC under the window
+                      of its own store-type walk whose line another agent writes before its result
 ====================  ================================================================================
 
 1.3 Protocol models
@@ -330,7 +332,17 @@ core_check             (no design)                 The core and reference models
                                                    result, an AMO without nonint_o, an SC passing with no LR, an SC
                                                    result of 2, an AMO completing before it is the oldest op, an
                                                    uncached load with no device read or with two, a device read with
-                                                   no uncached op), each of which must raise an error.
+                                                   no uncached op), each of which must raise an error. A pulse that
+                                                   drops two stores of a word comes after the dispatch of a load of
+                                                   it. Reading the younger store is legal with the pulse one cycle
+                                                   later, and a breach with the pulse in the dispatch cycle or when
+                                                   the older store is read. An AMO, and an SC after its LR, walk with
+                                                   the store type under nonint_o. Legal: no line data before the
+                                                   result, line data holding the write followed by another agent's
+                                                   write to the word before the result, and the same for an AMO whose
+                                                   write changes nothing. Breaches: the AMO returns the word after
+                                                   the other agent's write or a corrupted value, and the SC fails
+                                                   after line data held its write.
 tb_top smoke           +test=smoke                 Stores of 1 to 8 bytes in Bare mode, loads of them with sign and
                                                    zero extension, and hits on every word of the line.
 tb_top latency         +test=latency               Wakeup at issue+3 and writeback at issue+4 for an aligned DTLB and
@@ -342,9 +354,11 @@ tb_top random          +test=random, +ops, +seed   Sv39 random traffic with flus
                                                    is refused while stores of its line are pending and none of them
                                                    is in doubt. Each refusal must pulse bus_error_o once with the
                                                    line address, and the reference model drops the stores of the line
-                                                   as section 6.3 gives. A load dispatched before the pulse may still
-                                                   return a dropped store's bytes. The same rate applies to every run
-                                                   that uses the random traffic settings.
+                                                   as section 6.3 gives. A load dispatched before the pulse cycle may
+                                                   still return the bytes of a dropped store that is the youngest
+                                                   older store to them, and a load dispatched in the pulse cycle or
+                                                   later never does. The same rate applies to every run that uses the
+                                                   random traffic settings.
 tb_top reset           +test=reset, +ops, +seed    As random, with resets in mid-traffic.
 tb_top random_refusal  +test=random_refusal,       As random with atomics, fences and uncached ops, 8 ownership
                        +ops, +seed                 grants in 100 refused, other-hart accesses at 60 per mille, and
@@ -567,11 +581,16 @@ reached the device.
 The reference model enters the store of an AMO, and of an SC that passed, in
 the cycle nonint_o rises with the op at the ROB head, because the block may
 write the line before the op commits. An AMO or SC whose store-type walk has
-already raised nonint_o shows no rise when it is performed, so it is entered
-at its result instead. The AMO result must equal the value the store
-replaced. An SC may succeed only with an LR of the same address before
-it, no SC, kill or reset between them, and no other hart's write to the line
-since the LR read it.
+already raised nonint_o shows no rise when it is performed. From the answer
+of its walk until its result, line data of its line that leaves the block
+decides. When the data holds every pending store and the op's write, and
+fits no state without the write, the op is entered there. Otherwise it is
+entered at its result. An AMO write that leaves its word unchanged cannot be
+seen in the data, so the value the AMO would have read when such data left is
+also accepted as its result, with nothing written. The AMO result must equal
+the value the store replaced. An SC may succeed only with an LR of the same
+address before it, no SC, kill or reset between them, and no other hart's
+write to the line between the LR's read and the SC's entry.
 
 The builds of the top-level testbench are listed below.
 
@@ -768,6 +787,27 @@ store_walk_kill       3.6, 5.3   In Sv39 a load fills the DTLB with a page whose
                                  must stay high until the op commits, and a refused request must
                                  keep its access type. Prints the ops performed and removed and
                                  the cycles of held kills and flushes.
+refusal_load          3.9        Two stores of a line, the second over the upper half of the        top
+                                 first, wait in the SB on an ownership request refused by
+                                 GrantData or by Grant. A load of their word is released at
+                                 dispatch from 2 cycles before the release of the refused grant to
+                                 12 after it (30 rounds). The reference model checks each value.
+                                 The run prints the loads dispatched before, in and after the
+                                 pulse cycle and the ones that read the dropped stores, and fails
+                                 unless each of the three cases is reached.
+walk_atomic_snoop     3.6, 5.3   In Sv39 an AMO after a load of its word, or an SC after its LR, is  top
+                                 the only op of a page with A set and D clear, so it walks with the
+                                 store type at the ROB head. A first op of each kind runs alone and
+                                 gives the cycles T from the answer of its walk to its result.
+                                 Another agent's write to the word is then queued at the home from
+                                 T - 20 to T + 4 cycles after the answer, and the op's commit is
+                                 held until the write is done (25 rounds of each kind). The
+                                 reference model checks the line data, the result, the SC's
+                                 reservation and final memory, and D must be set. The run prints T,
+                                 the ops whose line the snoop took after their write (and of these
+                                 the ones answered before the result), and the ops that asked for
+                                 their line again after the snoop, and fails unless the first case
+                                 is reached for an AMO and for an SC.
 ====================  =========  =================================================================  =====================
 
 5 Not covered
@@ -789,6 +829,11 @@ The items below are not covered by any test or model yet.
   random runs hold such stores in doubt (section 6.3).
 * Four-hart runs refuse no uncached read, and only mp_random_io_error refuses
   uncached writes.
+* Another agent's write between the write and the result of a walk-window AMO
+  or SC. In walk_atomic_snoop the snoop that takes the line after the op's
+  write is answered 1 to 3 cycles after the result, so at the top level only
+  a write between the result and the commit is reached. The earlier window is
+  checked by core_check alone.
 
 6 Four harts
 ================================================================================
@@ -920,9 +965,11 @@ for store-buffer ownership      none of them is in doubt, and no AMO or LR    ad
                                                                               that cycle or later. A dropped store is
                                                                               taken out of the coherence order and the
                                                                               lost-store rule. A later load of the hart
-                                                                              dispatched before the pulse may still
-                                                                              return its bytes, when it is the youngest
-                                                                              older store to the byte.
+                                                                              dispatched before the pulse cycle may
+                                                                              still return its bytes, when it is the
+                                                                              youngest older store to the byte, and one
+                                                                              dispatched in that cycle or later never
+                                                                              does.
 GrantData or Grant with error   no store of the hart is pending for the       The op must complete with a store access
 for an AMO or LR                line, no pulse for the line is due, and the   fault (AMO, cause 7) or a load access fault
                                 AMO or LR at the ROB head has issued and      (LR, cause 5), tval its address, without
