@@ -544,6 +544,10 @@ top_min_store_walk_kill_ARGS  := +test=store_walk_kill +seed=1
 top_max_store_walk_kill_BUILD := top_max
 top_max_store_walk_kill_ARGS  := +test=store_walk_kill +seed=1
 
+# Loads dispatched around a bus error pulse, and another agent's write to the
+# line of a walk-window AMO or SC after the op's write
+$(foreach test,refusal_load walk_atomic_snoop,$(eval $(call top_run,$(test))))
+
 
 # -----------------------------------------------------------------------------
 # Four harts

@@ -357,6 +357,8 @@ class tnl_tb_tests extends tnl_tb_env;
       "fault_not_kept":       test_fault_not_kept();
       "sb_one_set":           test_sb_one_set();
       "store_walk_kill":      test_store_walk_kill();
+      "refusal_load":         test_refusal_load();
+      "walk_atomic_snoop":    test_walk_atomic_snoop();
       default:          super.run_test(name);
     endcase
   endtask
@@ -4478,6 +4480,238 @@ class tnl_tb_tests extends tnl_tb_env;
                                                 op.describe(), op.kill_cycle));
     end
     if (!pte.d && op.committed) tb_fail_late("store without D", $sformatf("%s: %s committed with D still clear for VPN %h", what, op.describe(), vpn));
+  endtask
+
+  // ===========================================================================
+  // Loads dispatched around a bus error pulse
+  // ===========================================================================
+  // Two stores of a line, the second over the upper half of the first, wait
+  // in the SB on an ownership request whose grant the home refuses. A load of
+  // their word is held at dispatch and released at an offset from the release
+  // of the grant, so that it is dispatched before, in or after the pulse
+  // cycle. The reference model judges every value it returns.
+  task test_refusal_load();
+    int unsigned index = 0;
+    int unsigned ahead = 0;
+    int unsigned in_pulse = 0;
+    int unsigned after = 0;
+    int unsigned forwarded = 0;
+    setup_protocol(20);
+    cfg.set_full_speed();
+    for (int kind = 0; kind < 2 && !failed; kind++) begin
+      for (int offset = -2; offset <= 12 && !failed; offset++) begin
+        refusal_load_round(index++, kind == 1, offset, ahead, in_pulse, after, forwarded);
+      end
+    end
+    if (failed) return;
+    $display("MEASURE refusal_load %0d rounds: load dispatched before the pulse cycle in %0d (%0d of them read the dropped stores), in it in %0d, after it in %0d",
+             index, ahead, forwarded, in_pulse, after);
+    if (in_pulse == 0 || ahead == 0 || after == 0) begin
+      tb_fail($sformatf("refusal_load: the dispatch offsets did not reach a load before, in and after the pulse cycle (%0d, %0d, %0d)",
+                        ahead, in_pulse, after));
+    end
+  endtask
+
+  task refusal_load_round(int unsigned index, bit upgrade, int offset, ref int unsigned ahead, ref int unsigned in_pulse,
+                          ref int unsigned after, ref int unsigned forwarded);
+    string                     what = $sformatf("refusal_load round %0d (%s, offset %0d)", index, upgrade ? "Grant" : "GrantData", offset);
+    logic [XLEN-1:0]           line_va = 64'h81f0_0000 + 64'(index) * 64'h1040;
+    logic [LINE_ADDR_BITS-1:0] line = va_line(line_va);
+    tnl_l2_line                state = home_line(line_va);
+    tnl_op                     first = core.new_op(1, line_va, SIZE_8, 0, 0, "in the SB");
+    tnl_op                     second = core.new_op(1, line_va + 4, SIZE_4, 0, 0, "in the SB");
+    tnl_op                     load = core.new_op(0, line_va, SIZE_8, 0, 0, "around the pulse");
+    tnl_l2_event               grant;
+    logic [63:0]               dropped_word;
+    longint                    start;
+    int unsigned               base;
+    int unsigned               waited = 0;
+    int                        grant_at = 4;
+    int                        lead;
+
+    if (upgrade) share_line(line_va, what);
+    if (failed) return;
+    start = cycle;
+    base  = state.request_count;
+    state.hold_grant           = 1'b1;
+    state.error_next_ownership = 1'b1;
+    core.push(first);
+    core.push(second);
+    wait_committed(second, 2000, what);
+    wait_request(line_va, base, 400, what);
+    tick(20);
+
+    // Release the grant and the load's dispatch against each other
+    core.hold_dispatch = 1'b1;
+    core.push(load);
+    for (int t = 0; t <= grant_at + offset || t <= grant_at; t++) begin
+      state.hold_grant   = (t < grant_at);
+      core.hold_dispatch = (t != grant_at + offset);
+      tick();
+    end
+    core.hold_dispatch = 1'b0;
+    while (home.bus_errors_due(line) != 0 && !failed) begin
+      tick();
+      if (++waited > 2000) tb_fail($sformatf("%s: no bus_error_o for line %h within 2000 cycles of the refused grant", what, line_va));
+    end
+    wait_settled(3000, what);
+    if (failed) return;
+
+    grant = upgrade ? watch.first(CHAN_ACK_IN, ACK_GRANT, line, start) : watch.first(CHAN_GNT, GNT_DATA, line, start);
+    if (grant == null || !grant.error) begin
+      tb_fail($sformatf("%s: expected the ownership request answered with %s with error%s", what, upgrade ? "Grant" : "GrantData",
+                        watch.history(line, start)));
+      return;
+    end
+    if (!store_dropped(done_op(first, what)) || !store_dropped(done_op(second, what))) begin
+      tb_fail($sformatf("%s: a store that waited in the refused entry was written", what));
+      return;
+    end
+
+    // The committed copy counts, since a load that met the refused fill traps and is fetched again
+    load = done_op(load, what);
+    if (failed) return;
+    dropped_word = {done_op(second, what).store_data[31:0], done_op(first, what).store_data[31:0]};
+    lead = int'(load.dispatch_cycle - state.bus_error_cycle);
+    if (lead < 0) begin
+      ahead++;
+      if (load.wb_data == dropped_word) forwarded++;
+    end else if (lead == 0) in_pulse++;
+    else after++;
+    tb_info($sformatf("%s: refused grant in cycle %0d, bus_error_o %0d cycles later, load dispatched %0d cycles from the pulse, read %h (dropped stores %h)",
+                      what, grant.cycle, state.bus_error_cycle - grant.cycle, lead, load.wb_data, dropped_word));
+    take_back(line_va, what);
+  endtask
+
+  // ===========================================================================
+  // Another agent writes the line of a walk-window AMO or SC
+  // ===========================================================================
+  // Each op is the only one of its page, which has A set and D clear, so at
+  // the ROB head it walks with the store type and nonint_o is already high
+  // when it is performed. An AMO follows a load of its word, and an SC its
+  // LR. A first op of each kind runs alone and gives the cycles from the
+  // answer of its walk to its result. Another agent then writes the op's
+  // word through the home, the request queued from 20 cycles before that
+  // time to 4 after it, and the op's commit is held until the write is done.
+  // The snoop that takes the line is performed before the op's read or after
+  // its write, and the offsets must reach the second case for each kind.
+  localparam logic [XLEN-1:0] VA_WALK_ATOMIC = 64'h0000_0000_4017_0000;
+
+  task test_walk_atomic_snoop();
+    int unsigned page = 0;
+    int unsigned written[2] = '{0, 0};
+    int unsigned ahead[2] = '{0, 0};
+    int unsigned later[2] = '{0, 0};
+    int          span[2] = '{0, 0};
+    setup_sv39();
+    start_watch();
+    cfg.l2_latency_min = 20;
+    cfg.l2_latency_max = 20;
+    cfg.issue_rate     = 1000;
+    for (int k = 0; k < 64; k++) xlate.map_page(0, VA_WALK_ATOMIC + 64'(k) * 64'h1000, new_frame(), 1, 1, 0, 1, 0);
+    tick(12);
+    for (int kind = 0; kind < 2 && !failed; kind++) begin
+      uop_type_e op_kind = (kind == 0) ? UOP_AMO : UOP_SC;
+      walk_atomic_case(VA_WALK_ATOMIC + 64'(page++) * 64'h1000, op_kind, -1, span[kind], written[kind], ahead[kind], later[kind]);
+      for (int delay = span[kind] - 20; delay <= span[kind] + 4 && !failed; delay++) begin
+        int unused;
+        walk_atomic_case(VA_WALK_ATOMIC + 64'(page++) * 64'h1000, op_kind, (delay < 0) ? 0 : delay, unused, written[kind],
+                         ahead[kind], later[kind]);
+      end
+    end
+    if (failed) return;
+    $display("MEASURE walk_atomic_snoop %0d cases, walk answer to result %0d cycles for the AMO and %0d for the SC alone: the other agent's snoop taken after the op's write for %0d AMOs and %0d SCs (answered before the result for %0d and %0d), and before the op's access for %0d AMOs and %0d SCs",
+             page, span[0], span[1], written[0], written[1], ahead[0], ahead[1], later[0], later[1]);
+    if (written[0] == 0 || written[1] == 0) begin
+      tb_fail($sformatf("walk_atomic_snoop: no snoop took the line after the write of an AMO (%0d) or an SC (%0d)", written[0], written[1]));
+    end
+  endtask
+
+  // A negative delay runs the op alone and returns the cycles from the
+  // answer of its walk to its result
+  task walk_atomic_case(logic [XLEN-1:0] page, uop_type_e kind, int delay, output int span, ref int unsigned written,
+                        ref int unsigned ahead, ref int unsigned later);
+    string                     what = $sformatf("walk_atomic_snoop, %s, %s", choose(kind == UOP_AMO, "AMO", "SC"),
+                                                (delay < 0) ? "alone" : $sformatf("write %0d cycles after the walk", delay));
+    logic [XLEN-1:0]           vaddr = page + 64'h80 + 64'(8 * ((delay + 8) % 8));
+    logic [LINE_ADDR_BITS-1:0] line;
+    logic [VPN_BITS-1:0]       vpn = page[38:12];
+    tnl_op                     op;
+    tnl_l2_txn                 txn = null;
+    tnl_l2_event               snoop;
+    tnl_l2_event               answer;
+    longint                    offered = -1;
+    longint                    answered = -1;
+    tb_pte_t                   pte;
+    int                        level;
+    span = 0;
+
+    // DTLB entry with D clear, and the line in the cache
+    if (kind == UOP_AMO) begin
+      core.push(core.new_op(0, vaddr, SIZE_8, 0, 0, "DTLB fill"));
+      wait_settled(3000, what);
+      if (failed) return;
+      op = core.new_atomic(UOP_AMO, vaddr, SIZE_8, AMO_ADD, 0, 0, "D clear");
+    end else begin
+      core.push(core.new_atomic(UOP_LR, vaddr, SIZE_8, AMO_ADD, 0, 0, "D clear"));
+      op = core.new_atomic(UOP_SC, vaddr, SIZE_8, AMO_ADD, 0, 0, "D clear");
+    end
+    op.hold_commit = (delay >= 0);
+    core.push(op);
+
+    // The write is queued at the offset from the walk's answer
+    for (int waited = 0; waited < 3000 && !failed; waited++) begin
+      next_cycle();
+      if (offered < 0 && vif.walk_req_valid && vif.walk_req.access != ACCESS_LOAD && vif.walk_req.vpn == vpn) offered = cycle;
+      if (offered >= 0 && answered < 0 && vif.walk_rsp_valid) answered = cycle;
+      if (delay >= 0 && answered >= 0 && txn == null && cycle >= answered + longint'(delay)) begin
+        line = line_of(op.byte_paddr[0]);
+        txn  = home.add_virtual(TXN_VIRTUAL_WRITE, line, home.ports);
+        txn.write_mask = 64'hff << (8 * vaddr[5:3]);
+      end
+      if (op.hold_commit && (txn != null && txn.done || waited > 400)) op.hold_commit = 1'b0;
+      if (op.committed || op.killed || (offered < 0 && waited > 500)) break;
+    end
+    op.hold_commit = 1'b0;
+    if (failed) return;
+    if (offered < 0 || (delay >= 0 && txn == null)) begin
+      tb_fail($sformatf("%s: %s made no store-type walk for VPN %h (committed %0d)", what, op.describe(), vpn, op.committed));
+      return;
+    end
+    if (txn != null) wait_txn(txn, 2000, what);
+    wait_settled(3000, what);
+    if (failed) return;
+    op = done_op(op, what);
+    if (failed) return;
+    line = line_of(op.byte_paddr[0]);
+    void'(xlate.find_leaf(vpn, pte, level));
+    if (!pte.d) tb_fail($sformatf("%s: %s committed with D still clear for VPN %h", what, op.describe(), vpn));
+    if (delay < 0) begin
+      span = int'(op.wb_cycle - answered);
+      tb_info($sformatf("%s: walk answered in cycle %0d, %s result %h in cycle %0d", what, answered, op.describe(), op.wb_data, op.wb_cycle));
+      wait_txn(home.add_virtual(TXN_INVALIDATE, line, home.ports), 2000, what);
+      return;
+    end
+
+    // Where the snoop of the other agent met the op
+    snoop = watch.first(CHAN_SNP, -1, line, answered);
+    if (snoop == null) begin
+      tb_fail($sformatf("%s: no snoop of line %h was sent%s", what, {line, 6'b0}, watch.history(line, answered)));
+      return;
+    end
+    answer = watch.response_to(snoop);
+    if (answer == null) begin
+      tb_fail($sformatf("%s: %s has no response", what, snoop.describe()));
+      return;
+    end
+    if (watch.count(CHAN_REQ, -1, line, answer.cycle, op.wb_cycle) != 0) later++;
+    else if (answer.last_cycle < op.commit_cycle && (kind == UOP_AMO || op.wb_data == 0)) begin
+      written++;
+      if (answer.last_cycle <= op.wb_cycle) ahead++;
+    end
+    tb_info($sformatf("%s: walk answered in cycle %0d, snoop answered in cycle %0d (data %0d), %s result %h in cycle %0d, committed in cycle %0d",
+                      what, answered, answer.last_cycle, answer.has_data, op.describe(), op.wb_data, op.wb_cycle, op.commit_cycle));
+    wait_txn(home.add_virtual(TXN_INVALIDATE, line, home.ports), 2000, what);
   endtask
 
 endclass
