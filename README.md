@@ -244,20 +244,21 @@ its reason. Work may land with these, and a release may not.
   way, or another hart's head needs a grant parked here. It is a time-out,
   not a structural guarantee, and no run reaches it.
 - An AMO or SC whose walk opens the non-interruptible window shows no rise of
-  `nonint_o` when it is performed, so the core model enters it in the
-  reference model at its result. A write by another agent to its line between
-  the op's write and its result would be reported as a wrong result.
+  `nonint_o` when it is performed, so the core model enters it from the first
+  line data of its line that holds its write, or else at its result. At the
+  top level the snoop that takes such a line is answered after the result
+  (`top_walk_atomic_snoop`), so another agent's write between the op's write
+  and its result is checked only by `core_check`.
 - The GrantAck bound of the interface specification, section 3.8, is checked
   by no run. The home model only fails a GrantAck later than 4,000 cycles.
 - The cover points of the two refusal windows, `sb_refusal_taken` and
   `sb_refusal_pair`, are hit by no run. The random runs with refusals do not
   reach these windows, so the drop rule is shown only by the store-buffer unit
   testbench (test plan, section 9.3).
-- The reference models let a load dispatched in the cycle of a `bus_error_o`
-  pulse return a byte that the pulse dropped, which the interface
-  specification excludes. They hold a store in doubt when it committed before
-  the pulse and the SQ free count does not yet show it gone, and settle it
-  from a later load, line data or the end of the run.
+- The reference models hold a store in doubt when it committed before a
+  `bus_error_o` pulse and the SQ free count does not yet show it gone, and
+  settle it from a later load, line data or the end of the run. The store
+  buffer writes such a store when it reaches the buffer after the pulse.
 - MSHR, victim-table and WBB entry freeing is proved only to depth 21
   (`fv_free_mshr`, 2 MSHRs). Eventual freeing under a fair home
   (`fv_live_mshr`) and the freeing checks by k-induction
