@@ -127,9 +127,19 @@ listed in dv/known_failures.txt with its reason.
 2.1 Results
 --------------------------------------------------------------------------------
 
-dv/known_failures.txt lists one run, top_sb_one_set. Sixteen committed
+dv/known_failures.txt lists two runs. In top_sb_one_set, sixteen committed
 stores to lines of one 8-way set drain up to 7 cycles over the bound of the
 interface specification, section 9, in 4 of its 7 rounds of 16 lines.
+
+top_refusal_taken passes every check of its 43 rounds but never reaches its
+cover point. The MSHR intake merges the older entry's request into an MSHR of
+the line that is still waiting for its grant, also in the cycle in which that
+MSHR takes its refusal. From the next cycle it holds the request until the
+pulse, and then queues it. The GrantData and Grant rounds reach both cycles
+next to the window, a refusal in the cycle of the older entry's request and
+one in the cycle before it, so the window appears closed by the intake itself.
+A refused GrantData parked in a slot is taken, and pulsed, only once a way of
+its set is free, so its pulse waits on the grants of other lines.
 
 The measured figures are listed below.
 
@@ -386,6 +396,30 @@ tb_top refusal_io      +test=refusal_io            As refusal_commit at offsets 
                                                    stores sit behind the I/O store in another SB entry, which sent no
                                                    request. The pulse drops every entry of the line, so the fifth
                                                    must be dropped, and the third as in refusal_commit.
+tb_top refusal_pair    +test=refusal_pair          X is in M. Two stores of X, the second committed while the first
+                                                   drains (60 rounds over 6 commit gaps and 10 snoop offsets), then
+                                                   SnpInvalidate to X, with the next ownership grant of X held and
+                                                   refused. When the SB asks for X again, a third store of X commits
+                                                   and the grant is released. A store in the snoop data was written,
+                                                   and every other store of X committed before the pulse must be
+                                                   dropped, with one pulse for the line and the fourth store, after
+                                                   the pulse, written. Loads of every word after the pulse and from
+                                                   the L2, and home memory, are checked against that. The run fails
+                                                   unless one round dropped the closed head entry together with the
+                                                   entry behind it (cover point sb_refusal_pair).
+tb_top refusal_taken   +test=refusal_taken         Head entry W waits on a held grant while the older entry of X
+                                                   loses X twice, so it asks for X again only as the head. A younger
+                                                   entry of X behind an I/O store asks for X, and its request is
+                                                   refused by GrantData (9 rounds), by Grant for an Upgrade from S (9
+                                                   rounds), or by GrantData parked in an early-grant slot while ten
+                                                   held lines of the set take its ways (25 rounds). The refusal lands
+                                                   from 4 to 12 cycles after the release of W, or the ways are freed
+                                                   0 to 24 cycles ahead of it. Both entries must be dropped with one
+                                                   pulse and a store after the pulse written, checked as in
+                                                   refusal_pair. The run fails unless one round refused the younger
+                                                   entry's MSHR while the intake held the older entry's request
+                                                   (cover point sb_refusal_taken), and it fails on this revision
+                                                   (section 2.1).
 tb_top tput_hit        +test=tput_hit              Measures loads and stores per cycle on an L1-resident triad
                                                    against the targets 1.9 and 0.95, and prints a missed target.
 tb_top tput_miss       +test=tput_miss             Streaming miss kernel: two load streams and one store stream, the
@@ -1769,10 +1803,10 @@ revision. The head state enum then held a twelfth value that tnl_amo never
 entered, and its cover point was the only one missed, so the value was taken
 out of the package.
 
-The two sb_refusal points came later. No run has hit them yet, so both are in
-the known-misses list. Random runs with refusals drop two or more entries of
-a line at once, but none so far with the head among them, and none has
-refused an MSHR while the intake held an older request of its line.
+The two sb_refusal points came later. top_refusal_pair hits sb_refusal_pair
+(13 cycles in 60 rounds). sb_refusal_taken is still missed and stays in the
+known-misses list, because no run reaches it, top_refusal_taken included
+(section 2.1).
 
 9.4 Toggle coverage of the control state
 --------------------------------------------------------------------------------

@@ -522,6 +522,9 @@ $(eval $(call top_run,sb_lock_snoop))
 # of its line behind an I/O store
 $(foreach test,refusal_commit refusal_io,$(eval $(call top_run,$(test))))
 
+# Refused ownership in the two windows of the store buffer
+$(foreach test,refusal_taken refusal_pair,$(eval $(call top_run,$(test))))
+
 # A walk outstanding across satp changes
 $(eval $(call top_run,satp_walk))
 

@@ -221,13 +221,15 @@ module tnl_tb_cover
   assign held_lr_error = atomic_held_q && tb_top.u_dut.u_amo.atomic_rsp_i.valid && tb_top.u_dut.u_amo.atomic_rsp_i.error;
 
   // Events that tests must reach, read by them on the signal bundle
-  assign tb_top.bus.sb_first_drain = sb_first_drain;
-  assign tb_top.bus.sb_split_drain = sb_split_drain;
-  assign tb_top.bus.sb_drain_set   = tb_top.u_dut.u_sb.drain_o.set;
-  assign tb_top.bus.sb_lock_retry  = sb_lock_retry;
-  assign tb_top.bus.sb_retry_set   = wait_set;
-  assign tb_top.bus.held_lr_error  = held_lr_error;
-  assign tb_top.bus.mdp_queue_full = &tb_top.u_dut.u_mdp.queue_valid_q;
+  assign tb_top.bus.sb_first_drain   = sb_first_drain;
+  assign tb_top.bus.sb_split_drain   = sb_split_drain;
+  assign tb_top.bus.sb_drain_set     = tb_top.u_dut.u_sb.drain_o.set;
+  assign tb_top.bus.sb_lock_retry    = sb_lock_retry;
+  assign tb_top.bus.sb_retry_set     = wait_set;
+  assign tb_top.bus.held_lr_error    = held_lr_error;
+  assign tb_top.bus.mdp_queue_full   = &tb_top.u_dut.u_mdp.queue_valid_q;
+  assign tb_top.bus.sb_refusal_taken = tb_top.u_dut.u_cover_state.refusal_taken;
+  assign tb_top.bus.sb_refusal_pair  = tb_top.u_dut.u_cover_state.refusal_pair;
 
   // ===========================================================================
   // MSHR intake

@@ -106,5 +106,7 @@ interface tnl_tb_if
   logic           [SET_BITS-1:0]           sb_retry_set;
   logic                                    held_lr_error;
   logic                                    mdp_queue_full;
+  logic                                    sb_refusal_taken;
+  logic                                    sb_refusal_pair;
 
 endinterface

@@ -282,6 +282,9 @@ class tnl_tb_tests extends tnl_tb_env;
   longint                     retry_at = -1;
   int unsigned                set_retries;
   int unsigned                all_retries;
+  int unsigned                taken_hits;
+  int unsigned                pair_hits;
+  int unsigned                pulses_by_line[longint unsigned];
 
   // Store bursts of the refusal run
   bit                         refusal_mix;
@@ -350,6 +353,8 @@ class tnl_tb_tests extends tnl_tb_env;
       "lr_read_end":          test_lr_read_end();
       "refusal_commit":       test_refusal_commit(0);
       "refusal_io":           test_refusal_commit(1);
+      "refusal_taken":        test_refusal_taken();
+      "refusal_pair":         test_refusal_pair();
       "satp_walk":            test_satp_walk();
 
       // Interface rules
@@ -3499,6 +3504,13 @@ class tnl_tb_tests extends tnl_tb_env;
         #8;
         if (vif.rst_ni) begin
           if (vif.held_lr_error) held_lr_errors++;
+          if (vif.sb_refusal_taken) taken_hits++;
+          if (vif.sb_refusal_pair) pair_hits++;
+          if (vif.bus_error.valid) begin
+            longint unsigned key = longint'(line_of(vif.bus_error.addr));
+            if (!pulses_by_line.exists(key)) pulses_by_line[key] = 0;
+            pulses_by_line[key]++;
+          end
           if (vif.sb_first_drain && vif.sb_drain_set == drain_set && drain_start < 0) drain_start = cycle;
           if (vif.sb_split_drain && vif.sb_drain_set == drain_set && split_at < 0) split_at = cycle;
           if (vif.sb_lock_retry) begin
@@ -4016,6 +4028,298 @@ class tnl_tb_tests extends tnl_tb_env;
     tb_info($sformatf("%s: refused grant in cycle %0d, third store committed at %0d and %s, bus_error_o at %0d, fourth store committed at %0d",
                       what, grant.cycle, offset, gone ? "dropped" : "written", state.bus_error_cycle - grant.cycle,
                       done_op(fourth, what).commit_cycle - grant.cycle));
+  endtask
+
+  // ===========================================================================
+  // Refusal windows of the store buffer
+  // ===========================================================================
+  function int unsigned pulses_of(logic [XLEN-1:0] vaddr);
+    longint unsigned key = longint'(va_line(vaddr));
+    return pulses_by_line.exists(key) ? pulses_by_line[key] : 0;
+  endfunction
+
+  task wait_owned(logic [XLEN-1:0] vaddr, int unsigned limit, string what);
+    int unsigned waited = 0;
+    while (home_line(vaddr).dir[0] != DIR_OWNED || line_busy(va_line(vaddr))) begin
+      tick();
+      if (++waited > limit) begin
+        tb_fail($sformatf("%s: line %h not owned within %0d cycles", what, vaddr & ~64'h3f, limit));
+        return;
+      end
+    end
+  endtask
+
+  // The pulse of a refused grant released in cycle since
+  task wait_pulse(logic [XLEN-1:0] vaddr, longint since, int unsigned limit, string what);
+    int unsigned waited = 0;
+    while (home_line(vaddr).bus_error_cycle < since || home.bus_errors_due(va_line(vaddr)) != 0) begin
+      tick();
+      if (++waited > limit) begin
+        tb_fail($sformatf("%s: no bus_error_o for line %h within %0d cycles of its refused grant", what, vaddr & ~64'h3f, limit));
+        return;
+      end
+    end
+  endtask
+
+  // Every word of the line after the pulse, then from the L2 after a
+  // snoop takes the line back
+  task read_line_twice(logic [XLEN-1:0] line_va, string what, output tnl_op after[8]);
+    for (int pass = 0; pass < 2 && !failed; pass++) begin
+      tnl_op loads[8];
+      for (int word = 0; word < 8; word++) begin
+        loads[word] = core.new_op(0, line_va + 8 * word, SIZE_8, 0, 0, pass == 0 ? "after the pulse" : "from the L2");
+        core.push(loads[word]);
+      end
+      wait_settled(3000, what);
+      if (pass == 0) begin
+        after = loads;
+        take_back(line_va, what);
+      end
+    end
+  endtask
+
+  // Store outcome against the rule: dropped when it sat in the SB in the
+  // pulse cycle, written otherwise
+  task check_store(tnl_op op, bit expect_dropped, tnl_op after[8], string what);
+    tnl_op last = done_op(op, what);
+    tnl_op load;
+    if (last == null) return;
+    load = done_op(after[op.vaddr[5:3]], what);
+    if (store_dropped(last) != expect_dropped) begin
+      tb_fail($sformatf("%s: store %s committed in cycle %0d was %s by the reference model, expected %s", what, op.label,
+                        last.commit_cycle, expect_dropped ? "written" : "dropped", expect_dropped ? "dropped" : "written"));
+    end
+    if (load == null) return;
+    if (expect_dropped && load.wb_data == op.store_data) begin
+      tb_fail($sformatf("%s: the load after the pulse returned the dropped store %s (%h)", what, op.label, op.store_data));
+    end
+    if (!expect_dropped && load.wb_data != op.store_data) begin
+      tb_fail($sformatf("%s: the load after the pulse returned %h, expected the store %s (%h)", what, load.wb_data, op.label,
+                        op.store_data));
+    end
+    if (!expect_dropped && memory_word(op.vaddr) != op.store_data) begin
+      tb_fail($sformatf("%s: home memory holds %h for store %s, expected %h", what, memory_word(op.vaddr), op.label, op.store_data));
+    end
+    if (expect_dropped && memory_word(op.vaddr) == op.store_data) begin
+      tb_fail($sformatf("%s: home memory holds the dropped store %s", what, op.label));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // refusal_taken
+  // ---------------------------------------------------------------------------
+  // The younger entry's request is refused by GrantData, by Grant for its
+  // Upgrade, or by GrantData that waits in an early-grant slot of a full set
+  task test_refusal_taken();
+    int unsigned rounds = 0;
+    int unsigned hit_rounds[3];
+    setup_protocol(20);
+    cfg.set_full_speed();
+    start_event_monitor();
+    for (int kind = 0; kind < 3 && !failed; kind++) begin
+      hit_rounds[kind] = 0;
+      for (int offset = (kind == 2) ? 0 : 4; offset <= ((kind == 2) ? 24 : 12) && !failed; offset++) begin
+        int unsigned hits_before = taken_hits;
+        taken_round(rounds, kind, offset);
+        if (taken_hits != hits_before) hit_rounds[kind]++;
+        rounds++;
+      end
+    end
+    if (failed) return;
+    tb_info($sformatf("refusal_taken: %0d rounds, window reached in %0d rounds with GrantData, %0d with Grant and %0d from a slot",
+                      rounds, hit_rounds[0], hit_rounds[1], hit_rounds[2]));
+    if (hit_rounds[0] + hit_rounds[1] + hit_rounds[2] == 0) tb_fail("refusal_taken: no round refused a younger entry's MSHR while the intake held an older entry's request of the line");
+  endtask
+
+  // The older entry loses X twice, so it asks again only as the head. The
+  // younger entry, behind an I/O store, asks for X at allocation. Its grant is
+  // released offset cycles after the head's grant of W, or in the slot case
+  // it waits refused in a slot and the other lines of the set are released
+  // offset cycles before W.
+  task taken_round(int unsigned round, int kind, int offset);
+    string           what = $sformatf("refusal_taken case %0d offset %0d", kind, offset);
+    bit              upgrade = (kind == 1);
+    logic [XLEN-1:0] head_va = 64'h8240_0000 + 64'(round) * 64'h1000 + 64'h80;
+    logic [XLEN-1:0] line_va = 64'h8240_0000 + 64'(round) * 64'h1000 + 64'h140;
+    tnl_l2_line      head_state = home_line(head_va);
+    tnl_l2_line      state = home_line(line_va);
+    tnl_op           head = core.new_op(1, head_va + 8, SIZE_8, 0, 0, "head");
+    tnl_op           older = core.new_op(1, line_va, SIZE_8, 0, 0, "older");
+    tnl_op           younger = core.new_op(1, line_va + 8, SIZE_8, 0, 0, "younger");
+    tnl_op           later = core.new_op(1, line_va + 16, SIZE_8, 0, 0, "after the pulse");
+    tnl_op           after[8];
+    tb_txn_kind_e    snoop_kind = upgrade ? TXN_VIRTUAL_READ : TXN_INVALIDATE;
+    int unsigned     pulses = pulses_of(line_va);
+    int unsigned     base;
+    int unsigned     waited = 0;
+    longint          released;
+    logic [XLEN-1:0] crowd[$];
+
+    if (upgrade) share_line(line_va, what);
+    if (failed) return;
+    head_state.hold_grant = 1'b1;
+    core.push(head);
+    core.push(older);
+    wait_committed(older, 2000, what);
+    wait_owned(line_va, 2000, what);
+
+    // Two losses of X, the first asked for again at once
+    for (int loss = 0; loss < 2 && !failed; loss++) begin
+      base = state.request_count;
+      wait_txn(home.add_virtual(snoop_kind, va_line(line_va), 1), 1000, what);
+      if (loss == 0) begin
+        wait_request(line_va, base, 400, what);
+        wait_owned(line_va, 2000, what);
+      end
+    end
+    tick(20);
+    if (failed) return;
+
+    // Ten held lines of the set take its ways, so X is sent from a slot
+    if (kind == 2) begin
+      for (int k = 1; k <= 10; k++) begin
+        crowd.push_back(64'h8800_0140 + 64'(round) * 64'h10_0000 + 64'(k) * 64'h1000);
+        home_line(crowd[$]).hold_grant = 1'b1;
+        core.push(core.new_op(1, crowd[$], SIZE_8, 0, 0, "same set"));
+      end
+    end
+    base = state.request_count;
+    state.hold_grant           = 1'b1;
+    state.error_next_ownership = 1'b1;
+    core.push(core.new_op(1, VA_IO_BARE + 64'h40 * round, SIZE_8, 0, 0, "separator"));
+    core.push(younger);
+    wait_committed(younger, 2000, what);
+    wait_request(line_va, base, 400, what);
+    tick(30);
+
+    if (kind == 2) begin
+      state.hold_grant = 1'b0;
+      while (home.bus_errors_due(va_line(line_va)) == 0 && !failed) begin
+        tick();
+        if (++waited > 400) tb_fail($sformatf("%s: the refused grant of line %h was not sent within 400 cycles", what, line_va));
+      end
+      tick(20);
+      released = cycle;
+      foreach (crowd[k]) home_line(crowd[k]).hold_grant = 1'b0;
+      tick(offset);
+      head_state.hold_grant = 1'b0;
+    end else begin
+      released = cycle;
+      head_state.hold_grant = 1'b0;
+      tick(offset);
+      state.hold_grant = 1'b0;
+    end
+    wait_pulse(line_va, released, 2000, what);
+    if (failed) return;
+
+    core.push(later);
+    read_line_twice(line_va, what, after);
+    if (failed) return;
+    if (pulses_of(line_va) - pulses != 1) tb_fail($sformatf("%s: %0d bus_error_o pulses for line %h, expected one", what, pulses_of(line_va) - pulses, line_va));
+    check_store(older, 1'b1, after, what);
+    check_store(younger, 1'b1, after, what);
+    check_store(later, 1'b0, after, what);
+    if (ref_model.pending_count(va_line(line_va)) != 0) tb_fail($sformatf("%s: stores of line %h still pending after the drain", what, line_va));
+    tb_info($sformatf("%s: pulse in cycle %0d, %0d cycles in the window so far", what, state.bus_error_cycle, taken_hits));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // refusal_pair
+  // ---------------------------------------------------------------------------
+  task test_refusal_pair();
+    logic [XLEN-1:0] line_va = 64'h8250_0080;
+    int unsigned     rounds = 0;
+    int unsigned     refused = 0;
+    int unsigned     hit_rounds = 0;
+    setup_protocol(20);
+    cfg.set_full_speed();
+    start_event_monitor();
+    for (int gap = 0; gap < 16 && !failed; gap += 3) begin
+      for (int offset = 0; offset < 20 && !failed; offset += 2) begin
+        int unsigned hits_before = pair_hits;
+        bit          was_refused;
+        pair_round(line_va, gap, offset, was_refused);
+        refused += was_refused;
+        if (pair_hits != hits_before) hit_rounds++;
+        rounds++;
+      end
+    end
+    if (failed) return;
+    tb_info($sformatf("refusal_pair: %0d rounds, %0d refused, %0d dropped the closed head with the entry behind it", rounds, refused, hit_rounds));
+    if (hit_rounds == 0) tb_fail("refusal_pair: no pulse dropped the closed head together with the entry behind it");
+  endtask
+
+  task pair_round(logic [XLEN-1:0] line_va, int gap, int offset, output bit was_refused);
+    string       what = $sformatf("refusal_pair gap %0d offset %0d", gap, offset);
+    tnl_l2_line  state = home_line(line_va);
+    tnl_op       first = core.new_op(1, line_va, SIZE_8, 0, 0, "first");
+    tnl_op       second = core.new_op(1, line_va + 8, SIZE_8, 0, 0, "second");
+    tnl_op       third = core.new_op(1, line_va + 16, SIZE_8, 0, 0, "third");
+    tnl_op       later = core.new_op(1, line_va + 24, SIZE_8, 0, 0, "after the pulse");
+    tnl_op       after[8];
+    tnl_l2_event snoop = null;
+    tnl_l2_event answer = null;
+    longint      start;
+    longint      released;
+    int unsigned pulses;
+    int unsigned base;
+    int unsigned waited = 0;
+    bit          has_first;
+    bit          has_second;
+    string       outcome;
+
+    was_refused = 1'b0;
+    own_dirty(line_va, what);
+    if (failed) return;
+    start  = cycle;
+    pulses = pulses_of(line_va);
+    core.hold_commit = 1'b1;
+    core.push(first);
+    for (int filler = 0; filler < 4 * gap - 1; filler++) core.push(core.new_op(0, line_va + 48, SIZE_8, 0, 0, "filler"));
+    core.push(second);
+    wait_op(second, 500, what, 0);
+    tick(6);
+    core.hold_commit = 1'b0;
+    tick(offset);
+    base = state.request_count;
+    state.hold_grant = 1'b1;
+    state.error_next_ownership = 1'b1;
+    wait_txn(home.add_virtual(TXN_INVALIDATE, va_line(line_va), 1), 2000, what);
+    while (state.request_count == base && waited++ < 200) tick();
+    if (state.request_count != base) begin
+      was_refused = 1'b1;
+      core.push(third);
+      wait_committed(third, 400, what);
+      tick(6);
+      released = cycle;
+      state.hold_grant = 1'b0;
+      wait_pulse(line_va, released, 2000, what);
+    end else begin
+      state.hold_grant = 1'b0;
+      state.error_next_ownership = 1'b0;
+    end
+    if (failed) return;
+
+    core.push(later);
+    read_line_twice(line_va, what, after);
+    if (failed) return;
+    answer = snoop_answer(line_va, start, what, snoop);
+    if (answer == null) return;
+    has_first  = answer.has_data && line_word(answer.data, 0) == first.store_data;
+    has_second = answer.has_data && line_word(answer.data, 1) == second.store_data;
+    if (has_second && !has_first) tb_fail($sformatf("%s: snoop data holds the second store without the older first", what));
+    if (pulses_of(line_va) - pulses != int'(was_refused)) begin
+      tb_fail($sformatf("%s: %0d bus_error_o pulses for line %h, expected %0d", what, pulses_of(line_va) - pulses, line_va, was_refused));
+    end
+    check_store(first, was_refused && !has_first, after, what);
+    check_store(second, was_refused && !has_second, after, what);
+    if (was_refused) check_store(third, 1'b1, after, what);
+    check_store(later, 1'b0, after, what);
+    if (ref_model.pending_count(va_line(line_va)) != 0) tb_fail($sformatf("%s: stores of line %h still pending after the drain", what, line_va));
+    if (was_refused) outcome = "refused";
+    else outcome = "no request after the snoop";
+    tb_info($sformatf("%s: snoop data has first %0d second %0d, %s, pair cycles so far %0d", what, has_first, has_second,
+                      outcome, pair_hits));
   endtask
 
   // ===========================================================================
