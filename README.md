@@ -140,7 +140,7 @@ the row names the specification that sets one.
 | Deliberate test bugs against the four-hart runs | every row caught | not run on this revision. The last full run caught 12 of 15, with 2 of no effect and b7 missed (test plan, section 6.6) | `make mp-checker-bugs` |
 | Line and branch coverage of `rtl/` per unit, over every run of `make test` | 90 % of lines and of branches in each unit | 100 % of lines in every unit and 99.0 % of branches overall, the lowest unit at 95.2 % (lq) | `make coverage` |
 | Toggle coverage of the control state, rise and fall of each bit in the top-level and four-hart runs | none | 96.5 % of 8,030 edges. `tnl_dtlb` 83.6 % and `tnl_mshr` 65.2 %, every other unit 100 % | `make coverage` |
-| Cover points of the test plan, sections 4.1, 4.2 and 9.3 | every point hit | 117 hit and 3 missed (`held_lr_refused`, `sb_refusal_taken` and `sb_refusal_pair`, each in the known-misses list with its reason) | `make coverage` |
+| Cover points of the test plan, sections 4.1, 4.2 and 9.3 | every point hit | 118 hit and 2 missed (`held_lr_refused` and `sb_refusal_taken`, each in the known-misses list with its reason) | `make coverage` |
 | SymbiYosys proofs at the sizes of the test plan, section 8 | every proof passes | 24 of 24 pass in `make ci`, which are 7 unbounded proofs, 7 proofs bounded at their stated depths and 10 cover runs | `make formal` |
 | L1-L2 message model with split acknowledgment channels, 3 caches, 1 line | no error | 120,836 states, no error | `make model` |
 | Load, store-buffer and snoop pipeline model | no error | 166,032 states, no error | `make model` |
@@ -251,10 +251,20 @@ its reason. Work may land with these, and a release may not.
   and its result is checked only by `core_check`.
 - The GrantAck bound of the interface specification, section 3.8, is checked
   by no run. The home model only fails a GrantAck later than 4,000 cycles.
-- The cover points of the two refusal windows, `sb_refusal_taken` and
-  `sb_refusal_pair`, are hit by no run. The random runs with refusals do not
-  reach these windows, so the drop rule is shown only by the store-buffer unit
-  testbench (test plan, section 9.3).
+- The cover point `sb_refusal_taken` (a refusal of a younger store-buffer
+  entry's MSHR while the MSHR intake holds an older entry's request of the
+  line) is reached by no run. Its directed run `top_refusal_taken` passes
+  every check but fails its cover requirement (a known failure), because the
+  intake merges such a request into the refused MSHR in the cycle of the
+  refusal and holds it afterwards. `sb_refusal_pair` is hit by
+  `top_refusal_pair`.
+- A refused GrantData parked in an early-grant slot of a full set is taken,
+  and its `bus_error_o` pulse sent, only once a way of its set is free, so the
+  pulse waits on the grants of other lines. The interface specification,
+  section 3.9, gives the pulse no time bound.
+- The core model enters an AMO whose line holds stores in doubt only at its
+  result. Line data of that line leaving the block before the result would be
+  reported as wrong. No run reaches this.
 - The reference models hold a store in doubt when it committed before a
   `bus_error_o` pulse and the SQ free count does not yet show it gone, and
   settle it from a later load, line data or the end of the run. The store
