@@ -793,7 +793,7 @@ class tnl_l2_home;
       void'(ref_model.drop_pending(line, bus.index));
     end else begin
       tb_fail($sformatf("bus_error_o for line %h without a refused ownership grant %s%s", {line, 6'b0},
-                        (bus_errors_due(line, bus.index) != 0) ? "that has reached the block" : "left to pulse", where(bus.index)));
+                        choose(bus_errors_due(line, bus.index) != 0, "that has reached the block", "left to pulse"), where(bus.index)));
     end
   endfunction
 
