@@ -125,6 +125,14 @@ module tb_mp
       .bus (bus)
     );
 
+    // Victim choices for the GrantAck bound, as in tb_top
+    always_comb begin
+      bus.mshr_victim = '0;
+      if (u_dut.u_mshr.rsp_mshr && u_dut.u_mshr.coh_rsp_i.op == COH_VICTIM && !u_dut.u_mshr.coh_rsp_i.retry) begin
+        bus.mshr_victim[u_dut.u_mshr.rsp_id] = 1'b1;
+      end
+    end
+
     // The reset starts high so that every instance sees a falling edge before the first clock
     initial begin
       bus.rst_ni           = 1'b1;

@@ -53,6 +53,7 @@ module tb_home_check
     bus[port].l2_ack_out_valid = 1'b0;
     bus[port].l2_ack_out       = '0;
     bus[port].bus_error        = '0;
+    bus[port].mshr_victim      = '0;
   endfunction
 
   task automatic next_cycle();
@@ -102,6 +103,19 @@ module tb_home_check
     bus[port].l2_ack_out.id    = TXN_ID_BITS'(id);
     next_cycle();
     bus[port].l2_ack_out_valid = 1'b0;
+  endtask
+
+  task automatic victim_choice(int port, int id);
+    bus[port].mshr_victim     = '0;
+    bus[port].mshr_victim[id] = 1'b1;
+    next_cycle();
+    bus[port].mshr_victim = '0;
+  endtask
+
+  // GrantAck in the given cycle after the one of the last beat or the Grant
+  task automatic grant_ack_after(int port, int id, int cycles);
+    repeat (cycles - 1) next_cycle();
+    grant_ack(port, id);
   endtask
 
   // Wait for the last beat of a GNT message or for an ACK in message
@@ -272,7 +286,100 @@ module tb_home_check
     grant_ack(0, 2);
     expect_errors("two sharers, upgrade", 1'b0);
 
+    // GrantAck bound: 4 cycles after the later of the last beat and the
+    // victim choice, leaving out cycles in which a snoop waits
+    fresh();
+    request(0, REQ_READ_SHARED, 1, line_a);
+    await_gnt(0, beat);
+    grant_ack_after(0, 1, 4);
+    expect_errors("GrantAck 4 after last beat", 1'b0);
+
+    fresh();
+    request(0, REQ_READ_SHARED, 1, line_a);
+    await_gnt(0, beat);
+    repeat (6) next_cycle();
+    victim_choice(0, 1);
+    grant_ack_after(0, 1, 4);
+    expect_errors("GrantAck 4 after victim", 1'b0);
+
+    fresh();
+    victim_choice(0, 1);
+    request(0, REQ_READ_UNIQUE, 1, line_a);
+    await_gnt(0, beat);
+    grant_ack_after(0, 1, 4);
+    expect_errors("victim before the grant", 1'b0);
+
+    fresh();
+    home.line_state(line_of(line_b)).other_copy = 1'b1;
+    read_line(0, 1, line_b);
+    request(0, REQ_UPGRADE, 2, line_b);
+    await_ack(0, ack);
+    grant_ack_after(0, 2, 4);
+    expect_errors("GrantAck 4 after Grant", 1'b0);
+
+    // A snoop offered for 4 cycles and answered in the next leaves out 5
+    fresh();
+    bus[0].l2_snp_ready = 1'b0;
+    request(0, REQ_READ_SHARED, 1, line_a);
+    await_gnt(0, beat);
+    home.stray_snoop(line_of(line_b), SNP_SHARED, 0);
+    repeat (4) next_cycle();
+    bus[0].l2_snp_ready = 1'b1;
+    await_snoop(0, snoop);
+    respond(0, RSP_SNOOP, 0, snoop.snoop_id, line_b, 1'b0, '0);
+    grant_ack_after(0, 1, 3);
+    expect_errors("GrantAck 9 after, 5 snoop", 1'b0);
+
+    fresh();
+    home.line_state(line_of(line_a)).error_next_ownership = 1'b1;
+    request(0, REQ_READ_UNIQUE, 1, line_a);
+    await_gnt(0, beat);
+    grant_ack_after(0, 1, 30);
+    pulse_bus_error(0, line_a);
+    expect_errors("refused grant, late GrantAck", 1'b0);
+
     // Breaches
+    fresh();
+    request(0, REQ_READ_SHARED, 1, line_a);
+    await_gnt(0, beat);
+    grant_ack_after(0, 1, 5);
+    expect_errors("GrantAck 5 after last beat", 1'b1);
+
+    fresh();
+    request(0, REQ_READ_SHARED, 1, line_a);
+    await_gnt(0, beat);
+    repeat (6) next_cycle();
+    victim_choice(0, 1);
+    grant_ack_after(0, 1, 5);
+    expect_errors("GrantAck 5 after victim", 1'b1);
+
+    fresh();
+    home.line_state(line_of(line_b)).other_copy = 1'b1;
+    read_line(0, 1, line_b);
+    request(0, REQ_UPGRADE, 2, line_b);
+    await_ack(0, ack);
+    grant_ack_after(0, 2, 5);
+    expect_errors("GrantAck 5 after Grant", 1'b1);
+
+    fresh();
+    bus[0].l2_snp_ready = 1'b0;
+    request(0, REQ_READ_SHARED, 1, line_a);
+    await_gnt(0, beat);
+    home.stray_snoop(line_of(line_b), SNP_SHARED, 0);
+    repeat (4) next_cycle();
+    bus[0].l2_snp_ready = 1'b1;
+    await_snoop(0, snoop);
+    respond(0, RSP_SNOOP, 0, snoop.snoop_id, line_b, 1'b0, '0);
+    grant_ack_after(0, 1, 4);
+    expect_errors("GrantAck 10 after, 5 snoop", 1'b1);
+
+    fresh();
+    home.line_state(line_of(line_a)).error_next_ownership = 1'b1;
+    request(0, REQ_READ_UNIQUE, 1, line_a);
+    await_gnt(0, beat);
+    repeat (4010) next_cycle();
+    expect_errors("refused grant, no GrantAck", 1'b1);
+
     fresh();
     grant_ack(0, 5);
     expect_errors("GrantAck with no grant", 1'b1);

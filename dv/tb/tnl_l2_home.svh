@@ -46,6 +46,8 @@ class tnl_l2_txn;
   int unsigned               snoops_open;
   bit                        error;
   bit                        done;
+  longint                    grant_cycle;   // last GrantData beat or the Grant
+  longint                    grant_free;    // free_cycles of its port in that cycle
   logic [63:0]               write_mask;
   bit                        use_data;     // write write_data instead of fresh values
   logic [511:0]              write_data;
@@ -135,6 +137,13 @@ class tnl_l2_port;
   int unsigned              bus_errors_expected[longint unsigned];
   int unsigned              bus_errors_delivered[longint unsigned];
 
+  // GrantAck bound: cycles with no snoop offered or unanswered, and the
+  // latest victim choice of each MSHR ID since its last GrantAck
+  int unsigned              snoops_unanswered;
+  longint                   free_cycles;
+  longint                   victim_cycle[int unsigned];
+  longint                   victim_free[int unsigned];
+
   function new(int unsigned index);
     this.index = index;
   endfunction
@@ -157,6 +166,9 @@ class tnl_l2_port;
     rsp_middle = 1'b0;
     bus_errors_expected.delete();
     bus_errors_delivered.delete();
+    snoops_unanswered = 0;
+    victim_cycle.delete();
+    victim_free.delete();
   endfunction
 
   function bit quiet();
@@ -200,6 +212,18 @@ class tnl_l2_home;
   int unsigned      held_rsp_messages;
   longint           ack_to_victim_min = -1;   // fewest cycles from a GrantAck to a victim message of its line
   int unsigned      requests_after_wback;     // requests within 8 cycles of the WbAck of their line
+
+  // GrantAck after the later of the last beat and the victim choice, in
+  // cycles with no snoop waiting, for installed and for refused grants
+  localparam int unsigned GRANT_ACK_BOUND = 4;
+  int unsigned      installed_acks;
+  int unsigned      installed_after_victim;
+  int unsigned      installed_with_snoops;
+  longint           installed_ack_max;
+  string            installed_ack_worst;
+  int unsigned      installed_late;
+  int unsigned      refused_acks;
+  longint           refused_ack_max;
 
   // MSHR reuse on cacheable requests: REQ to first beat, last beat to GrantAck,
   // GrantAck to the next REQ with the same id
@@ -406,6 +430,13 @@ class tnl_l2_home;
     real gap        = (reuse_gap_count != 0) ? real'(reuse_gap_sum) / reuse_gap_count : 0.0;
     return $sformatf("REQ to first beat %0.1f, last beat to GrantAck %0.1f, GrantAck to next REQ of the id %0.1f, cycles on average (%0d, %0d, %0d samples)",
                      first_beat, install, gap, first_beat_count, install_count, reuse_gap_count);
+  endfunction
+
+  function string grant_ack_summary();
+    return $sformatf("GrantAck bound %0d%s: %0d installed grants, longest %0d cycles (%s), %0d over the bound, %0d timed from the victim choice, %0d with snoop cycles left out; %0d refused grants, longest %0d cycles",
+                     GRANT_ACK_BOUND, choose(cfg.victim_visible, "", " (not checked, no victim choices sampled)"), installed_acks,
+                     installed_ack_max, choose(installed_acks != 0, installed_ack_worst, "none"), installed_late,
+                     installed_after_victim, installed_with_snoops, refused_acks, refused_ack_max);
   endfunction
 
   function string final_check();
@@ -673,6 +704,8 @@ class tnl_l2_home;
     tnl_l2_line state = line_state(txn.line);
     txn.phase       = PHASE_WAIT_ACK;
     txn.phase_cycle = cycle;
+    txn.grant_cycle = cycle;
+    txn.grant_free  = bus.free_cycles;
     state.grant_last_cycle = cycle;
     state.grant_ops.push_back(kind);
     if (kind == GRANT_DATA && !error) fills++;
@@ -702,13 +735,24 @@ class tnl_l2_home;
   // ACK out is taken ahead of RSP in the same cycle
   function void sample_port(tnl_l2_port bus);
     virtual tnl_tb_if vif = bus.vif;
+    if (!vif.l2_snp_valid && bus.snoops_unanswered == 0) bus.free_cycles++;
     if (vif.l2_ack_out_valid) accept_grant_ack(bus, vif.l2_ack_out);
+    for (int unsigned id = 0; id < cfg.mshr_entries; id++) begin
+      if (vif.mshr_victim[id]) begin
+        tb_trace($sformatf("MSHR %0d victim chosen%s", id, where(bus.index)));
+        bus.victim_cycle[id] = cycle;
+        bus.victim_free[id]  = bus.free_cycles;
+      end
+    end
     if (ports == 1) sample_mshr_events(vif);
     while (bus.ack_transit.size() != 0 && bus.ack_transit_due[0] <= cycle) begin
       finish_grant_ack(bus, bus.ack_transit.pop_front());
       void'(bus.ack_transit_due.pop_front());
     end
     if (vif.l2_req_valid && vif.l2_req_ready) accept_request(bus, vif.l2_req);
+    if (vif.l2_rsp_valid && vif.l2_rsp_ready && !bus.rsp_middle && vif.l2_rsp.op == RSP_SNOOP && bus.snoops_unanswered != 0) begin
+      bus.snoops_unanswered--;
+    end
     if (vif.l2_rsp_valid && vif.l2_rsp_ready) accept_rsp_flit(bus, vif.l2_rsp);
     process_held_rsp(bus);
 
@@ -717,6 +761,7 @@ class tnl_l2_home;
                          {bus.snoop_presented.message.line, 6'b0}, where(bus.index)));
       bus.snoop_inflight.push_back(bus.snoop_presented);
       bus.snoop_presented = null;
+      bus.snoops_unanswered++;
     end
     begin
       tnl_l2_snoop oldest = (bus.snoop_inflight.size() != 0) ? bus.snoop_inflight[0] : bus.snoop_presented;
@@ -815,6 +860,7 @@ class tnl_l2_home;
       return;
     end
     txn.ack_sent = 1'b1;
+    check_ack_bound(bus, txn);
     line_state(txn.line).grant_ack_cycle = cycle;
     install_sum += cycle - txn.phase_cycle;
     install_count++;
@@ -829,6 +875,44 @@ class tnl_l2_home;
     end
     bus.ack_transit.push_back(txn);
     bus.ack_transit_due.push_back(cycle + cfg.ack_out_delay);
+  endfunction
+
+  // The bound runs from the later of the last beat and the victim choice of
+  // the MSHR, and counts only cycles with no snoop offered on SNP or waiting
+  // for its response. A victim choice before the GrantAck of an earlier grant
+  // of the same ID belongs to that grant and was dropped with it.
+  function void check_ack_bound(tnl_l2_port bus, tnl_l2_txn txn);
+    longint start      = txn.grant_cycle;
+    longint start_free = txn.grant_free;
+    longint counted;
+    bit     from_victim = 1'b0;
+    if (bus.victim_cycle.exists(txn.id) && bus.victim_cycle[txn.id] > start) begin
+      start       = bus.victim_cycle[txn.id];
+      start_free  = bus.victim_free[txn.id];
+      from_victim = 1'b1;
+    end
+    counted = bus.free_cycles - start_free;
+    bus.victim_cycle.delete(txn.id);
+    bus.victim_free.delete(txn.id);
+    if (txn.error) begin
+      refused_acks++;
+      if (counted > refused_ack_max) refused_ack_max = counted;
+      return;
+    end
+    installed_acks++;
+    if (from_victim) installed_after_victim++;
+    if (counted != cycle - start) installed_with_snoops++;
+    if (installed_acks == 1 || counted > installed_ack_max) begin
+      installed_ack_max   = counted;
+      installed_ack_worst = $sformatf("id %0d line %h, %s in cycle %0d, GrantAck in cycle %0d%s", txn.id, {txn.line, 6'b0},
+                                      choose(from_victim, "victim choice", "last beat or Grant"), start, cycle, where(bus.index));
+    end
+    if (counted > GRANT_ACK_BOUND && cfg.victim_visible) begin
+      installed_late++;
+      tb_fail_late("GrantAck bound", $sformatf("GrantAck id %0d line %h %0d cycles after its %s in cycle %0d (%0d cycles without a snoop waiting, bound %0d), last beat or Grant in cycle %0d%s",
+                   txn.id, {txn.line, 6'b0}, cycle - start, choose(from_victim, "victim choice", "last beat or Grant"), start, counted,
+                   GRANT_ACK_BOUND, txn.grant_cycle, where(bus.index)));
+    end
   endfunction
 
   // A request id is free again once its GrantAck has been sent

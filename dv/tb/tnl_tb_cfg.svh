@@ -54,6 +54,7 @@ class tnl_tb_cfg;
   int unsigned spurious_snoop = 0;
   int unsigned grant_m_rate   = 200;
   int unsigned ack_out_delay  = 0;
+  bit          victim_visible = 1'b1;   // victim choices sampled, GrantAck bound checked
 
   // ===========================================================================
   // Walker
