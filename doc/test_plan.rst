@@ -48,8 +48,9 @@ listed below.
 ====================  ================================================================================
 File                  Contents
 ====================  ================================================================================
-tb_top.sv             top module, build parameters, and the plusargs ``+test``, ``+seed``, ``+ops``,
-                      ``+max_cycles`` and ``+trace``
+tb_top.sv             top module, build parameters, the plusargs ``+test``, ``+seed``, ``+ops``,
+                      ``+max_cycles`` and ``+trace``, and the MSHR events taken from inside the design
+                      (frees, allocations and victim choices)
 tnl_tb_if.sv          signal bundle of the ``tnl_top`` ports
 tnl_tb_sva.sv         concurrent assertions on the ports: outputs quiet in reset and in the first
                       cycle after it, dispatch within the free counts, each wakeup closed by a
@@ -77,7 +78,8 @@ tnl_l2_home.svh       L2 home for one to four caches, each with its own channels
                       ignore. It fails a run on a request or message the block must not send in its
                       state, a missing GrantAck, an RSP message for a line whose GrantAck has not been
                       sent, a victim ID reused before its WbAck, a snoop not answered within 128
-                      cycles, or a missing or unexpected bus error.
+                      cycles, a GrantAck later than the bound below, or a missing or unexpected bus
+                      error.
 tnl_io_device.svh     uncached device behind the home. It logs every ReadNoSnoop and WriteNoSnoop
                       (address, size, mask, data, cycle), advances each byte it reads so that a second
                       read returns other data, and refuses a chosen read or write, or writes at a
@@ -101,6 +103,33 @@ tb_core_check.sv      result checks of the core and reference models: a scripted
                       a store, an AMO, an LR/SC pair, a FENCE and an uncached load correctly, which
                       must raise no error, then breaks one rule per case, which must raise one
 ====================  ================================================================================
+
+The home times every GrantAck against the rule of the interface specification,
+section 3.8. For a grant that installs its line (GrantData or Grant without
+error) it counts the cycles from the later of the last GrantData beat, or the
+Grant, and the victim choice of the MSHR up to the GrantAck. A cycle in which
+a snoop is offered on SNP, or has been taken and not yet answered on RSP, is
+not counted. More than 4 counted cycles fail the run. The ports do not show
+when a snoop holds the coherence port, so every cycle of an outstanding snoop
+is left out, and the check is looser than the rule while snoops are in
+flight.
+
+The victim choice is the cycle in which a victim response without a retry
+reaches the MSHR and reserves its way. tb_top and tb_mp take it from
+``tnl_mshr`` by one hierarchical reference per hart. A choice belongs to the
+first grant of its MSHR ID that is acknowledged after it, and a grant whose
+way was reserved earlier (an Upgrade, or a request that follows a grant
+under the same ID) is timed from its last beat or Grant alone. The netlist of
+``make gate-test`` has no victim choice to sample, so that run does not check
+the bound.
+
+Refused grants are not installed and have no bound. Each must still be
+answered with exactly one GrantAck, and the home fails a run when a GrantAck
+comes for an ID with no grant delivered, a second time, or not within 4,000
+cycles of the grant. Every run prints one summary line with the installed
+grants checked, the longest time and its grant, the grants over the bound,
+those timed from the victim choice and those with snoop cycles left out, and
+the longest time of a refused grant.
 
 1.3 Protocol models
 --------------------------------------------------------------------------------
@@ -127,9 +156,21 @@ listed in dv/known_failures.txt with its reason.
 2.1 Results
 --------------------------------------------------------------------------------
 
-dv/known_failures.txt lists one run, top_sb_one_set. Sixteen committed
-stores to lines of one 8-way set drain up to 7 cycles over the bound of the
-interface specification, section 9, in 4 of its 7 rounds of 16 lines.
+dv/known_failures.txt lists top_sb_one_set and the runs that break the
+GrantAck bound. Sixteen committed stores to lines of one 8-way set drain up
+to 7 cycles over the bound of the interface specification, section 9, in 4
+of its 7 rounds of 16 lines.
+
+The GrantAck bound of the interface specification, section 3.8, is broken in
+top_sb_one_set and in 24 other runs of the top and top_min builds, which
+have 99 runs in all. Each of the 24 fails on that bound alone. In the cases traced, a GrantData beat
+arrived before the victim choice of its MSHR or in the same cycle, and was
+parked in an early-grant slot. The GrantAck then came 5 cycles after the
+later of the last beat and the victim choice, or up to 31 cycles after it
+while the beats of other grants arrived back to back (top_random_seed3).
+Runs whose beats all arrive after the victim choice, such as tput_miss with
+7,675 grants, acknowledge every grant 3 cycles after its last beat. No
+refused grant took more than 3 cycles.
 
 The measured figures are listed below.
 
@@ -153,6 +194,9 @@ sb_parallel      12 ownership requests outstanding together and a      12, and t
 sb_one_set       12 lines of one set in 122 to 159 cycles, within      L + 5 x N + 40
                  every bound. 16 lines in 142 to 205 cycles, 4 of 7    cycles
                  rounds over the bound by up to 7 cycles (fails)
+random           GrantAck at most 25 cycles after the later of the     4 cycles
+                 last beat and the victim choice, 98 of 4,622
+                 installed grants over the bound (fails)
 ===============  ====================================================  ===============
 
 2.2 Continuous integration
@@ -312,17 +356,23 @@ tb_mshr                MSHR_ENTRIES, WBB_ENTRIES,  Misses, ownership requests, s
                                                    MSHRs fills the queue.
 home_check             (no design)                 The L2 home against two scripted caches: a read, a snoop of the
                                                    other cache, a WriteBack and uncached accesses, a refused
-                                                   ReadUnique and its bus error, an Upgrade from S, two sharers and an
-                                                   Upgrade, with no error, and a refused ReadUnique without its bus
-                                                   error, which the final check must report, then 18 breaches (a
-                                                   GrantAck with no grant or twice, an RSP message before GrantAck, a
-                                                   request before WbAck, a victim ID reused, ReadShared, ReadUnique or
-                                                   WriteBack of a line in S, a stray or repeated snoop response, an
-                                                   undefined RSP op, a request ID reused, an uncached access that
-                                                   crosses 8 bytes or whose mask does not match its size, a bus error
-                                                   with no refusal, one before its refusal reached the block, one for
-                                                   another line than the refused one, and two for one refusal), each
-                                                   of which must raise an error.
+                                                   ReadUnique and its bus error, an Upgrade from S, two sharers and
+                                                   an Upgrade, a GrantAck 4 cycles after the last beat, a later
+                                                   victim choice or a Grant, one 9 cycles after the last beat with a
+                                                   snoop outstanding for 5 of them, and a refused grant acknowledged
+                                                   after 30 cycles, with no error, and a refused ReadUnique without
+                                                   its bus error, which the final check must report, then 23 breaches
+                                                   (a GrantAck 5 cycles after the last beat, the victim choice or a
+                                                   Grant, or 10 cycles after with 5 snoop cycles, a refused grant
+                                                   with no GrantAck, a GrantAck with no grant or twice, an RSP
+                                                   message before GrantAck, a request before WbAck, a victim ID
+                                                   reused, ReadShared, ReadUnique or WriteBack of a line in S, a
+                                                   stray or repeated snoop response, an undefined RSP op, a request
+                                                   ID reused, an uncached access that crosses 8 bytes or whose mask
+                                                   does not match its size, a bus error with no refusal, one before
+                                                   its refusal reached the block, one for another line than the
+                                                   refused one, and two for one refusal), each of which must raise an
+                                                   error.
 core_check             (no design)                 The core and reference models against a scripted block: one legal
                                                    program of a store, loads, an AMO, LR and SC, a FENCE and an
                                                    uncached load, and kills held while nonint_o is high, then 9
@@ -789,6 +839,9 @@ The items below are not covered by any test or model yet.
   random runs hold such stores in doubt (section 6.3).
 * Four-hart runs refuse no uncached read, and only mp_random_io_error refuses
   uncached writes.
+* The GrantAck bound in cycles in which a snoop is outstanding, because the
+  ports do not show when it holds the coherence port, and on the netlist of
+  make gate-test, which has no victim choice to sample.
 
 6 Four harts
 ================================================================================
