@@ -162,16 +162,17 @@ to 7 cycles over the bound of the interface specification, section 9, in 4
 of its 7 rounds of 16 lines.
 
 The GrantAck bound of the interface specification, section 3.8, is broken in
-top_sb_one_set and in 26 other runs of the top, top_min and top_odd builds,
-which have 101 runs in all. Each of the 26 fails on that bound alone. In the
-cases traced, a GrantData beat arrived before the victim choice of its MSHR or
-in the same cycle, and was parked in an early-grant slot. The GrantAck then
-came 5 cycles after the later of the last beat and the victim choice, or up to
-31 cycles after it while the beats of other grants arrived back to back
-(top_random_seed3). Runs whose beats all arrive after the victim choice, such
-as tput_miss with 7,675 grants, acknowledge every grant 3 cycles after its
-last beat. No refused grant took more than 3 cycles. The runs of the top_max
-build and the four-hart runs have not yet been made with the check.
+top_sb_one_set and in 30 other runs of the top, top_min, top_odd and top_max
+builds, which have 109 runs in all. Each of the 30 fails on that bound alone.
+In the cases traced, a GrantData beat arrived before the victim choice of its
+MSHR or in the same cycle, and was parked in an early-grant slot. The GrantAck
+then came 5 cycles after the later of the last beat and the victim choice, or
+up to 69 cycles after it while the beats of other grants arrived back to back
+(top_max_random_atomic, 31 cycles on the default build in top_random_seed3).
+Runs whose beats all arrive after the victim choice, such as tput_miss with
+7,675 grants, acknowledge every grant 3 cycles after its last beat. No refused
+grant took more than 3 cycles. The four-hart runs have not yet been made with
+the check.
 
 The measured figures are listed below.
 
