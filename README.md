@@ -249,8 +249,13 @@ its reason. Work may land with these, and a release may not.
   top level the snoop that takes such a line is answered after the result
   (`top_walk_atomic_snoop`), so another agent's write between the op's write
   and its result is checked only by `core_check`.
-- The GrantAck bound of the interface specification, section 3.8, is checked
-  by no run. The home model only fails a GrantAck later than 4,000 cycles.
+- The block breaks the GrantAck bound of the interface specification,
+  section 3.8 (`top_ack_bound`, a known failure). A GrantData beat that
+  arrives before the victim choice of its MSHR, or in its cycle, is parked in
+  an early-grant slot, and its GrantAck comes 5 cycles after the later of the
+  two, or up to 69 cycles while the beats of other grants arrive back to back
+  (`top_max_random_atomic`). The other runs print the grants over the bound
+  without failing on it, so that their other checks stay in force.
 - The cover point `sb_refusal_taken` (a refusal of a younger store-buffer
   entry's MSHR while the MSHR intake holds an older entry's request of the
   line) is reached by no run. Its directed run `top_refusal_taken` passes
