@@ -667,9 +667,10 @@ The block keeps these rules:
   GrantAck on ACK out. For an installed line it is sent in the cycle after the
   tag and state write is accepted by the cache. When no snoop is waiting for
   the coherence port, that is at most 4 cycles after the later of the last
-  GrantData beat and the victim choice of its MSHR. A request can leave before
-  its MSHR has chosen a victim (section 9), and the victim choices of one set
-  are made one at a time, about 5 cycles apart. Each choice also waits for a
+  GrantData beat, or the Grant, and the victim choice of its MSHR, which is
+  the cycle in which the victim response reaches the MSHR. A request can
+  leave before its MSHR has chosen a victim (section 9), and the victim
+  choices of one set are made one at a time, about 5 cycles apart. Each choice also waits for a
   free write-back buffer line and victim ID, and for a way that is not locked,
   not reserved by another MSHR, not held after a fill, and not holding a line
   that a store-buffer entry holds and has not drained (the store-buffer head's
