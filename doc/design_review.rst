@@ -337,6 +337,13 @@ DR-42  The walker held a store-type walk off     architectural  A store, AMO or 
        flushed the store meanwhile. The                         cycle before its request is offered
        request stayed valid and the walker set                  until it commits (interface
        D for a store never performed.                           specification, section 3.6).
+DR-43  A GrantData beat arrived before the       protocol       Not fixed. The parked beat is copied      tb_top ack_bound (known failure), the
+       victim choice of its MSHR, or in its      timing         into its way only after the victim        bound measured in every top-level run.
+       cycle, and was parked in an early-grant                  choice, and that copy waits while the
+       slot. Its GrantAck came 5 cycles after                   beats of other grants arrive.
+       the later of the two, and up to 69
+       cycles while other grants' beats
+       arrived back to back (bound 4).
 =====  ========================================  =============  ========================================  ========================================
 
 7 Review of the miss queue
