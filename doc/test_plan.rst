@@ -302,16 +302,15 @@ testbench classes at -O1 cut the ``mp_min`` build from 794 to 612 CPU s, but
 its run ``mp_min_random`` took 181 s against 55 s, so the four-hart builds
 stay at -O1.
 
-The last whole run of ``.ci/run``, on a clean clone with an empty HOME and
-beside a synthesis and two layout runs, took 47.9 wall minutes and 299.7 CPU
-minutes. It passed every test, proof, mutant, lint, elaboration and coverage
-check except core_check, whose scripted block returned a load before an older
-AMO of its word was entered in the reference model. The scripted block now
-waits for such an AMO and core_check passes, but the whole run has not been
-repeated. The largest jobs are the four-hart builds with coverage (about
-2,400 CPU seconds for mp_max and 1,500 for mp). Dropping coverage from them
-would need the points that only they reach to be reached by top-level runs,
-and has not been done.
+The last whole run of ``.ci/run``, on a clean clone of this revision with an
+empty HOME and beside two or three layout runs, took 85.6 wall minutes and
+360.1 CPU minutes and passed every check. The run before it, on the revision
+before the GrantAck bound check and top_ack_bound, with fewer layout runs
+beside it, took 48.6 wall minutes and 250.4 CPU minutes. The largest jobs are
+the builds of mp_max (about 2,300 CPU seconds on the second run), mp (1,400),
+mp_min (700) and top_max (700). mp carries no coverage instrumentation, and
+mp_min and mp_max keep it because only mp_min_random reaches two branches of
+tnl_lq_order and the mp_max build could not be remade without it here.
 
 3 Tests
 ================================================================================

@@ -213,10 +213,11 @@ Each item below is a missing feature, a missed target or a failing test, with
 its reason. Work may land with these, and a release may not.
 
 - `make ci` misses its aims of 30 wall minutes on 8 cores and 150 CPU
-  minutes. Its last whole run took 47.9 wall minutes and 299.7 CPU minutes
-  beside a synthesis and two layout runs (test plan, section 2.2). The
-  largest jobs are the four-hart builds, which keep their coverage because
-  some points are reached by no top-level run.
+  minutes. `bash .ci/run` on a clean clone of this revision took 85.6 wall
+  minutes and 360.1 CPU minutes beside two or three layout runs, and 48.6 and
+  250.4 on the revision before the GrantAck bound check with fewer layouts
+  beside it (test plan, section 2.2). The four-hart builds mp_max and mp_min
+  are the largest jobs and keep their coverage.
 - `make pnr` under the boundary times has run for 4 of its 17 runs. `io`,
   `amo` and `alloc` met, and `dtlb` was stopped in detailed route with
   -19.6 ps left on the PMP chain after global route. The other 13 runs were
