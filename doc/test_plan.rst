@@ -307,7 +307,7 @@ empty HOME and beside two or three layout runs, took 85.6 wall minutes and
 360.1 CPU minutes and passed every check. The run before it, on the revision
 before the GrantAck bound check and top_ack_bound, with fewer layout runs
 beside it, took 48.6 wall minutes and 250.4 CPU minutes. The largest jobs are
-the builds of mp_max (about 2,300 CPU seconds on the second run), mp (1,400),
+the builds of mp_max (about 2,300 CPU seconds in the earlier run), mp (1,400),
 mp_min (700) and top_max (700). mp carries no coverage instrumentation, and
 mp_min and mp_max keep it because only mp_min_random reaches two branches of
 tnl_lq_order and the mp_max build could not be remade without it here.
