@@ -1768,9 +1768,12 @@ scheduler of ``tnl_lq_ctrl`` keeps 105 ps. The chain from the commit pointer
 of ``tnl_alloc`` through the commit of ``tnl_sq``, the commit handshake of
 ``tnl_sb`` and the release of ``tnl_sq`` back to ``tnl_alloc`` keeps 143 ps.
 Before placement every data path group of every run has positive setup slack
-at both corners. A layout of ``sta_pipe`` under an earlier table used up the
-margin of the PMP chain in placement (WC setup -14.1 ps on ``sta_o`` after
-global route), and a register on that chain is the fix if its layout misses.
+at both corners. The port buffers that the flow inserts and the routed wires
+take more than the margins of the first two chains. The store-address pipe's
+part of the PMP chain meets in layout, but ``tnl_dtlb`` is left with
+-10.2 ps after global route on ``pmp_rsp_o``, and ``tnl_sb`` with SB_ARCH on
+the atomic response of the drain chain. A register on each of the two chains
+is the fix, and it is not built.
 
 The glue logic of ``tnl_top`` (the flush filter of the result ports,
 ``drained`` and the predictor's dispatch filter) is in no layout run. The

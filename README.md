@@ -125,6 +125,7 @@ the row names the specification that sets one.
 | Streaming miss kernel, L2 at 40 cycles, each access at the next word of its line | at least 0.3 line fills per cycle | 0.317 line fills per cycle | `make test` (`top_tput_miss`) |
 | Streaming miss kernel, L2 at 40 cycles, every access at word 0 | at least 0.3 line fills per cycle | 0.324 line fills per cycle | `make test` (`top_tput_miss_fixed`) |
 | MSHR reuse on the streaming miss kernel, GrantAck to the next REQ of the same MSHR | at most 3 cycles on average (architecture specification, section 11.3) | 6.1 cycles (missed), and 5.3 cycles at word 0 | `make test` (`top_tput_miss`, `top_tput_miss_fixed`) |
+| GrantAck after the later of the last GrantData beat and the victim choice, with no snoop outstanding | at most 4 cycles (interface specification, section 3.8) | up to 25 cycles, 98 of 4,622 grants over the bound (missed), and up to 69 cycles in `top_max_random_atomic` | `make test` (`top_ack_bound`) |
 | Dense streaming kernel (8-byte accesses to every word), L2 at 40 cycles | none (bound in the architecture specification) | 0.139 line fills per cycle | `make test` (`top_tput_dense`) |
 | The MSHRs alone on a streaming miss pattern, L2 at 40 cycles | none | 0.326 line fills per cycle | `make test` (`mshr_stream`) |
 | `tnl_mshr` alone at the layout sizes (16 MSHRs, 4 ways, one load pipe) | none | 116,221 cells, and 44,210 at 2 MSHRs with a miss queue of 2 | `make pnr-synth PNR_RUN=mshr` with `PNR_PARAMS_mshr` set to each size |
@@ -174,8 +175,7 @@ the boundary times of `syn/port_budget.txt` (architecture specification,
 section 13.2). `tnl_mshr`, `tnl_lq`, `tnl_dtlb` and `tnl_sb` are above the
 40,000 cells of one layout run at the layout build's sizes. They are laid out
 at the reduced sizes or in the parts that the Sizes column gives, for the
-reasons listed in that section. `make pnr` runs `tnl_sb` at 8 entries, while
-the `sb` row below was synthesized at 9.
+reasons listed in that section.
 
 The figures below are those of `syn/pnr_report.py` (`make pnr-unit
 PNR_RUN=<run>`) on the RTL of this revision, with the table solved on it. A
@@ -187,25 +187,32 @@ net and no router violation.
 | `io` | `tnl_io` | none | 2,027 | 340.2 um2 | +200.0 / +30.3 ps | +584.2 / +6.7 ps | met |
 | `amo` | `tnl_amo` | LRSC window 64 | 7,063 | 1,002.9 um2 | +8.1 / +25.1 ps | +177.2 / +3.2 ps | met |
 | `alloc` | `tnl_alloc` | LQ 16, SQ 12 | 8,074 | 1,091.0 um2 | +89.1 / +14.8 ps | +329.6 / +4.2 ps | met |
-| `dtlb` | `tnl_dtlb` | 32 entries, 2 ports | 35,158 | | -19.6 ps after global route | | not finished (first attempt): stopped in detailed route after two hours. Worst path `priv_q` to `pmp_rsp_o`, on the PMP chain, under a table that gave `pmp_rsp_o` 661 ps where the final one gives 682 ps |
-| `pipe` | `tnl_pipe` | load pipe 0 | 7,445 | | | | not laid out under these budgets |
-| `sta_pipe` | `tnl_pipe` | store-address pipe | 7,229 | | | | not laid out under these budgets |
-| `mdp` | `tnl_mdp` | LQ 16, SQ 12 | 25,920 | | | | not laid out under these budgets |
-| `dcache` | `tnl_dcache` | 4 ways, one load pipe | 34,338 | | | | not laid out under these budgets |
-| `sq` | `tnl_sq` | SQ 12, one load pipe | 27,671 | | | | not laid out under these budgets |
-| `lq_ctrl` | `tnl_lq_ctrl` | LQ 16, SQ 12, one load pipe | 26,600 | | | | not laid out under these budgets |
-| `lq_addr` | `tnl_lq_addr` | LQ 16, one load pipe | 23,017 | | | | not laid out under these budgets |
+| `dtlb` | `tnl_dtlb` | 32 entries, 2 ports | 35,158 | | -10.2 ps after global route | | missed (second attempt): ended by the kernel for lack of memory in detailed route after two hours (13.2 GB). Worst path `priv_q` to `pmp_rsp_o`, on the PMP chain. The first attempt, under an earlier table, left -19.6 ps after global route |
+| `pipe` | `tnl_pipe` | load pipe 0 | 7,445 | 1,071.3 um2 | +52.7 / +23.7 ps | +255.1 / +2.0 ps | met |
+| `sta_pipe` | `tnl_pipe` | store-address pipe | 7,229 | 874.0 um2 | +17.7 / +24.0 ps | +207.4 / +3.6 ps | met |
+| `mdp` | `tnl_mdp` | LQ 16, SQ 12 | 25,920 | | | | not laid out under these budgets (machine time and memory) |
+| `dcache` | `tnl_dcache` | 4 ways, one load pipe | 34,338 | | | | not laid out under these budgets (machine time and memory) |
+| `sq` | `tnl_sq` | SQ 12, one load pipe | 27,671 | 3,693.6 um2 | +10.9 / +36.1 ps | +161.3 / +6.1 ps | met |
+| `lq_ctrl` | `tnl_lq_ctrl` | LQ 16, SQ 12, one load pipe | 26,600 | | | | not laid out under these budgets (machine time and memory) |
+| `lq_addr` | `tnl_lq_addr` | LQ 16, one load pipe | 23,017 | 3,240.0 um2 | -5.4 / +31.6 ps | +133.7 / +4.4 ps | missed (first attempt): WC setup -5.4 ps (total -10.9 ps) on the port-to-port path `head_i` to `head_part_o`, 336 ps before placement and 495 ps after layout with the flow's port buffers |
 | `sb` | `tnl_sb` | 9 entries, one load pipe | 40,367 | | | | not laid out under these budgets, and now above 40,000 cells at 9 entries |
-| `mshr` | `tnl_mshr` | 2 MSHRs, miss queue 2, LQ 16, one load pipe, 4 ways | 44,338 | | | | not laid out under these budgets |
-| `mshr_queue` | `tnl_mshr_queue` | miss queue of 8, LQ 16, one load pipe | 6,460 | | | | not laid out under these budgets |
-| `mshr_snoop` | `tnl_mshr_snoop` | snoop queue of 2 | 4,261 | | | | not laid out under these budgets |
-| `mshr_victim` | `tnl_mshr_victim` | 32 victim entries | 6,366 | | | | not laid out under these budgets |
-| `mshr_wake` | `tnl_mshr_wake` | 16 MSHRs | 6,075 | | | | not laid out under these budgets |
+| `mshr` | `tnl_mshr` | 2 MSHRs, miss queue 2, LQ 16, one load pipe, 4 ways | 44,338 | | | | not laid out under these budgets (machine time and memory) |
+| `mshr_queue` | `tnl_mshr_queue` | miss queue of 8, LQ 16, one load pipe | 6,460 | 869.1 um2 | +58.0 / +36.1 ps | +276.6 / +3.6 ps | met |
+| `mshr_snoop` | `tnl_mshr_snoop` | snoop queue of 2 | 4,261 | 644.6 um2 | +111.0 / +47.1 ps | +190.7 / +2.4 ps | met |
+| `mshr_victim` | `tnl_mshr_victim` | 32 victim entries | 6,366 | 1,035.4 um2 | +489.5 / +35.5 ps | +874.5 / +4.9 ps | met |
+| `mshr_wake` | `tnl_mshr_wake` | 16 MSHRs | 6,075 | 826.6 um2 | +18.4 / +25.8 ps | +275.6 / +4.4 ps | met |
 
-The cells are those of `make pnr-synth` on this revision. `io` and `amo` ran
-under the table before its last solve. It gave their ports the same times, or
-an input a later arrival than the final one does, so their results hold under
-the final table.
+The cells are those of `make pnr-synth` on this revision. 10 of the 17 runs
+met, `lq_addr` missed by 5.4 ps, `dtlb` and `sb` ended in detailed route with
+the figures after global route that their rows give, and `dcache`,
+`lq_ctrl`, `mdp` and `mshr` have not been laid out under these budgets. A
+detailed route of 23,000 to 36,000 cells took 7 to 13 GB of memory here, so
+no more than two large runs fit beside each other on this machine, and the
+kernel ended two of them when other jobs grew beside them.
+
+`io` and `amo` ran under the table before its last solve. It gave their
+ports the same times, or an input a later arrival than the final one does,
+so their results hold under the final table.
 
 ## 6 Known issues
 
@@ -216,18 +223,24 @@ its reason. Work may land with these, and a release may not.
   minutes. `bash .ci/run` on a clean clone of this revision took 85.6 wall
   minutes and 360.1 CPU minutes beside two or three layout runs, and 48.6 and
   250.4 on the revision before the GrantAck bound check with fewer layouts
-  beside it (test plan, section 2.2). The four-hart builds mp_max and mp_min
-  are the largest jobs and keep their coverage.
-- `make pnr` under the boundary times has run for 4 of its 17 runs. `io`,
-  `amo` and `alloc` met, and `dtlb` was stopped in detailed route with
-  -19.6 ps left on the PMP chain after global route. The other 13 runs were
-  not laid out, because a run of 20,000 to 44,000 cells takes one to three
-  hours here and the machine was shared with the synthesis and netlist runs.
-- Three chains across units keep less than the 150 ps margin of the other
-  nets before placement (34, 105 and 143 ps, architecture specification,
-  section 13.2). Placement of `sta_pipe` under an earlier table used up the
-  margin of the PMP chain, and a register on that chain is the fix if the
-  layout misses.
+  beside it (test plan, section 2.2). The four-hart builds are the largest
+  jobs, and mp_max and mp_min keep their coverage.
+- `make pnr` under the boundary times is not clean. 10 of its 17 runs met.
+  `lq_addr` missed WC setup by 5.4 ps on the port-to-port path `head_i` to
+  `head_part_o`. `dtlb` (second attempt) was ended by the kernel for lack of
+  memory in detailed route, with -10.2 ps after global route on the PMP
+  chain, and `sb` left SB_GRT after global route on the drain chain
+  (SB_END). `dcache`, `lq_ctrl`, `mdp` and `mshr` were not laid out, because
+  their detailed routes need 7 to 13 GB each and the machine's 24 GB held at
+  most two such runs beside the other work.
+- Two chains across units miss in layout. The PMP chain from `tnl_dtlb`
+  through the store-address pipe into `tnl_lq_ctrl` kept 105 ps before
+  placement, and the drain chain from `tnl_sb` through `tnl_dcache` back into
+  `tnl_sb` and on to `tnl_amo` kept 34 ps. The flow's port buffers and the
+  routed wires take more than that. The fix is a register on each chain,
+  which changes the RTL and needs new synthesis, netlist checks, a new table
+  and new layouts, and it has not been built. The SQ commit loop (143 ps)
+  met in `sq` and `alloc`.
 - The glue logic of `tnl_top` (the flush filter of the result ports, `drained`
   and the predictor's dispatch filter) is in no layout run. The sending times
   of the `tnl_mshr` sub-modules that are not laid out alone are assumed
@@ -256,7 +269,9 @@ its reason. Work may land with these, and a release may not.
   an early-grant slot, and its GrantAck comes 5 cycles after the later of the
   two, or up to 69 cycles while the beats of other grants arrive back to back
   (`top_max_random_atomic`). The other runs print the grants over the bound
-  without failing on it, so that their other checks stay in force.
+  without failing on it, so that their other checks stay in force. The check
+  leaves out every cycle of an outstanding snoop, which is looser than the
+  rule, and the netlist run of `make gate-test` does not time the bound.
 - The cover point `sb_refusal_taken` (a refusal of a younger store-buffer
   entry's MSHR while the MSHR intake holds an older entry's request of the
   line) is reached by no run. Its directed run `top_refusal_taken` passes
