@@ -1771,7 +1771,7 @@ Before placement every data path group of every run has positive setup slack
 at both corners. The port buffers that the flow inserts and the routed wires
 take more than the margins of the first two chains. The store-address pipe's
 part of the PMP chain meets in layout, but ``tnl_dtlb`` is left with
--10.2 ps after global route on ``pmp_rsp_o``, and ``tnl_sb`` with SB_ARCH on
+-10.2 ps after global route on ``pmp_rsp_o``, and ``tnl_sb`` with -35.1 ps on
 the atomic response of the drain chain. A register on each of the two chains
 is the fix, and it is not built.
 

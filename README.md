@@ -195,7 +195,7 @@ net and no router violation.
 | `sq` | `tnl_sq` | SQ 12, one load pipe | 27,671 | 3,693.6 um2 | +10.9 / +36.1 ps | +161.3 / +6.1 ps | met |
 | `lq_ctrl` | `tnl_lq_ctrl` | LQ 16, SQ 12, one load pipe | 26,600 | | | | not laid out under these budgets (machine time and memory) |
 | `lq_addr` | `tnl_lq_addr` | LQ 16, one load pipe | 23,017 | 3,240.0 um2 | -5.4 / +31.6 ps | +133.7 / +4.4 ps | missed (first attempt): WC setup -5.4 ps (total -10.9 ps) on the port-to-port path `head_i` to `head_part_o`, 336 ps before placement and 495 ps after layout with the flow's port buffers |
-| `sb` | `tnl_sb` | 9 entries, one load pipe | 40,367 | | | | not laid out under these budgets, and now above 40,000 cells at 9 entries |
+| `sb` | `tnl_sb` | 8 entries, one load pipe | 36,365 | | -35.1 ps after global route | | missed (first attempt at 8 entries): detailed route not finished in the time left, after it was stopped once for memory. Worst path `drain_gnt_i` to `atomic_rsp_o`, on the drain chain |
 | `mshr` | `tnl_mshr` | 2 MSHRs, miss queue 2, LQ 16, one load pipe, 4 ways | 44,338 | | | | not laid out under these budgets (machine time and memory) |
 | `mshr_queue` | `tnl_mshr_queue` | miss queue of 8, LQ 16, one load pipe | 6,460 | 869.1 um2 | +58.0 / +36.1 ps | +276.6 / +3.6 ps | met |
 | `mshr_snoop` | `tnl_mshr_snoop` | snoop queue of 2 | 4,261 | 644.6 um2 | +111.0 / +47.1 ps | +190.7 / +2.4 ps | met |
@@ -229,8 +229,8 @@ its reason. Work may land with these, and a release may not.
   `lq_addr` missed WC setup by 5.4 ps on the port-to-port path `head_i` to
   `head_part_o`. `dtlb` (second attempt) was ended by the kernel for lack of
   memory in detailed route, with -10.2 ps after global route on the PMP
-  chain, and `sb` left SB_GRT after global route on the drain chain
-  (SB_END). `dcache`, `lq_ctrl`, `mdp` and `mshr` were not laid out, because
+  chain, and `sb` left -35.1 ps after global route on the drain chain and
+  did not finish detailed route in the time left. `dcache`, `lq_ctrl`, `mdp` and `mshr` were not laid out, because
   their detailed routes need 7 to 13 GB each and the machine's 24 GB held at
   most two such runs beside the other work.
 - Two chains across units miss in layout. The PMP chain from `tnl_dtlb`
