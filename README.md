@@ -240,7 +240,7 @@ its reason. Work may land with these, and a release may not.
   routed wires take more than that. The fix is a register on each chain,
   which changes the RTL and needs new synthesis, netlist checks, a new table
   and new layouts, and it has not been built. The SQ commit loop (143 ps)
-  met in `sq` and `alloc`.
+  met in `sq` and `alloc`, and its part in `sb` has no layout figure yet.
 - The glue logic of `tnl_top` (the flush filter of the result ports, `drained`
   and the predictor's dispatch filter) is in no layout run. The sending times
   of the `tnl_mshr` sub-modules that are not laid out alone are assumed
