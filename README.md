@@ -187,7 +187,7 @@ net and no router violation.
 | `io` | `tnl_io` | none | 2,027 | 340.2 um2 | +200.0 / +30.3 ps | +584.2 / +6.7 ps | met |
 | `amo` | `tnl_amo` | LRSC window 64 | 7,063 | 1,002.9 um2 | +8.1 / +25.1 ps | +177.2 / +3.2 ps | met |
 | `alloc` | `tnl_alloc` | LQ 16, SQ 12 | 8,074 | 1,091.0 um2 | +89.1 / +14.8 ps | +329.6 / +4.2 ps | met |
-| `dtlb` | `tnl_dtlb` | 32 entries, 2 ports | 35,158 | | -10.2 ps after global route | | missed (second attempt): ended by the kernel for lack of memory in detailed route after two hours (13.2 GB). Worst path `priv_q` to `pmp_rsp_o`, on the PMP chain. The first attempt, under an earlier table, left -19.6 ps after global route |
+| `dtlb` | `tnl_dtlb` | 32 entries, 2 ports | 35,158 | | -10.2 ps after global route | | missed (second attempt): ended by the kernel for lack of memory in detailed route after two hours, at about 13 GB. Worst path `priv_q` to `pmp_rsp_o`, on the PMP chain. The first attempt, under an earlier table, left -19.6 ps after global route |
 | `pipe` | `tnl_pipe` | load pipe 0 | 7,445 | 1,071.3 um2 | +52.7 / +23.7 ps | +255.1 / +2.0 ps | met |
 | `sta_pipe` | `tnl_pipe` | store-address pipe | 7,229 | 874.0 um2 | +17.7 / +24.0 ps | +207.4 / +3.6 ps | met |
 | `mdp` | `tnl_mdp` | LQ 16, SQ 12 | 25,920 | | | | not laid out under these budgets (machine time and memory) |
