@@ -32,7 +32,6 @@ module tnl_dcache
 
     // Lines the store buffer keeps from victim choice
     input sb_keep_t [SB_ENTRIES-1:0] keep_i,
-    input sb_head_t                  keep_head_i,
 
     // Coherence operations
     input  coh_req_t coh_req_i,
@@ -399,7 +398,6 @@ module tnl_dcache
       .drain_set_i      (drain_i.set[SET_W-1:0]),
       .drain_block_o    (drain_block),
       .keep_i           (keep_i),
-      .keep_head_i      (keep_head_i),
       .load_touch_i     (touch_q),
       .load_touch_set_i (touch_set_q),
       .load_touch_way_i (touch_way_q),

@@ -46,9 +46,8 @@ module tnl_dcache_coh
     input  logic       [SET_W-1:0] drain_set_i,
     output logic                   drain_block_o,
 
-    // Lines the store buffer keeps, and the line of its head
+    // Lines the store buffer keeps
     input sb_keep_t [SB_ENTRIES-1:0] keep_i,
-    input sb_head_t                  keep_head_i,
 
     // Load hits for replacement
     input logic [LOAD_PIPES-1:0]            load_touch_i,
@@ -158,7 +157,6 @@ module tnl_dcache_coh
   logic     [  DCACHE_WAYS-1:0] spare_vec;
   logic     [  DCACHE_WAYS-1:0] free_vec;
   logic     [  DCACHE_WAYS-1:0] candidate_vec;
-  logic                         head_victim;
   logic     [        WAY_W-1:0] hit_way;
   logic                         victim_found;
   logic     [        WAY_W-1:0] victim_way;
@@ -205,17 +203,15 @@ module tnl_dcache_coh
     end
   end
 
-  // Victim candidates: an invalid way first, then a way no store-buffer
-  // entry keeps, and a kept way only for the line of the store-buffer head,
-  // because every entry behind the head waits for that one. The line itself
-  // is never a candidate.
-  assign head_victim   = keep_head_i.valid && (keep_head_i.line == b_req_q.line);
+  // Victim candidates: an invalid way first, then any way that no
+  // store-buffer entry keeps. A kept way is never a victim. The store buffer
+  // keeps at most DCACHE_WAYS - 1 ways of a set, so a choice waits only for
+  // ways that locks and other requests release. The line itself is never a
+  // candidate.
   assign allowed_vec   = ~lock_vec & ~shadow_vec & ~hit_vec & ~b_req_q.exclude[DCACHE_WAYS-1:0];
   assign spare_vec     = allowed_vec & ~keep_vec;
   assign free_vec      = spare_vec & ~valid_vec;
-  assign candidate_vec = (free_vec != '0) ? free_vec :
-                         (spare_vec != '0) ? spare_vec :
-                         head_victim ? allowed_vec : '0;
+  assign candidate_vec = (free_vec != '0) ? free_vec : spare_vec;
 
   // Operation outcome
   logic                 b_retry;
@@ -506,8 +502,7 @@ module tnl_dcache_coh
   `TNL_ASSERT(victim_way_allowed,
               (b_valid_q && is_victim && victim_found) |-> allowed_vec[victim_way])
   `TNL_ASSERT(victim_spares_kept_way,
-              (b_valid_q && is_victim && victim_found && !head_victim) |-> !keep_vec[victim_way])
-  `TNL_ASSERT(victim_kept_way_last,
-              (b_valid_q && is_victim && victim_found && keep_vec[victim_way]) |-> (spare_vec == '0))
+              (b_valid_q && is_victim && victim_found) |-> !keep_vec[victim_way])
+  `TNL_ASSERT(kept_ways_leave_one, (b_valid_q && is_victim) |-> (keep_vec != '1))
 
 endmodule

@@ -374,6 +374,11 @@ module tnl_dtlb
   logic                         req_free;
   logic                         first_pending;
   logic      [WALK_ID_BITS-1:0] first_slot;
+  logic                         window_wait_q;
+  logic      [WALK_ID_BITS-1:0] window_slot_q;
+  logic                         window_pick;
+  logic                         pick_pending;
+  logic      [WALK_ID_BITS-1:0] pick_slot;
   logic                         first_store;
   logic                         first_in_window;
   logic                         window_arm;
@@ -396,16 +401,21 @@ module tnl_dtlb
   end
 
   // A store-type walk leaves only inside the window of its op. The window is
-  // opened while the request register is free and nothing else loads, so the
-  // request follows one cycle after nonint_o rises, and a kill or flush in
-  // that first cycle still turns it into a load-type walk.
-  assign first_store     = first_pending && slot_q[first_slot].access != ACCESS_LOAD;
-  assign first_in_window = nonint_q && nonint_rob_q == slot_q[first_slot].rob;
+  // opened while the request register is free and nothing else loads, and the
+  // slot it opened for goes first in the next cycle, before any lower slot
+  // that a younger miss took in the opening cycle. So the request follows one
+  // cycle after nonint_o rises, and a kill or flush in that first cycle still
+  // turns it into a load-type walk.
+  assign window_pick     = window_wait_q && slot_q[window_slot_q].state == SLOT_PENDING;
+  assign pick_pending    = window_pick || first_pending;
+  assign pick_slot       = window_pick ? window_slot_q : first_slot;
+  assign first_store     = pick_pending && slot_q[pick_slot].access != ACCESS_LOAD;
+  assign first_in_window = nonint_q && nonint_rob_q == slot_q[pick_slot].rob;
   assign window_arm      = req_free && first_store && !first_in_window && !nonint_q
-      && !slot_killed[first_slot];
-  assign req_load        = req_free && first_pending && (!first_store || first_in_window);
-  assign req_slot        = first_slot;
-  assign req_next_store  = first_store && !slot_killed[first_slot];
+      && !slot_killed[pick_slot];
+  assign req_load        = req_free && pick_pending && (!first_store || first_in_window);
+  assign req_slot        = pick_slot;
+  assign req_next_store  = first_store && !slot_killed[pick_slot];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -439,9 +449,21 @@ module tnl_dtlb
       nonint_rob_q <= '0;
     end else if (window_arm) begin
       nonint_q     <= 1'b1;
-      nonint_rob_q <= slot_q[first_slot].rob;
+      nonint_rob_q <= slot_q[pick_slot].rob;
     end else if (window_end) begin
       nonint_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_wait_q <= 1'b0;
+      window_slot_q <= '0;
+    end else if (window_arm) begin
+      window_wait_q <= 1'b1;
+      window_slot_q <= pick_slot;
+    end else if (req_load || window_end) begin
+      window_wait_q <= 1'b0;
     end
   end
 
@@ -736,6 +758,7 @@ module tnl_dtlb
   `TNL_ASSERT(store_walk_offered_in_window,
               walk_req_valid_o && walk_req_o.access != ACCESS_LOAD |-> $past(nonint_q))
   `TNL_ASSERT(window_opens_free, window_arm |=> !req_valid_q)
+  `TNL_ASSERT(window_slot_first, window_arm |=> req_load && req_slot == $past(pick_slot))
   `TNL_ASSERT(fault_not_kept, fill_valid |-> !rsp_fault)
   `TNL_ASSERT_KNOWN(walk_req_valid_known, walk_req_valid_o)
 

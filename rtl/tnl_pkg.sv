@@ -682,12 +682,6 @@ package tnl_pkg;
     logic [WAY_BITS-1:0] way;
   } sb_keep_t;
 
-  // Line of the store-buffer head, whose victim choice may take a kept way
-  typedef struct packed {
-    logic                      valid;
-    logic [LINE_ADDR_BITS-1:0] line;
-  } sb_head_t;
-
   // A coherence operation accepted in cycle h answers in h + COH_LATENCY
   localparam int unsigned COH_LATENCY = 3;
 

@@ -7,8 +7,11 @@
 module tnl_sb
   import tnl_pkg::*;
 #(
-    parameter int unsigned SB_ENTRIES = DEF_SB_ENTRIES,
-    parameter int unsigned LOAD_PIPES = DEF_LOAD_PIPES
+    parameter  int unsigned SB_ENTRIES  = DEF_SB_ENTRIES,
+    parameter  int unsigned LOAD_PIPES  = DEF_LOAD_PIPES,
+    parameter  int unsigned DCACHE_WAYS = DEF_DCACHE_WAYS,
+    parameter  int unsigned DCACHE_SETS = DEF_DCACHE_SETS,
+    localparam int unsigned SET_W       = $clog2(DCACHE_SETS)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -34,9 +37,8 @@ module tnl_sb
     input  logic          [DC_BANKS-1:0] drain_gnt_i,
     output dc_lock_t                     lock_o,
 
-    // Held lines kept from the victim choice of younger requests
+    // Held lines kept from every victim choice
     output sb_keep_t [SB_ENTRIES-1:0] keep_o,
-    output sb_head_t                  keep_head_o,
 
     // Atomics
     input  sb_atomic_req_t   atomic_req_i,
@@ -63,7 +65,9 @@ module tnl_sb
   localparam int unsigned URGENT_CYCLES = 8;
   localparam int unsigned REFUSE_BITS = $clog2(URGENT_CYCLES + 1);
   localparam int unsigned LINE_BITS = LINE_BYTES * 8;
-  localparam int unsigned KEEP_WAIT_BITS = 9;
+  // Older entries of its set with which an entry behind the head may ask
+  localparam int unsigned ASK_AHEAD = DCACHE_WAYS - 2;
+  localparam int unsigned AHEAD_BITS = $clog2(ASK_AHEAD + 2);
 
   typedef logic [SB_ENTRIES-1:0] vec_t;
   typedef logic [IDX_BITS-1:0] idx_t;
@@ -441,6 +445,8 @@ module tnl_sb
   // Ownership requests
   // ===========================================================================
   vec_t     from_head;
+  vec_t     way_user;
+  vec_t     set_room;
   vec_t     early_need;
   logic     head_ask;
   logic     own_load;
@@ -448,9 +454,39 @@ module tnl_sb
   idx_t     ask_idx;
   own_req_t own_req_d;
 
+  // An entry behind the head asks only while at most DCACHE_WAYS - 2 older
+  // entries hold a line of its set, so the entries of one set that hold or
+  // ask for lines are always among its DCACHE_WAYS - 1 oldest. Their kept
+  // ways then leave one way of the set to other requests, a granted line is
+  // never the only victim left, and no grant waits for the buffer to drain.
+  // The head asks at once, and no older entry is of its set.
+  //
+  // Valid entries run from the head, so f is older than e when both are on
+  // the same side of the head pointer and f has the lower index, or when only
+  // f is at or above it (from_head).
+  assign way_user = valid_q & ~linger_q & ~io_q;
+
+
+  for (genvar e = 0; e < SB_ENTRIES; e++) begin : g_set_room
+    always_comb begin
+      logic [AHEAD_BITS-1:0] ahead;
+      logic                  older;
+      ahead = '0;
+      for (int f = 0; f < SB_ENTRIES; f++) begin
+        older = (from_head[f] == from_head[e]) ? (f < e) : from_head[f];
+        if ((f != e) && way_user[f] && older
+            && (line_q[f][SET_W-1:0] == line_q[e][SET_W-1:0])
+            && (ahead != AHEAD_BITS'(ASK_AHEAD + 1))) begin
+          ahead = ahead + 1'b1;
+        end
+      end
+      set_room[e] = ahead <= AHEAD_BITS'(ASK_AHEAD);
+    end
+  end
+
   for (genvar e = 0; e < SB_ENTRIES; e++) begin : g_from_head
     assign early_need[e] = valid_q[e] && !linger_q[e] && !asked_q[e] && !busy_q[e] && !denied_q[e]
-                        && !owned_q[e] && !io_q[e] && filled_q[e] && !drop_hit[e];
+                        && !owned_q[e] && !io_q[e] && filled_q[e] && !drop_hit[e] && set_room[e];
   end
 
   assign from_head = ~((vec_t'(1) << head_q) - vec_t'(1));
@@ -767,40 +803,16 @@ module tnl_sb
   // ===========================================================================
   // Kept lines
   // ===========================================================================
-  // Every entry that holds its line keeps its way from the victim choices of
-  // younger requests, so a line granted out of order waits for its turn to
-  // drain. Only the head's own request may take a kept way, which is enough
-  // for progress as long as the head can get an MSHR and its grant.
-  //
-  // Both can wait on kept ways, through MSHRs that younger requests hold
-  // while no way is free for them, or through another hart whose head needs
-  // a grant parked here. A head that has waited for its line for
-  // 2^KEEP_WAIT_BITS - 1 cycles therefore lifts every keep until it leaves.
-  // This is well above one L2 round trip, so it does not fire on a drain
-  // that only waits for its own grant.
-  logic [KEEP_WAIT_BITS-1:0] keep_wait_q;
-  logic                      keep_off;
-
-  assign keep_off = &keep_wait_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      keep_wait_q <= '0;
-    end else if (!head_live || head_io || owned_q[head_q] || head_done) begin
-      keep_wait_q <= '0;
-    end else if (!keep_off) begin
-      keep_wait_q <= keep_wait_q + 1'b1;
-    end
-  end
-
+  // An entry that holds its line keeps its way from every victim choice, so a
+  // line granted out of order waits for its turn to drain. Only entries that
+  // may ask keep, which leaves a way of each set that no entry keeps: an
+  // entry that took its line at allocation from the last drained entry
+  // without room in its set may lose it, and asks again once it has room.
   for (genvar e = 0; e < SB_ENTRIES; e++) begin : g_keep
-    assign keep_o[e].valid = valid_q[e] && !linger_q[e] && !io_q[e] && owned_q[e] && !keep_off;
+    assign keep_o[e].valid = valid_q[e] && !linger_q[e] && !io_q[e] && owned_q[e] && set_room[e];
     assign keep_o[e].set   = line_q[e][SET_BITS-1:0];
     assign keep_o[e].way   = way_q[e];
   end
-
-  assign keep_head_o.valid = head_live && !head_io;
-  assign keep_head_o.line  = line_q[head_q];
 
   // ===========================================================================
   // Forwarding
@@ -866,9 +878,7 @@ module tnl_sb
   `TNL_ASSERT(a_known_way,
               (commit_i.valid && known_q && (known_line_q == line0)) |-> (way0 == known_way_q))
   `TNL_ASSERT(a_one_writer, accept |-> !(atomic_fire || atomic_active_q))
-  // The keeps are lifted only for a head that still waits for its line
-  `TNL_ASSERT(a_keep_lifted_for_head, keep_off |-> (head_live && !head_io))
-  `TNL_ASSERT(a_keep_head_owner, keep_head_o.valid |-> !linger_q[head_q])
+  `TNL_ASSERT(a_ask_set_room, (own_load && (ask_pick != '0) && !head_ask) |-> (|(ask_pick & set_room)))
   for (genvar e = 0; e < SB_ENTRIES; e++) begin : g_held_way
     `TNL_ASSERT(a_held_way, (commit_i.valid && held0[e]) |-> (way_q[e] == way0))
     `TNL_ASSERT(a_filled_mask, filled_q[e] == (mask_q[e] != '0))
@@ -876,6 +886,21 @@ module tnl_sb
     `TNL_ASSERT(a_denied_idle, denied_q[e] |-> (valid_q[e] && !busy_q[e] && !owned_q[e]))
     // No request of the line is in flight while it is held in M or E
     `TNL_ASSERT(a_drop_unowned, drop_hit[e] |-> !owned_q[e])
+  end
+
+  // At most DCACHE_WAYS - 1 entries of one set hold lines or wait for them
+  for (genvar e = 0; e < SB_ENTRIES; e++) begin : g_set_keeps
+    logic [$clog2(SB_ENTRIES+1)-1:0] holders;
+    always_comb begin
+      holders = '0;
+      for (int f = 0; f < SB_ENTRIES; f++) begin
+        if ((keep_o[f].valid || (way_user[f] && busy_q[f]))
+            && (line_q[f][SET_W-1:0] == line_q[e][SET_W-1:0])) begin
+          holders = holders + 1'b1;
+        end
+      end
+    end
+    `TNL_ASSERT(a_set_keeps, (keep_o[e].valid || (way_user[e] && busy_q[e])) |-> (32'(holders) < DCACHE_WAYS))
   end
 
 endmodule

@@ -185,7 +185,6 @@ module tnl_top
   logic             [      DC_BANKS-1:0]               drain_gnt;
   dc_lock_t                                            sb_lock;
   sb_keep_t         [    SB_ENTRIES-1:0]               sb_keep;
-  sb_head_t                                            sb_keep_head;
   logic                                                sfence_wait;
   logic                                                barrier_wait;
 
@@ -497,8 +496,10 @@ module tnl_top
   // Store buffer
   // ===========================================================================
   tnl_sb #(
-      .SB_ENTRIES(SB_ENTRIES),
-      .LOAD_PIPES(LOAD_PIPES)
+      .SB_ENTRIES (SB_ENTRIES),
+      .LOAD_PIPES (LOAD_PIPES),
+      .DCACHE_WAYS(DCACHE_WAYS),
+      .DCACHE_SETS(DCACHE_SETS)
   ) u_sb (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -516,7 +517,6 @@ module tnl_top
       .drain_gnt_i       (drain_gnt),
       .lock_o            (sb_lock),
       .keep_o            (sb_keep),
-      .keep_head_o       (sb_keep_head),
       .atomic_req_i      (atomic_req),
       .atomic_req_ready_o(atomic_req_ready),
       .atomic_write_i    (atomic_write),
@@ -626,7 +626,6 @@ module tnl_top
       .amo_lock_i   (amo_lock),
       .lock_wait_o  (lock_wait),
       .keep_i       (sb_keep),
-      .keep_head_i  (sb_keep_head),
       .drain_rdata_o(drain_rdata),
       .coh_req_i    (coh_req),
       .coh_ready_o  (coh_ready),

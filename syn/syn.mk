@@ -81,7 +81,7 @@ PNR_PARAMS_sq       := SQ_ENTRIES 12 LOAD_PIPES 1
 PNR_PARAMS_lq       := LQ_ENTRIES 16 SQ_ENTRIES 12 LOAD_PIPES 1
 PNR_PARAMS_lq_ctrl  := LQ_ENTRIES 16 SQ_ENTRIES 12 LOAD_PIPES 1
 PNR_PARAMS_lq_addr  := LQ_ENTRIES 16 LOAD_PIPES 1
-PNR_PARAMS_sb       := SB_ENTRIES 8 LOAD_PIPES 1
+PNR_PARAMS_sb       := SB_ENTRIES 8 LOAD_PIPES 1 DCACHE_WAYS 4
 PNR_PARAMS_mshr     := MSHR_ENTRIES 2 QUEUE_ENTRIES 2 LQ_ENTRIES 16 LOAD_PIPES 1 DCACHE_WAYS 4
 
 # tnl_mshr is laid out whole at the smallest sizes of its range (2 MSHRs, a
@@ -113,7 +113,7 @@ PNR_PARAMS_mshr_wbb    :=
 PNR_UNIT_sq24       := tnl_sq
 PNR_PARAMS_sq24     := SQ_ENTRIES 24 LOAD_PIPES 1
 PNR_UNIT_sb16       := tnl_sb
-PNR_PARAMS_sb16     := SB_ENTRIES 16 LOAD_PIPES 1
+PNR_PARAMS_sb16     := SB_ENTRIES 16 LOAD_PIPES 1 DCACHE_WAYS 4
 
 # The whole load queue, laid out as its two halves above (make pnr-synth only)
 PNR_UNIT_lq         := tnl_lq

@@ -90,7 +90,6 @@ module tb_amo_pair;
         .drain_gnt_i       (drain_gnt[h]),
         .lock_o            (sb_lock[h]),
         .keep_o            (),
-        .keep_head_o       (),
         .atomic_req_i      (atomic_req[h]),
         .atomic_req_ready_o(atomic_req_ready[h]),
         .atomic_write_i    (atomic_write[h]),

@@ -90,7 +90,6 @@ module tb_amo_snoop;
       .drain_gnt_i       (drain_gnt),
       .lock_o            (sb_lock),
       .keep_o            (),
-      .keep_head_o       (),
       .atomic_req_i      (atomic_req),
       .atomic_req_ready_o(atomic_req_ready),
       .atomic_write_i    (atomic_write),
