@@ -253,15 +253,24 @@ not draining and is not behind a barrier, or allocates a new entry. A new
 entry whose line is held by an older entry, or by the last entry that drained,
 is owned at allocation in that way and sends no request. Any other new entry
 probes the coherence tag copy, and when its line is not in M or E it asks the
-MSHRs for ownership at once (ReadUnique, or Upgrade from S). A probe blocks
-snoops of its line while it is in flight, so a probe for every entry would
-keep a snoop waiting behind a run of stores committed after it. A snoop or
-eviction of the line clears the ownership of every entry and of the
-remembered line. An entry that loses a line it was granted asks for it again
-at once, but only once, because two harts that store to the same lines would
-otherwise take them from each other without end. After a second loss the
+MSHRs for ownership (ReadUnique, or Upgrade from S) once it has room in its
+set, as described below. A probe blocks snoops of its line while it is in
+flight, so a probe for every entry would keep a snoop waiting behind a run of
+stores committed after it. A snoop or eviction of the line clears the ownership of every entry and of
+the remembered line. An entry that loses a line it was granted asks for it
+again at once, but only once, because two harts that store to the same lines
+would otherwise take them from each other without end. After a second loss the
 entry waits until it is the head, which re-requests its line through the MSHR
 kept for the oldest requester.
+
+The head asks at once. An entry behind the head has room in its set while at
+most DCACHE_WAYS - 2 older entries of the SB are of its set, counting every
+entry that is neither lingering nor uncached, and it asks only while it has
+room. The entries of a set that hold or ask for lines are therefore among its
+DCACHE_WAYS - 1 oldest, and only those keep their ways from victim choice
+(section 6.3). An entry that was owned at allocation from the last drained
+entry without room keeps nothing, so it may lose the line, and it then asks
+again once it has room.
 
 Several entries of one line can have requests in flight at once (merged
 into one MSHR, waiting in the MSHR intake or in the miss queue), so a refused
@@ -1064,14 +1073,13 @@ compared and the younger joins the older. A request that needs ownership the
 pending request will not give sets a flag, and the MSHR follows a grant in S
 with an Upgrade. One allocation per set is made per cycle. The MSHR chooses a
 victim by PLRU among ways that are not locked, not reserved, not held after a
-fill and do not hold the line, and reserves it. A way whose line a store-buffer
-entry holds (owned, not yet drained) is kept. A kept way is chosen only when no
-other way qualifies, and only for the line of the store-buffer head. Any other
-request retries its victim choice. The store buffer lifts every keep once its
-head has waited 511 cycles for its own line, until the head holds it, so that
-the head still makes progress when the MSHRs it needs are held by younger
-requests waiting for a way, or when another hart's grant is parked. An Upgrade
-reserves the way of its S copy, which stays reserved if a snoop invalidates it.
+fill, not kept and do not hold the line, and reserves it. A way is kept while
+an SB entry with room in its set (section 4) owns its line and has not drained
+it, and a kept way is never a victim. The SB keeps at most DCACHE_WAYS - 1
+ways of a set, so at least one way of every set is free of keeps and no victim
+choice waits for the SB to drain. A choice that finds no way retries. An
+Upgrade reserves the way of its S copy, which stays reserved if a snoop
+invalidates it.
 Loads leave one MSHR free, which any ownership request of the SB may take,
 because every such request comes from a committed store or the ROB head.
 
@@ -1189,11 +1197,14 @@ ID. An entry with A clear is not used and the access walks again. A store
 that finds D clear walks with the store type when it is the oldest uncommitted
 op, and is otherwise held as described in section 4. A store-type walk leaves
 only inside a non-interruptible window of its op, because the walker may set D
-from the cycle after the request is offered. ``tnl_dtlb`` opens the window in a
-cycle in which its request register is free, so ``nonint_o`` rises one cycle
-before the request is offered. PMP and PMA are compared on the physical address
-in S2 for all accesses, including Bare mode, and applied in S3. Every lookup
-and PMP check reads ``satp``, the privilege, MXR, SUM, PMP and PMA from a
+from the cycle after the request is offered. Walk requests leave from the
+lowest pending slot. ``tnl_dtlb`` opens the window in a cycle in which its
+request register is free, and in the next cycle it offers the walk of the slot
+that the window opened for, ahead of any lower slot that a younger miss took in
+the opening cycle. ``nonint_o`` therefore rises one cycle before the request is
+offered. PMP and PMA are compared on the physical address in S2 for all
+accesses, including Bare mode, and applied in S3. Every lookup and PMP check
+reads ``satp``, the privilege, MXR, SUM, PMP and PMA from a
 register that ``tnl_dtlb`` loads from the ports at each edge (section 10).
 sfence.vma waits until the block is drained, invalidates the matching entries
 (keeping global entries for an ASID-specific fence), marks the walks in flight
