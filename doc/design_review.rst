@@ -327,11 +327,11 @@ DR-40  A load to a page with an invalid leaf     architectural  The fault travel
        faulted again with no walk: the DTLB                     and no entry is filled.
        kept a 4 KiB fault entry.
 DR-41  Sixteen committed stores to lines of one  performance    A way holding a line that a store-buffer  tb_top sb_one_set (known failure at
-       8-way set, grants 40 to 80 cycles late.                  entry owns is kept from every victim      N = 16), tb_dcache and tb_sb keep
-       Younger entries' fills evicted lines                     choice but the head's, and the keeps are  phases, assertions
-       granted to older entries before they                     lifted after the head waits 511 cycles.   victim_spares_kept_way and
-       drained, and the drain fell to one line                  Sixteen lines still miss the bound by up  victim_kept_way_last.
-       per round trip (343 to 1,209 cycles).                    to 7 cycles (known issue).
+       8-way set, grants 40 to 80 cycles late.                  entry owns is kept from victim choice,    N = 16), tb_dcache and tb_sb keep
+       Younger entries' fills evicted lines                     with the rule of DR-44. Sixteen lines     phases, assertion
+       granted to older entries before they                     still miss the bound by up to 7 cycles    victim_spares_kept_way.
+       drained, and the drain fell to one line                  (known issue).
+       per round trip (343 to 1,209 cycles).
 DR-42  The walker held a store-type walk off     architectural  A store, AMO or SC that walks with the    tb_top store_walk_kill on three builds,
        for 20 cycles and the core killed or                     store type is non-interruptible from the  tb_dtlb window phase.
        flushed the store meanwhile. The                         cycle before its request is offered
@@ -344,6 +344,26 @@ DR-43  A GrantData beat arrived before the       protocol       Not fixed. The p
        the later of the two, and up to 69
        cycles while other grants' beats
        arrived back to back (bound 4).
+DR-44  Committed stores to lines of one set      protocol       An entry behind the head asks for         tb_top sb_set_loads and
+       filled the SB while loads and younger     timing         ownership only while at most              sb_set_loads_sv39, tb_sb (ask limit per
+       entries missed in that set. Every way                    DCACHE_WAYS - 2 older entries of the SB   set), tb_dcache (no kept victim),
+       whose line an SB entry held was kept                     are of its set, and only such entries     assertions a_ask_set_room, a_set_keeps,
+       from every victim choice but the head's,                 keep their ways, so one way of every set  victim_spares_kept_way and
+       so the grants of loads and younger                       is free of keeps. A kept way is never a   kept_ways_leave_one.
+       entries were parked, with their                          victim, and the 511-cycle lift of every
+       GrantAcks held, until the head drained.                  keep is removed.
+       The head's own choice fell back to kept
+       ways and evicted lines that younger
+       entries held, which then asked for them
+       again.
+DR-45  A younger load missed the DTLB in the     interrupt      The slot for which the window opened      tb_top store_walk_younger on three
+       cycle the store-type window opened. The                  goes first in the cycle after nonint_o    builds, the top-level check of the
+       window was armed on the lowest pending                   rises, ahead of any lower slot.           request after each rise of nonint_o, the
+       walk slot, and the younger miss could                                                              window slot case of tb_dtlb, assertion
+       take a lower slot in that cycle, so its                                                            window_slot_first.
+       load-type walk was offered first and the
+       store-type request waited behind it with
+       nonint_o already high.
 =====  ========================================  =============  ========================================  ========================================
 
 7 Review of the miss queue
