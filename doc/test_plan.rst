@@ -348,7 +348,9 @@ tb_dtlb                DTLB_ENTRIES, PTW_WALKS,    Translation in Bare, M mode a
                                                    nonint_o falls one cycle after commit. A kill in the first
                                                    cycle of the window sends the walk with the load type and
                                                    leaves D clear, and a store-type walk answered with a page
-                                                   fault keeps the window until the trap.
+                                                   fault keeps the window until the trap. When a younger miss takes
+                                                   a lower free slot in the cycle the window opens, the next
+                                                   request offered must still be the store-type walk.
 tb_lq                  LQ_ENTRIES, SQ_ENTRIES,     Replay choice, wake-up on each wait reason, and the store-address
                        LOAD_PIPES, CYCLES, +seed,  search under random traffic and flushes, with the S3 cancel checked
                        +trace                      every cycle and applied to the modelled pass. Half the stores land
@@ -716,7 +718,9 @@ Every top-level test also runs the port assertions, checks each committed load
 with the reference model, and at the end drains the block, takes every line
 back through the home, compares memory with the reference model and checks
 that the free counts are full again and that every committed uncached store
-reached the device.
+reached the device. In the cycle after nonint_o rises for a store-type walk,
+the walker port must offer that walk with the store type, or with the load type
+when a kill or flush in the cycle of the rise removed the op.
 
 The reference model enters the store of an AMO, and of an SC that passed, in
 the cycle nonint_o rises with the op at the ROB head, because the block may
@@ -915,6 +919,16 @@ sb_one_set            9          12 and 16 committed stores to lines 4 KiB apart
                                  commit, where L is the longest REQ to first GrantData beat of the
                                  round. Prints N, L, the drain and the bound of each round. The
                                  largest build runs only the rounds of 16 stores.
+sb_set_loads          3.8, 9     Rounds of 24 committed 8-byte stores to lines 4 KiB apart (one     top
+                                 set, none in the cache), then 8-byte loads to 16 other lines of
+                                 that set, with new lines in every round and no snoops. The
+                                 reference model checks every load, no line may be requested twice
+                                 in the run, and every GrantAck must come within 10 cycles of its
+                                 last GrantData beat. Run top_sb_set_loads_sv39 repeats the
+                                 pattern in Sv39 over lines of two sets with a slow home (100 to
+                                 200 cycles to the first beat), where every GrantAck must come
+                                 within 400 cycles of its last beat. Prints the cycles of each
+                                 round, the longest GrantAck time and the lines requested twice.
 store_walk_kill       3.6, 5.3   In Sv39 a load fills the DTLB with a page whose A bit is set and   top, top_min, top_max
                                  D clear, and a store to the page at the ROB head walks with the
                                  store access type while the walker refuses the request for 20
@@ -927,6 +941,15 @@ store_walk_kill       3.6, 5.3   In Sv39 a load fills the DTLB with a page whose
                                  must stay high until the op commits, and a refused request must
                                  keep its access type. Prints the ops performed and removed and
                                  the cycles of held kills and flushes.
+store_walk_younger    3.6        In Sv39 a store to a page whose DTLB entry has D clear, or that    top, top_min, top_max
+                                 misses the DTLB, reaches the ROB head while younger loads to
+                                 other pages miss the DTLB and take walk slots as earlier walks
+                                 are answered. The walker answers after a few to a few tens of
+                                 cycles and holds its ready low at random. The store-type walk
+                                 must be offered in the cycle after nonint_o rises, and the
+                                 reference model checks the data. Prints the windows that opened
+                                 with a younger miss taking a walk slot in the opening cycle, and
+                                 fails when there is none.
 refusal_load          3.9        Two stores of a line, the second over the upper half of the        top
                                  first, wait in the SB on an ownership request refused by
                                  GrantData or by Grant. A load of their word is released at
