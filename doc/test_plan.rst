@@ -387,10 +387,11 @@ tb_sb                  SB_ENTRIES, LOAD_PIPES,     Merging, drain in allocation 
                                                    the line held in that cycle, stop forwarding them in that cycle
                                                    and leave later stores of the line to a new entry. The run fails
                                                    unless a pulse dropped two entries at once and one dropped an
-                                                   entry with its request in flight. Every entry that holds its line
-                                                   must show its set and way as kept, and the head its line. A
-                                                   phase holds some grants 700 cycles and fails unless the keeps
-                                                   were lifted while an entry held its line.
+                                                   entry with its request in flight. No entry behind the head may
+                                                   ask while more than DCACHE_WAYS - 2 older entries of its set are
+                                                   in the SB, and an entry that holds its line must show its set and
+                                                   way as kept exactly while it has room in its set. A phase stores
+                                                   to many lines of one set, so that the limit is reached often.
 tb_dcache              DCACHE_WAYS, DCACHE_SETS,   Loads, fill beats, drains, locks and coherence operations against
                        LOAD_PIPES, +seed, +cycles  the line model and PLRU, in phases on a few hot sets, back-to-back
                                                    installs into one set, all sets, and a reset in mid-traffic. Drain
@@ -402,10 +403,9 @@ tb_dcache              DCACHE_WAYS, DCACHE_SETS,   Loads, fill beats, drains, lo
                                                    Each load carries an LQ age, and with more than one pipe the run
                                                    fails unless an older load on a higher pipe won a bank over a
                                                    younger one on a lower pipe.
-                                                   A phase keeps random ways for store-buffer entries and names the
-                                                   line of a victim choice as the head's. It fails unless a victim
-                                                   was retried for kept ways, a victim spared a kept way, and the
-                                                   head's victim took a kept way and also spared one.
+                                                   A phase keeps random ways for store-buffer entries. A victim
+                                                   choice must never take a kept way, and a choice with only kept
+                                                   and locked ways left must retry.
 tb_mshr                MSHR_ENTRIES, WBB_ENTRIES,  Misses, ownership requests, snoops and other-hart traffic against
                        LOAD_PIPES, DCACHE_WAYS,    the L2 home and cache models. Every request is answered and every
                        LATENCY, STREAM, CYCLES,    MSHR and WBB entry freed, and cache and home memory agree with the
