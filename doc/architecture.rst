@@ -256,12 +256,12 @@ probes the coherence tag copy, and when its line is not in M or E it asks the
 MSHRs for ownership (ReadUnique, or Upgrade from S) once it has room in its
 set, as described below. A probe blocks snoops of its line while it is in
 flight, so a probe for every entry would keep a snoop waiting behind a run of
-stores committed after it. A snoop or eviction of the line clears the ownership of every entry and of
-the remembered line. An entry that loses a line it was granted asks for it
-again at once, but only once, because two harts that store to the same lines
-would otherwise take them from each other without end. After a second loss the
-entry waits until it is the head, which re-requests its line through the MSHR
-kept for the oldest requester.
+stores committed after it. A snoop or eviction of the line clears the
+ownership of every entry and of the remembered line. An entry that loses a
+line it was granted asks for it again at once, but only once, because two
+harts that store to the same lines would otherwise take them from each other
+without end. After a second loss the entry waits until it is the head, which
+re-requests its line through the MSHR kept for the oldest requester.
 
 The head asks at once. An entry behind the head has room in its set while at
 most DCACHE_WAYS - 2 older entries of the SB are of its set, counting every
