@@ -546,7 +546,7 @@ top_min_io_window_ARGS        := +test=io_window +seed=1
 top_max_io_window_BUILD       := top_max
 top_max_io_window_ARGS        := +test=io_window +seed=1
 top_max_sb_one_set_BUILD      := top_max
-top_max_sb_one_set_ARGS       := +test=sb_one_set +seed=1 +sb_lines=16
+top_max_sb_one_set_ARGS       := +test=sb_one_set +seed=1
 top_min_store_walk_kill_BUILD := top_min
 top_min_store_walk_kill_ARGS  := +test=store_walk_kill +seed=1
 top_max_store_walk_kill_BUILD := top_max
@@ -555,6 +555,9 @@ top_max_store_walk_kill_ARGS  := +test=store_walk_kill +seed=1
 # Loads dispatched around a bus error pulse, and another agent's write to the
 # line of a walk-window AMO or SC after the op's write
 $(foreach test,refusal_load walk_atomic_snoop,$(eval $(call top_run,$(test))))
+
+# Loads and stores to one set beyond its ways, in Bare and under Sv39
+$(foreach test,sb_set_loads sb_set_loads_sv39,$(eval $(call top_run,$(test))))
 
 
 # -----------------------------------------------------------------------------

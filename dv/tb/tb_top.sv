@@ -231,6 +231,7 @@ module tb_top
     cfg.sq_entries   = SQ_ENTRIES;
     cfg.load_pipes   = LOAD_PIPES;
     cfg.mshr_entries = MSHR_ENTRIES;
+    cfg.dcache_ways  = DCACHE_WAYS;
     cfg.ptw_walks    = PTW_WALKS;
     cfg.rob_entries  = ROB_ENTRIES;
     cfg.pmp_entries  = PMP_ENTRIES;

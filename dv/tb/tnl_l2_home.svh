@@ -196,6 +196,7 @@ class tnl_l2_home;
   bit               hold_requests;
   int unsigned      wback_delay;
   int               wback_latency = -1;   // fixed WbAck latency, or drawn like a grant
+  int               wback_latency_max = -1;   // above wback_latency, WbAck drawn from the range between
 
   // Statistics
   int unsigned      fills;
@@ -271,6 +272,12 @@ class tnl_l2_home;
 
   function int unsigned latency();
     return rand_range(cfg.l2_latency_min, cfg.l2_latency_max);
+  endfunction
+
+  function int unsigned wback_cycles();
+    if (wback_latency < 0) return latency();
+    if (wback_latency_max > wback_latency) return rand_range(wback_latency, wback_latency_max);
+    return wback_latency;
   endfunction
 
   function void mark_busy(logic [LINE_ADDR_BITS-1:0] line);
@@ -1156,7 +1163,7 @@ class tnl_l2_home;
       message.ack.id      = head.id;
       message.ack.error   = cfg.grant_error != 0 && wback_acks % 16 == 15;
       wback_acks++;
-      message.ready_cycle = cycle + ((wback_latency >= 0) ? wback_latency : latency()) + wback_delay;
+      message.ready_cycle = cycle + wback_cycles() + wback_delay;
       bus.ack_queue.push_back(message);
     end
   endfunction

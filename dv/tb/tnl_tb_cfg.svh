@@ -11,6 +11,7 @@ class tnl_tb_cfg;
   int unsigned sq_entries;
   int unsigned load_pipes;
   int unsigned sb_entries = DEF_SB_ENTRIES;
+  int unsigned dcache_ways = DEF_DCACHE_WAYS;
   int unsigned mshr_entries;
   int unsigned ptw_walks;
   int unsigned rob_entries;

@@ -361,6 +361,8 @@ class tnl_tb_tests extends tnl_tb_env;
       "io_window":            test_io_window();
       "fault_not_kept":       test_fault_not_kept();
       "sb_one_set":           test_sb_one_set();
+      "sb_set_loads":         test_sb_set_loads(0);
+      "sb_set_loads_sv39":    test_sb_set_loads(1);
       "store_walk_kill":      test_store_walk_kill();
       "refusal_load":         test_refusal_load();
       "walk_atomic_snoop":    test_walk_atomic_snoop();
@@ -4552,17 +4554,24 @@ class tnl_tb_tests extends tnl_tb_env;
   // cycles, so grants come out of order, and each WbAck 40 cycles after its
   // victim. The fifth round of each N runs at a fixed latency of 40, and the
   // last two store to new lines of a set that the round before has filled
-  // with dirty lines. The drain must end within L + 5 x N + 40 cycles, where
-  // L is the longest REQ to first GrantData beat of the round.
+  // with dirty lines. L is the longest REQ to first GrantData beat of the
+  // round. Only DCACHE_WAYS - 1 lines of a set are asked for at a time, so
+  // the drain must end within A x L + 5 x N + B cycles, where A is N divided
+  // by DCACHE_WAYS - 1 and rounded up. No line may be asked for twice.
   task test_sb_one_set();
     int unsigned counts[$];
     int unsigned lines;
     int unsigned most = (cfg.sb_entries < cfg.mshr_entries) ? cfg.sb_entries : cfg.mshr_entries;
     int unsigned set = 7;
+    int unsigned fixed = 40;
     int unsigned in_bound = 0;
     int unsigned rounds = 0;
+    int unsigned twice;
+    int unsigned twice_owned;
+    string       twice_text;
     if ($value$plusargs("sb_lines=%d", lines)) counts.push_back(lines);
-    else counts = '{12, 16};
+    else counts = '{4, 7, 8, 12, 16};
+    void'($value$plusargs("sb_fixed_cycles=%d", fixed));
     setup_protocol(40);
     cfg.set_full_speed();
     home.wback_latency = 40;
@@ -4576,26 +4585,31 @@ class tnl_tb_tests extends tnl_tb_env;
       for (int round = 0; round < 7 && !failed; round++) begin
         bit met;
         if (round < 5) set++;
-        sb_one_set_round(counts[i], set, (round < 5) ? 0 : 16 * (round - 4), round == 4, met);
+        sb_one_set_round(counts[i], set, (round < 5) ? 0 : 16 * (round - 4), round == 4, fixed, met);
         rounds++;
         if (met) in_bound++;
       end
     end
-    $display("MEASURE sb_one_set %0d of %0d drains within L + 5 x N + 40", in_bound, rounds);
+    twice = lines_asked_twice(twice_owned, twice_text);
+    $display("MEASURE sb_one_set %0d of %0d drains within A x L + 5 x N + %0d, %0d lines requested twice (%0d of them for stores)",
+             in_bound, rounds, fixed, twice, twice_owned);
+    if (twice != 0) tb_fail_late("line requested twice", $sformatf("sb one set: %0d lines requested more than once with no snoop%s", twice, twice_text));
   endtask
 
-  task sb_one_set_round(int unsigned lines, int unsigned set, int unsigned first_slot, bit fixed, output bit met);
+  task sb_one_set_round(int unsigned lines, int unsigned set, int unsigned first_slot, bit fixed_latency, int unsigned fixed,
+                        output bit met);
     string           what = $sformatf("sb one set, %0d lines in set %0d%s", lines, set, choose(first_slot != 0, " already full", ""));
     logic [XLEN-1:0] base = 64'h8240_0000 + 64'(set) * 64 + 64'(first_slot) * 64'h1000;
     longint          round_start = cycle;
     tnl_op           stores[$];
     tnl_op           fence;
     int              latency = -1;
+    int              trips = (int'(lines) + int'(cfg.dcache_ways) - 2) / (int'(cfg.dcache_ways) - 1);
     int              drain;
     int              bound;
     met = 1'b0;
     cfg.l2_latency_min = 40;
-    cfg.l2_latency_max = fixed ? 40 : 80;
+    cfg.l2_latency_max = fixed_latency ? 40 : 80;
     for (int i = 0; i < int'(lines); i++) stores.push_back(core.new_op(1, base + 64'(i) * 64'h1000 + 64'(8 * (i % 8)), SIZE_8, 0, 0, "one set"));
     fence = core.new_fence(4'b0001, 4'b0011, 0, "w,rw");
     foreach (stores[i]) core.push(stores[i]);
@@ -4625,15 +4639,179 @@ class tnl_tb_tests extends tnl_tb_env;
     end
 
     drain = int'(fence.complete_cycle - stores[0].commit_cycle);
-    bound = latency + 5 * int'(lines) + 40;
+    bound = trips * latency + 5 * int'(lines) + int'(fixed);
     met   = (drain <= bound);
-    $display("MEASURE sb_one_set N %0d, %s set, L2 %0d to %0d cycles: L %0d, drained in %0d cycles (bound %0d = L + 5 x %0d + 40)",
-             lines, choose(first_slot != 0, "full", "empty"), cfg.l2_latency_min, cfg.l2_latency_max, latency, drain, bound, lines);
+    $display("MEASURE sb_one_set N %0d, %s set, L2 %0d to %0d cycles: L %0d, drained in %0d cycles (bound %0d = %0d x L + 5 x %0d + %0d)",
+             lines, choose(first_slot != 0, "full", "empty"), cfg.l2_latency_min, cfg.l2_latency_max, latency, drain, bound, trips,
+             lines, fixed);
     if (!met) begin
-      tb_fail_late("sb one set bound", $sformatf("%s: drained in %0d cycles from the first commit in cycle %0d to the FENCE completion in cycle %0d, over the bound of %0d (L %0d)",
-                                                 what, drain, stores[0].commit_cycle, fence.complete_cycle, bound, latency));
+      tb_fail_late("sb one set bound", $sformatf("%s: drained in %0d cycles from the first commit in cycle %0d to the FENCE completion in cycle %0d, over the bound of %0d (%0d x L, L %0d)",
+                                                 what, drain, stores[0].commit_cycle, fence.complete_cycle, bound, trips, latency));
     end
   endtask
+
+  // ===========================================================================
+  // Loads to a set whose ways the store buffer holds
+  // ===========================================================================
+  // Each of six rounds commits 24 stores to fresh lines of one set, 4 KiB
+  // apart, then loads 16 other fresh lines of the same set, and ends with a
+  // FENCE w,rw. Without snoops no line may be asked for twice, and the grants
+  // of the loads and of younger store-buffer entries must not wait for the
+  // head to drain. The Sv39 variant spreads the lines over two sets, through
+  // pages at a fixed offset, with a slow home.
+  localparam int unsigned        SET_LOAD_ROUNDS = 6;
+  localparam int unsigned        SET_LOAD_STORES = 24;
+  localparam int unsigned        SET_LOAD_LOADS  = 16;
+  localparam logic [XLEN-1:0]    VA_SET_LOADS    = 64'h0000_0000_6000_0000;
+  localparam logic [PA_BITS-1:0] PA_SET_LOADS    = 44'h0_8300_0000;
+
+  task test_sb_set_loads(bit sv39);
+    string           name = sv39 ? "sb_set_loads_sv39" : "sb_set_loads";
+    int unsigned     sets[$];
+    int unsigned     ack_after = sv39 ? 400 : 10;
+    int unsigned     lines_per_round = SET_LOAD_STORES + SET_LOAD_LOADS;
+    int unsigned     slots_per_round;
+    int unsigned     loads_done = 0;
+    longint          total = 0;
+
+    sets = sv39 ? '{21, 42} : '{21};
+    slots_per_round = lines_per_round / sets.size();
+    void'($value$plusargs("ack_after=%d", ack_after));
+    if (sv39) begin
+      xlate.default_map();
+      xlate.set_sv39(16'h0007, PRIV_S);
+      for (int slot = 0; slot < int'(SET_LOAD_ROUNDS * slots_per_round); slot++) begin
+        xlate.map_page(0, VA_SET_LOADS + 64'(slot) * 64'h1000, PA_SET_LOADS + 44'(slot) * 44'h1000);
+      end
+      xlate_dirty = 1'b1;
+      cfg.l2_latency_min     = 100;
+      cfg.l2_latency_max     = 200;
+      home.wback_latency     = 150;
+      home.wback_latency_max = 300;
+    end else begin
+      setup_bare();
+      cfg.l2_latency_min     = 20;
+      cfg.l2_latency_max     = 20;
+      home.wback_latency     = 2;
+      home.wback_latency_max = 20;
+    end
+    void'($value$plusargs("l2_latency_min=%d", cfg.l2_latency_min));
+    void'($value$plusargs("l2_latency_max=%d", cfg.l2_latency_max));
+    cfg.set_full_speed();
+    cfg.oldest_first = 1'b0;
+    start_watch();
+    tick(12);
+
+    for (int round = 0; round < int'(SET_LOAD_ROUNDS) && !failed; round++) begin
+      tnl_op  stores[$];
+      tnl_op  round_loads[$];
+      tnl_op  fence;
+      longint loads_cycles;
+      longint drain_cycles;
+
+      // Line k of the round, in set k mod the set count
+      for (int k = 0; k < int'(lines_per_round); k++) begin
+        int unsigned     slot = round * slots_per_round + k / sets.size();
+        logic [XLEN-1:0] address = (sv39 ? VA_SET_LOADS : 64'(PA_SET_LOADS)) + 64'(slot) * 64'h1000 +
+                                   64'(sets[k % sets.size()]) * 64 + 64'(8 * (k % 8));
+        if (k < int'(SET_LOAD_STORES)) stores.push_back(core.new_op(1, address, SIZE_8, 0, 0, "set store"));
+        else round_loads.push_back(core.new_op(0, address, SIZE_8, 0, 0, "set load"));
+      end
+      fence = core.new_fence(4'b0001, 4'b0011, 0, "w,rw");
+      foreach (stores[i]) core.push(stores[i]);
+      foreach (round_loads[i]) core.push(round_loads[i]);
+      core.push(fence);
+      wait_op(fence, 40000, $sformatf("%s round %0d", name, round), 1'b0);
+      wait_settled(4000, $sformatf("%s round %0d", name, round));
+      if (failed) return;
+
+      loads_cycles = 0;
+      foreach (round_loads[i]) begin
+        tnl_op done = core.final_op(round_loads[i]);
+        if (done == null || !done.wb_valid) begin
+          tb_fail($sformatf("%s round %0d: %s committed without data", name, round, round_loads[i].describe()));
+          return;
+        end
+        if (done.commit_cycle - stores[0].dispatch_cycle > loads_cycles) loads_cycles = done.commit_cycle - stores[0].dispatch_cycle;
+        loads_done++;
+      end
+      drain_cycles = fence.complete_cycle - stores[0].dispatch_cycle;
+      total += drain_cycles;
+      $display("MEASURE %s round %0d: loads committed %0d cycles and the FENCE completed %0d cycles after the first store's dispatch",
+               name, round, loads_cycles, drain_cycles);
+    end
+    set_loads_checks(name, ack_after, total, loads_done);
+  endtask
+
+  function void set_loads_checks(string name, int unsigned ack_after, longint total, int unsigned loads_done);
+    string       twice_text;
+    int unsigned twice_owned;
+    int unsigned twice = lines_asked_twice(twice_owned, twice_text);
+    int unsigned grants = 0;
+    int unsigned slow = 0;
+    longint      worst = -1;
+    string       worst_text = "none";
+    string       error = watch.grant_ack_errors();
+
+    // GrantAck after the last beat of each GrantData, or after a Grant
+    foreach (watch.events[i]) begin
+      tnl_l2_event grant = watch.events[i];
+      tnl_l2_event ack;
+      longint      delay;
+      if (!((grant.channel == CHAN_GNT && grant.op == GNT_DATA) || (grant.channel == CHAN_ACK_IN && grant.op == ACK_GRANT))) continue;
+      grants++;
+      ack = watch.grant_ack_of(grant);
+      if (ack == null) begin
+        tb_fail_late("GrantAck missing", $sformatf("%s: %s has no GrantAck", name, grant.describe()));
+        continue;
+      end
+      delay = ack.cycle - grant.last_cycle;
+      if (delay > 4) slow++;
+      if (delay > worst) begin
+        worst      = delay;
+        worst_text = $sformatf("%s, last beat in cycle %0d, GrantAck in cycle %0d", grant.describe(), grant.last_cycle, ack.cycle);
+      end
+      if (delay > ack_after) begin
+        tb_fail_late("GrantAck after the last beat", $sformatf("%s: GrantAck %0d cycles after the last beat of %s, over %0d%s",
+                                                               name, delay, grant.describe(), ack_after, watch.history(grant.line)));
+      end
+    end
+
+    $display("MEASURE %s: %0d rounds in %0d cycles, %0d loads checked, %0d grants, worst GrantAck %0d cycles after the last beat (limit %0d, %s), %0d GrantAcks more than 4 cycles after it, %0d lines requested twice (%0d of them for stores)",
+             name, SET_LOAD_ROUNDS, total, loads_done, grants, worst, ack_after, worst_text, slow, twice, twice_owned);
+    if (error != "") tb_fail_late("GrantAck count", $sformatf("%s: %s", name, error));
+    if (twice != 0) tb_fail_late("line requested twice", $sformatf("%s: %0d lines requested more than once with no snoop%s", name, twice, twice_text));
+    if (loads_done != SET_LOAD_ROUNDS * SET_LOAD_LOADS) tb_fail($sformatf("%s: %0d loads checked, expected %0d", name, loads_done, SET_LOAD_ROUNDS * SET_LOAD_LOADS));
+  endfunction
+
+  // Lines with more than one cacheable request in the log, those of them with
+  // an ownership request, and the history of the first few
+  function int unsigned lines_asked_twice(output int unsigned owned, output string text);
+    int unsigned requests[longint unsigned];
+    bit          ownership[longint unsigned];
+    int unsigned twice = 0;
+    owned = 0;
+    text  = "";
+    foreach (watch.events[i]) begin
+      tnl_l2_event     entry = watch.events[i];
+      longint unsigned key = longint'(entry.line);
+      if (entry.channel != CHAN_REQ || !(entry.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE})) continue;
+      if (!requests.exists(key)) begin
+        requests[key]  = 0;
+        ownership[key] = 1'b0;
+      end
+      requests[key]++;
+      if (entry.op != REQ_READ_SHARED) ownership[key] = 1'b1;
+    end
+    foreach (requests[key]) begin
+      if (requests[key] < 2) continue;
+      twice++;
+      if (ownership[key]) owned++;
+      if (twice <= 4) text = {text, $sformatf("\n  line %h, %0d requests:", {key[LINE_ADDR_BITS-1:0], 6'b0}, requests[key]),
+                              watch.history(key[LINE_ADDR_BITS-1:0])};
+    end
+    return twice;
+  endfunction
 
   // ===========================================================================
   // Exact D bit: a store-type walk is non-interruptible
