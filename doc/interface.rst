@@ -657,7 +657,10 @@ The block keeps these rules:
   for ownership (ReadUnique, or Upgrade from S) when it is allocated, once more
   as soon as it loses a line it was granted, and again whenever it is the head
   entry without the line and no request for that line is in flight. An entry
-  whose request was refused asks no more before the pulse of section 3.9.
+  behind the head asks only while at most DCACHE_WAYS - 2 older entries of the
+  store buffer are of its set, so the store buffer holds or asks for at most
+  DCACHE_WAYS - 1 lines of a set. An entry whose request was refused asks no
+  more before the pulse of section 3.9.
 * An MSHR ID carries one request per allocation. Where a store merged onto a
   ReadShared, a follow-up request for the same line may follow its GrantAck
   under the same ID: an Upgrade after GrantData in S, or a ReadUnique after
@@ -672,9 +675,9 @@ The block keeps these rules:
   leave before its MSHR has chosen a victim (section 9), and the victim
   choices of one set are made one at a time, about 5 cycles apart. Each choice also waits for a
   free write-back buffer line and victim ID, and for a way that is not locked,
-  not reserved by another MSHR, not held after a fill, and not holding a line
-  that a store-buffer entry holds and has not drained (the store-buffer head's
-  own request may take such a way).
+  not reserved by another MSHR and not held after a fill. A way whose line the
+  store buffer holds for a store not yet drained is never a victim, and at most
+  DCACHE_WAYS - 1 ways of a set are held so.
 * No RSP message for a line is sent before the GrantAck of that line's latest
   grant. The two may leave in the same cycle.
 * WriteBack is sent only for a line held in M, and snoop data only by the
@@ -1273,8 +1276,9 @@ sfence.vma waits for this before it completes, and FENCE (predecessor W or O),
 AMO, LR, SC and I/O loads wait for it before they execute at the ROB head.
 
 Committed stores to lines that are not in the cache overlap their misses. Each
-new store-buffer entry asks for its line as soon as it is allocated, and the
-MSHRs take one such request every 2 cycles. Loads leave one MSHR to the store
+new store-buffer entry asks for its line as soon as it is allocated and at
+most DCACHE_WAYS - 2 older entries are of its set (section 3.8), and the MSHRs
+take one such request every 2 cycles. Loads leave one MSHR to the store
 buffer and the store buffer may take every free MSHR, so with no load miss in
 flight up to the smaller of SB_ENTRIES and MSHR_ENTRIES requests (16 in the
 default build) are outstanding together. The victim choices of one set are
@@ -1286,19 +1290,20 @@ which a FENCE with predecessor W placed after them completes. L is the longest
 L2 latency from REQ to the first GrantData beat among the N requests, and N is
 at most the smaller of SB_ENTRIES and MSHR_ENTRIES.
 
-=========================  ==========================
-Lines                      Drain time, in cycles
-=========================  ==========================
-in N different sets        at most L + 2 x N + 40
-all in one set             at most L + 5 x N + 40
-=========================  ==========================
+==========================================  ==========================================
+Lines                                       Drain time, in cycles
+==========================================  ==========================================
+in N different sets                         at most L + 2 x N + 40
+all in one set, N up to DCACHE_WAYS - 1     at most L + 5 x N + 40
+all in one set, larger N                    at most A x L + 5 x N + 40, with
+                                            A = ceil(N / (DCACHE_WAYS - 1))
+==========================================  ==========================================
 
-Up to DCACHE_WAYS + 4 requests of one set are outstanding together, because a
-grant is written only into a reserved way or held in one of the 4 early-grant
-slots. The bounds are derived from the design, with the 40 cycles covering the
-first request, the last grant, install and drain, and the FENCE. ``make test``
-measures them in the top_sb_parallel run for N different sets and in the
-top_sb_one_set run for one set.
+Each further DCACHE_WAYS - 1 lines of one set ask only as older entries of the
+set drain, one more round trip each. The bounds are derived from the design,
+with the 40 cycles covering the first request, the last grant, install and
+drain, and the FENCE. ``make test`` measures them in the top_sb_parallel run
+for N different sets and in the top_sb_one_set runs for one set.
 
 10 Protocol model results
 ================================================================================
