@@ -145,6 +145,8 @@ class tnl_tb_env;
     $display("summary: %0d atomics and fences committed, SC %0d passed %0d failed, %0d uncached ops committed, %0d device accesses, %0d kills held by nonint_o, flush requests %0d ordering %0d load-load, %0d RSP messages held",
              core.committed_atomics, core.sc_passed, core.sc_failed, core.committed_io, home.device.log.size(), core.kills_deferred,
              core.flush_requests_order, core.flush_requests_loadload, home.held_rsp_messages);
+    $display("summary: nonint_o rose %0d times, %0d with the store-type walk of the head in the next cycle, %0d with the head removed in the rise cycle",
+             walker.window_rises, walker.window_walks, walker.window_removed);
     foreach (late_count[kind]) $display("summary: %0d cases of '%s'", late_count[kind], kind);
     if (failed) $display("TEST FAILED %s: %s", test_name, fail_reason);
     else if (late_failed) $display("TEST FAILED %s: %s", test_name, late_reason);

@@ -28,6 +28,18 @@ class tnl_walker_model;
   int unsigned      store_walks[int unsigned];
   int unsigned      walks;
 
+  // Non-interruptible windows, each judged in the cycle after its rise
+  bit               nonint_before;
+  bit               window_left;
+  tnl_op            window_op;
+  tnl_op            rise_op;
+  longint           rise_cycle = -1;
+  bit               rise_removed;
+  tnl_op            atomic_unjudged;
+  int unsigned      window_rises;
+  int unsigned      window_walks;
+  int unsigned      window_removed;
+
   function new(virtual tnl_tb_if vif, tnl_tb_cfg cfg, tnl_xlate_model xlate, tnl_core_model core);
     this.vif   = vif;
     this.cfg   = cfg;
@@ -38,6 +50,12 @@ class tnl_walker_model;
   function void reset();
     outstanding.delete();
     id_busy.delete();
+    nonint_before   = 1'b0;
+    window_left     = 1'b0;
+    window_op       = null;
+    rise_op         = null;
+    rise_cycle      = -1;
+    atomic_unjudged = null;
   endfunction
 
   function void drive();
@@ -127,8 +145,73 @@ class tnl_walker_model;
     else tb_fail(reason);
   endfunction
 
+  function bit store_walk_offered(tnl_op op);
+    return vif.walk_req_valid && vif.walk_req.access != ACCESS_LOAD && op_touches_page(op, vif.walk_req.vpn);
+  endfunction
+
+  function bit removes(tnl_op op);
+    return op != null && (vif.kill || (vif.flush_valid && !rob_older(op.rob, vif.flush_rob)));
+  endfunction
+
+  function string request_str();
+    if (!vif.walk_req_valid) return "no walk request";
+    return $sformatf("a %s-type walk request id %0d for VPN %h", choose(vif.walk_req.access == ACCESS_LOAD, "load", "store"),
+                     vif.walk_req.id, vif.walk_req.vpn);
+  endfunction
+
+  // A store-type walk is offered in the cycle after nonint_o rises, for the
+  // op at the ROB head. A kill or flush of that op in the rise cycle turns
+  // the walk into a load-type one. A store's rise can only be its walk
+  // window, while an AMO or SC rises also when it is performed, so its rise
+  // is taken as a walk window only once its store-type walk is offered later
+  // in the same window. The flag can stay high from one window into the next,
+  // so it also counts as rising in the cycle after the op of the window left.
+  function void check_window();
+    tnl_op head = core.head_now;
+
+    if (rise_cycle >= 0 && rise_op != null && rise_op.store_like()) begin
+      if (rise_removed) begin
+        window_removed++;
+        if (vif.walk_req_valid && vif.walk_req.access != ACCESS_LOAD) begin
+          tb_fail_late("store walk after removal", $sformatf("nonint_o rose in cycle %0d for %s, which a kill or flush removed in that cycle, and cycle %0d offered %s",
+                                                             rise_cycle, rise_op.describe(), cycle, request_str()));
+        end
+      end else if (store_walk_offered(rise_op)) begin
+        window_walks++;
+      end else if (rise_op.kind == UOP_STORE) begin
+        tb_fail_late("store walk not first", $sformatf("nonint_o rose in cycle %0d for %s, and cycle %0d offered %s instead of its store-type walk",
+                                                       rise_cycle, rise_op.describe(), cycle, request_str()));
+      end else begin
+        atomic_unjudged = rise_op;
+      end
+    end
+    rise_cycle = -1;
+
+    if (atomic_unjudged != null) begin
+      if (!vif.nonint || head != atomic_unjudged) begin
+        atomic_unjudged = null;
+      end else if (store_walk_offered(atomic_unjudged)) begin
+        tb_fail_late("store walk not first", $sformatf("%s offered its store-type walk in cycle %0d, after nonint_o rose for it without one in the next cycle",
+                                                       atomic_unjudged.describe(), cycle));
+        atomic_unjudged = null;
+      end
+    end
+
+    if (vif.nonint && (!nonint_before || window_left)) begin
+      window_rises++;
+      rise_cycle   = cycle;
+      rise_op      = head;
+      rise_removed = removes(head);
+      window_op    = head;
+    end
+    if (!vif.nonint) window_op = null;
+    window_left   = window_op != null && (removes(window_op) || rob_older(window_op.rob, vif.commit_ptr));
+    nonint_before = vif.nonint;
+  endfunction
+
   function void sample();
     if (in_reset) return;
+    check_window();
     if (vif.walk_req_valid && vif.walk_req_ready) begin
       walk_req_t request = vif.walk_req;
       tnl_walk   walk = new();
