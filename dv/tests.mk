@@ -556,6 +556,14 @@ top_max_store_walk_kill_ARGS  := +test=store_walk_kill +seed=1
 # line of a walk-window AMO or SC after the op's write
 $(foreach test,refusal_load walk_atomic_snoop,$(eval $(call top_run,$(test))))
 
+# A store-type walk among younger misses that take walk slots
+$(eval $(call top_run,store_walk_younger))
+RUNS += top_min_store_walk_younger top_max_store_walk_younger
+top_min_store_walk_younger_BUILD := top_min
+top_min_store_walk_younger_ARGS  := +test=store_walk_younger +seed=1
+top_max_store_walk_younger_BUILD := top_max
+top_max_store_walk_younger_ARGS  := +test=store_walk_younger +seed=1
+
 
 # -----------------------------------------------------------------------------
 # Four harts

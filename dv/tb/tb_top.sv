@@ -122,16 +122,30 @@ module tb_top
   );
 
   // ===========================================================================
-  // MSHR events for the reuse breakdown
+  // MSHR events for the reuse breakdown, DTLB lookups
   // ===========================================================================
-  // The netlist of make gate-test has no MSHR internals to sample, so its
-  // reuse split stays empty
+  // The netlist of make gate-test has no internals to sample, so its reuse
+  // split stays empty and it shows no lookup
 `ifdef TNL_GATE_NETLIST
   assign bus.mshr_free        = '0;
   assign bus.mshr_alloc       = '0;
   assign bus.mshr_alloc_store = '0;
   assign bus.mshr_victim      = '0;
+  assign bus.dtlb_req         = '0;
+  assign bus.dtlb_rsp         = '0;
 `else
+  // Lookup ports
+  always_comb begin
+    bus.dtlb_req = '0;
+    bus.dtlb_rsp = '0;
+    for (int unsigned p = 0; p < LOAD_PIPES; p++) begin
+      bus.dtlb_req[p] = u_dut.u_dtlb.req_i[p];
+      bus.dtlb_rsp[p] = u_dut.u_dtlb.rsp_o[p];
+    end
+    bus.dtlb_req[MAX_PIPES] = u_dut.u_dtlb.req_i[LOAD_PIPES];
+    bus.dtlb_rsp[MAX_PIPES] = u_dut.u_dtlb.rsp_o[LOAD_PIPES];
+  end
+
   always_comb begin
     bus.mshr_free        = 32'(u_dut.u_mshr.free_now);
     bus.mshr_alloc       = '0;

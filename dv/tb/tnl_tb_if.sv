@@ -112,4 +112,9 @@ interface tnl_tb_if
   logic                                    sb_refusal_taken;
   logic                                    sb_refusal_pair;
 
+  // DTLB lookups, load pipes first and the store-address pipe last, for the
+  // tests that must see which walk slot a miss takes
+  dtlb_req_t      [MAX_PIPES:0]            dtlb_req;
+  dtlb_rsp_t      [MAX_PIPES:0]            dtlb_rsp;
+
 endinterface

@@ -362,6 +362,7 @@ class tnl_tb_tests extends tnl_tb_env;
       "fault_not_kept":       test_fault_not_kept();
       "sb_one_set":           test_sb_one_set();
       "store_walk_kill":      test_store_walk_kill();
+      "store_walk_younger":   test_store_walk_younger();
       "refusal_load":         test_refusal_load();
       "walk_atomic_snoop":    test_walk_atomic_snoop();
       default:          super.run_test(name);
@@ -4784,6 +4785,245 @@ class tnl_tb_tests extends tnl_tb_env;
                                                 op.describe(), op.kill_cycle));
     end
     if (!pte.d && op.committed) tb_fail_late("store without D", $sformatf("%s: %s committed with D still clear for VPN %h", what, op.describe(), vpn));
+  endtask
+
+  // ===========================================================================
+  // Store-type walks among younger misses
+  // ===========================================================================
+  // Two to four stores to pages with D clear, each with a DTLB entry that
+  // holds D clear or with none, reach the ROB head one after another, while
+  // younger loads to other pages miss the DTLB and take walk slots as
+  // earlier walks are answered. The walker answers after a few to a few tens
+  // of cycles and holds ready low at random. The walker model checks in
+  // every run that the store-type walk is offered in the cycle after
+  // nonint_o rises. This test counts the windows in which a younger miss
+  // took a walk slot in the cycle before the rise, and a lower slot than the
+  // store's, and fails when no window had the lower slot.
+  localparam logic [XLEN-1:0] VA_YSTORE      = 64'h0000_0000_4018_0000;
+  localparam logic [XLEN-1:0] VA_YLOAD       = 64'h0000_0000_4030_0000;
+  localparam int unsigned     YOUNGER_ROUNDS = 96;
+  localparam int unsigned     YOUNGER_STORES = 4;
+  localparam int unsigned     YOUNGER_PAGES  = 32;
+
+  bit          younger_monitor_on;
+  int unsigned younger_windows;
+  int unsigned younger_before_rise;
+  int unsigned younger_lower;
+  int unsigned younger_at_rise;
+  int unsigned steered;
+  tnl_op       probe_loads[$];
+  tnl_op       probe_stores[$];
+  tnl_op       probe_due;
+  longint      probe_cycle;
+
+  task test_store_walk_younger();
+    logic [XLEN-1:0] load_pages[$];
+    int unsigned     stores_done = 0;
+    setup_sv39();
+    cfg.walk_latency_min = 3;
+    cfg.walk_latency_max = 40;
+    cfg.walk_stall       = 300;
+    cfg.issue_rate       = 1000;
+    cfg.commit_rate      = 1000;
+    cfg.l2_latency_min   = 20;
+    cfg.l2_latency_max   = 60;
+    for (int k = 0; k < YOUNGER_ROUNDS * YOUNGER_STORES; k++) begin
+      xlate.map_page(0, VA_YSTORE + 64'(k) * 64'h1000, new_frame(), 1, 1, 0, 1, 0);
+    end
+    for (int k = 0; k < YOUNGER_PAGES; k++) begin
+      load_pages.push_back(VA_YLOAD + 64'(k) * 64'h1000);
+      xlate.map_page(0, load_pages[k], new_frame());
+    end
+    tick(12);
+    start_younger_monitor();
+
+    for (int round = 0; round < YOUNGER_ROUNDS && !failed; round++) begin
+      int unsigned     stores = 2 + rand_below(YOUNGER_STORES - 1);
+      int unsigned     loads = 4 + rand_below((cfg.lq_entries < 24) ? 7 : 16);
+      int unsigned     hold = rand_below(40);
+      int unsigned     next_page = 0;
+      logic [XLEN-1:0] pages[$];
+      string           what = $sformatf("store walk younger %0d", round);
+
+      // Load pages in random order
+      for (int i = YOUNGER_PAGES - 1; i > 0; i--) begin
+        int              j = rand_below(i + 1);
+        logic [XLEN-1:0] swap = load_pages[i];
+        load_pages[i] = load_pages[j];
+        load_pages[j] = swap;
+      end
+
+      // Every store's line is brought into the cache and its page into the
+      // DTLB with D clear, and about half the entries are fenced again
+      sfence(1'b0, '0, 1'b0);
+      for (int k = 0; k < stores; k++) begin
+        pages.push_back(VA_YSTORE + 64'(round * YOUNGER_STORES + k) * 64'h1000);
+        core.push(core.new_op(0, pages[k] + 64'h40, SIZE_8, 0, 0, "DTLB fill"));
+      end
+      wait_settled(3000, what);
+      if (failed) return;
+      foreach (pages[k]) if (chance(500)) sfence(1'b1, pages[k], 1'b0);
+
+      // Commit is held behind an older load that hits while the loads come
+      // a few cycles apart, so that the first store reaches the head among
+      // their walks
+      core.hold_commit = 1'b1;
+      core.push(core.new_op(0, pages[0] + 64'h40 + 64'(8 * rand_below(8)), SIZE_8, 0, 0, "older"));
+      foreach (pages[k]) begin
+        tnl_op store = core.new_op(1, pages[k] + 64'(8 * rand_below(512)), SIZE_8, 0, 0, "D clear");
+        probe_stores.push_back(store);
+        core.push(store);
+      end
+      foreach (pages[k]) begin
+        tnl_op probe = core.new_op(0, load_pages[next_page++] + 64'(8 * rand_below(512)), SIZE_8, 0, 0, "probe");
+        probe.hold_load = 1'b1;
+        probe_loads.push_back(probe);
+        core.push(probe);
+      end
+      for (int i = 0; i < loads; i++) begin
+        core.push(core.new_op(0, load_pages[next_page++] + 64'(8 * rand_below(512)), SIZE_8, 0, 0, "younger"));
+        tick(rand_below(8));
+      end
+      tick(hold);
+      core.hold_commit = 1'b0;
+      wait_settled(5000, what);
+      if (failed) return;
+
+      foreach (pages[k]) begin
+        tb_pte_t pte;
+        int      level;
+        void'(xlate.find_leaf(pages[k][38:12], pte, level));
+        stores_done++;
+        if (!pte.d || !walker.store_walks.exists(pages[k][38:12])) begin
+          tb_fail_late("store without D", $sformatf("%s: the store to page %h committed with D %0d and %0d store-type walks", what, pages[k], pte.d,
+                                                    walker.store_walks.exists(pages[k][38:12]) ? walker.store_walks[pages[k][38:12]] : 0));
+        end
+      end
+    end
+    $display("MEASURE store_walk_younger %0d rounds, %0d stores: %0d store windows (%0d reached with two or more walks out), %0d with a younger miss given a walk slot in the cycle before nonint_o rose (%0d of them a lower slot than the store's), %0d with one in the rise cycle",
+             YOUNGER_ROUNDS, stores_done, younger_windows, steered, younger_before_rise, younger_lower, younger_at_rise);
+    if (younger_lower == 0) tb_fail("store_walk_younger: no younger miss took a lower walk slot than the store in the cycle before nonint_o rose");
+  endtask
+
+  // Each store has a probe load, younger than every store of the round, that
+  // is held back from issue. When a store becomes the oldest op, the walks
+  // out are answered one a cycle from the highest ID down, starting 1 to 10
+  // cycles later, so that a lower slot frees in each cycle around the
+  // store's lookup at the head. Its probe is let go at a random cycle of
+  // that run of answers.
+  function void steer_answers(tnl_op store);
+    tnl_walk order[$];
+    longint  first = cycle + 1 + rand_below(10);
+    foreach (walker.outstanding[i]) order.push_back(walker.outstanding[i]);
+    order.rsort(walk) with (walk.request.id);
+    foreach (order[i]) order[i].due_cycle = first + i;
+    if (order.size() >= 2) steered++;
+    foreach (probe_stores[i]) begin
+      if (probe_stores[i] == store) begin
+        probe_due   = probe_loads[i];
+        probe_cycle = first + rand_below(order.size() + 3);
+      end
+    end
+  endfunction
+
+  // Probes go at their steered cycle, or once their store is no longer the
+  // oldest op
+  function void release_probes();
+    if (probe_due != null && cycle >= probe_cycle) begin
+      probe_due.hold_load = 1'b0;
+      probe_due = null;
+    end
+    while (probe_stores.size() != 0 && (probe_stores[0].committed || probe_stores[0].killed)) begin
+      probe_loads[0].hold_load = 1'b0;
+      void'(probe_loads.pop_front());
+      void'(probe_stores.pop_front());
+    end
+  endfunction
+
+  // A lookup that misses is given a walk slot. It is a new walk unless the
+  // slot was last given to the same page and has not been answered since.
+  // The slots given to ops younger than the store in the cycle before the
+  // rise and in the rise cycle are set against the slot of the store-type
+  // walk once it is offered.
+  typedef struct {
+    int       slot;
+    rob_tag_t rob;
+  } younger_slot_t;
+
+  task start_younger_monitor();
+    if (younger_monitor_on) return;
+    younger_monitor_on = 1'b1;
+    fork
+      begin
+        logic [VPN_BITS-1:0] slot_vpn[int];
+        bit                  slot_open[int];
+        younger_slot_t       given_before[$];
+        younger_slot_t       given_now[$];
+        int                  window_before[$];
+        int                  window_now[$];
+        tnl_op               window_store;
+        tnl_op               head_before;
+        bit                  nonint_before = 1'b0;
+        forever begin
+          next_cycle();
+          if (!vif.rst_ni) begin
+            slot_vpn.delete();
+            slot_open.delete();
+            given_before.delete();
+            window_store  = null;
+            nonint_before = 1'b0;
+            continue;
+          end
+
+          // Slots given in this cycle
+          given_now.delete();
+          for (int p = 0; p <= MAX_PIPES; p++) begin
+            dtlb_req_t           request = vif.dtlb_req[p];
+            dtlb_rsp_t           response = vif.dtlb_rsp[p];
+            int                  slot = response.walk_id;
+            logic [VPN_BITS-1:0] vpn = request.vaddr[38:12];
+            if (!request.valid || !response.miss || response.no_slot) continue;
+            if (slot_open.exists(slot) && slot_open[slot] && slot_vpn[slot] == vpn) continue;
+            slot_vpn[slot]  = vpn;
+            slot_open[slot] = 1'b1;
+            given_now.push_back('{slot: slot, rob: request.rob});
+          end
+          if (vif.walk_rsp_valid) slot_open[int'(vif.walk_rsp.id)] = 1'b0;
+
+          // The store's slot shows when its store-type walk is offered
+          if (window_store != null && vif.walk_req_valid && vif.walk_req.access != ACCESS_LOAD &&
+              vif.walk_req.vpn == window_store.vaddr[38:12]) begin
+            int store_slot = vif.walk_req.id;
+            if (window_before.size() != 0) younger_before_rise++;
+            if (window_now.size() != 0) younger_at_rise++;
+            foreach (window_before[i]) begin
+              if (window_before[i] < store_slot) begin
+                younger_lower++;
+                break;
+              end
+            end
+            tb_trace($sformatf("store walk younger: slot %0d for %s, younger slots %p before the rise and %p in it",
+                               store_slot, window_store.describe(), window_before, window_now));
+            window_store = null;
+          end
+
+          if (vif.nonint && !nonint_before && core.head_now != null && core.head_now.kind == UOP_STORE) begin
+            younger_windows++;
+            window_store = core.head_now;
+            window_before.delete();
+            window_now.delete();
+            foreach (given_before[i]) if (rob_older(window_store.rob, given_before[i].rob)) window_before.push_back(given_before[i].slot);
+            foreach (given_now[i]) if (rob_older(window_store.rob, given_now[i].rob)) window_now.push_back(given_now[i].slot);
+          end
+          // Steering of the walker and the probes
+          if (core.head_now != head_before && core.head_now != null && core.head_now.kind == UOP_STORE) steer_answers(core.head_now);
+          release_probes();
+          head_before = core.head_now;
+          nonint_before = vif.nonint;
+          given_before  = given_now;
+        end
+      end
+    join_none
   endtask
 
   // ===========================================================================
