@@ -1103,6 +1103,137 @@ module tb_dtlb;
   endtask
 
   // ===========================================================================
+  // Store-type walk ahead of a younger miss
+  // ===========================================================================
+  // A load walk holds a slot when the oldest store misses, so the store takes
+  // a higher slot. The load walk is answered close to the store's lookup, and
+  // a younger load misses on port 0 a few cycles after the store. When it
+  // takes a lower slot, the store-type walk must still be the next request
+  // offered after nonint_o rises.
+  int unsigned order_rounds;
+  int unsigned order_lower;
+
+  task automatic window_order_phase();
+    localparam int ANSWERS = 6;
+    localparam int YOUNGER = 7;
+    if (PTW_WALKS < 2) begin
+      $display("window order: not run, a lower slot needs PTW_WALKS of 2 or more");
+      return;
+    end
+    ready_percent = 100;
+    for (int answer = 0; answer < ANSWERS; answer++) begin
+      for (int delay = 0; delay < YOUNGER; delay++) begin
+        dtlb_rsp_t   r;
+        int          tries;
+        int unsigned answer_cycle;
+        int unsigned store_cycle;
+        int unsigned younger_cycle = 0;
+        int unsigned rise_cycle = 0;
+        int          store_slot = -1;
+        int          younger_slot = -1;
+        bit          offered = 0;
+
+        // Load page, store page with D clear, younger load page
+        for (int i = 0; i < MAPS; i++) maps[i].valid = 0;
+        for (int i = 0; i < 3; i++) begin
+          random_map(i, 0);
+          maps[i].level = 0;
+          maps[i].r     = 1;
+          maps[i].w     = 1;
+          maps[i].a     = 1;
+          maps[i].d     = 0;
+          maps[i].u     = 0;
+          maps[i].g     = 0;
+          maps[i].asid  = 1;
+        end
+        satp.asid = 1;
+        priv      = PRIV_S;
+        commit_advance();
+        do_sfence(0, '0, 0, '0);
+        settle();
+        oldest_vpn.delete();
+
+        walk_latency_min = 12;
+        walk_latency_max = 12;
+        probe(0, map_va(0), r);
+        if (!r.miss || r.no_slot) begin
+          fail($sformatf("window order %0d.%0d: the first load did not take a walk slot", answer, delay));
+          continue;
+        end
+        while (outstanding == 0) @(posedge clk);
+        #2;
+        answer_cycle     = cycle + 11;
+        store_cycle      = answer_cycle + answer - 3;
+        walk_latency_min = 20;
+        walk_latency_max = 20;
+
+        fork
+          begin
+            while (cycle + 1 < store_cycle) begin
+              @(posedge clk);
+              #2;
+            end
+            lookup(PORTS - 1, map_va(1), ACCESS_STORE, 1, r, tries);
+          end
+          begin
+            while (cycle + 1 < store_cycle + delay) begin
+              @(posedge clk);
+              #2;
+            end
+            @(posedge clk);
+            #1;
+            req_drive[0]        = '0;
+            req_drive[0].valid  = 1;
+            req_drive[0].vaddr  = map_va(2);
+            req_drive[0].access = ACCESS_LOAD;
+            req_drive[0].rob    = rob_tag_t'(commit_ptr + 10'd5);
+            #2;
+            younger_cycle = cycle;
+            if (rsp[0].miss && !rsp[0].no_slot) younger_slot = rsp[0].walk_id;
+            @(posedge clk);
+            #1;
+            req_drive[0] = '0;
+          end
+          begin
+            bit nonint_seen = 0;
+            while (!offered && cycle < answer_cycle + 200) begin
+              @(posedge clk);
+              #3;
+              if (rise_cycle != 0 && walk_req_valid) begin
+                offered = 1;
+                if (walk_req.access == ACCESS_LOAD || walk_req.vpn != maps[1].vpn || walk_req.id != store_slot)
+                  fail($sformatf("window order %0d.%0d: nonint_o rose in cycle %0d with the store in slot %0d, the younger miss took slot %0d in cycle %0d, and cycle %0d offered id %0d vpn %h access %0d before the store-type walk",
+                                 answer, delay, rise_cycle, store_slot, younger_slot, younger_cycle, cycle, walk_req.id,
+                                 walk_req.vpn, walk_req.access));
+              end
+              if (nonint && !nonint_seen && rise_cycle == 0) rise_cycle = cycle;
+              nonint_seen = nonint;
+              if (store_slot < 0 && req_drive[PORTS-1].valid && rsp[PORTS-1].miss && !rsp[PORTS-1].no_slot)
+                store_slot = rsp[PORTS-1].walk_id;
+            end
+          end
+        join
+        if (rise_cycle == 0) fail($sformatf("window order %0d.%0d: nonint_o did not rise for the oldest store", answer, delay));
+        else if (!offered) fail($sformatf("window order %0d.%0d: no walk request after nonint_o rose", answer, delay));
+        if (!r.hit || r.dirty_wait) fail($sformatf("window order %0d.%0d: oldest store did not get its D bit", answer, delay));
+        order_rounds++;
+        if (younger_slot >= 0 && younger_slot < store_slot && younger_cycle + 1 == rise_cycle) order_lower++;
+        $display("window order %0d.%0d: store from cycle %0d in slot %0d, load answered in cycle %0d, nonint_o rose in cycle %0d, younger miss in cycle %0d slot %0d",
+                 answer, delay, store_cycle, store_slot, answer_cycle, rise_cycle, younger_cycle, younger_slot);
+        settle();
+        commit_advance();
+        repeat (2) @(posedge clk);
+      end
+    end
+    walk_latency_min = 2;
+    walk_latency_max = 30;
+    ready_percent    = 70;
+    $display("window order: %0d rounds, %0d with the younger miss in a lower slot in the cycle before nonint_o rose",
+             order_rounds, order_lower);
+    if (order_lower == 0) fail("window order: no younger miss took a lower slot in the cycle before nonint_o rose");
+  endtask
+
+  // ===========================================================================
   // Walk slot pressure
   // ===========================================================================
   task automatic pressure_phase();
@@ -1305,6 +1436,7 @@ module tb_dtlb;
     commit_advance();
     fault_phase();
     window_phase();
+    window_order_phase();
     pressure_phase();
     sfence_phase();
     settle();
