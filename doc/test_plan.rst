@@ -348,7 +348,10 @@ tb_dtlb                DTLB_ENTRIES, PTW_WALKS,    Translation in Bare, M mode a
                                                    nonint_o falls one cycle after commit. A kill in the first
                                                    cycle of the window sends the walk with the load type and
                                                    leaves D clear, and a store-type walk answered with a page
-                                                   fault keeps the window until the trap.
+                                                   fault keeps the window until the trap. A younger load that
+                                                   misses while the oldest store's window opens, and takes a lower
+                                                   slot than the store's, must not be offered ahead of the
+                                                   store-type walk (42 timings, at least one with the lower slot).
 tb_lq                  LQ_ENTRIES, SQ_ENTRIES,     Replay choice, wake-up on each wait reason, and the store-address
                        LOAD_PIPES, CYCLES, +seed,  search under random traffic and flushes, with the S3 cancel checked
                        +trace                      every cycle and applied to the modelled pass. Half the stores land
@@ -716,7 +719,10 @@ Every top-level test also runs the port assertions, checks each committed load
 with the reference model, and at the end drains the block, takes every line
 back through the home, compares memory with the reference model and checks
 that the free counts are full again and that every committed uncached store
-reached the device.
+reached the device. In the cycle after nonint_o rises for a store at the ROB
+head, the walker port must offer that store's store-type walk, unless a kill or
+flush removed the store in the rise cycle. An AMO or SC whose store-type walk
+comes later in a window that rose without it fails the same way.
 
 The reference model enters the store of an AMO, and of an SC that passed, in
 the cycle nonint_o rises with the op at the ROB head, because the block may
@@ -948,6 +954,18 @@ walk_atomic_snoop     3.6, 5.3   In Sv39 an AMO after a load of its word, or an 
                                  these the ones answered before the result), and the ops that
                                  asked for their line again after the snoop, and fails unless the
                                  first case is reached for an AMO and for an SC.
+store_walk_younger    3.6        In Sv39 two to four stores to pages with D clear, half of them     top, top_min, top_max
+                                 with a DTLB entry holding D clear and half missing, reach the ROB
+                                 head in turn while younger loads to 32 other pages miss the DTLB
+                                 (96 rounds). The walker answers after 3 to 40 cycles and holds
+                                 ready low at random. When a store becomes the oldest op the walks
+                                 out are answered one a cycle from the highest ID down, and a held
+                                 younger load is let go among those answers. Loads are checked by
+                                 the reference model and D must be set for every store. The run
+                                 prints the store windows, those in which a younger miss took a
+                                 walk slot in the cycle before nonint_o rose, and of these the
+                                 ones with a lower slot than the store's, and fails when there is
+                                 none of the last.
 ====================  =========  =================================================================  =====================
 
 5 Not covered
