@@ -559,6 +559,14 @@ $(foreach test,refusal_load walk_atomic_snoop,$(eval $(call top_run,$(test))))
 # Loads and stores to one set beyond its ways, in Bare and under Sv39
 $(foreach test,sb_set_loads sb_set_loads_sv39,$(eval $(call top_run,$(test))))
 
+# A store-type walk among younger misses that take walk slots
+$(eval $(call top_run,store_walk_younger))
+RUNS += top_min_store_walk_younger top_max_store_walk_younger
+top_min_store_walk_younger_BUILD := top_min
+top_min_store_walk_younger_ARGS  := +test=store_walk_younger +seed=1
+top_max_store_walk_younger_BUILD := top_max
+top_max_store_walk_younger_ARGS  := +test=store_walk_younger +seed=1
+
 
 # -----------------------------------------------------------------------------
 # Four harts
