@@ -42,12 +42,13 @@ UTILIZATION_tnl_mshr_snoop  = 17
 UTILIZATION_tnl_mshr_wake   = 20
 UTILIZATION_tnl_mshr_intake = 9
 UTILIZATION_tnl_mshr_l2     = 14
-# tnl_dcache's global route left overflow on M4 to M6 around its tag and
-# data macros at 40 %
-UTILIZATION_tnl_dcache      = 30
 export CORE_UTILIZATION    = $(or $(UTILIZATION_$(DESIGN_NAME)),40)
 export PLACE_DENSITY       = 0.55
-export MACRO_PLACE_HALO    = 2 2
+# The 16 data macros of tnl_dcache leave channels too narrow for the bank
+# data and way masks at a 2 um halo, where global route overflowed, and less
+# utilization only lengthened the wires
+HALO_tnl_dcache            = 6 6
+export MACRO_PLACE_HALO    = $(or $(HALO_$(DESIGN_NAME)),2 2)
 export GDS_ALLOW_EMPTY     = fake.*
 
 # Slack per corner, cells and routing for make pnr
