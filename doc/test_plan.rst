@@ -107,34 +107,36 @@ tb_core_check.sv      result checks of the core and reference models: a scripted
 ====================  ================================================================================
 
 The home times every GrantAck against the rule of the interface specification,
-section 3.8. For a grant that installs its line (GrantData or Grant without
-error) it counts the cycles from the later of the last GrantData beat, or the
-Grant, and the victim choice of the MSHR up to the GrantAck. A cycle in which
-a snoop is offered on SNP, or has been taken and not yet answered on RSP, is
-not counted. More than 4 counted cycles fail the run when it is started with
-+ack_bound (top_ack_bound and home_check). The other runs count and print
-the grants over the bound without failing, because the block breaks it
-(section 2.1) and a known failure would hide their other checks. The ports do not show
+section 3.8, from events at the ports alone. For a grant that installs its
+line (GrantData or Grant without error) the bound starts at the later of the
+last GrantData beat, or the Grant, and, for GrantData answering ReadShared or
+ReadUnique, the cycle 6 + 5 x (N - 1) after its REQ. N counts the requests of
+the line's set (PA[11:6] in the default build) outstanding at any time from
+the REQ to the last beat, the grant's own included. A cycle in which a snoop
+is offered on SNP, or has been taken and not yet answered on RSP, is not
+counted. More than 4 counted cycles fail the run when it is started with
++ack_bound (top_ack_bound and home_check). The other runs count and print the
+grants over the bound without failing, because the block breaks it (section
+2.1) and a known failure would hide their other checks. The ports do not show
 when a snoop holds the coherence port, so every cycle of an outstanding snoop
 is left out, and the check is looser than the rule while snoops are in
 flight.
 
-The victim choice is the cycle in which a victim response without a retry
-reaches the MSHR and reserves its way. tb_top and tb_mp take it from
-``tnl_mshr`` by one hierarchical reference per hart. A choice belongs to the
-first grant of its MSHR ID that is acknowledged after it, and a grant whose
-way was reserved earlier (an Upgrade, or a request that follows a grant
-under the same ID) is timed from its last beat or Grant alone. The netlist of
-``make gate-test`` has no victim choice to sample, so that run does not check
-the bound.
+The victim choice of each MSHR, taken in tb_top and tb_mp by one hierarchical
+reference per hart, no longer sets the bound. It only gives the longest time
+from a choice later than the last beat to the GrantAck in the summary line.
+With +ack_record the home prints one line per grant with its REQ, last beat
+and GrantAck cycles, its set, the requests of the set outstanding at the REQ
+and at the last beat, the victim messages awaiting WbAck, and the WbAcks,
+GrantAcks of the set and GNT beats between the last beat and the GrantAck.
 
 Refused grants are not installed and have no bound. Each must still be
 answered with exactly one GrantAck, and the home fails a run when a GrantAck
 comes for an ID with no grant delivered, a second time, or not within 4,000
 cycles of the grant. Every run prints one summary line with the installed
-grants checked, the longest time and its grant, the grants over the bound,
-those timed from the victim choice and those with snoop cycles left out, and
-the longest time of a refused grant.
+grants checked, the longest time from the last beat and its grant, the grants
+over the bound, those timed from the REQ and those with snoop cycles left out,
+and the longest time of a refused grant.
 
 1.3 Protocol models
 --------------------------------------------------------------------------------

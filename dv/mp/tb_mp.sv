@@ -192,6 +192,9 @@ module tb_mp
     cfg.sq_entries   = SQ_ENTRIES;
     cfg.load_pipes   = LOAD_PIPES;
     cfg.mshr_entries = MSHR_ENTRIES;
+    cfg.wbb_entries  = WBB_ENTRIES;
+    cfg.dcache_ways  = DCACHE_WAYS;
+    cfg.dcache_sets  = DCACHE_SETS;
     cfg.ptw_walks    = PTW_WALKS;
     cfg.rob_entries  = ROB_ENTRIES;
     cfg.pmp_entries  = PMP_ENTRIES;

@@ -112,6 +112,12 @@ module tb_home_check
     bus[port].mshr_victim = '0;
   endtask
 
+  // GrantAck in a given cycle, as the home counts cycles
+  task automatic grant_ack_at(int port, int id, longint unsigned when);
+    while (cycle < when) next_cycle();
+    grant_ack(port, id);
+  endtask
+
   // GrantAck in the given cycle after the one of the last beat or the Grant
   task automatic grant_ack_after(int port, int id, int cycles);
     repeat (cycles - 1) next_cycle();
@@ -216,11 +222,14 @@ module tb_home_check
 
   logic [PA_BITS-1:0] line_a = 44'h0_8000_1000;
   logic [PA_BITS-1:0] line_b = 44'h0_8000_2040;
+  logic [PA_BITS-1:0] line_c = 44'h0_8000_3000;   // set of line_a
 
   initial begin
-    l2_gnt_t    beat;
-    l2_ack_in_t ack;
-    l2_snp_t    snoop;
+    l2_gnt_t         beat;
+    l2_ack_in_t      ack;
+    l2_snp_t         snoop;
+    longint unsigned sent;
+    longint unsigned acked;
     if ($test$plusargs("trace")) trace = 1'b1;
     rng_seed(1);
     for (int port = 0; port < PORTS; port++) quiet(port);
@@ -287,8 +296,9 @@ module tb_home_check
     grant_ack(0, 2);
     expect_errors("two sharers, upgrade", 1'b0);
 
-    // GrantAck bound: 4 cycles after the later of the last beat and the
-    // victim choice, leaving out cycles in which a snoop waits
+    // GrantAck bound: 4 cycles after the last beat, or after the REQ of a
+    // parked grant plus 6 and 5 per other request of its set, leaving out
+    // cycles in which a snoop waits
     fresh();
     request(0, REQ_READ_SHARED, 1, line_a);
     await_gnt(0, beat);
@@ -296,12 +306,24 @@ module tb_home_check
     expect_errors("GrantAck 4 after last beat", 1'b0);
 
     fresh();
+    cfg.l2_latency_min = 1;
+    cfg.l2_latency_max = 1;
     request(0, REQ_READ_SHARED, 1, line_a);
+    sent = cycle - 1;
     await_gnt(0, beat);
-    repeat (6) next_cycle();
-    victim_choice(0, 1);
-    grant_ack_after(0, 1, 4);
-    expect_errors("GrantAck 4 after victim", 1'b0);
+    grant_ack_at(0, 1, sent + 10);
+    expect_errors("parked, GrantAck REQ + 10", 1'b0);
+
+    fresh();
+    cfg.l2_latency_min = 1;
+    cfg.l2_latency_max = 1;
+    request(0, REQ_READ_SHARED, 1, line_a);
+    request(0, REQ_READ_SHARED, 2, line_c);
+    sent = cycle - 1;
+    await_gnt(0, beat);
+    grant_ack(0, 1);
+    grant_ack_at(0, 2, sent + 15);
+    expect_errors("parked second, REQ + 15", 1'b0);
 
     fresh();
     victim_choice(0, 1);
@@ -346,13 +368,45 @@ module tb_home_check
     grant_ack_after(0, 1, 5);
     expect_errors("GrantAck 5 after last beat", 1'b1);
 
+    // The sampled victim choice no longer extends the bound
     fresh();
     request(0, REQ_READ_SHARED, 1, line_a);
     await_gnt(0, beat);
     repeat (6) next_cycle();
     victim_choice(0, 1);
-    grant_ack_after(0, 1, 5);
-    expect_errors("GrantAck 5 after victim", 1'b1);
+    grant_ack_after(0, 1, 4);
+    expect_errors("GrantAck 4 after victim", 1'b1);
+
+    fresh();
+    cfg.l2_latency_min = 1;
+    cfg.l2_latency_max = 1;
+    request(0, REQ_READ_SHARED, 1, line_a);
+    sent = cycle - 1;
+    await_gnt(0, beat);
+    grant_ack_at(0, 1, sent + 11);
+    expect_errors("parked, GrantAck REQ + 11", 1'b1);
+
+    fresh();
+    cfg.l2_latency_min = 1;
+    cfg.l2_latency_max = 1;
+    request(0, REQ_READ_SHARED, 1, line_a);
+    request(0, REQ_READ_SHARED, 2, line_c);
+    sent = cycle - 1;
+    await_gnt(0, beat);
+    grant_ack(0, 1);
+    grant_ack_at(0, 2, sent + 16);
+    expect_errors("parked second, REQ + 16", 1'b1);
+
+    // A GrantAck of the set does not extend the bound
+    fresh();
+    request(0, REQ_READ_SHARED, 1, line_a);
+    request(0, REQ_READ_SHARED, 2, line_c);
+    await_gnt(0, beat);
+    await_gnt(0, beat);
+    acked = cycle;
+    grant_ack(0, 1);
+    grant_ack_at(0, 2, acked + 17);
+    expect_errors("GrantAck 17 after set's", 1'b1);
 
     fresh();
     home.line_state(line_of(line_b)).other_copy = 1'b1;

@@ -231,6 +231,9 @@ module tb_top
     cfg.sq_entries   = SQ_ENTRIES;
     cfg.load_pipes   = LOAD_PIPES;
     cfg.mshr_entries = MSHR_ENTRIES;
+    cfg.wbb_entries  = WBB_ENTRIES;
+    cfg.dcache_ways  = DCACHE_WAYS;
+    cfg.dcache_sets  = DCACHE_SETS;
     cfg.ptw_walks    = PTW_WALKS;
     cfg.rob_entries  = ROB_ENTRIES;
     cfg.pmp_entries  = PMP_ENTRIES;
@@ -242,6 +245,7 @@ module tb_top
     if ($value$plusargs("seed=%d", value)) cfg.seed = value;
     if ($value$plusargs("max_cycles=%d", value)) cfg.max_cycles = value;
     cfg.ack_bound = $test$plusargs("ack_bound");
+    cfg.ack_record = $test$plusargs("ack_record");
     trace = $test$plusargs("trace");
 
 `ifndef TNL_GATE_NETLIST

@@ -24,6 +24,13 @@ typedef enum int {
   GRANT_DATALESS
 } tb_grant_e;
 
+// Port event that starts the GrantAck bound of a grant
+typedef enum int {
+  ACK_FROM_GRANT,
+  ACK_FROM_REQUEST,
+  ACK_FROM_COUNT
+} tb_ack_from;
+
 // Directory state of one cache for one line
 typedef enum int {
   DIR_I,
@@ -48,6 +55,17 @@ class tnl_l2_txn;
   bit                        done;
   longint                    grant_cycle;   // last GrantData beat or the Grant
   longint                    grant_free;    // free_cycles of its port in that cycle
+  int unsigned               set_index;
+  int unsigned               set_at_request;  // requests of the set outstanding, itself included
+  int unsigned               set_at_grant;
+  int unsigned               set_seen;        // requests of the set outstanding from the REQ to the grant
+  int unsigned               victims_at_grant;  // WriteBack and Evict messages awaiting WbAck
+  longint                    wbacks_at_grant;
+  longint                    set_acks_at_grant;
+  longint                    beats_at_grant;
+  longint                    accept_free;
+  longint                    first_wback = -1;  // first WbAck and GrantAck of the set after the grant
+  longint                    first_set_ack = -1;
   logic [63:0]               write_mask;
   bit                        use_data;     // write write_data instead of fresh values
   logic [511:0]              write_data;
@@ -144,6 +162,16 @@ class tnl_l2_port;
   longint                   victim_cycle[int unsigned];
   longint                   victim_free[int unsigned];
 
+  // Port events that a grant's GrantAck may wait on
+  longint                   wback_count;
+  longint                   wback_last = -1;
+  longint                   victim_count;
+  longint                   victim_last = -1;
+  longint                   beat_count;
+  longint                   beat_last = -1;
+  longint                   set_ack_count[int unsigned];
+  longint                   set_ack_last[int unsigned];
+
   function new(int unsigned index);
     this.index = index;
   endfunction
@@ -169,6 +197,14 @@ class tnl_l2_port;
     snoops_unanswered = 0;
     victim_cycle.delete();
     victim_free.delete();
+    wback_count  = 0;
+    wback_last   = -1;
+    victim_count = 0;
+    victim_last  = -1;
+    beat_count   = 0;
+    beat_last    = -1;
+    set_ack_count.delete();
+    set_ack_last.delete();
   endfunction
 
   function bit quiet();
@@ -213,12 +249,14 @@ class tnl_l2_home;
   longint           ack_to_victim_min = -1;   // fewest cycles from a GrantAck to a victim message of its line
   int unsigned      requests_after_wback;     // requests within 8 cycles of the WbAck of their line
 
-  // GrantAck after the later of the last beat and the victim choice, in
-  // cycles with no snoop waiting, for installed and for refused grants
-  localparam int unsigned GRANT_ACK_BOUND = 4;
+  // GrantAck bound from port events, in cycles with no snoop waiting
+  localparam int          GRANT_ACK_BOUND = 4;
+  localparam int          PARK_CYCLES     = 6;    // REQ to the victim choice of a parked grant
+  localparam int          CHOICE_SPACING  = 5;    // between victim choices of one set
   int unsigned      installed_acks;
-  int unsigned      installed_after_victim;
+  int unsigned      installed_from[ACK_FROM_COUNT];
   int unsigned      installed_with_snoops;
+  longint           choice_ack_max;
   longint           installed_ack_max;
   string            installed_ack_worst;
   int unsigned      installed_late;
@@ -433,10 +471,12 @@ class tnl_l2_home;
   endfunction
 
   function string grant_ack_summary();
-    return $sformatf("GrantAck bound %0d%s: %0d installed grants, longest %0d cycles (%s), %0d over the bound, %0d timed from the victim choice, %0d with snoop cycles left out; %0d refused grants, longest %0d cycles",
-                     GRANT_ACK_BOUND, choose(cfg.victim_visible, "", " (not checked, no victim choices sampled)"), installed_acks,
-                     installed_ack_max, choose(installed_acks != 0, installed_ack_worst, "none"), installed_late,
-                     installed_after_victim, installed_with_snoops, refused_acks, refused_ack_max);
+    return $sformatf("GrantAck bound %0d: %0d installed grants, longest %0d cycles after the last beat or Grant (%s), %0d over the bound, %0d timed from the REQ, %0d with snoop cycles left out%s; %0d refused grants, longest %0d cycles",
+                     GRANT_ACK_BOUND, installed_acks, installed_ack_max, choose(installed_acks != 0, installed_ack_worst, "none"),
+                     installed_late, installed_from[ACK_FROM_REQUEST],
+                     installed_with_snoops,
+                     choose(cfg.victim_visible, $sformatf(", longest %0d cycles after a victim choice later than the last beat", choice_ack_max), ""),
+                     refused_acks, refused_ack_max);
   endfunction
 
   function string final_check();
@@ -700,12 +740,29 @@ class tnl_l2_home;
     end
   endfunction
 
+  function int unsigned set_of(logic [LINE_ADDR_BITS-1:0] line);
+    return int'(longint'(line) % longint'(cfg.dcache_sets));
+  endfunction
+
+  function int unsigned set_outstanding(tnl_l2_port bus, int unsigned set);
+    int unsigned count = 0;
+    foreach (bus.request_by_id[id]) begin
+      if (!bus.request_by_id[id].ack_sent && bus.request_by_id[id].set_index == set) count++;
+    end
+    return count;
+  endfunction
+
   function void grant_delivered(tnl_l2_port bus, tnl_l2_txn txn, tb_grant_e kind, bit error);
     tnl_l2_line state = line_state(txn.line);
     txn.phase       = PHASE_WAIT_ACK;
     txn.phase_cycle = cycle;
     txn.grant_cycle = cycle;
     txn.grant_free  = bus.free_cycles;
+    txn.set_at_grant      = set_outstanding(bus, txn.set_index);
+    txn.victims_at_grant  = bus.victim_count - bus.wback_count;
+    txn.wbacks_at_grant   = bus.wback_count;
+    txn.set_acks_at_grant = bus.set_ack_count.exists(txn.set_index) ? bus.set_ack_count[txn.set_index] : 0;
+    txn.beats_at_grant    = bus.beat_count;
     state.grant_last_cycle = cycle;
     state.grant_ops.push_back(kind);
     if (kind == GRANT_DATA && !error) fills++;
@@ -785,6 +842,8 @@ class tnl_l2_home;
         first_beat_count++;
       end
       message.sent++;
+      bus.beat_count++;
+      bus.beat_last = cycle;
       // A refused GrantData counts from its first beat, which carries the error
       if (message.sent == 1 && message.head.op == GNT_DATA && message.head.error && message.txn != null &&
           message.txn.op != REQ_READ_SHARED) begin
@@ -808,6 +867,12 @@ class tnl_l2_home;
       case (message.ack.op)
         ACK_GRANT:     grant_delivered(bus, message.txn, GRANT_DATALESS, message.ack.error);
         ACK_WB_ACK: begin
+          bus.wback_count++;
+          bus.wback_last = cycle;
+          foreach (bus.request_by_id[id]) begin
+            tnl_l2_txn waiting = bus.request_by_id[id];
+            if (waiting.phase == PHASE_WAIT_ACK && !waiting.ack_sent && waiting.first_wback < 0) waiting.first_wback = cycle;
+          end
           if (bus.victim_by_id.exists(message.ack.id)) line_state(bus.victim_by_id[message.ack.id][LINE_ADDR_BITS-1:0]).wback_ack_cycle = cycle;
           bus.victim_by_id.delete(message.ack.id);
         end
@@ -861,6 +926,7 @@ class tnl_l2_home;
     end
     txn.ack_sent = 1'b1;
     check_ack_bound(bus, txn);
+    note_set_ack(bus, txn);
     line_state(txn.line).grant_ack_cycle = cycle;
     install_sum += cycle - txn.phase_cycle;
     install_count++;
@@ -877,41 +943,86 @@ class tnl_l2_home;
     bus.ack_transit_due.push_back(cycle + cfg.ack_out_delay);
   endfunction
 
-  // The bound runs from the later of the last beat and the victim choice of
-  // the MSHR, and counts only cycles with no snoop offered on SNP or waiting
-  // for its response. A victim choice before the GrantAck of an earlier grant
-  // of the same ID belongs to that grant and was dropped with it.
+  // The bound runs from the latest of the port events below and counts only
+  // cycles with no snoop offered on SNP or waiting for its response. A victim
+  // choice sampled before the GrantAck of an earlier grant of the same ID
+  // belongs to that grant and was dropped with it.
   function void check_ack_bound(tnl_l2_port bus, tnl_l2_txn txn);
-    longint start      = txn.grant_cycle;
-    longint start_free = txn.grant_free;
-    longint counted;
-    bit     from_victim = 1'b0;
-    if (bus.victim_cycle.exists(txn.id) && bus.victim_cycle[txn.id] > start) begin
-      start       = bus.victim_cycle[txn.id];
-      start_free  = bus.victim_free[txn.id];
-      from_victim = 1'b1;
+    longint     start_free = txn.grant_free;
+    tb_ack_from from       = ACK_FROM_GRANT;
+    longint     counted;
+    longint     choice     = -1;
+    if (bus.victim_cycle.exists(txn.id)) choice = bus.victim_cycle[txn.id];
+
+    // Parked beat: the victim choices of the set, one at a time after the REQ
+    if (txn.op != REQ_UPGRADE) begin
+      longint parked = txn.accept_free + PARK_CYCLES + CHOICE_SPACING * (longint'(txn.set_seen) - 1);
+      if (parked > start_free) begin
+        start_free = parked;
+        from       = ACK_FROM_REQUEST;
+      end
     end
+
     counted = bus.free_cycles - start_free;
+    if (cfg.ack_record) record_grant(bus, txn, bus.free_cycles - txn.grant_free, choice, from, counted);
     bus.victim_cycle.delete(txn.id);
     bus.victim_free.delete(txn.id);
     if (txn.error) begin
       refused_acks++;
-      if (counted > refused_ack_max) refused_ack_max = counted;
+      if (bus.free_cycles - txn.grant_free > refused_ack_max) refused_ack_max = bus.free_cycles - txn.grant_free;
       return;
     end
     installed_acks++;
-    if (from_victim) installed_after_victim++;
-    if (counted != cycle - start) installed_with_snoops++;
-    if (installed_acks == 1 || counted > installed_ack_max) begin
-      installed_ack_max   = counted;
-      installed_ack_worst = $sformatf("id %0d line %h, %s in cycle %0d, GrantAck in cycle %0d%s", txn.id, {txn.line, 6'b0},
-                                      choose(from_victim, "victim choice", "last beat or Grant"), start, cycle, where(bus.index));
+    installed_from[from]++;
+    if (bus.free_cycles - txn.grant_free != cycle - txn.grant_cycle) installed_with_snoops++;
+    if (choice > longint'(txn.grant_cycle) && cycle - choice > choice_ack_max) choice_ack_max = cycle - choice;
+    if (installed_acks == 1 || bus.free_cycles - txn.grant_free > installed_ack_max) begin
+      installed_ack_max   = bus.free_cycles - txn.grant_free;
+      installed_ack_worst = $sformatf("id %0d line %h, last beat or Grant in cycle %0d, GrantAck in cycle %0d%s", txn.id, {txn.line, 6'b0},
+                                      txn.grant_cycle, cycle, where(bus.index));
     end
-    if (counted > GRANT_ACK_BOUND && cfg.victim_visible) installed_late++;
-    if (counted > GRANT_ACK_BOUND && cfg.victim_visible && cfg.ack_bound) begin
-      tb_fail_late("GrantAck bound", $sformatf("GrantAck id %0d line %h %0d cycles after its %s in cycle %0d (%0d cycles without a snoop waiting, bound %0d), last beat or Grant in cycle %0d%s",
-                   txn.id, {txn.line, 6'b0}, cycle - start, choose(from_victim, "victim choice", "last beat or Grant"), start, counted,
-                   GRANT_ACK_BOUND, txn.grant_cycle, where(bus.index)));
+    if (counted > GRANT_ACK_BOUND) installed_late++;
+    if (counted > GRANT_ACK_BOUND && cfg.ack_bound) begin
+      tb_fail_late("GrantAck bound", $sformatf("GrantAck id %0d line %h %0d cycles after its last beat or Grant in cycle %0d, %0d over the bound %0d from the %s (%0d requests of set %0d from the REQ in cycle %0d, %0d at the grant)%s",
+                   txn.id, {txn.line, 6'b0}, cycle - txn.grant_cycle, txn.grant_cycle, counted - GRANT_ACK_BOUND, GRANT_ACK_BOUND,
+                   ack_from_name(from), txn.set_seen, txn.set_index, txn.accept_cycle, txn.set_at_grant, where(bus.index)));
+    end
+  endfunction
+
+  function string ack_from_name(tb_ack_from from);
+    case (from)
+      ACK_FROM_REQUEST: return "REQ of a parked grant";
+      default:          return "last beat or Grant";
+    endcase
+  endfunction
+
+  // One line per grant, with the cycles from each port event to the GrantAck
+  function void record_grant(tnl_l2_port bus, tnl_l2_txn txn, longint counted, longint choice, tb_ack_from from, longint over);
+    longint set_acks = bus.set_ack_count.exists(txn.set_index) ? bus.set_ack_count[txn.set_index] : 0;
+    longint wbacks   = bus.wback_count - txn.wbacks_at_grant;
+    longint others   = set_acks - txn.set_acks_at_grant;
+    longint beats    = bus.beat_count - txn.beats_at_grant;
+    longint victims  = bus.victim_count - bus.wback_count;
+    $display("ack record: id=%0d line=%h op=%s error=%0d set=%0d req=%0d grant=%0d ack=%0d after=%0d counted=%0d out_req=%0d out_grant=%0d victims_grant=%0d victims_ack=%0d seen=%0d wb_any=%0d set_any=%0d wb=%0d wb_first=%0d wb_last=%0d set_acks=%0d set_first=%0d set_last=%0d beats=%0d beat_last=%0d choice=%0d from=%s from_start=%0d%s",
+             txn.id, {txn.line, 6'b0}, txn.op.name(), txn.error, txn.set_index, txn.accept_cycle, txn.grant_cycle, cycle,
+             cycle - txn.grant_cycle, counted, txn.set_at_request, txn.set_at_grant, txn.victims_at_grant, victims, txn.set_seen,
+             (bus.wback_last >= 0) ? cycle - bus.wback_last : -1,
+             bus.set_ack_last.exists(txn.set_index) ? cycle - bus.set_ack_last[txn.set_index] : -1,
+             wbacks, (txn.first_wback >= 0) ? cycle - txn.first_wback : -1, (wbacks != 0) ? cycle - bus.wback_last : -1,
+             others, (txn.first_set_ack >= 0) ? cycle - txn.first_set_ack : -1, (others != 0) ? cycle - bus.set_ack_last[txn.set_index] : -1,
+             beats, (beats != 0) ? cycle - bus.beat_last : -1, (choice >= 0) ? cycle - choice : -1, from.name(), over, where(bus.index));
+  endfunction
+
+  function void note_set_ack(tnl_l2_port bus, tnl_l2_txn txn);
+    if (!bus.set_ack_count.exists(txn.set_index)) bus.set_ack_count[txn.set_index] = 0;
+    bus.set_ack_count[txn.set_index]++;
+    bus.set_ack_last[txn.set_index] = cycle;
+    foreach (bus.request_by_id[id]) begin
+      tnl_l2_txn waiting = bus.request_by_id[id];
+      if (waiting != txn && waiting.set_index == txn.set_index && waiting.phase == PHASE_WAIT_ACK && !waiting.ack_sent &&
+          waiting.first_set_ack < 0) begin
+        waiting.first_set_ack = cycle;
+      end
     end
   endfunction
 
@@ -979,7 +1090,15 @@ class tnl_l2_home;
     txn.id           = request.id;
     txn.line         = line;
     txn.accept_cycle = cycle;
+    txn.set_index    = set_of(line);
+    txn.accept_free  = bus.free_cycles;
     bus.request_by_id[request.id] = txn;
+    txn.set_at_request = set_outstanding(bus, txn.set_index);
+    txn.set_seen       = txn.set_at_request;
+    foreach (bus.request_by_id[id]) begin
+      tnl_l2_txn other = bus.request_by_id[id];
+      if (other != txn && other.set_index == txn.set_index && !other.ack_sent && other.phase != PHASE_WAIT_ACK) other.set_seen++;
+    end
     if (ports == 1 && last_ack_by_id.exists(request.id)) begin
       reuse_gap_sum += cycle - last_ack_by_id[request.id];
       reuse_gap_count++;
@@ -1087,6 +1206,10 @@ class tnl_l2_home;
       if (txn.line == head.line && txn.phase == PHASE_WAIT_ACK && !txn.ack_sent) begin
         tb_fail($sformatf("%s for line %h sent before the GrantAck of its grant (id %0d)%s", head.op.name(), {head.line, 6'b0}, id, where(bus.index)));
       end
+    end
+    if (head.op != RSP_SNOOP) begin
+      bus.victim_count++;
+      bus.victim_last = cycle;
     end
     if (head.op != RSP_SNOOP && line_state(head.line).grant_ack_cycle >= 0) begin
       longint gap = cycle - line_state(head.line).grant_ack_cycle;

@@ -12,6 +12,9 @@ class tnl_tb_cfg;
   int unsigned load_pipes;
   int unsigned sb_entries = DEF_SB_ENTRIES;
   int unsigned mshr_entries;
+  int unsigned wbb_entries    = DEF_WBB_ENTRIES;
+  int unsigned dcache_ways    = DEF_DCACHE_WAYS;
+  int unsigned dcache_sets    = DEF_DCACHE_SETS;
   int unsigned ptw_walks;
   int unsigned rob_entries;
   int unsigned pmp_entries;
@@ -54,8 +57,9 @@ class tnl_tb_cfg;
   int unsigned spurious_snoop = 0;
   int unsigned grant_m_rate   = 200;
   int unsigned ack_out_delay  = 0;
-  bit          victim_visible = 1'b1;   // victim choices sampled, GrantAck bound timed
+  bit          victim_visible = 1'b1;   // victim choices sampled for a printed figure
   bit          ack_bound      = 1'b0;   // a GrantAck over the bound fails the run
+  bit          ack_record     = 1'b0;   // one line per installed grant
 
   // ===========================================================================
   // Walker
