@@ -11,7 +11,6 @@ class tnl_tb_cfg;
   int unsigned sq_entries;
   int unsigned load_pipes;
   int unsigned sb_entries = DEF_SB_ENTRIES;
-  int unsigned dcache_ways = DEF_DCACHE_WAYS;
   int unsigned mshr_entries;
   int unsigned wbb_entries    = DEF_WBB_ENTRIES;
   int unsigned dcache_ways    = DEF_DCACHE_WAYS;
