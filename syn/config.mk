@@ -44,10 +44,11 @@ UTILIZATION_tnl_mshr_intake = 9
 UTILIZATION_tnl_mshr_l2     = 14
 export CORE_UTILIZATION    = $(or $(UTILIZATION_$(DESIGN_NAME)),40)
 export PLACE_DENSITY       = 0.55
-# The 16 data macros of tnl_dcache leave channels too narrow for the bank
-# data and way masks at a 2 um halo, where global route overflowed, and less
-# utilization only lengthened the wires
-HALO_tnl_dcache            = 6 6
+# The data macros of tnl_dcache leave channels too narrow for the bank data
+# and way masks at a 2 um halo, where global route overflowed. A 4 um halo
+# needs the lower utilization for the macro placer to find a tiling.
+HALO_tnl_dcache            = 4 4
+UTILIZATION_tnl_dcache     = 30
 export MACRO_PLACE_HALO    = $(or $(HALO_$(DESIGN_NAME)),2 2)
 export GDS_ALLOW_EMPTY     = fake.*
 
