@@ -45,6 +45,7 @@ module tb_dcache;
     logic [4:0]   id;
     logic         retry;
     logic         hit;
+    logic [15:0]  kept;
     int unsigned  way;
     mesi_e        state;
     logic [31:0]  tag;
@@ -93,7 +94,6 @@ module tb_dcache;
   coh_rsp_t                                       coh_rsp;
   line_event_t                                    line_event;
   sb_keep_t        [     KEEPS-1:0]               keep;
-  sb_head_t                                       keep_head;
 
   tnl_dcache #(
       .DCACHE_WAYS(DCACHE_WAYS),
@@ -115,7 +115,6 @@ module tb_dcache;
       .amo_lock_i   (amo_lock),
       .lock_wait_o  (lock_wait),
       .keep_i       (keep),
-      .keep_head_i  (keep_head),
       .coh_req_i    (coh_req),
       .coh_ready_o  (coh_ready),
       .coh_rsp_o    (coh_rsp),
@@ -154,7 +153,7 @@ module tb_dcache;
   int unsigned n_victim, n_victim_dirty, n_victim_retry, n_install, n_snoop_data;
   int unsigned n_snoop_retry, n_snoop_hit, n_snoop_miss, n_probe, n_upgrade, n_events;
   int unsigned n_install_pairs, last_install_cycle, last_install_set;
-  int unsigned n_keep_retry, n_keep_spared, n_keep_head, n_keep_head_spare;
+  int unsigned n_keep_retry, n_keep_lock_retry, n_keep_spared, n_keep_evict;
 
   function automatic int unsigned set_of(logic [37:0] line);
     return int'(line[SET_W-1:0]);
@@ -301,9 +300,8 @@ module tb_dcache;
   int unsigned   n_same_row_changed;
   int unsigned   n_same_row_after;
 
-  // Ways the store buffer keeps, and the line of its head
+  // Ways the store buffer keeps
   int unsigned   k_cycles           [     KEEPS];
-  int unsigned   h_cycles;
 
   // Plain line lock, on the SB or the AMO lock port
   bit            l_amo;
@@ -362,18 +360,39 @@ module tb_dcache;
     return 1'b0;
   endfunction
 
-  // A valid way of a hot set that no entry keeps yet, so that the keeps can
-  // cover a whole set
+  function automatic logic [15:0] kept_ways(int unsigned set);
+    logic [15:0] ways = '0;
+    foreach (keep[entry]) begin
+      if (keep[entry].valid && int'(keep[entry].set[SET_W-1:0]) == set) ways[keep[entry].way] = 1'b1;
+    end
+    return ways;
+  endfunction
+
+  // A valid way of a hot set that no entry keeps yet. The store buffer keeps
+  // at most DCACHE_WAYS - 1 ways of a set, so the keeps stop one short of a
+  // whole set.
   function automatic bit keep_pick(output int unsigned set, output int unsigned way);
     int unsigned first = $urandom_range(DCACHE_WAYS - 1);
     set = (hot_sets != 0) ? $urandom_range(hot_sets - 1) : $urandom_range(DCACHE_SETS - 1);
     for (int unsigned step = 0; step < DCACHE_WAYS; step++) begin
-      bit kept = 0;
       way = (first + step) % DCACHE_WAYS;
-      foreach (keep[entry]) begin
-        if (keep[entry].valid && int'(keep[entry].set[SET_W-1:0]) == set && int'(keep[entry].way) == way) kept = 1;
-      end
-      if (m_state[set][way] != MESI_I && !kept) return 1'b1;
+      if (m_state[set][way] != MESI_I && !kept_ways(set)[way]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit keep_allowed(int unsigned set, int unsigned way);
+    logic [15:0] ways = kept_ways(set);
+    return ways[way] || ($countones(ways) < DCACHE_WAYS - 1);
+  endfunction
+
+  // A valid way of a hot set that no entry keeps, in a set whose other ways
+  // are all kept, so that a lock on it leaves only kept and locked ways
+  function automatic bit unkept_pick(output int unsigned set, output int unsigned way);
+    set = (hot_sets != 0) ? $urandom_range(hot_sets - 1) : $urandom_range(DCACHE_SETS - 1);
+    if ($countones(kept_ways(set)) != DCACHE_WAYS - 1) return 1'b0;
+    for (way = 0; way < DCACHE_WAYS; way++) begin
+      if (!kept_ways(set)[way]) return m_state[set][way] != MESI_I;
     end
     return 1'b0;
   endfunction
@@ -393,7 +412,6 @@ module tb_dcache;
     logic        [15:0] allowed;
     logic        [15:0] spare;
     logic        [15:0] free_ways;
-    bit                 head_line;
     int                 hit_way = -1;
     mesi_e              old_state;
     mesi_e              next_state;
@@ -421,9 +439,9 @@ module tb_dcache;
         keep_vec[keep[entry].way] = 1'b1;
       end
     end
-    head_line = keep_head.valid && (keep_head.line == b_item.line);
 
     wanted.retry = 0;
+    wanted.kept  = keep_vec;
     wanted.hit   = 0;
     wanted.way   = 0;
     wanted.data  = '0;
@@ -478,21 +496,23 @@ module tb_dcache;
       end
       COH_VICTIM: begin
         int pick;
-        // A kept way goes last, and only to the line of the store-buffer head
+        // A kept way is never a victim, so a choice whose other ways are
+        // locked or excluded retries
+        logic [15:0] ways_all = '0;
         allowed = ~lock_vec & ~shadow_vec & ~hit_vec & ~b_exclude;
         for (int unsigned index = DCACHE_WAYS; index < 16; index++) allowed[index] = 1'b0;
+        for (int unsigned index = 0; index < DCACHE_WAYS; index++) ways_all[index] = 1'b1;
         spare     = allowed & ~keep_vec;
         free_ways = spare & ~valid_vec;
         if (free_ways != 0) pick = tree_pick(set, free_ways);
         else if (spare != 0) pick = tree_pick(set, spare);
-        else if (head_line) pick = tree_pick(set, allowed);
         else pick = -1;
         if (pick < 0 && allowed != 0) n_keep_retry++;
-        if (pick >= 0 && keep_vec[pick]) n_keep_head++;
-        if (pick >= 0 && !keep_vec[pick] && (allowed & keep_vec) != 0) begin
-          if (head_line) n_keep_head_spare++;
-          else n_keep_spared++;
+        if (pick < 0 && keep_vec != 0 && (lock_vec & ~keep_vec) != 0 && (keep_vec | lock_vec) == ways_all) begin
+          n_keep_lock_retry++;
         end
+        if (pick >= 0 && (allowed & keep_vec) != 0) n_keep_spared++;
+        if (pick >= 0 && (allowed & keep_vec) != 0 && free_ways == 0) n_keep_evict++;
         if (pick < 0) begin
           wanted.retry = 1;
           n_victim_retry++;
@@ -595,6 +615,7 @@ module tb_dcache;
     if (full && (coh_rsp.hit != wanted.hit || coh_rsp.state != wanted.state)) return 0;
     if (wanted.retry) return 1;
     if (int'(coh_rsp.way) != wanted.way || coh_rsp.data != wanted.data) return 0;
+    if (wanted.op == COH_VICTIM && wanted.kept[coh_rsp.way]) return 0;
     if (wanted.op inside {COH_PROBE, COH_VICTIM}) begin
       for (int way = 0; way < DCACHE_WAYS; way++) begin
         if (row_known[way] && coh_rsp.row[way] != row_expect[way]) return 0;
@@ -878,7 +899,7 @@ module tb_dcache;
     if (!d_active && !d_unlock_next && l_cycles == 0 && $urandom_range(99) < p_lock) begin
       int unsigned set;
       int unsigned way;
-      if (random_present(set, way)) begin
+      if ((p_keep != 0 && $urandom_range(1) == 0 && unkept_pick(set, way)) || random_present(set, way)) begin
         l_cycles = $urandom_range(2, 12);
         l_set    = set;
         l_way    = way;
@@ -947,28 +968,12 @@ module tb_dcache;
       end else if (p_keep != 0 && $urandom_range(99) < p_keep) begin
         int unsigned set;
         int unsigned way;
-        if (keep_pick(set, way) || $urandom_range(7) == 0) begin
+        if ((keep_pick(set, way) || $urandom_range(7) == 0) && keep_allowed(set, way)) begin
           keep[entry].valid = 1'b1;
           keep[entry].set   = SET_BITS'(set);
           keep[entry].way   = WAY_BITS'(way);
           k_cycles[entry]   = $urandom_range(10, 120);
         end
-      end
-    end
-    if (p_keep == 0) begin
-      keep_head = '0;
-    end else if (h_cycles != 0) begin
-      h_cycles--;
-    end else begin
-      int agent = $urandom_range(AGENTS - 1);
-      keep_head = '0;
-      h_cycles  = $urandom_range(1, 20);
-      if (a_state[agent] == AGENT_VICTIM && $urandom_range(1) == 0) begin
-        keep_head.valid = 1'b1;
-        keep_head.line  = a_line[agent];
-      end else if ($urandom_range(3) == 0) begin
-        keep_head.valid = 1'b1;
-        keep_head.line  = random_line();
       end
     end
   endtask
@@ -1349,8 +1354,6 @@ module tb_dcache;
     sb_lock      = '0;
     amo_lock     = '0;
     keep         = '0;
-    keep_head    = '0;
-    h_cycles     = 0;
     foreach (k_cycles[entry]) k_cycles[entry] = 0;
     coh_req      = '0;
     repeat (cycles) @(posedge clk_i);
@@ -1485,8 +1488,8 @@ module tb_dcache;
     same_row = 0;
     sweep();
 
-    // Ways kept by store-buffer entries on a few hot sets, with the head's
-    // line among the victim choices
+    // Ways kept by store-buffer entries on one hot set, and locks on the way
+    // that no entry keeps
     p_load   = 40;
     p_snoop  = 6;
     p_mshr   = 40;
@@ -1517,8 +1520,8 @@ module tb_dcache;
     $display("victims %0d dirty %0d retry %0d, installs %0d, upgrades %0d, probes %0d", n_victim,
              n_victim_dirty, n_victim_retry, n_install, n_upgrade, n_probe);
     $display("installs two cycles apart in one set %0d", n_install_pairs);
-    $display("victims with kept ways: retried %0d, spared %0d, kept way to the head %0d, head spared %0d",
-             n_keep_retry, n_keep_spared, n_keep_head, n_keep_head_spare);
+    $display("victims with kept ways: retried %0d, of which every way kept or locked %0d, spared %0d, of which evictions %0d",
+             n_keep_retry, n_keep_lock_retry, n_keep_spared, n_keep_evict);
     $display("snoops hit %0d miss %0d retry %0d with data %0d, line events %0d", n_snoop_hit,
              n_snoop_miss, n_snoop_retry, n_snoop_data, n_events);
     $display("drain reads %0d, lock waits %0d, AMO locks %0d", n_drain_reads, n_lock_waits,
@@ -1533,7 +1536,7 @@ module tb_dcache;
         && n_row_forward_b != 0 && n_row_forward_c != 0 && n_same_row_changed != 0
         && n_same_row_after != 0 && (LOAD_PIPES == 1 || n_load_age_won != 0)
         && n_keep_retry != 0 && n_keep_spared != 0
-        && n_keep_head != 0 && n_keep_head_spare != 0) begin
+        && n_keep_lock_retry != 0 && n_keep_evict != 0) begin
       $display("TEST PASSED tb_dcache");
     end else if (errors == 0) begin
       $display("TEST FAILED tb_dcache: a traffic class was never seen");
