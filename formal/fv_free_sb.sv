@@ -202,7 +202,6 @@ module fv_free_sb
       .drain_gnt_i       (drain_gnt_i),
       .lock_o            (lock),
       .keep_o            (),
-      .keep_head_o       (),
       .atomic_req_i      (atomic_req),
       .atomic_req_ready_o(atomic_req_ready),
       .atomic_write_i    (atomic_write),

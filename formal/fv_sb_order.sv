@@ -102,7 +102,6 @@ module fv_sb_order
       .drain_gnt_i       (drain_gnt_i),
       .lock_o            (lock),
       .keep_o            (),
-      .keep_head_o       (),
       .atomic_req_i      ('0),
       .atomic_req_ready_o(atomic_req_ready),
       .atomic_write_i    ('0),
