@@ -1079,6 +1079,64 @@ module tb_dtlb;
       commit_advance();
     end
 
+    // A younger load miss takes a lower slot in the cycle the window opens.
+    // Load A holds slot 0 until its walk returns, load B holds slot 1 in the
+    // request register while the walker refuses it, and the oldest store
+    // waits in slot 2. The walker then takes B, which opens the window, while
+    // load L takes the freed slot 0. The store-type walk must still be the
+    // next request.
+    if (PTW_WALKS >= 3) begin
+      dtlb_rsp_t r_load [3];
+      int        t_load [3];
+      bit        a_done;
+      for (int i = 8; i < 12; i++) begin
+        random_map(i, 0);
+        maps[i].level = 0;
+        maps[i].r = 1;
+        maps[i].w = 1;
+        maps[i].a = 1;
+        maps[i].d = 0;
+        maps[i].u = 0;
+        maps[i].g = 0;
+        maps[i].asid = 1;
+      end
+      ready_percent    = 100;
+      walk_latency_min = 30;
+      walk_latency_max = 30;
+      a_done = 0;
+      fork
+        begin
+          lookup(0, map_va(8), ACCESS_LOAD, 0, r_load[0], t_load[0]);
+          a_done = 1;
+        end
+        begin
+          while (walk_queue.size() == 0) @(posedge clk);
+          #2;
+          ready_percent = 0;
+          lookup(1, map_va(9), ACCESS_LOAD, 0, r_load[1], t_load[1]);
+        end
+        begin
+          while (!walk_req_valid || walk_req.vpn != maps[9].vpn) @(posedge clk);
+          lookup(PORTS - 1, map_va(10), ACCESS_STORE, 1, r, tries);
+        end
+        begin
+          while (!walk_req_valid || walk_req.vpn != maps[9].vpn) @(posedge clk);
+          while (!a_done) @(posedge clk);
+          repeat (2) @(posedge clk);
+          #2;
+          if (nonint) fail("window opened while the walker held the request register");
+          ready_percent = 100;
+          lookup(0, map_va(11), ACCESS_LOAD, 0, r_load[2], t_load[2]);
+        end
+      join
+      walk_latency_min = 2;
+      walk_latency_max = 30;
+      if (!r.hit || r.dirty_wait) fail("oldest store behind a younger lower slot did not get its D bit");
+      if (!maps[10].d) fail("walker did not set D for the store behind a younger lower slot");
+      commit_advance();
+      settle();
+    end
+
     // A store-type walk answered with a page fault: the store takes it, and
     // its trap ends the window
     ready_percent = 70;
