@@ -164,6 +164,19 @@ $(eval $(call sb_build,16,1))
 $(eval $(call sb_build,16,2))
 $(eval $(call sb_build,16,3))
 
+# Fewer ways, so that entries wait for room in their set before they ask
+define sb_ways_build
+BUILDS += sb_$(1)_$(2)_w$(3)_s$(4)
+sb_$(1)_$(2)_w$(3)_s$(4)_TOP    := tb_sb
+sb_$(1)_$(2)_w$(3)_s$(4)_SRC    := $(SB_SRC)
+sb_$(1)_$(2)_w$(3)_s$(4)_PARAMS := -GSB_ENTRIES=$(1) -GLOAD_PIPES=$(2) -GDCACHE_WAYS=$(3) -GDCACHE_SETS=$(4)
+RUNS += sb_$(1)_$(2)_w$(3)_s$(4)
+sb_$(1)_$(2)_w$(3)_s$(4)_BUILD  := sb_$(1)_$(2)_w$(3)_s$(4)
+sb_$(1)_$(2)_w$(3)_s$(4)_ARGS   := +seed=1
+endef
+$(eval $(call sb_ways_build,9,1,4,64))
+$(eval $(call sb_ways_build,5,2,2,2))
+
 # The drain order, forwarding and freeing properties as concurrent SVA, bound
 # into the store buffer bench
 define sb_fv_sva_build

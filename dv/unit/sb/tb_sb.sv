@@ -7,13 +7,20 @@
 module tb_sb;
   import tnl_pkg::*;
 
-  parameter int unsigned SB_ENTRIES = 16;
-  parameter int unsigned LOAD_PIPES = 2;
-  parameter int unsigned CYCLES     = 20000;
+  parameter int unsigned SB_ENTRIES  = 16;
+  parameter int unsigned LOAD_PIPES  = 2;
+  parameter int unsigned DCACHE_WAYS = 8;
+  parameter int unsigned DCACHE_SETS = 64;
+  parameter int unsigned CYCLES      = 20000;
 
-  localparam int unsigned WATCHDOG = CYCLES * 4 + 40000;
-  localparam int unsigned STALL    = 3000;
-  localparam int unsigned KEEP_WAIT = 511;
+  localparam int unsigned WATCHDOG  = CYCLES * 4 + 40000;
+  localparam int unsigned STALL     = 3000;
+  localparam int unsigned SET_W     = $clog2(DCACHE_SETS);
+  localparam int unsigned SET_LINES = 2 * DCACHE_WAYS + 2;
+  // Older entries of its set with which an entry behind the head may ask
+  localparam int unsigned ASK_AHEAD = DCACHE_WAYS - 2;
+  // A head wait well beyond an L2 round trip
+  localparam int unsigned LONG_WAIT = 511;
 
   // ===========================================================================
   // DUT
@@ -45,11 +52,12 @@ module tb_sb;
   logic                                        io_store_done;
   lock_wait_t                                  lock_wait;
   sb_keep_t    [SB_ENTRIES-1:0]                keep;
-  sb_head_t                                    keep_head;
 
   tnl_sb #(
     .SB_ENTRIES (SB_ENTRIES),
-    .LOAD_PIPES (LOAD_PIPES)
+    .LOAD_PIPES (LOAD_PIPES),
+    .DCACHE_WAYS(DCACHE_WAYS),
+    .DCACHE_SETS(DCACHE_SETS)
   ) dut (
     .clk_i           (clk),
     .rst_ni          (rst_n),
@@ -67,7 +75,6 @@ module tb_sb;
     .drain_gnt_i     (drain_gnt),
     .lock_o          (lock),
     .keep_o          (keep),
-    .keep_head_o     (keep_head),
     .atomic_req_i       (atomic_req),
     .atomic_req_ready_o (atomic_req_ready),
     .atomic_write_i     (atomic_write),
@@ -156,12 +163,19 @@ module tb_sb;
   pending_t    pend     [$];
   pulse_t      pulses   [$];
   int          last_progress;
-  int          keep_wait;
+  int          head_wait;
+
+  // Set room of every slot and the load of the request register, sampled
+  // before the edge, so a request is checked against the state it came from
+  bit          room_seen [SB_ENTRIES];
+  bit          ask_load_seen;
 
   // Address pools
   logic [37:0] store_lines [5];
   logic [37:0] load_lines  [8];
   logic [37:0] io_line;
+  logic [37:0] set_lines   [SET_LINES];
+  bit          one_set;
 
   // Atomic entry (the atomics unit is played by the testbench)
   typedef enum int {
@@ -243,7 +257,12 @@ module tb_sb;
   int n_lock_waits;
   int n_inherited;
   int n_kept;
-  int n_keep_off;
+  int n_keep_long;
+  int n_long_head;
+  int n_no_room;
+  int n_keep_withheld;
+  int n_asks_behind;
+  int n_asks_at_limit;
   bit first_after_reset;
 
   function automatic void fail(string what);
@@ -254,6 +273,30 @@ module tb_sb;
   function automatic logic [37:0] next_line(logic [37:0] line);
     if (line == store_lines[3]) return store_lines[4];
     return line + 1'b1;
+  endfunction
+
+  function automatic int set_of(logic [37:0] line);
+    return int'(line[SET_W-1:0]);
+  endfunction
+
+  // Valid entries of the set ahead of this one, the lingering one and
+  // uncached stores excepted
+  function automatic int older_in_set(int id);
+    int count;
+    count = 0;
+    foreach (active[i]) begin
+      if (active[i] == id) break;
+      if (!ent[active[i]].io && set_of(ent[active[i]].line) == set_of(ent[id].line)) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic bit set_room(int id);
+    return older_in_set(id) <= int'(ASK_AHEAD);
+  endfunction
+
+  function automatic logic [37:0] pool_line();
+    return one_set ? set_lines[$urandom_range(SET_LINES - 1)] : store_lines[$urandom_range(4)];
   endfunction
 
   function automatic int head_id();
@@ -371,20 +414,27 @@ module tb_sb;
       if (s2[p].valid) check_load(p);
     end
     check_keep(h);
+    check_ask();
   endtask
 
-  // Every entry holding its line keeps its way, until the head has waited
-  // KEEP_WAIT cycles for its own line
+  // An entry that holds its line keeps its way while it has room in its set.
+  // No more than DCACHE_WAYS - 1 entries of one set keep their ways or wait
+  // for a line.
   task automatic check_keep(int h);
     logic [SB_ENTRIES-1:0] want = '0;
     logic [3:0]            way  [SB_ENTRIES];
     logic [5:0]            set  [SB_ENTRIES];
+    int                    users [int];
     foreach (active[i]) begin
       int id = active[i];
-      if (ent[id].owned && !ent[id].io && keep_wait < int'(KEEP_WAIT)) begin
-        want[ent[id].slot] = 1'b1;
-        way[ent[id].slot]  = ent[id].way;
-        set[ent[id].slot]  = ent[id].line[5:0];
+      if (ent[id].owned && !ent[id].io) begin
+        if (set_room(id)) begin
+          want[ent[id].slot] = 1'b1;
+          way[ent[id].slot]  = ent[id].way;
+          set[ent[id].slot]  = ent[id].line[5:0];
+        end else begin
+          n_keep_withheld++;
+        end
       end
     end
     for (int e = 0; e < int'(SB_ENTRIES); e++) begin
@@ -395,15 +445,49 @@ module tb_sb;
                        keep[e].way, set[e], way[e]));
       end
     end
-    if (keep_head.valid !== (h >= 0 && !ent[h].io)) begin
-      fail($sformatf("head line valid %0b", keep_head.valid));
-    end else if (keep_head.valid && keep_head.line !== ent[h].line) begin
-      fail("head line");
+    foreach (active[i]) begin
+      int id = active[i];
+      int s  = set_of(ent[id].line);
+      if (ent[id].io) continue;
+      if (keep[ent[id].slot].valid === 1'b1 || ent[id].outstanding
+          || (own_req.valid && int'(own_req.entry) == ent[id].slot)) begin
+        users[s] = users.exists(s) ? users[s] + 1 : 1;
+      end
+    end
+    foreach (users[s]) begin
+      if (users[s] > int'(DCACHE_WAYS) - 1) begin
+        fail($sformatf("%0d entries of set %0d keep their ways or wait for a line", users[s], s));
+      end
     end
     if (want != '0) n_kept++;
-    if (keep_wait >= int'(KEEP_WAIT)) begin
-      foreach (active[i]) if (ent[active[i]].owned && !ent[active[i]].io) n_keep_off++;
+    if (head_wait >= int'(LONG_WAIT)) n_long_head++;
+    if (head_wait >= int'(LONG_WAIT) && (want & ~(h >= 0 ? (1 << ent[h].slot) : 0)) != '0) n_keep_long++;
+  endtask
+
+  // A request loaded at the last edge for an entry behind the head came from
+  // an entry with room in its set
+  task automatic check_ask();
+    if (!ask_load_seen || !own_req.valid || own_req.head) return;
+    if (!room_seen[own_req.entry]) begin
+      fail($sformatf("slot %0d asked for its line with %0d or more older entries of its set", own_req.entry,
+                     ASK_AHEAD + 1));
     end
+  endtask
+
+  // Set room of each slot in this cycle, and entries that wait for it
+  task automatic sample_room();
+    int h;
+    h = head_id();
+    foreach (room_seen[e]) room_seen[e] = 0;
+    foreach (active[i]) begin
+      int id = active[i];
+      room_seen[ent[id].slot] = set_room(id);
+      if (id != h && !ent[id].io && !ent[id].owned && !ent[id].asked && !ent[id].outstanding && ent[id].has != 0
+          && !ent[id].denied && !set_room(id)) begin
+        n_no_room++;
+      end
+    end
+    ask_load_seen = !own_req.valid || own_req_ready;
   endtask
 
   function automatic bit atomic_error_now();
@@ -563,9 +647,9 @@ module tb_sb;
       end
     end
 
-    // The head's wait for its own line, which lifts the keeps
-    if (h < 0 || ent[h].io || ent[h].owned || head_done) keep_wait = 0;
-    else if (keep_wait < int'(KEEP_WAIT)) keep_wait++;
+    // The head's wait for its own line
+    if (h < 0 || ent[h].io || ent[h].owned || head_done) head_wait = 0;
+    else head_wait++;
 
     // Snoops waiting on the head line
     waited_d = (h >= 0) && ((waited && !(line_event.valid && line_event.line == ent[h].line))
@@ -614,6 +698,10 @@ module tb_sb;
         if (ent[id].dropped && !ent[id].open_at_drop) fail("ownership request from a dropped entry");
         if (seen_own_req.head && id != h) fail("head request not for the head");
         if (!seen_own_req.head && ent[id].asked) fail("second early request");
+        if (!seen_own_req.head) begin
+          n_asks_behind++;
+          if (older_in_set(id) == int'(ASK_AHEAD)) n_asks_at_limit++;
+        end
         if (ent[id].asked) n_rerequests++;
         if (!seen_own_req.head && ent[id].again) n_again_requests++;
         ent[id].asked = 1;
@@ -917,7 +1005,7 @@ module tb_sb;
     int          sizes [4] = '{1, 2, 4, 8};
     logic [40:0] word0;
 
-    line  = (hot_line >= 0) ? store_lines[hot_line] : store_lines[$urandom_range(4)];
+    line  = (hot_line >= 0) ? store_lines[hot_line] : pool_line();
     first = $urandom_range(63);
     size  = sizes[$urandom_range(3)];
     s.nbytes = size;
@@ -1098,7 +1186,7 @@ module tb_sb;
         own_rsp.line  = pend[0].line;
         own_rsp.error = refuse;
         own_rsp.owned = !own_rsp.error;
-        if (!line_way.exists(pend[0].line)) line_way[pend[0].line] = 4'($urandom);
+        if (!line_way.exists(pend[0].line)) line_way[pend[0].line] = 4'($urandom_range(DCACHE_WAYS - 1));
         own_rsp.way   = line_way[pend[0].line];
         if (own_rsp.error) n_errors++;
         void'(pend.pop_front());
@@ -1119,7 +1207,7 @@ module tb_sb;
     if ($urandom_range(999) < p_event) begin
       logic [37:0] line;
       bit          writing;
-      line = store_lines[$urandom_range(4)];
+      line = pool_line();
       writing = (h >= 0) && (ent[h].line == line) && (started || (drain.valid & drain_gnt) != 0);
       if (atomic_active && atomic_held && ent[atomic_id].line == line) writing = 1;
       if (atomic_req.valid && atomic_req.held && atomic_req.word[40:3] == line) writing = 1;
@@ -1186,6 +1274,7 @@ module tb_sb;
                own_rsp.error, lock.valid);
     end
     check_outputs();
+    sample_room();
     seen_commit_ready = commit_ready;
     seen_atomic_ready = atomic_req_ready;
     seen_own_req      = own_req;
@@ -1271,7 +1360,8 @@ module tb_sb;
     started = 0;
     exp_urgent = 0;
     exp_lock = '0;
-    keep_wait = 0;
+    head_wait = 0;
+    ask_load_seen = 0;
     for (int p = 0; p < LOAD_PIPES; p++) begin
       s1[p].valid = 0;
       s2[p].valid = 0;
@@ -1314,6 +1404,8 @@ module tb_sb;
     linger_id = -1;
     tail_slot = 0;
     io_line = {$urandom, 6'd9};
+    foreach (set_lines[i]) set_lines[i] = {$urandom, 6'd12};
+    one_set = 0;
     atomic_active = 0;
     atomic_take_now = 0;
     io_done_due = -1;
@@ -1330,7 +1422,8 @@ module tb_sb;
     started = 0;
     exp_urgent = 0;
     exp_lock = '0;
-    keep_wait = 0;
+    head_wait = 0;
+    ask_load_seen = 0;
     last_progress = 0;
     commit_hold = 0;
     first_after_reset = 0;
@@ -1407,11 +1500,14 @@ module tb_sb;
     end
 
     // Grants now and then held back far beyond an L2 round trip, so that a
-    // head whose line was taken waits past the keep limit while younger
-    // entries hold theirs
+    // head whose line was taken waits long while younger entries hold theirs,
+    // which must still keep their ways. Below 8 entries this is too rare to
+    // require.
     begin
-      int off_before;
-      off_before = n_keep_off;
+      int long_before;
+      int waits_before;
+      long_before  = n_keep_long;
+      waits_before = n_long_head;
       p_commit = 60;
       p_gnt    = 70;
       p_event  = 25;
@@ -1423,8 +1519,46 @@ module tb_sb;
       end
       p_slow   = 0;
       p_atomic = 25;
-      $display("slow grants: %0d entry cycles with the keeps lifted", n_keep_off - off_before);
-      if (n_keep_off == off_before) fail("slow-grant phase: the keeps were never lifted while an entry held its line");
+      $display("slow grants: %0d cycles with a head that waited %0d cycles, %0d of them with a younger entry keeping its way",
+               n_long_head - waits_before, LONG_WAIT, n_keep_long - long_before);
+      if (SB_ENTRIES >= 8 && n_keep_long == long_before) begin
+        fail("slow-grant phase: no younger entry kept its way while the head waited long");
+      end
+    end
+
+    // Stores to many lines of one set, so that entries wait for room in the
+    // set before they ask, and entries that took their line at allocation
+    // keep no way until they have room
+    begin
+      int no_room_before;
+      int withheld_before;
+      int behind_before;
+      int at_limit_before;
+      no_room_before  = n_no_room;
+      withheld_before = n_keep_withheld;
+      behind_before   = n_asks_behind;
+      at_limit_before = n_asks_at_limit;
+      one_set  = 1;
+      p_commit = 90;
+      p_gnt    = 50;
+      p_event  = 20;
+      p_atomic = 0;
+      p_io     = 3;
+      for (int i = 0; i < CYCLES / 4; i++) begin
+        drive_cycle(1'b1);
+        tick();
+      end
+      one_set  = 0;
+      p_atomic = 25;
+      p_io     = 8;
+      $display("one set: %0d entry cycles waiting for room, %0d entry cycles holding a line without a keep",
+               n_no_room - no_room_before, n_keep_withheld - withheld_before);
+      $display("one set: %0d requests behind the head, %0d of them with %0d older entries of the set",
+               n_asks_behind - behind_before, n_asks_at_limit - at_limit_before, ASK_AHEAD);
+      if (SB_ENTRIES >= DCACHE_WAYS
+          && (n_no_room == no_room_before || n_asks_at_limit == at_limit_before)) begin
+        fail("one-set phase: the ask limit of a set was never reached");
+      end
     end
 
     // Drain what is left
@@ -1471,7 +1605,10 @@ module tb_sb;
     if (n_drops == 0 || n_multi_drops == 0 || n_drops_in_flight == 0) begin
       fail("no pulse dropped two entries at once or an entry with its request in flight");
     end
-    $display("cycles with a kept way %0d, entry cycles with the keeps lifted %0d", n_kept, n_keep_off);
+    $display("cycles with a kept way %0d, entry cycles waiting for room %0d, holding a line without a keep %0d",
+             n_kept, n_no_room, n_keep_withheld);
+    $display("requests behind the head %0d, of which %0d with %0d older entries of the set", n_asks_behind,
+             n_asks_at_limit, ASK_AHEAD);
     if (n_kept == 0) fail("no entry ever kept its way");
     if (n_merges == 0 || n_splits == 0 || n_events == 0 || n_rerequests == 0 || n_again_requests == 0 || n_errors == 0
         || n_urgent == 0 || n_linger_fwd == 0 || n_fwd_bytes == 0 || n_inherited == 0) begin
