@@ -159,14 +159,17 @@ below.
 
 | Path group | Default build, WC | Default build, BC | Layout build, WC | Layout build, BC |
 |---|---|---|---|---|
-| in to register | +105.7 ps | +944.4 ps | +266.2 ps | +1,021.9 ps |
-| register to register | +167.2 ps | +1,368.7 ps | +186.1 ps | +1,375.1 ps |
-| register to out | +709.0 ps | +1,235.2 ps | +734.6 ps | +1,249.5 ps |
-| in to out | +326.2 ps | +650.9 ps | +419.5 ps | +696.4 ps |
+| in to register | +105.8 ps | +938.3 ps | +267.6 ps | +1,023.9 ps |
+| register to register | +132.4 ps | +1,348.4 ps | +94.2 ps | +1,334.0 ps |
+| register to out | +781.6 ps | +1,255.4 ps | +734.2 ps | +1,249.4 ps |
+| in to out | +326.2 ps | +650.9 ps | +386.6 ps | +682.6 ps |
 
-The default build came to 794,346 cells and the layout build to 401,368. The
-worst in-to-register and register-to-register paths of both end in the
-release register of `tnl_mshr_wake`.
+The default build came to 799,243 cells and the layout build to 405,940. The
+worst register-to-register path of the default build runs from the store
+buffer's entry state through its per-set room to the victim choice of
+`tnl_dcache_coh` and the line state. The worst in-to-register path of the
+default build ends in the load queue's address half, and both worst paths of
+the layout build end in the release register of `tnl_mshr_wake`.
 
 ### 5.2 Layout
 
@@ -178,16 +181,18 @@ at the reduced sizes or in the parts that the Sizes column gives, for the
 reasons listed in that section.
 
 The figures below are those of `syn/pnr_report.py` (`make pnr-unit
-PNR_RUN=<run>`) on the RTL of this revision, with the table solved on it. A
-run marked met has no negative setup or hold slack at WC and BC, no unrouted
-net and no router violation.
+PNR_RUN=<run>`) under the table of `syn/port_budget.txt`. The `dtlb`, `sb` and
+`dcache` runs are of this revision. The other runs are of an earlier revision,
+whose RTL of their units is the same as this one's, and the table has not
+changed since. A run marked met has no negative setup or hold slack at WC and
+BC, no unrouted net and no router violation.
 
 | Run | Unit | Sizes | Cells after synthesis | Area after layout | WC setup / hold | BC setup / hold | Result |
 |---|---|---|---|---|---|---|---|
 | `io` | `tnl_io` | none | 2,027 | 340.2 um2 | +200.0 / +30.3 ps | +584.2 / +6.7 ps | met |
 | `amo` | `tnl_amo` | LRSC window 64 | 7,063 | 1,002.9 um2 | +8.1 / +25.1 ps | +177.2 / +3.2 ps | met |
 | `alloc` | `tnl_alloc` | LQ 16, SQ 12 | 8,074 | 1,091.0 um2 | +89.1 / +14.8 ps | +329.6 / +4.2 ps | met |
-| `dtlb` | `tnl_dtlb` | 32 entries, 2 ports | 35,158 | | -10.2 ps after global route | | missed (second attempt): ended by the kernel for lack of memory in detailed route after two hours, at about 13 GB. Worst path `priv_q` to `pmp_rsp_o`, on the PMP chain. The first attempt, under an earlier table, left -19.6 ps after global route |
+| `dtlb` | `tnl_dtlb` | 32 entries, 2 ports | 36,377 | 5,561.5 um2 | -24.4 / +24.7 ps | +329.0 / +3.1 ps | missed (third attempt): WC setup -24.4 ps (total -114.7 ps) on `priv_q` to `pmp_rsp_o`, the PMP chain. The second attempt, on an earlier revision, left -10.2 ps after global route and was ended by the kernel for lack of memory |
 | `pipe` | `tnl_pipe` | load pipe 0 | 7,445 | 1,071.3 um2 | +52.7 / +23.7 ps | +255.1 / +2.0 ps | met |
 | `sta_pipe` | `tnl_pipe` | store-address pipe | 7,229 | 874.0 um2 | +17.7 / +24.0 ps | +207.4 / +3.6 ps | met |
 | `mdp` | `tnl_mdp` | LQ 16, SQ 12 | 25,920 | | | | not laid out under these budgets (machine time and memory) |
@@ -195,7 +200,7 @@ net and no router violation.
 | `sq` | `tnl_sq` | SQ 12, one load pipe | 27,671 | 3,693.6 um2 | +10.9 / +36.1 ps | +161.3 / +6.1 ps | met |
 | `lq_ctrl` | `tnl_lq_ctrl` | LQ 16, SQ 12, one load pipe | 26,600 | | | | not laid out under these budgets (machine time and memory) |
 | `lq_addr` | `tnl_lq_addr` | LQ 16, one load pipe | 23,017 | 3,240.0 um2 | -5.4 / +31.6 ps | +133.7 / +4.4 ps | missed (first attempt): WC setup -5.4 ps (total -10.9 ps) on the port-to-port path `head_i` to `head_part_o`, 336 ps before placement and 495 ps after layout with the flow's port buffers |
-| `sb` | `tnl_sb` | 8 entries, one load pipe | 36,365 | | -35.1 ps after global route | | missed (first attempt at 8 entries): detailed route not finished in the time left, after it was stopped once for memory. Worst path `drain_gnt_i` to `atomic_rsp_o`, on the drain chain |
+| `sb` | `tnl_sb` | 8 entries, one load pipe, 4 ways | 37,414 | 5,429.7 um2 | -131.2 / +29.0 ps | +155.3 / +2.1 ps | missed (second attempt at 8 entries): WC setup -131.2 ps (total -3,658.7 ps) on `head_q` to `drain_o`, the drain chain. The first attempt, on an earlier revision, left -35.1 ps after global route and did not finish |
 | `mshr` | `tnl_mshr` | 2 MSHRs, miss queue 2, LQ 16, one load pipe, 4 ways | 44,338 | | | | not laid out under these budgets (machine time and memory) |
 | `mshr_queue` | `tnl_mshr_queue` | miss queue of 8, LQ 16, one load pipe | 6,460 | 869.1 um2 | +58.0 / +36.1 ps | +276.6 / +3.6 ps | met |
 | `mshr_snoop` | `tnl_mshr_snoop` | snoop queue of 2 | 4,261 | 644.6 um2 | +111.0 / +47.1 ps | +190.7 / +2.4 ps | met |
