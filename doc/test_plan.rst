@@ -837,9 +837,11 @@ lock_between_entries  tnl_pipe         Two SB entries for X, the second made by 
                                        last write of entry 0 and before entry 1 writes, and entry 1
                                        then requests X again.
 head_rerequest        tnl_pipe, DR-5   An SB entry gets M by its early ReadUnique, and a             head loses its line before its
-                                       SnpInvalidate or an eviction takes X before the first write.  first write
-                                       The head sends ReadUnique again through the reserved MSHR
-                                       and drains.
+                                       SnpInvalidate or another agent's write takes X before the     first write
+                                       first write. The head sends ReadUnique again through the
+                                       reserved MSHR and drains. In a fourth round 24 load misses
+                                       to the set of X complete while the head waits, and X is
+                                       neither evicted nor asked for again.
 miss_at_fill_end      tnl_pipe         A load to Y misses in S2 in the cycle the fill of Y           miss meets its fill
                                        completes. The load replays at once (MISS_RETRY) and
                                        completes.

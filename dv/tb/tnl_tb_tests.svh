@@ -2634,14 +2634,29 @@ class tnl_tb_tests extends tnl_tb_env;
 
       case (variant)
         0: wait_txn(home.add_virtual(TXN_INVALIDATE, va_line(line_va), 1), 1000, "head_rerequest");
+        // Variant 2: load misses to the set of X must not take its kept way
         2: begin
-          for (int miss = 0; miss < 3 * int'(DEF_DCACHE_WAYS) && taken == null; miss++) begin
-            core.push(core.new_op(0, line_va - 64'h1040 + 64'(16 + miss) * 64'h1000 + 64'h40, SIZE_8, 0, 0, "evicts"));
-            for (int wait_miss = 0; wait_miss < 200 && taken == null; wait_miss++) begin
-              tick();
-              taken = watch.first(CHAN_RSP, -1, va_line(line_va), start);
-            end
+          tnl_op misses[$];
+          for (int miss = 0; miss < 3 * int'(DEF_DCACHE_WAYS); miss++) begin
+            misses.push_back(core.new_op(0, line_va - 64'h1040 + 64'(16 + miss) * 64'h1000 + 64'h40, SIZE_8, 0, 0, "same set"));
+            core.push(misses[$]);
           end
+          wait_committed(misses[$], 4000, "head_rerequest");
+          taken = watch.first(CHAN_RSP, -1, va_line(line_va), start);
+          head_state.hold_grant = 1'b0;
+          wait_settled(4000, "head_rerequest");
+          if (taken != null) begin
+            tb_fail($sformatf("head_rerequest 2: X %h left the cache while its SB entry held it%s", line_va,
+                              watch.history(va_line(line_va), start)));
+            return;
+          end
+          if (watch.count(CHAN_REQ, -1, va_line(line_va), start) != 1) begin
+            tb_fail($sformatf("head_rerequest 2: X asked for again while it was kept%s", watch.history(va_line(line_va), start)));
+            return;
+          end
+          tb_info($sformatf("head_rerequest 2: %0d load misses to the set of X completed with X kept", misses.size()));
+          covered++;
+          continue;
         end
         default: wait_txn(home.add_virtual(TXN_VIRTUAL_WRITE, va_line(line_va), 1), 1000, "head_rerequest");
       endcase
@@ -2659,7 +2674,7 @@ class tnl_tb_tests extends tnl_tb_env;
       end
       wait_settled(4000, "head_rerequest");
       if (taken == null || second == null) begin
-        tb_fail($sformatf("head_rerequest %0d: X %h was not %s and requested again%s", variant, line_va, variant == 2 ? "evicted" : "snooped",
+        tb_fail($sformatf("head_rerequest %0d: X %h was not %s and requested again%s", variant, line_va, "snooped",
                           watch.history(va_line(line_va), start)));
         return;
       end
@@ -2673,7 +2688,7 @@ class tnl_tb_tests extends tnl_tb_env;
       tb_info($sformatf("head_rerequest %0d: X taken by %s in cycle %0d, asked for again in cycle %0d with id %0d", variant,
                         l2_rsp_op_e'(taken.op), taken.cycle, second.cycle, second.id));
     end
-    tb_info($sformatf("head_rerequest: %0d of 4 entries lost X before the first write and asked again", covered));
+    tb_info($sformatf("head_rerequest: %0d of 4 variants passed, 3 losing X to another agent before the first write", covered));
   endtask
 
   // ===========================================================================
