@@ -124,6 +124,73 @@ module tb_home_check
     grant_ack(port, id);
   endtask
 
+  // Parked grant of id 1 on line_a with line_b held by the home. Line_b is
+  // asked for just after line_a (OTHER_NONE), or before it and released
+  // after the last beat of line_a, to come as two GrantData beats or as the
+  // Grant of an Upgrade. The bound follows the rule from the cycles seen at
+  // the port, and the GrantAck goes out the given number of cycles past it.
+  typedef enum int {OTHER_NONE, OTHER_DATA, OTHER_GRANT} other_kind_e;
+
+  task automatic parked_with_other(other_kind_e kind, int past);
+    l2_gnt_t         beat;
+    l2_ack_in_t      ack;
+    longint unsigned sent;
+    longint unsigned other_sent;
+    longint unsigned last;
+    longint unsigned other_last;
+    longint unsigned start;
+    longint unsigned bound;
+    int              requests = 0;
+    int              installs = 0;
+    fresh();
+    if (kind == OTHER_GRANT) begin
+      home.line_state(line_of(line_b)).other_copy = 1'b1;
+      read_line(0, 3, line_b);
+    end
+    cfg.l2_latency_min = 3;
+    cfg.l2_latency_max = 3;
+    home.line_state(line_of(line_b)).hold_grant = 1'b1;
+    if (kind != OTHER_NONE) begin
+      request(0, (kind == OTHER_GRANT) ? REQ_UPGRADE : REQ_READ_SHARED, 2, line_b);
+      other_sent = cycle - 1;
+    end
+    request(0, REQ_READ_SHARED, 1, line_a);
+    sent = cycle - 1;
+    if (kind == OTHER_NONE) begin
+      request(0, REQ_READ_SHARED, 2, line_b);
+      other_sent = cycle - 1;
+    end
+    await_gnt(0, beat);
+    last = cycle - 1;
+    if (beat.id != 1) note_missing("the first GrantData was not the one of line_a");
+    if (other_sent > sent && other_sent < last) requests++;
+    start = sent + 6 + 2 * requests;
+    if (start <= last) note_missing("the grant of line_a was not parked");
+    if (start < last) start = last;
+    bound = start + 4;
+    if (kind != OTHER_NONE) begin
+      home.line_state(line_of(line_b)).hold_grant = 1'b0;
+      if (kind == OTHER_GRANT) begin
+        await_ack(0, ack);
+        if (ack.op != ACK_GRANT || ack.id != 2) note_missing("the Upgrade of line_b was not answered with Grant");
+        installs = 1;
+      end else begin
+        await_gnt(0, beat);
+        if (beat.id != 2) note_missing("the second GrantData was not the one of line_b");
+        installs = 2;
+      end
+      other_last = cycle - 1;
+      if (other_last >= bound) note_missing("line_b was granted too late to extend the bound");
+      grant_ack(0, 2);
+    end
+    grant_ack_at(0, 1, bound + installs + past);
+    if (kind == OTHER_NONE) begin
+      home.line_state(line_of(line_b)).hold_grant = 1'b0;
+      await_gnt(0, beat);
+      grant_ack(0, 2);
+    end
+  endtask
+
   // Wait for the last beat of a GNT message or for an ACK in message
   task automatic await_gnt(int port, output l2_gnt_t beat);
     int waited = 0;
@@ -325,6 +392,16 @@ module tb_home_check
     grant_ack_at(0, 2, sent + 15);
     expect_errors("parked second, REQ + 15", 1'b0);
 
+    // A REQ of another line before the last beat delays the victim choice
+    // by 2, and each GrantData beat or Grant of another grant before the
+    // GrantAck delays a parked beat by 1
+    parked_with_other(OTHER_NONE, 0);
+    expect_errors("parked, REQ after it, at bound", 1'b0);
+    parked_with_other(OTHER_DATA, 0);
+    expect_errors("parked, 2 beats after, at bound", 1'b0);
+    parked_with_other(OTHER_GRANT, 0);
+    expect_errors("parked, Grant after, at bound", 1'b0);
+
     fresh();
     victim_choice(0, 1);
     request(0, REQ_READ_UNIQUE, 1, line_a);
@@ -396,6 +473,29 @@ module tb_home_check
     grant_ack(0, 1);
     grant_ack_at(0, 2, sent + 16);
     expect_errors("parked second, REQ + 16", 1'b1);
+
+    parked_with_other(OTHER_NONE, 1);
+    expect_errors("parked, REQ after it, bound + 1", 1'b1);
+    parked_with_other(OTHER_DATA, 1);
+    expect_errors("parked, 2 beats after, bound + 1", 1'b1);
+    parked_with_other(OTHER_GRANT, 1);
+    expect_errors("parked, Grant after, bound + 1", 1'b1);
+
+    // Beats of another grant do not extend the bound of one not parked
+    fresh();
+    cfg.l2_latency_min = 20;
+    cfg.l2_latency_max = 20;
+    home.line_state(line_of(line_b)).hold_grant = 1'b1;
+    request(0, REQ_READ_SHARED, 2, line_b);
+    request(0, REQ_READ_SHARED, 1, line_a);
+    await_gnt(0, beat);
+    acked = cycle - 1;
+    home.line_state(line_of(line_b)).hold_grant = 1'b0;
+    await_gnt(0, beat);
+    if (cycle - 1 >= acked + 5) note_missing("the beats of line_b did not come before the GrantAck");
+    grant_ack_at(0, 1, acked + 5);
+    grant_ack(0, 2);
+    expect_errors("2 beats after, not parked", 1'b1);
 
     // A GrantAck of the set does not extend the bound
     fresh();

@@ -63,6 +63,9 @@ class tnl_l2_txn;
   longint                    wbacks_at_grant;
   longint                    set_acks_at_grant;
   longint                    beats_at_grant;
+  longint                    installs_at_grant;
+  longint                    requests_at_accept;   // REQs of the port up to its own, itself included
+  longint                    requests_at_grant;
   longint                    accept_free;
   longint                    first_wback = -1;  // first WbAck and GrantAck of the set after the grant
   longint                    first_set_ack = -1;
@@ -169,6 +172,8 @@ class tnl_l2_port;
   longint                   victim_last = -1;
   longint                   beat_count;
   longint                   beat_last = -1;
+  longint                   install_events;   // GrantData beats and Grants
+  longint                   request_count;
   longint                   set_ack_count[int unsigned];
   longint                   set_ack_last[int unsigned];
 
@@ -197,12 +202,14 @@ class tnl_l2_port;
     snoops_unanswered = 0;
     victim_cycle.delete();
     victim_free.delete();
-    wback_count  = 0;
-    wback_last   = -1;
-    victim_count = 0;
-    victim_last  = -1;
-    beat_count   = 0;
-    beat_last    = -1;
+    wback_count    = 0;
+    wback_last     = -1;
+    victim_count   = 0;
+    victim_last    = -1;
+    beat_count     = 0;
+    beat_last      = -1;
+    install_events = 0;
+    request_count  = 0;
     set_ack_count.delete();
     set_ack_last.delete();
   endfunction
@@ -254,6 +261,8 @@ class tnl_l2_home;
   localparam int          GRANT_ACK_BOUND = 4;
   localparam int          PARK_CYCLES     = 6;    // REQ to the victim choice of a parked grant
   localparam int          CHOICE_SPACING  = 5;    // between victim choices of one set
+  localparam int          REQUEST_WAIT    = 2;    // per REQ of another line up to the last beat
+  localparam int          INSTALL_WAIT    = 1;    // per GrantData beat or Grant of another grant up to the GrantAck
   int unsigned      installed_acks;
   int unsigned      installed_from[ACK_FROM_COUNT];
   int unsigned      installed_with_snoops;
@@ -770,6 +779,8 @@ class tnl_l2_home;
     txn.wbacks_at_grant   = bus.wback_count;
     txn.set_acks_at_grant = bus.set_ack_count.exists(txn.set_index) ? bus.set_ack_count[txn.set_index] : 0;
     txn.beats_at_grant    = bus.beat_count;
+    txn.installs_at_grant = bus.install_events;
+    txn.requests_at_grant = bus.request_count;
     state.grant_last_cycle = cycle;
     state.grant_ops.push_back(kind);
     if (kind == GRANT_DATA && !error) fills++;
@@ -851,6 +862,7 @@ class tnl_l2_home;
       message.sent++;
       bus.beat_count++;
       bus.beat_last = cycle;
+      if (message.head.op == GNT_DATA) bus.install_events++;
       // A refused GrantData counts from its first beat, which carries the error
       if (message.sent == 1 && message.head.op == GNT_DATA && message.head.error && message.txn != null &&
           message.txn.op != REQ_READ_SHARED) begin
@@ -872,7 +884,10 @@ class tnl_l2_home;
       bus.ack_presented = null;
       tb_trace($sformatf("ACK in %s id %0d error %0d%s", ack_name(message.ack.op), message.ack.id, message.ack.error, where(bus.index)));
       case (message.ack.op)
-        ACK_GRANT:     grant_delivered(bus, message.txn, GRANT_DATALESS, message.ack.error);
+        ACK_GRANT: begin
+          bus.install_events++;
+          grant_delivered(bus, message.txn, GRANT_DATALESS, message.ack.error);
+        end
         ACK_WB_ACK: begin
           bus.wback_count++;
           bus.wback_last = cycle;
@@ -959,19 +974,25 @@ class tnl_l2_home;
     tb_ack_from from       = ACK_FROM_GRANT;
     longint     counted;
     longint     choice     = -1;
+    longint     other_requests = txn.requests_at_grant - txn.requests_at_accept;
+    longint     other_installs = bus.install_events - txn.installs_at_grant;
+    longint     allowed        = GRANT_ACK_BOUND;
     if (bus.victim_cycle.exists(txn.id)) choice = bus.victim_cycle[txn.id];
 
-    // Parked beat: the victim choices of the set, one at a time after the REQ
+    // Parked beat: the victim choices of the set one at a time after the REQ,
+    // behind those of the REQs sent after it. A parked beat is written only
+    // after the installs of other grants that arrive in the meantime.
     if (txn.op != REQ_UPGRADE) begin
-      longint parked = txn.accept_free + PARK_CYCLES + CHOICE_SPACING * (longint'(txn.set_seen) - 1);
+      longint parked = txn.accept_free + PARK_CYCLES + CHOICE_SPACING * (longint'(txn.set_seen) - 1) + REQUEST_WAIT * other_requests;
       if (parked > start_free) begin
         start_free = parked;
         from       = ACK_FROM_REQUEST;
+        allowed   += INSTALL_WAIT * other_installs;
       end
     end
 
     counted = bus.free_cycles - start_free;
-    if (cfg.ack_record) record_grant(bus, txn, bus.free_cycles - txn.grant_free, choice, from, counted);
+    if (cfg.ack_record) record_grant(bus, txn, bus.free_cycles - txn.grant_free, choice, from, counted, other_requests, other_installs);
     bus.victim_cycle.delete(txn.id);
     bus.victim_free.delete(txn.id);
     if (txn.error) begin
@@ -988,11 +1009,12 @@ class tnl_l2_home;
       installed_ack_worst = $sformatf("id %0d line %h, last beat or Grant in cycle %0d, GrantAck in cycle %0d%s", txn.id, {txn.line, 6'b0},
                                       txn.grant_cycle, cycle, where(bus.index));
     end
-    if (counted > GRANT_ACK_BOUND) installed_late++;
-    if (counted > GRANT_ACK_BOUND && cfg.ack_bound) begin
-      tb_fail_late("GrantAck bound", $sformatf("GrantAck id %0d line %h %0d cycles after its last beat or Grant in cycle %0d, %0d over the bound %0d from the %s (%0d requests of set %0d from the REQ in cycle %0d, %0d at the grant)%s",
-                   txn.id, {txn.line, 6'b0}, cycle - txn.grant_cycle, txn.grant_cycle, counted - GRANT_ACK_BOUND, GRANT_ACK_BOUND,
-                   ack_from_name(from), txn.set_seen, txn.set_index, txn.accept_cycle, txn.set_at_grant, where(bus.index)));
+    if (counted > allowed) installed_late++;
+    if (counted > allowed && cfg.ack_bound) begin
+      tb_fail_late("GrantAck bound", $sformatf("GrantAck id %0d line %h %0d cycles after its last beat or Grant in cycle %0d, %0d over the bound %0d from the %s (%0d GrantData beats and Grants of other grants after its own, %0d REQs after its own and %0d requests of set %0d from the REQ in cycle %0d, %0d at the grant)%s",
+                   txn.id, {txn.line, 6'b0}, cycle - txn.grant_cycle, txn.grant_cycle, counted - allowed, allowed,
+                   ack_from_name(from), other_installs, other_requests, txn.set_seen, txn.set_index, txn.accept_cycle, txn.set_at_grant,
+                   where(bus.index)));
     end
   endfunction
 
@@ -1004,20 +1026,22 @@ class tnl_l2_home;
   endfunction
 
   // One line per grant, with the cycles from each port event to the GrantAck
-  function void record_grant(tnl_l2_port bus, tnl_l2_txn txn, longint counted, longint choice, tb_ack_from from, longint over);
+  function void record_grant(tnl_l2_port bus, tnl_l2_txn txn, longint counted, longint choice, tb_ack_from from, longint over,
+                             longint other_requests, longint other_installs);
     longint set_acks = bus.set_ack_count.exists(txn.set_index) ? bus.set_ack_count[txn.set_index] : 0;
     longint wbacks   = bus.wback_count - txn.wbacks_at_grant;
     longint others   = set_acks - txn.set_acks_at_grant;
     longint beats    = bus.beat_count - txn.beats_at_grant;
     longint victims  = bus.victim_count - bus.wback_count;
-    $display("ack record: id=%0d line=%h op=%s error=%0d set=%0d req=%0d grant=%0d ack=%0d after=%0d counted=%0d out_req=%0d out_grant=%0d victims_grant=%0d victims_ack=%0d seen=%0d wb_any=%0d set_any=%0d wb=%0d wb_first=%0d wb_last=%0d set_acks=%0d set_first=%0d set_last=%0d beats=%0d beat_last=%0d choice=%0d from=%s from_start=%0d%s",
+    $display("ack record: id=%0d line=%h op=%s error=%0d set=%0d req=%0d grant=%0d ack=%0d after=%0d counted=%0d out_req=%0d out_grant=%0d victims_grant=%0d victims_ack=%0d seen=%0d wb_any=%0d set_any=%0d wb=%0d wb_first=%0d wb_last=%0d set_acks=%0d set_first=%0d set_last=%0d beats=%0d beat_last=%0d choice=%0d from=%s from_start=%0d from_req=%0d reqs=%0d installs=%0d%s",
              txn.id, {txn.line, 6'b0}, txn.op.name(), txn.error, txn.set_index, txn.accept_cycle, txn.grant_cycle, cycle,
              cycle - txn.grant_cycle, counted, txn.set_at_request, txn.set_at_grant, txn.victims_at_grant, victims, txn.set_seen,
              (bus.wback_last >= 0) ? cycle - bus.wback_last : -1,
              bus.set_ack_last.exists(txn.set_index) ? cycle - bus.set_ack_last[txn.set_index] : -1,
              wbacks, (txn.first_wback >= 0) ? cycle - txn.first_wback : -1, (wbacks != 0) ? cycle - bus.wback_last : -1,
              others, (txn.first_set_ack >= 0) ? cycle - txn.first_set_ack : -1, (others != 0) ? cycle - bus.set_ack_last[txn.set_index] : -1,
-             beats, (beats != 0) ? cycle - bus.beat_last : -1, (choice >= 0) ? cycle - choice : -1, from.name(), over, where(bus.index));
+             beats, (beats != 0) ? cycle - bus.beat_last : -1, (choice >= 0) ? cycle - choice : -1, from.name(), over,
+             bus.free_cycles - txn.accept_free, other_requests, other_installs, where(bus.index));
   endfunction
 
   function void note_set_ack(tnl_l2_port bus, tnl_l2_txn txn);
@@ -1099,6 +1123,8 @@ class tnl_l2_home;
     txn.accept_cycle = cycle;
     txn.set_index    = set_of(line);
     txn.accept_free  = bus.free_cycles;
+    bus.request_count++;
+    txn.requests_at_accept = bus.request_count;
     bus.request_by_id[request.id] = txn;
     txn.set_at_request = set_outstanding(bus, txn.set_index);
     txn.set_seen       = txn.set_at_request;
