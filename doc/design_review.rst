@@ -337,11 +337,11 @@ DR-42  The walker held a store-type walk off     architectural  A store, AMO or 
        flushed the store meanwhile. The                         cycle before its request is offered
        request stayed valid and the walker set                  until it commits (interface
        D for a store never performed.                           specification, section 3.6).
-DR-43  A GrantData beat arrived before the       protocol       Not fixed. The parked beat is copied      tb_top ack_bound (known failure), the
-       victim choice of its MSHR, or in its      timing         into its way only after the victim        bound measured in every top-level run.
-       cycle, and was parked in an early-grant                  choice, and that copy waits while the
-       slot. Its GrantAck came 5 cycles after                   beats of other grants arrive.
-       the later of the two, and up to 69
+DR-43  A GrantData beat arrived before the       protocol       Not fixed. The parked beat is copied      tb_top ack_bound, the bound from port
+       victim choice of its MSHR, or in its      timing         into its way only after the victim        events measured in every top-level run
+       cycle, and was parked in an early-grant                  choice, and that copy waits while the     and enforced in the set-loads runs,
+       slot. Its GrantAck came 5 cycles after                   beats of other grants arrive.             tb_home_check (each allowance at and
+       the later of the two, and up to 69                                                                 one past the bound).
        cycles while other grants' beats
        arrived back to back (bound 4).
 DR-44  Committed stores to lines of one set      protocol       An entry behind the head asks for         tb_top sb_set_loads and

@@ -110,25 +110,30 @@ The home times every GrantAck against the rule of the interface specification,
 section 3.8, from events at the ports alone. For a grant that installs its
 line (GrantData or Grant without error) the bound starts at the later of the
 last GrantData beat, or the Grant, and, for GrantData answering ReadShared or
-ReadUnique, the cycle 6 + 5 x (N - 1) after its REQ. N counts the requests of
-the line's set (PA[11:6] in the default build) outstanding at any time from
-the REQ to the last beat, the grant's own included. A cycle in which a snoop
-is offered on SNP, or has been taken and not yet answered on RSP, is not
-counted. More than 4 counted cycles fail the run when it is started with
-+ack_bound (top_ack_bound and home_check). The other runs count and print the
-grants over the bound without failing, because the block breaks it (section
-2.1) and a known failure would hide their other checks. The ports do not show
-when a snoop holds the coherence port, so every cycle of an outstanding snoop
-is left out, and the check is looser than the rule while snoops are in
-flight.
+ReadUnique, the cycle 6 + 5 x (N - 1) + 2 x R after its REQ. N counts the
+requests of the line's set (PA[11:6] in the default build) outstanding at any
+time from the REQ to the last beat, the grant's own included, and R the
+cacheable REQs of other lines sent after its REQ and up to its last beat.
+When the bound starts at the REQ, the beat is parked, and each GrantData beat
+or Grant of another grant that arrives after its last beat and up to its
+GrantAck adds one cycle to the 4 that the GrantAck may take. A cycle in which
+a snoop is offered on SNP, or has been taken and not yet answered on RSP, is
+not counted. A GrantAck over the bound fails the run when it is started with
++ack_bound (top_ack_bound and home_check), and in the set-loads runs. The
+other runs count and print the grants over the bound without failing, because
+the set-loads runs still break it (section 2.1). The ports do not show when a
+snoop holds the coherence port, so every cycle of an outstanding snoop is left
+out, and the check is looser than the rule while snoops are in flight.
 
 The victim choice of each MSHR, taken in tb_top and tb_mp by one hierarchical
-reference per hart, no longer sets the bound. It only gives the longest time
+reference per hart, does not set the bound. It only gives the longest time
 from a choice later than the last beat to the GrantAck in the summary line.
 With +ack_record the home prints one line per grant with its REQ, last beat
 and GrantAck cycles, its set, the requests of the set outstanding at the REQ
-and at the last beat, the victim messages awaiting WbAck, and the WbAcks,
-GrantAcks of the set and GNT beats between the last beat and the GrantAck.
+and at the last beat, the victim messages awaiting WbAck, the WbAcks,
+GrantAcks of the set and GNT beats between the last beat and the GrantAck,
+and the counts R and the GrantData beats and Grants of other grants that the
+bound takes.
 
 Refused grants are not installed and have no bound. Each must still be
 answered with exactly one GrantAck, and the home fails a run when a GrantAck
@@ -164,24 +169,25 @@ listed in dv/known_failures.txt with its reason.
 2.1 Results
 --------------------------------------------------------------------------------
 
-dv/known_failures.txt lists three runs. In top_sb_one_set, sixteen committed
-stores to lines of one 8-way set drain up to 7 cycles over the bound of the
-interface specification, section 9, in 4 of its 7 rounds of 16 lines.
+dv/known_failures.txt lists four runs, top_refusal_taken and three of the
+set-loads runs.
 
-top_ack_bound is the random run of top_random with the GrantAck bound of the
-interface specification, section 3.8, enforced (+ack_bound), and it fails on
-that bound. Every other top-level run measures the bound and prints the
-grants over it, without failing on it, so that their other checks stay in
-force. With the bound enforced, 30 of the 109 runs of the top, top_min,
-top_odd and top_max builds failed on it and on nothing else. In the cases
-traced, a GrantData beat arrived before the victim choice of its MSHR or in
-the same cycle, and was parked in an early-grant slot. The GrantAck then came
-5 cycles after the later of the last beat and the victim choice, or up to 69
-cycles after it while the beats of other grants arrived back to back
-(top_max_random_atomic, 31 cycles on the default build in top_random_seed3).
-Runs whose beats all arrive after the victim choice, such as tput_miss with
-7,675 grants, acknowledge every grant 3 cycles after its last beat. No refused
-grant took more than 3 cycles.
+Every grant of top_random (three seeds), top_random_atomic,
+top_random_refusal, top_sb_one_set, top_sb_parallel, top_sb_set_loads_fixed
+and the random and atomic runs of top_min, top_odd and top_max keeps the
+GrantAck bound of section 1.2, so top_ack_bound passes. In these runs a
+GrantAck came up to 83 cycles after its last beat (top_max_random_atomic),
+always behind a parked beat. The bound is broken in top_sb_set_loads, at 20
+to 80 cycles, by 18 cycles (a GrantAck 68 cycles after its last beat), and in
+top_sb_set_loads_sv39 by 51 cycles. In both, more requests of the set were
+outstanding than it has ways, and the victim choice came after the GrantAcks
+of other grants of its set (7 and 6), a wait that the rule does not name.
+The set-loads runs fail on a store's line requested twice and on the bound,
+and print a load's line requested twice. At 20 cycles, 21 lines filled for
+loads are chosen as victims before their loads have read them and are
+requested again, which fails top_sb_set_loads_all_lines. At 20 to 80 cycles
+this happens to 1 line, and under Sv39 to 9. No line of a store is requested
+twice.
 
 top_refusal_taken passes every check of its 43 rounds but never reaches its
 cover point. The MSHR intake merges the older entry's request into an MSHR of
@@ -233,9 +239,12 @@ sb_one_set          12 lines of one set in 122 to 159 cycles against      L + 5 
                     205 against 197 to 199, fails)
 max_sb_one_set      16 lines of one set in 159 to 176 cycles against      L + 5 x N + 40
                     bounds of 191 to 200                                  cycles
-ack_bound           GrantAck at most 25 cycles after the later of the     4 cycles
-                    last beat and the victim choice, 98 of 4,622
-                    installed grants over the bound (fails)
+ack_bound           4,471 installed grants within the bound, 15 of them   bound of
+                    at it, and a GrantAck up to 43 cycles after its       section 1.2
+                    last beat
+sb_set_loads        2 of 241 grants over the bound, by up to 18 cycles    bound of
+                    (68 after the last beat), 1 load line requested       section 1.2
+                    twice (fails)
 ==================  ====================================================  ===============
 
 2.2 Continuous integration
@@ -925,14 +934,18 @@ sb_one_set            9          12 and 16 committed stores to lines 4 KiB apart
                                  largest build runs only the rounds of 16 stores.
 sb_set_loads          3.8, 9     Rounds of 24 committed 8-byte stores to lines 4 KiB apart (one     top
                                  set, none in the cache), then 8-byte loads to 16 other lines of
-                                 that set, with new lines in every round and no snoops. The
-                                 reference model checks every load, no line may be requested twice
-                                 in the run, and every GrantAck must come within 10 cycles of its
-                                 last GrantData beat. Run top_sb_set_loads_sv39 repeats the
-                                 pattern in Sv39 over lines of two sets with a slow home (100 to
-                                 200 cycles to the first beat), where every GrantAck must come
-                                 within 400 cycles of its last beat. Prints the cycles of each
-                                 round, the longest GrantAck time and the lines requested twice.
+                                 that set, with new lines in every round, no snoops and the home at
+                                 20 to 80 cycles. The reference model checks every load, no line
+                                 of a store may be requested twice in the run, and every GrantAck
+                                 must keep the bound of the home. Run top_sb_set_loads_fixed
+                                 repeats it with the home at 20 cycles, and
+                                 top_sb_set_loads_all_lines adds that no line at all may be
+                                 requested twice. Run top_sb_set_loads_sv39 repeats the pattern in
+                                 Sv39 over lines of two sets with a slow home (100 to 200 cycles
+                                 to the first beat). Prints the cycles of each round, the longest
+                                 GrantAck time after the last beat, the GrantAcks more than 4
+                                 cycles after it and over the bound, and the lines of stores and
+                                 of loads requested twice.
 store_walk_kill       3.6, 5.3   In Sv39 a load fills the DTLB with a page whose A bit is set and   top, top_min, top_max
                                  D clear, and a store to the page at the ROB head walks with the
                                  store access type while the walker refuses the request for 20

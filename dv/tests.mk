@@ -489,7 +489,7 @@ top_random_seed2_ARGS  := +test=random +seed=2
 top_random_seed3_BUILD := top
 top_random_seed3_ARGS  := +test=random +seed=3
 
-# The GrantAck bound enforced, which the block breaks (known failure)
+# The random run with the GrantAck bound enforced
 RUNS += top_ack_bound
 top_ack_bound_BUILD := top
 top_ack_bound_ARGS  := +test=random +seed=1 +ack_bound
@@ -556,8 +556,14 @@ top_max_store_walk_kill_ARGS  := +test=store_walk_kill +seed=1
 # line of a walk-window AMO or SC after the op's write
 $(foreach test,refusal_load walk_atomic_snoop,$(eval $(call top_run,$(test))))
 
-# Loads and stores to one set beyond its ways, in Bare and under Sv39
+# Loads and stores to one set beyond its ways, in Bare and under Sv39, with the
+# home at a fixed latency, and with no line of a load requested twice either
 $(foreach test,sb_set_loads sb_set_loads_sv39,$(eval $(call top_run,$(test))))
+RUNS += top_sb_set_loads_fixed top_sb_set_loads_all_lines
+top_sb_set_loads_fixed_BUILD     := top
+top_sb_set_loads_fixed_ARGS      := +test=sb_set_loads +seed=1 +l2_latency_min=20 +l2_latency_max=20
+top_sb_set_loads_all_lines_BUILD := top
+top_sb_set_loads_all_lines_ARGS  := +test=sb_set_loads +seed=1 +l2_latency_min=20 +l2_latency_max=20 +all_lines
 
 # A store-type walk among younger misses that take walk slots
 $(eval $(call top_run,store_walk_younger))

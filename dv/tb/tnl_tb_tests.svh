@@ -4570,6 +4570,8 @@ class tnl_tb_tests extends tnl_tb_env;
     int unsigned twice;
     int unsigned twice_owned;
     string       twice_text;
+    string       owned_text;
+    bit          no_lines[longint unsigned];
     if ($value$plusargs("sb_lines=%d", lines)) counts.push_back(lines);
     else counts = '{4, 7, 8, 12, 16};
     void'($value$plusargs("sb_fixed_cycles=%d", fixed));
@@ -4591,9 +4593,9 @@ class tnl_tb_tests extends tnl_tb_env;
         if (met) in_bound++;
       end
     end
-    twice = lines_asked_twice(twice_owned, twice_text);
-    $display("MEASURE sb_one_set %0d of %0d drains within A x L + 5 x N + %0d, %0d lines requested twice (%0d of them for stores)",
-             in_bound, rounds, fixed, twice, twice_owned);
+    twice = lines_asked_twice(no_lines, twice_owned, twice_text, owned_text);
+    $display("MEASURE sb_one_set %0d of %0d drains within A x L + 5 x N + %0d, %0d lines requested twice",
+             in_bound, rounds, fixed, twice);
     if (twice != 0) tb_fail_late("line requested twice", $sformatf("sb one set: %0d lines requested more than once with no snoop%s", twice, twice_text));
   endtask
 
@@ -4669,15 +4671,14 @@ class tnl_tb_tests extends tnl_tb_env;
   task test_sb_set_loads(bit sv39);
     string           name = sv39 ? "sb_set_loads_sv39" : "sb_set_loads";
     int unsigned     sets[$];
-    int unsigned     ack_after = sv39 ? 400 : 10;
     int unsigned     lines_per_round = SET_LOAD_STORES + SET_LOAD_LOADS;
     int unsigned     slots_per_round;
     int unsigned     loads_done = 0;
     longint          total = 0;
+    bit              store_line[longint unsigned];
 
     sets = sv39 ? '{21, 42} : '{21};
     slots_per_round = lines_per_round / sets.size();
-    void'($value$plusargs("ack_after=%d", ack_after));
     if (sv39) begin
       xlate.default_map();
       xlate.set_sv39(16'h0007, PRIV_S);
@@ -4692,12 +4693,13 @@ class tnl_tb_tests extends tnl_tb_env;
     end else begin
       setup_bare();
       cfg.l2_latency_min     = 20;
-      cfg.l2_latency_max     = 20;
+      cfg.l2_latency_max     = 80;
       home.wback_latency     = 2;
       home.wback_latency_max = 20;
     end
     void'($value$plusargs("l2_latency_min=%d", cfg.l2_latency_min));
     void'($value$plusargs("l2_latency_max=%d", cfg.l2_latency_max));
+    cfg.ack_bound = 1'b1;   // the home fails a GrantAck over its bound
     cfg.set_full_speed();
     cfg.oldest_first = 1'b0;
     start_watch();
@@ -4713,10 +4715,15 @@ class tnl_tb_tests extends tnl_tb_env;
       // Line k of the round, in set k mod the set count
       for (int k = 0; k < int'(lines_per_round); k++) begin
         int unsigned     slot = round * slots_per_round + k / sets.size();
-        logic [XLEN-1:0] address = (sv39 ? VA_SET_LOADS : 64'(PA_SET_LOADS)) + 64'(slot) * 64'h1000 +
-                                   64'(sets[k % sets.size()]) * 64 + 64'(8 * (k % 8));
-        if (k < int'(SET_LOAD_STORES)) stores.push_back(core.new_op(1, address, SIZE_8, 0, 0, "set store"));
-        else round_loads.push_back(core.new_op(0, address, SIZE_8, 0, 0, "set load"));
+        logic [XLEN-1:0]    offset = 64'(slot) * 64'h1000 + 64'(sets[k % sets.size()]) * 64 + 64'(8 * (k % 8));
+        logic [XLEN-1:0]    address = (sv39 ? VA_SET_LOADS : 64'(PA_SET_LOADS)) + offset;
+        logic [PA_BITS-1:0] physical = PA_SET_LOADS + PA_BITS'(offset);
+        if (k < int'(SET_LOAD_STORES)) begin
+          stores.push_back(core.new_op(1, address, SIZE_8, 0, 0, "set store"));
+          store_line[longint'(line_of(physical))] = 1'b1;
+        end else begin
+          round_loads.push_back(core.new_op(0, address, SIZE_8, 0, 0, "set load"));
+        end
       end
       fence = core.new_fence(4'b0001, 4'b0011, 0, "w,rw");
       foreach (stores[i]) core.push(stores[i]);
@@ -4741,13 +4748,17 @@ class tnl_tb_tests extends tnl_tb_env;
       $display("MEASURE %s round %0d: loads committed %0d cycles and the FENCE completed %0d cycles after the first store's dispatch",
                name, round, loads_cycles, drain_cycles);
     end
-    set_loads_checks(name, ack_after, total, loads_done);
+    set_loads_checks(name, total, loads_done, store_line);
   endtask
 
-  function void set_loads_checks(string name, int unsigned ack_after, longint total, int unsigned loads_done);
+  // A store's line requested twice fails the run, and with +all_lines so does
+  // any line. The GrantAck bound is the home's own check.
+  function void set_loads_checks(string name, longint total, int unsigned loads_done, bit store_line[longint unsigned]);
     string       twice_text;
-    int unsigned twice_owned;
-    int unsigned twice = lines_asked_twice(twice_owned, twice_text);
+    string       store_text;
+    int unsigned twice_stores;
+    int unsigned twice = lines_asked_twice(store_line, twice_stores, twice_text, store_text);
+    bit          all_lines = $test$plusargs("all_lines");
     int unsigned grants = 0;
     int unsigned slow = 0;
     longint      worst = -1;
@@ -4772,44 +4783,45 @@ class tnl_tb_tests extends tnl_tb_env;
         worst      = delay;
         worst_text = $sformatf("%s, last beat in cycle %0d, GrantAck in cycle %0d", grant.describe(), grant.last_cycle, ack.cycle);
       end
-      if (delay > ack_after) begin
-        tb_fail_late("GrantAck after the last beat", $sformatf("%s: GrantAck %0d cycles after the last beat of %s, over %0d%s",
-                                                               name, delay, grant.describe(), ack_after, watch.history(grant.line)));
-      end
     end
 
-    $display("MEASURE %s: %0d rounds in %0d cycles, %0d loads checked, %0d grants, worst GrantAck %0d cycles after the last beat (limit %0d, %s), %0d GrantAcks more than 4 cycles after it, %0d lines requested twice (%0d of them for stores)",
-             name, SET_LOAD_ROUNDS, total, loads_done, grants, worst, ack_after, worst_text, slow, twice, twice_owned);
+    $display("MEASURE %s: %0d rounds in %0d cycles, %0d loads checked, %0d grants, worst GrantAck %0d cycles after the last beat (%s), %0d GrantAcks more than 4 cycles after it, %0d over the bound of the home, %0d lines requested twice (%0d of stores, %0d of loads)",
+             name, SET_LOAD_ROUNDS, total, loads_done, grants, worst, worst_text, slow, home.installed_late, twice, twice_stores,
+             twice - twice_stores);
     if (error != "") tb_fail_late("GrantAck count", $sformatf("%s: %s", name, error));
-    if (twice != 0) tb_fail_late("line requested twice", $sformatf("%s: %0d lines requested more than once with no snoop%s", name, twice, twice_text));
+    if (twice_stores != 0) begin
+      tb_fail_late("store line requested twice", $sformatf("%s: %0d lines of stores requested more than once with no snoop%s", name, twice_stores, store_text));
+    end
+    if (all_lines && twice != 0) tb_fail_late("line requested twice", $sformatf("%s: %0d lines requested more than once with no snoop%s", name, twice, twice_text));
     if (loads_done != SET_LOAD_ROUNDS * SET_LOAD_LOADS) tb_fail($sformatf("%s: %0d loads checked, expected %0d", name, loads_done, SET_LOAD_ROUNDS * SET_LOAD_LOADS));
   endfunction
 
-  // Lines with more than one cacheable request in the log, those of them with
-  // an ownership request, and the history of the first few
-  function int unsigned lines_asked_twice(output int unsigned owned, output string text);
+  // Lines with more than one cacheable request in the log, those of them that
+  // stores write, and the history of the first few of each
+  function int unsigned lines_asked_twice(bit store_line[longint unsigned], output int unsigned stores, output string text,
+                                          output string store_text);
     int unsigned requests[longint unsigned];
-    bit          ownership[longint unsigned];
     int unsigned twice = 0;
-    owned = 0;
-    text  = "";
+    stores     = 0;
+    text       = "";
+    store_text = "";
     foreach (watch.events[i]) begin
       tnl_l2_event     entry = watch.events[i];
       longint unsigned key = longint'(entry.line);
       if (entry.channel != CHAN_REQ || !(entry.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE})) continue;
-      if (!requests.exists(key)) begin
-        requests[key]  = 0;
-        ownership[key] = 1'b0;
-      end
+      if (!requests.exists(key)) requests[key] = 0;
       requests[key]++;
-      if (entry.op != REQ_READ_SHARED) ownership[key] = 1'b1;
     end
     foreach (requests[key]) begin
+      string entry;
       if (requests[key] < 2) continue;
       twice++;
-      if (ownership[key]) owned++;
-      if (twice <= 4) text = {text, $sformatf("\n  line %h, %0d requests:", {key[LINE_ADDR_BITS-1:0], 6'b0}, requests[key]),
-                              watch.history(key[LINE_ADDR_BITS-1:0])};
+      entry = {$sformatf("\n  line %h, %0d requests:", {key[LINE_ADDR_BITS-1:0], 6'b0}, requests[key]), watch.history(key[LINE_ADDR_BITS-1:0])};
+      if (twice <= 4) text = {text, entry};
+      if (store_line.exists(key)) begin
+        stores++;
+        if (stores <= 4) store_text = {store_text, entry};
+      end
     end
     return twice;
   endfunction
