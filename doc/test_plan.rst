@@ -187,7 +187,11 @@ and print a load's line requested twice. At 20 cycles, 21 lines filled for
 loads are chosen as victims before their loads have read them and are
 requested again, which fails top_sb_set_loads_all_lines. At 20 to 80 cycles
 this happens to 1 line, and under Sv39 to 9. No line of a store is requested
-twice.
+twice. On the store buffer before its set-room rule, top_sb_set_loads
+fails with 22 lines of stores requested twice and 40 grants over the bound
+(up to 732 cycles after the last beat), while top_sb_set_loads_fixed passes
+and top_sb_set_loads_sv39 fails only on the grant that also fails now, so
+only the run at 20 to 80 cycles tells the two designs apart.
 
 top_refusal_taken passes every check of its 43 rounds but never reaches its
 cover point. The MSHR intake merges the older entry's request into an MSHR of
