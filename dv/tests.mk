@@ -502,10 +502,6 @@ top_random_seed2_ARGS  := +test=random +seed=2
 top_random_seed3_BUILD := top
 top_random_seed3_ARGS  := +test=random +seed=3
 
-# The random run with the GrantAck bound enforced
-RUNS += top_ack_bound
-top_ack_bound_BUILD := top
-top_ack_bound_ARGS  := +test=random +seed=1 +ack_bound
 top_min_random_BUILD   := top_min
 top_min_random_ARGS    := +test=random +seed=1 +ops=2500
 top_max_random_BUILD   := top_max

@@ -508,6 +508,20 @@ module tb_home_check
     grant_ack_at(0, 2, acked + 17);
     expect_errors("GrantAck 17 after set's", 1'b1);
 
+    // A grant waiting for a way of its set that another request reserves is
+    // acknowledged at most 8 cycles after that request's GrantAck
+    for (int past = 0; past <= 1; past++) begin
+      fresh();
+      request(0, REQ_READ_SHARED, 1, line_a);
+      request(0, REQ_READ_SHARED, 2, line_c);
+      await_gnt(0, beat);
+      await_gnt(0, beat);
+      acked = cycle + 3;
+      grant_ack_at(0, 1, acked);
+      grant_ack_at(0, 2, acked + 8 + past);
+      expect_errors(past ? "GrantAck 9 after set's" : "GrantAck 8 after set's", past == 1);
+    end
+
     fresh();
     home.line_state(line_of(line_b)).other_copy = 1'b1;
     read_line(0, 1, line_b);

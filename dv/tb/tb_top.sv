@@ -258,7 +258,7 @@ module tb_top
 `endif
     if ($value$plusargs("seed=%d", value)) cfg.seed = value;
     if ($value$plusargs("max_cycles=%d", value)) cfg.max_cycles = value;
-    cfg.ack_bound = $test$plusargs("ack_bound");
+    cfg.ack_bound = !$test$plusargs("no_ack_bound");
     cfg.ack_record = $test$plusargs("ack_record");
     trace = $test$plusargs("trace");
 

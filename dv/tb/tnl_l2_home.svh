@@ -28,6 +28,7 @@ typedef enum int {
 typedef enum int {
   ACK_FROM_GRANT,
   ACK_FROM_REQUEST,
+  ACK_FROM_SET_ACK,
   ACK_FROM_COUNT
 } tb_ack_from;
 
@@ -176,6 +177,7 @@ class tnl_l2_port;
   longint                   request_count;
   longint                   set_ack_count[int unsigned];
   longint                   set_ack_last[int unsigned];
+  longint                   set_ack_free[int unsigned];   // free-cycle count at the last GrantAck of the set
 
   function new(int unsigned index);
     this.index = index;
@@ -212,6 +214,7 @@ class tnl_l2_port;
     request_count  = 0;
     set_ack_count.delete();
     set_ack_last.delete();
+    set_ack_free.delete();
   endfunction
 
   function bit quiet();
@@ -263,7 +266,9 @@ class tnl_l2_home;
   localparam int          CHOICE_SPACING  = 5;    // between victim choices of one set
   localparam int          REQUEST_WAIT    = 2;    // per REQ of another line up to the last beat
   localparam int          INSTALL_WAIT    = 1;    // per GrantData beat or Grant of another grant up to the GrantAck
+  localparam int          SET_ACK_WAIT    = 8;    // after a GrantAck of its set that frees a reserved way
   int unsigned      installed_acks;
+  longint           set_ack_wait_max;         // longest wait after a GrantAck of the set, over the other bounds
   int unsigned      installed_from[ACK_FROM_COUNT];
   int unsigned      installed_with_snoops;
   longint           choice_ack_max;
@@ -487,9 +492,9 @@ class tnl_l2_home;
   endfunction
 
   function string grant_ack_summary();
-    return $sformatf("GrantAck bound %0d: %0d installed grants, longest %0d cycles after the last beat or Grant (%s), %0d over the bound, %0d timed from the REQ, %0d with snoop cycles left out%s; %0d refused grants, longest %0d cycles",
+    return $sformatf("GrantAck bound %0d: %0d installed grants, longest %0d cycles after the last beat or Grant (%s), %0d over the bound, %0d timed from the REQ, %0d from a GrantAck of the set (longest %0d), %0d with snoop cycles left out%s; %0d refused grants, longest %0d cycles",
                      GRANT_ACK_BOUND, installed_acks, installed_ack_max, choose(installed_acks != 0, installed_ack_worst, "none"),
-                     installed_late, installed_from[ACK_FROM_REQUEST],
+                     installed_late, installed_from[ACK_FROM_REQUEST], installed_from[ACK_FROM_SET_ACK], set_ack_wait_max,
                      installed_with_snoops,
                      choose(cfg.victim_visible, $sformatf(", longest %0d cycles after a victim choice later than the last beat", choice_ack_max), ""),
                      refused_acks, refused_ack_max);
@@ -992,6 +997,18 @@ class tnl_l2_home;
     end
 
     counted = bus.free_cycles - start_free;
+
+    // A victim choice that found every allowed way of its set reserved by
+    // other requests waits for one of their GrantAcks after its last beat
+    if (counted > allowed && txn.op != REQ_UPGRADE && txn.first_set_ack >= 0 && bus.set_ack_free.exists(txn.set_index)) begin
+      longint after_set = bus.free_cycles - bus.set_ack_free[txn.set_index];
+      if (after_set > set_ack_wait_max) set_ack_wait_max = after_set;
+      if (after_set <= SET_ACK_WAIT) begin
+        from    = ACK_FROM_SET_ACK;
+        counted = after_set;
+        allowed = SET_ACK_WAIT;
+      end
+    end
     if (cfg.ack_record) record_grant(bus, txn, bus.free_cycles - txn.grant_free, choice, from, counted, other_requests, other_installs);
     bus.victim_cycle.delete(txn.id);
     bus.victim_free.delete(txn.id);
@@ -1021,6 +1038,7 @@ class tnl_l2_home;
   function string ack_from_name(tb_ack_from from);
     case (from)
       ACK_FROM_REQUEST: return "REQ of a parked grant";
+      ACK_FROM_SET_ACK: return "last GrantAck of its set";
       default:          return "last beat or Grant";
     endcase
   endfunction
@@ -1048,6 +1066,7 @@ class tnl_l2_home;
     if (!bus.set_ack_count.exists(txn.set_index)) bus.set_ack_count[txn.set_index] = 0;
     bus.set_ack_count[txn.set_index]++;
     bus.set_ack_last[txn.set_index] = cycle;
+    bus.set_ack_free[txn.set_index] = bus.free_cycles;
     foreach (bus.request_by_id[id]) begin
       tnl_l2_txn waiting = bus.request_by_id[id];
       if (waiting != txn && waiting.set_index == txn.set_index && waiting.phase == PHASE_WAIT_ACK && !waiting.ack_sent &&
