@@ -668,16 +668,29 @@ The block keeps these rules:
   sent.
 * Each GrantData and Grant, with or without error, is answered with one
   GrantAck on ACK out. For an installed line it is sent in the cycle after the
-  tag and state write is accepted by the cache. When no snoop is waiting for
-  the coherence port, that is at most 4 cycles after the later of the last
-  GrantData beat, or the Grant, and the victim choice of its MSHR, which is
-  the cycle in which the victim response reaches the MSHR. A request can
-  leave before its MSHR has chosen a victim (section 9), and the victim
-  choices of one set are made one at a time, about 5 cycles apart. Each choice also waits for a
-  free write-back buffer line and victim ID, and for a way that is not locked,
-  not reserved by another MSHR and not held after a fill. A way whose line the
-  store buffer holds for a store not yet drained is never a victim, and at most
-  DCACHE_WAYS - 1 ways of a set are held so.
+  tag and state write is accepted by the cache, which follows the victim
+  choice of its MSHR. Counting only cycles in which no snoop is offered on SNP
+  or waits for its response on RSP, it comes at most 4 cycles after the later
+  of two cycles. One is the last GrantData beat, or the Grant. The other, for
+  GrantData answering ReadShared or ReadUnique, is the cycle
+  6 + 5 x (N - 1) + 2 x R after its REQ. N is the largest number of requests
+  of the line's set outstanding (REQ sent, GrantAck not yet sent) from its REQ
+  to its last beat, its own included, and R is the number of ReadShared,
+  ReadUnique and Upgrade requests for other lines sent after its REQ and no
+  later than its last beat. When the second cycle is the later, the beat is
+  parked, and the bound grows by one cycle for each GrantData beat or Grant of
+  another grant that arrives after the last beat and before the GrantAck. A
+  GrantAck later than this comes at most 8 cycles after a GrantAck of another
+  line of its set that was sent after its last beat, because its victim choice
+  found every allowed way reserved by other requests of the set.
+* The victim choices of all MSHRs go one at a time through one coherence port,
+  and those of one set about 5 cycles apart, so a request can leave before its
+  MSHR has chosen a victim (section 9). A choice waits for a way that is not
+  locked, not reserved by another request of the set and not held after a
+  fill. A way whose line the store buffer holds for a store not yet drained is
+  never a victim, and at most DCACHE_WAYS - 1 ways of a set are held so. A
+  choice also waits for a free write-back buffer line and victim ID, and when
+  every one is in use, the bound above runs from the WbAck that frees one.
 * No RSP message for a line is sent before the GrantAck of that line's latest
   grant. The two may leave in the same cycle.
 * WriteBack is sent only for a line held in M, and snoop data only by the
