@@ -678,19 +678,20 @@ The block keeps these rules:
   to its last beat, its own included, and R is the number of ReadShared,
   ReadUnique and Upgrade requests for other lines sent after its REQ and no
   later than its last beat. When the second cycle is the later, the beat is
-  parked, and the bound grows by one cycle for each GrantData beat or Grant of
+  parked. The bound grows by one cycle for each GrantData beat or Grant of
   another grant that arrives after the last beat and before the GrantAck. A
-  GrantAck later than this comes at most 8 cycles after a GrantAck of another
-  line of its set that was sent after its last beat, because its victim choice
-  found every allowed way reserved by other requests of the set.
+  GrantAck later than this comes at most 8 cycles, plus one for each such
+  beat or Grant, after a GrantAck of another line of its set or a WbAck, sent
+  after its last beat, because its victim choice found every allowed way
+  reserved by other requests of the set, or every write-back buffer line or
+  victim ID in use.
 * The victim choices of all MSHRs go one at a time through one coherence port,
   and those of one set about 5 cycles apart, so a request can leave before its
   MSHR has chosen a victim (section 9). A choice waits for a way that is not
   locked, not reserved by another request of the set and not held after a
   fill. A way whose line the store buffer holds for a store not yet drained is
   never a victim, and at most DCACHE_WAYS - 1 ways of a set are held so. A
-  choice also waits for a free write-back buffer line and victim ID, and when
-  every one is in use, the bound above runs from the WbAck that frees one.
+  choice also waits for a free write-back buffer line and victim ID.
 * No RSP message for a line is sent before the GrantAck of that line's latest
   grant. The two may leave in the same cycle.
 * WriteBack is sent only for a line held in M, and snoop data only by the

@@ -114,16 +114,18 @@ ReadUnique, the cycle 6 + 5 x (N - 1) + 2 x R after its REQ. N counts the
 requests of the line's set (PA[11:6] in the default build) outstanding at any
 time from the REQ to the last beat, the grant's own included, and R the
 cacheable REQs of other lines sent after its REQ and up to its last beat.
-When the bound starts at the REQ, the beat is parked, and each GrantData beat
-or Grant of another grant that arrives after its last beat and up to its
-GrantAck adds one cycle to the 4 that the GrantAck may take. A cycle in which
-a snoop is offered on SNP, or has been taken and not yet answered on RSP, is
-not counted. A GrantAck over the bound fails the run when it is started with
-+ack_bound (top_ack_bound and home_check), and in the set-loads runs. The
-other runs count and print the grants over the bound without failing, because
-the set-loads runs still break it (section 2.1). The ports do not show when a
-snoop holds the coherence port, so every cycle of an outstanding snoop is left
-out, and the check is looser than the rule while snoops are in flight.
+When the bound starts at the REQ, the beat is parked. Each GrantData beat or
+Grant of another grant that arrives after the last beat and up to the GrantAck
+adds one cycle to the 4 that the GrantAck may take. A GrantAck over that bound
+still passes when it comes at most 8 cycles, plus one per such beat or Grant,
+after a GrantAck of another line of its set or a WbAck sent after its last
+beat. A cycle in which a snoop is offered on SNP, or has been taken and not
+yet answered on RSP, is not counted. A GrantAck over the bound fails every
+tb_top run and home_check, and +no_ack_bound, used by no run, turns the
+failure off. The four-hart runs count and print the grants over the bound
+without failing. The ports do not show when a snoop holds the coherence port,
+so every cycle of an outstanding snoop is left out, and the check is looser
+than the rule while snoops are in flight.
 
 The victim choice of each MSHR, taken in tb_top and tb_mp by one hierarchical
 reference per hart, does not set the bound. It only gives the longest time

@@ -481,7 +481,7 @@ module tb_home_check
     parked_with_other(OTHER_GRANT, 1);
     expect_errors("parked, Grant after, bound + 1", 1'b1);
 
-    // Beats of another grant do not extend the bound of one not parked
+    // Each beat of another grant adds one cycle to the bound of one not parked
     fresh();
     cfg.l2_latency_min = 20;
     cfg.l2_latency_max = 20;
@@ -493,9 +493,9 @@ module tb_home_check
     home.line_state(line_of(line_b)).hold_grant = 1'b0;
     await_gnt(0, beat);
     if (cycle - 1 >= acked + 5) note_missing("the beats of line_b did not come before the GrantAck");
-    grant_ack_at(0, 1, acked + 5);
+    grant_ack_at(0, 1, acked + 7);
     grant_ack(0, 2);
-    expect_errors("2 beats after, not parked", 1'b1);
+    expect_errors("2 beats after, not parked, bound + 1", 1'b1);
 
     // A GrantAck of the set does not extend the bound
     fresh();

@@ -29,6 +29,7 @@ typedef enum int {
   ACK_FROM_GRANT,
   ACK_FROM_REQUEST,
   ACK_FROM_SET_ACK,
+  ACK_FROM_WBACK,
   ACK_FROM_COUNT
 } tb_ack_from;
 
@@ -169,6 +170,7 @@ class tnl_l2_port;
   // Port events that a grant's GrantAck may wait on
   longint                   wback_count;
   longint                   wback_last = -1;
+  longint                   wback_free;   // free-cycle count at the last WbAck
   longint                   victim_count;
   longint                   victim_last = -1;
   longint                   beat_count;
@@ -267,8 +269,10 @@ class tnl_l2_home;
   localparam int          REQUEST_WAIT    = 2;    // per REQ of another line up to the last beat
   localparam int          INSTALL_WAIT    = 1;    // per GrantData beat or Grant of another grant up to the GrantAck
   localparam int          SET_ACK_WAIT    = 8;    // after a GrantAck of its set that frees a reserved way
+  localparam int          WBACK_WAIT      = 8;    // after a WbAck that frees a write-back buffer line or victim ID
   int unsigned      installed_acks;
   longint           set_ack_wait_max;         // longest wait after a GrantAck of the set, over the other bounds
+  longint           wback_wait_max;           // longest wait after a WbAck, over the other bounds
   int unsigned      installed_from[ACK_FROM_COUNT];
   int unsigned      installed_with_snoops;
   longint           choice_ack_max;
@@ -492,9 +496,9 @@ class tnl_l2_home;
   endfunction
 
   function string grant_ack_summary();
-    return $sformatf("GrantAck bound %0d: %0d installed grants, longest %0d cycles after the last beat or Grant (%s), %0d over the bound, %0d timed from the REQ, %0d from a GrantAck of the set (longest %0d), %0d with snoop cycles left out%s; %0d refused grants, longest %0d cycles",
+    return $sformatf("GrantAck bound %0d: %0d installed grants, longest %0d cycles after the last beat or Grant (%s), %0d over the bound, %0d timed from the REQ, %0d from a GrantAck of the set (longest %0d), %0d from a WbAck (longest %0d), %0d with snoop cycles left out%s; %0d refused grants, longest %0d cycles",
                      GRANT_ACK_BOUND, installed_acks, installed_ack_max, choose(installed_acks != 0, installed_ack_worst, "none"),
-                     installed_late, installed_from[ACK_FROM_REQUEST], installed_from[ACK_FROM_SET_ACK], set_ack_wait_max,
+                     installed_late, installed_from[ACK_FROM_REQUEST], installed_from[ACK_FROM_SET_ACK], set_ack_wait_max, installed_from[ACK_FROM_WBACK], wback_wait_max,
                      installed_with_snoops,
                      choose(cfg.victim_visible, $sformatf(", longest %0d cycles after a victim choice later than the last beat", choice_ack_max), ""),
                      refused_acks, refused_ack_max);
@@ -896,6 +900,7 @@ class tnl_l2_home;
         ACK_WB_ACK: begin
           bus.wback_count++;
           bus.wback_last = cycle;
+          bus.wback_free = bus.free_cycles;
           foreach (bus.request_by_id[id]) begin
             tnl_l2_txn waiting = bus.request_by_id[id];
             if (waiting.phase == PHASE_WAIT_ACK && !waiting.ack_sent && waiting.first_wback < 0) waiting.first_wback = cycle;
@@ -992,9 +997,9 @@ class tnl_l2_home;
       if (parked > start_free) begin
         start_free = parked;
         from       = ACK_FROM_REQUEST;
-        allowed   += INSTALL_WAIT * other_installs;
       end
     end
+    allowed += INSTALL_WAIT * other_installs;
 
     counted = bus.free_cycles - start_free;
 
@@ -1003,10 +1008,21 @@ class tnl_l2_home;
     if (counted > allowed && txn.op != REQ_UPGRADE && txn.first_set_ack >= 0 && bus.set_ack_free.exists(txn.set_index)) begin
       longint after_set = bus.free_cycles - bus.set_ack_free[txn.set_index];
       if (after_set > set_ack_wait_max) set_ack_wait_max = after_set;
-      if (after_set <= SET_ACK_WAIT) begin
+      if (after_set <= SET_ACK_WAIT + INSTALL_WAIT * other_installs) begin
         from    = ACK_FROM_SET_ACK;
         counted = after_set;
-        allowed = SET_ACK_WAIT;
+        allowed = SET_ACK_WAIT + INSTALL_WAIT * other_installs;
+      end
+    end
+    // A victim choice that found no free write-back buffer line or victim ID
+    // waits for a WbAck after its last beat
+    if (counted > allowed && txn.op != REQ_UPGRADE && txn.first_wback >= 0) begin
+      longint after_wback = bus.free_cycles - bus.wback_free;
+      if (after_wback > wback_wait_max) wback_wait_max = after_wback;
+      if (after_wback <= WBACK_WAIT + INSTALL_WAIT * other_installs) begin
+        from    = ACK_FROM_WBACK;
+        counted = after_wback;
+        allowed = WBACK_WAIT + INSTALL_WAIT * other_installs;
       end
     end
     if (cfg.ack_record) record_grant(bus, txn, bus.free_cycles - txn.grant_free, choice, from, counted, other_requests, other_installs);
@@ -1039,6 +1055,7 @@ class tnl_l2_home;
     case (from)
       ACK_FROM_REQUEST: return "REQ of a parked grant";
       ACK_FROM_SET_ACK: return "last GrantAck of its set";
+      ACK_FROM_WBACK:   return "last WbAck";
       default:          return "last beat or Grant";
     endcase
   endfunction
