@@ -326,26 +326,26 @@ DR-40  A load to a page with an invalid leaf     architectural  The fault travel
        valid without sfence.vma, and the load                   taking the cause of its own access type,
        faulted again with no walk: the DTLB                     and no entry is filled.
        kept a 4 KiB fault entry.
-DR-41  Sixteen committed stores to lines of one  performance    A way holding a line that a store-buffer  tb_top sb_one_set (known failure at
-       8-way set, grants 40 to 80 cycles late.                  entry owns is kept from victim choice,    N = 16), tb_dcache and tb_sb keep
-       Younger entries' fills evicted lines                     with the rule of DR-44. Sixteen lines     phases, assertion
-       granted to older entries before they                     still miss the bound by up to 7 cycles    victim_spares_kept_way.
-       drained, and the drain fell to one line                  (known issue).
-       per round trip (343 to 1,209 cycles).
+DR-41  Sixteen committed stores to lines of one  performance    A way holding a line that a store-buffer  tb_top sb_one_set (N = 4, 7, 8, 12
+       8-way set, grants 40 to 80 cycles late.                  entry owns is kept from victim choice,    and 16, one round trip per
+       Younger entries' fills evicted lines                     with the rule of DR-44, and the one-set   DCACHE_WAYS - 1 lines), tb_dcache and
+       granted to older entries before they                     drain bound of the interface              tb_sb keep phases, assertion
+       drained, and the drain fell to one line                  specification, section 9, counts a round  victim_spares_kept_way.
+       per round trip (343 to 1,209 cycles).                    trip per DCACHE_WAYS - 1 lines.
 DR-42  The walker held a store-type walk off     architectural  A store, AMO or SC that walks with the    tb_top store_walk_kill on three builds,
        for 20 cycles and the core killed or                     store type is non-interruptible from the  tb_dtlb window phase.
        flushed the store meanwhile. The                         cycle before its request is offered
        request stayed valid and the walker set                  until it commits (interface
        D for a store never performed.                           specification, section 3.6).
-DR-43  A GrantData beat arrived before the       protocol       Not fixed. The parked beat is copied      tb_top ack_bound, the bound from port
-       victim choice of its MSHR, or in its      timing         into its way only after the victim        events measured in every top-level run
-       cycle, and was parked in an early-grant                  choice, and that copy waits while the     and enforced in the set-loads runs,
-       slot. Its GrantAck came 5 cycles after                   beats of other grants arrive.             tb_home_check (each allowance at and
-       the later of the two, and up to 69                                                                 one past the bound).
-       cycles while other grants' beats
-       arrived back to back (bound 4).
-DR-44  Committed stores to lines of one set      protocol       An entry behind the head asks for         tb_top sb_set_loads and
-       filled the SB while loads and younger     timing         ownership only while at most              sb_set_loads_sv39, tb_sb (ask limit per
+DR-43  A GrantData beat arrived before the       protocol       Not changed in the RTL. The bound of the  The bound from port events enforced in
+       victim choice of its MSHR, or in its      timing         interface specification, section 3.8, is  every tb_top run, tb_home_check (each
+       cycle, and was parked in an early-grant                  now counted from port events and names    allowance at and one past the bound).
+       slot. Its GrantAck came 5 cycles after                   these waits: the REQ-based cycle of a
+       the later of the two, and up to 69                       parked beat, other grants' beats, and a
+       cycles while other grants' beats                         GrantAck of the set or a WbAck that
+       arrived back to back (bound 4).                          frees a waiting victim choice.
+DR-44  Committed stores to lines of one set      protocol       An entry behind the head asks for         tb_top sb_set_loads (three runs and
+       filled the SB while loads and younger     timing         ownership only while at most              sb_set_loads_sv39), tb_sb (ask limit per
        entries missed in that set. Every way                    DCACHE_WAYS - 2 older entries of the SB   set), tb_dcache (no kept victim),
        whose line an SB entry held was kept                     are of its set, and only such entries     assertions a_ask_set_room, a_set_keeps,
        from every victim choice but the head's,                 keep their ways, so one way of every set  victim_spares_kept_way and

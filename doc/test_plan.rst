@@ -942,8 +942,8 @@ sb_one_set            9          12 and 16 committed stores to lines 4 KiB apart
                                  largest build runs only the rounds of 16 stores.
 sb_set_loads          3.8, 9     Rounds of 24 committed 8-byte stores to lines 4 KiB apart (one     top
                                  set, none in the cache), then 8-byte loads to 16 other lines of
-                                 that set, with new lines in every round, no snoops and the home at
-                                 20 to 80 cycles. The reference model checks every load, no line
+                                 that set, with new lines in every round, no snoops and the home
+                                 at 20 to 80 cycles. The reference model checks every load, no line
                                  of a store may be requested twice in the run, and every GrantAck
                                  must keep the bound of the home. Run top_sb_set_loads_fixed
                                  repeats it with the home at 20 cycles, and
