@@ -929,24 +929,25 @@ fault_not_kept        3.6        In Sv39 S mode a load, a store, and a load and 
                                  with one walk. The PTE is then made valid without sfence.vma, and
                                  the same accesses must walk again and complete without an
                                  exception, with their data checked.
-sb_one_set            9          12 and 16 committed stores to lines 4 KiB apart (one set, none in  top, top_max
-                                 the cache) from an idle block, then FENCE w,rw. The home grants
-                                 each request 40 to 80 cycles after it in four rounds and 40
-                                 cycles after it in a fifth, with beats back to back and each
-                                 WbAck 40 cycles after its victim. Each round takes an empty set,
-                                 and two more rounds at 40 to 80 cycles store to new lines of the
-                                 set that the round before has filled with dirty lines. The FENCE
-                                 must complete within L + 5 x N + 40 cycles of the first store's
-                                 commit, where L is the longest REQ to first GrantData beat of the
-                                 round. Prints N, L, the drain and the bound of each round. The
-                                 largest build runs only the rounds of 16 stores.
+sb_one_set            9          4, 7, 8, 12 and 16 committed stores to lines 4 KiB apart (one      top, top_max
+                                 set, none in the cache) from an idle block, then FENCE w,rw. The
+                                 home grants each request 40 to 80 cycles after it in four rounds
+                                 of each N and 40 cycles after it in a fifth, with beats back to
+                                 back and each WbAck 40 cycles after its victim. Each round takes
+                                 an empty set, and two more rounds at 40 to 80 cycles store to new
+                                 lines of the set that the round before has filled with dirty
+                                 lines. The FENCE must complete within A x L + 5 x N + 40 cycles
+                                 of the first store's commit, where L is the longest REQ to first
+                                 GrantData beat of the round and A = ceil(N / (DCACHE_WAYS - 1)),
+                                 and no line may be requested twice. Prints N, L, the drain and
+                                 the bound of each round.
 sb_set_loads          3.8, 9     Rounds of 24 committed 8-byte stores to lines 4 KiB apart (one     top
                                  set, none in the cache), then 8-byte loads to 16 other lines of
                                  that set, with new lines in every round, no snoops and the home
-                                 at 20 to 80 cycles. The reference model checks every load, no line
-                                 of a store may be requested twice in the run, and every GrantAck
-                                 must keep the bound of the home. Run top_sb_set_loads_fixed
-                                 repeats it with the home at 20 cycles, and
+                                 at 20 to 80 cycles. The reference model checks every load, no
+                                 line of a store may be requested twice in the run, and every
+                                 GrantAck must keep the bound of the home. Run
+                                 top_sb_set_loads_fixed repeats it with the home at 20 cycles, and
                                  top_sb_set_loads_all_lines adds that no line at all may be
                                  requested twice. Run top_sb_set_loads_sv39 repeats the pattern in
                                  Sv39 over lines of two sets with a slow home (100 to 200 cycles
