@@ -171,29 +171,23 @@ listed in dv/known_failures.txt with its reason.
 2.1 Results
 --------------------------------------------------------------------------------
 
-dv/known_failures.txt lists four runs, top_refusal_taken and three of the
-set-loads runs.
+dv/known_failures.txt lists two runs, top_refusal_taken and
+top_sb_set_loads_all_lines.
 
-Every grant of top_random (three seeds), top_random_atomic,
-top_random_refusal, top_sb_one_set, top_sb_parallel, top_sb_set_loads_fixed
-and the random and atomic runs of top_min, top_odd and top_max keeps the
-GrantAck bound of section 1.2, so top_ack_bound passes. In these runs a
-GrantAck came up to 83 cycles after its last beat (top_max_random_atomic),
-always behind a parked beat. The bound is broken in top_sb_set_loads, at 20
-to 80 cycles, by 18 cycles (a GrantAck 68 cycles after its last beat), and in
-top_sb_set_loads_sv39 by 51 cycles. In both, more requests of the set were
-outstanding than it has ways, and the victim choice came after the GrantAcks
-of other grants of its set (7 and 6), a wait that the rule does not name.
-The set-loads runs fail on a store's line requested twice and on the bound,
-and print a load's line requested twice. At 20 cycles, 21 lines filled for
-loads are chosen as victims before their loads have read them and are
-requested again, which fails top_sb_set_loads_all_lines. At 20 to 80 cycles
-this happens to 1 line, and under Sv39 to 9. No line of a store is requested
-twice. On the store buffer before its set-room rule, top_sb_set_loads
-fails with 22 lines of stores requested twice and 40 grants over the bound
-(up to 732 cycles after the last beat), while top_sb_set_loads_fixed passes
-and top_sb_set_loads_sv39 fails only on the grant that also fails now, so
-only the run at 20 to 80 cycles tells the two designs apart.
+Every grant of every tb_top run keeps the GrantAck bound of section 1.2. A
+GrantAck came up to 83 cycles after its last beat behind a parked beat
+(top_max_random_atomic), and up to 391 cycles in top_fr1, within 8 cycles of
+a WbAck that freed the victim choice. In top_sb_set_loads 2 grants waited for
+a GrantAck of their set (at most 4 cycles after it), and one in
+top_sb_set_loads_sv39. No line of a store is requested twice in any
+set-loads run. A line filled for a load can be chosen as a victim before its
+load has read it, while the store buffer keeps all but one way of the set,
+and is then requested again: 21 lines at 20 cycles, which fails
+top_sb_set_loads_all_lines, 1 at 20 to 80 cycles and 9 under Sv39. On the
+store buffer before its set-room rule, top_sb_set_loads failed with 22 lines
+of stores requested twice and 40 grants over the bound (up to 732 cycles
+after the last beat), while top_sb_set_loads_fixed passed, so only the run at
+20 to 80 cycles tells the two designs apart.
 
 top_refusal_taken passes every check of its 43 rounds but never reaches its
 cover point. The MSHR intake merges the older entry's request into an MSHR of
@@ -238,19 +232,18 @@ sb_parallel         12 ownership requests outstanding together and a      12, an
                     Every line that another hart took behind a held       specification
                     head was asked for again before the head's grant,
                     and the block drained 26 cycles after that grant.
-sb_one_set          12 lines of one set in 122 to 159 cycles against      L + 5 x N + 40
-                    bounds of 140 to 180, within every bound. 16 lines    cycles
-                    in 142 to 205 cycles against 160 to 199, over the
-                    bound in 4 of 7 rounds by up to 7 cycles (200 to
-                    205 against 197 to 199, fails)
-max_sb_one_set      16 lines of one set in 159 to 176 cycles against      L + 5 x N + 40
-                    bounds of 191 to 200                                  cycles
-ack_bound           4,471 installed grants within the bound, 15 of them   bound of
-                    at it, and a GrantAck up to 43 cycles after its       section 1.2
-                    last beat
-sb_set_loads        2 of 241 grants over the bound, by up to 18 cycles    bound of
-                    (68 after the last beat), 1 load line requested       section 1.2
-                    twice (fails)
+sb_one_set          35 rounds of 4, 7, 8, 12 and 16 lines of one set,     A x L + 5 x N
+                    each within its bound, 16 lines in 189 to 277         + 40 cycles
+                    cycles against bounds of 240 to 360, no line
+                    requested twice
+max_sb_one_set      the same rounds with 16 ways, each within its bound   A x L + 5 x N
+                                                                          + 40 cycles
+random              4,471 installed grants within the bound, a GrantAck   bound of
+                    up to 43 cycles after its last beat                   section 1.2
+sb_set_loads        241 grants within the bound, a GrantAck up to 68      bound of
+                    cycles after its last beat, 2 after a GrantAck of     section 1.2
+                    the set, 1 line of a load requested twice and none
+                    of a store
 ==================  ====================================================  ===============
 
 2.2 Continuous integration
