@@ -1683,8 +1683,9 @@ Head line read on the one-hot head              68,254      36,182
 The line data cannot go into the ASAP7 RAM macros, because every entry takes
 byte-masked writes while all of its words are read for the drain and for
 forwarding. The unit stays above the 40,000 cells of one layout run at 16
-entries. It comes to 40,367 cells at 9 entries and 36,365 at 8 (``make
-pnr-synth``), so it is laid out at 8 entries.
+entries. It came to 40,367 cells at 9 entries before the per-set ask limit,
+and comes to 37,414 at 8 (``make pnr-unit PNR_RUN=sb``), so it is laid out at
+8 entries.
 
 13 Implementation flow
 ================================================================================
@@ -1711,9 +1712,12 @@ OpenROAD flow as its own design, from the project's one flow configuration
 and SDC. A run is named by ``PNR_UNIT_<run>`` and ``PNR_PARAMS_<run>``, and
 runs at the layout build's sizes (LQ 16, SQ 12, one load pipe, 16 KiB in 4
 ways) unless the unit is above 40,000 cells there. The load pipe and the
-store-address pipe are two runs of ``tnl_pipe``. The data register files and
-tag RAMs of ``tnl_dcache`` are placed by the flow's macro placer with a halo of
-2 um on each side.
+store-address pipe are two runs of ``tnl_pipe``. The macros of the other
+runs are placed by the flow's macro placer with a halo of 2 um on each side.
+The 34 data register files and tag RAMs of ``tnl_dcache`` take a halo of 4 um
+at 30 % utilization, because at 2 um the channels between them were too
+narrow for the bank data and way masks and global route overflowed, at 40 %
+and at 30 %, and a 6 um halo left the macro placer no tiling at 40 %.
 
 The units that are laid out otherwise are listed below, with the reason for
 each.
@@ -1782,9 +1786,9 @@ Before placement every data path group of every run has positive setup slack
 at both corners. The port buffers that the flow inserts and the routed wires
 take more than the margins of the first two chains. The store-address pipe's
 part of the PMP chain meets in layout, but ``tnl_dtlb`` is left with
--10.2 ps after global route on ``pmp_rsp_o``, and ``tnl_sb`` with -35.1 ps on
-the atomic response of the drain chain. A register on each of the two chains
-is the fix, and it is not built.
+-24.4 ps on ``pmp_rsp_o``, and ``tnl_sb`` with -131.2 ps on the drain request
+of the drain chain. A register on each of the two chains is the fix, and it
+is not built.
 
 The glue logic of ``tnl_top`` (the flush filter of the result ports,
 ``drained`` and the predictor's dispatch filter) is in no layout run. The

@@ -198,7 +198,7 @@ BC, no unrouted net and no router violation.
 | `pipe` | `tnl_pipe` | load pipe 0 | 7,445 | 1,071.3 um2 | +52.7 / +23.7 ps | +255.1 / +2.0 ps | met |
 | `sta_pipe` | `tnl_pipe` | store-address pipe | 7,229 | 874.0 um2 | +17.7 / +24.0 ps | +207.4 / +3.6 ps | met |
 | `mdp` | `tnl_mdp` | LQ 16, SQ 12 | 25,920 | | | | not laid out under these budgets (machine time and memory) |
-| `dcache` | `tnl_dcache` | 4 ways, one load pipe | 34,338 | | | | not laid out under these budgets (machine time and memory) |
+| `dcache` | `tnl_dcache` | 4 ways, one load pipe | 34,199 | | -162.9 ps after global route (total -116,478 ps) | | missed (fourth attempt): global route overflowed at a 2 um macro halo (40 % and 30 % utilization), the macro placer found no tiling at 6 um, and at 4 um and 30 % global route passed with the worst paths into the write data of the data macros. Detailed route was stopped after its first pass, with 24,556 violations at 22 GB |
 | `sq` | `tnl_sq` | SQ 12, one load pipe | 27,671 | 3,693.6 um2 | +10.9 / +36.1 ps | +161.3 / +6.1 ps | met |
 | `lq_ctrl` | `tnl_lq_ctrl` | LQ 16, SQ 12, one load pipe | 26,600 | | | | not laid out under these budgets (machine time and memory) |
 | `lq_addr` | `tnl_lq_addr` | LQ 16, one load pipe | 23,017 | 3,240.0 um2 | -5.4 / +31.6 ps | +133.7 / +4.4 ps | missed (first attempt): WC setup -5.4 ps (total -10.9 ps) on the port-to-port path `head_i` to `head_part_o`, 336 ps before placement and 495 ps after layout with the flow's port buffers |
@@ -209,13 +209,12 @@ BC, no unrouted net and no router violation.
 | `mshr_victim` | `tnl_mshr_victim` | 32 victim entries | 6,366 | 1,035.4 um2 | +489.5 / +35.5 ps | +874.5 / +4.9 ps | met |
 | `mshr_wake` | `tnl_mshr_wake` | 16 MSHRs | 6,075 | 826.6 um2 | +18.4 / +25.8 ps | +275.6 / +4.4 ps | met |
 
-The cells are those of `make pnr-synth` on this revision. 10 of the 17 runs
-met, `lq_addr` missed by 5.4 ps, `dtlb` and `sb` ended in detailed route with
-the figures after global route that their rows give, and `dcache`,
-`lq_ctrl`, `mdp` and `mshr` have not been laid out under these budgets. A
-detailed route of 23,000 to 36,000 cells took 7 to 13 GB of memory here, so
-no more than two large runs fit beside each other on this machine, and the
-kernel ended two of them when other jobs grew beside them.
+The cells are those of `make pnr-synth` or of the run itself. 10 of the 17
+runs met. `lq_addr`, `dtlb` and `sb` missed WC setup, `dcache` did not finish
+detailed route, and `lq_ctrl`, `mdp` and `mshr` have not been laid out under
+these budgets. A detailed route of 23,000 to 38,000 cells took 7 to 22 GB of
+memory here, so at most two large runs fit beside each other on this
+machine, and the kernel ended three of them when other jobs grew beside them.
 
 `io` and `amo` ran under the table before its last solve. It gave their
 ports the same times, or an input a later arrival than the final one does,
@@ -232,7 +231,10 @@ its reason. Work may land with these, and a release may not.
   250.4 on the revision before the GrantAck bound check with fewer layouts
   beside it (test plan, section 2.2). The four-hart builds are the largest
   jobs, and mp_max and mp_min keep their coverage.
-- `make pnr` under the boundary times is not clean. DCACHE_PNR_RESULT
+- `make pnr` under the boundary times is not clean. 10 of its 17 runs met.
+  `dcache` left -162.9 ps after global route on the write data of its data
+  macros, and its detailed route, stopped after its first pass with 24,556
+  violations at 22 GB, did not finish here.
   `lq_addr` missed WC setup by 5.4 ps on the port-to-port path `head_i` to
   `head_part_o`, `dtlb` by 24.4 ps on the PMP chain and `sb` by 131.2 ps on
   the drain chain. `lq_ctrl`, `mdp` and `mshr` were not laid out under these
