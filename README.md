@@ -148,7 +148,7 @@ the row names the specification that sets one.
 | L1-L2 message model with split acknowledgment channels, 3 caches, 1 line | no error | 120,836 states, no error | `make model` |
 | Load, store-buffer and snoop pipeline model | no error | 166,032 states, no error | `make model` |
 | Planted faults caught (deliberate test bugs of `dv/mutants/mutants.tsv`) | every row, at most 2 waived | 38 of 39 caught, 1 waived with its reason | `make mutants` |
-| One random top-level run with the reference model on the layout build's netlist from `make synth-small` | the run passes | passed in 3,177 cycles, with 736 ops dispatched, 200 loads checked against the reference model, 10 grant errors and 85 snoops | `make gate-test` |
+| One random top-level run with the reference model on the layout build's netlist from `make synth-small` | the run passes | passed in 3,249 cycles, with 795 ops dispatched, 205 loads checked against the reference model, 6 grant errors, 91 snoops and every GrantAck within the bound | `make gate-test` |
 | The layout build's netlist in Icarus from unknown state | every control output known after reset | every control output known in each of the 200 cycles after reset, and 3,417 unknown control outputs without reset | `make gate-reset` |
 | Flip-flop models of the netlist runs against a shift register | none | passes with the testbench's models and fails with the flow's | `make gate-cells` |
 
