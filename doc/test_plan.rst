@@ -312,11 +312,9 @@ testbench classes at -O1 cut the ``mp_min`` build from 794 to 612 CPU s, but
 its run ``mp_min_random`` took 181 s against 55 s, so the four-hart builds
 stay at -O1.
 
-The last whole run of ``.ci/run``, on a clean clone of this revision with an
-empty HOME and beside two or three layout runs, took 85.6 wall minutes and
-360.1 CPU minutes and passed every check. The run before it, on the revision
-before the GrantAck bound check and top_ack_bound, with fewer layout runs
-beside it, took 48.6 wall minutes and 250.4 CPU minutes. The largest jobs are
+The last whole run of ``.ci/run``, on a clean clone of this revision's RTL
+and tests with an empty HOME, took 31.3 wall minutes and 183.7 CPU minutes
+and passed every check, with no layout beside it. The largest jobs are
 the builds of mp_max (about 2,300 CPU seconds in the earlier run), mp (1,400),
 mp_min (700) and top_max (700). mp carries no coverage instrumentation, and
 mp_min and mp_max keep it because only mp_min_random reaches two branches of
@@ -1934,28 +1932,27 @@ runs.
 --------------------------------------------------------------------------------
 
 The figures listed below are those of the last whole make ci run, on the RTL
-of this revision, in which every build of make test carried the
-instrumentation. The figures without the mp runs, as make ci now merges them,
-are the same. Every unit is at 100 % of lines. The branches missed are in
-tnl_lq_order and tnl_lq_ctrl (6), tnl_mshr_entry and tnl_mshr_queue (3),
-tnl_pipe_xlate (2) and tnl_sb (1). build/coverage/uncovered.txt lists them.
+of this revision, which merges every instrumented build (all but mp). Every
+unit is at 100 % of lines. The branches missed are in
+tnl_lq_order and tnl_lq_ctrl (7), tnl_mshr_entry and tnl_mshr_queue (3) and
+tnl_pipe_xlate (2). build/coverage/uncovered.txt lists them.
 
 =======  ==================  ==================
 Unit     Lines               Branches
 =======  ==================  ==================
 alloc    114/114 (100 %)     40/40 (100 %)
 amo      114/114 (100 %)     100/100 (100 %)
-dcache   161/161 (100 %)     104/104 (100 %)
-dtlb     163/163 (100 %)     90/90 (100 %)
+dcache   161/161 (100 %)     100/100 (100 %)
+dtlb     170/170 (100 %)     94/94 (100 %)
 io       17/17 (100 %)       20/20 (100 %)
-lq       404/404 (100 %)     120/126 (95.2 %)
+lq       404/404 (100 %)     119/126 (94.4 %)
 mdp      78/78 (100 %)       56/56 (100 %)
 mshr     523/523 (100 %)     394/397 (99.2 %)
 pipe     178/178 (100 %)     90/92 (97.8 %)
-sb       177/177 (100 %)     101/102 (99.0 %)
+sb       183/183 (100 %)     106/106 (100 %)
 sq       159/159 (100 %)     70/70 (100 %)
 top      10/10 (100 %)       8/8 (100 %)
-total    2098/2098 (100 %)   1193/1205 (99.0 %)
+total    2111/2111 (100 %)   1197/1209 (99.0 %)
 =======  ==================  ==================
 
 9.2 Exclusions
@@ -2074,10 +2071,10 @@ mshr    valid bit and phase of every MSHR, valid bit and state of every victim e
         state and active flag, the uncached busy flag
 ======  ==================================================================================
 
-The last whole make ci run toggled 7,747 of 8,030 edges (96.5 %). Every edge
+The last whole make ci run toggled 7,789 of 8,030 edges (97.0 %). Every edge
 of alloc, pipe, lq, sq, sb, amo, io, mdp and dcache toggled. tnl_dtlb toggled
 122 of 146 (its valid bits 52 and up exist only at larger sizes than the runs
-reach in use), and tnl_mshr 485 of 744: the phases and valid bits of the
+reach in use), and tnl_mshr 527 of 744: the phases and valid bits of the
 highest MSHRs and most victim entries of the largest build, and the fall of
 the snoop queue's active flag, were not toggled. The
 whole list is written to build/coverage/untoggled.txt.
