@@ -1614,6 +1614,8 @@ LQ and SQ entries freed once               tnl_alloc,   fv_free,              LQ
                                            tnl_sq       fv_free_sq                                          (k 2)
 store buffer drains in order               tnl_sb       fv_sb_order           SB 4               abc bmc3   depth 11
 store-buffer entries freed within a bound  tnl_sb       fv_free_sb            SB 2               abc bmc3   depth 45
+at most DCACHE_WAYS - 1 entries of a set   tnl_sb       fv_sb_keeps           SB 4, 3 ways, 2    abc pdr    unbounded
+keep or ask, one way of each set unkept                                       sets
 same-line load order across a snoop        tnl_lq       fv_ll_snoop           LQ 4, SQ 4, one    yices      unbounded
                                                                               pipe                          (k 3)
 LR/SC reservation check                    tnl_amo      fv_lrsc               LRSC_WINDOW 6      abc pdr    unbounded
@@ -1632,8 +1634,11 @@ Each proof except fv_free_sq, fv_lrsc_block, fv_lrsc_progress and
 fv_lrsc_lock has a cover run of the same name with ``_cover`` (smtbmc with
 yices, boolector for fv_mshr_snoop and fv_mshr_snoop_prefix, at the depth of
 its proof, depth 4 for forwarding, depth 9 for fv_free, depth 12 for
-fv_free_sb, depth 16 for fv_ll_snoop). The bounds and restrictions below
-apply.
+fv_free_sb, depth 14 for fv_sb_keeps, depth 16 for fv_ll_snoop). The bounds
+and restrictions below apply.
+
+* fv_sb_keeps: tnl_sb with the refusal pulse and the atomics inputs held at
+  zero, at one size (3 ways). A copy with the ask limit one higher fails it.
 
 * fv_free is unbounded, by k-induction over two steps (smtbmc with yices).
   Invariants, written as assertions in the harness and checked like the
