@@ -30,8 +30,9 @@ module tnl_dcache
     input  dc_lock_t                       amo_lock_i,
     output lock_wait_t                     lock_wait_o,
 
-    // Lines the store buffer keeps from victim choice
+    // Lines the store buffer keeps from victim choice, and its head's line
     input sb_keep_t [SB_ENTRIES-1:0] keep_i,
+    input logic                      sb_head_ready_i,
 
     // Coherence operations
     input  coh_req_t coh_req_i,
@@ -398,6 +399,7 @@ module tnl_dcache
       .drain_set_i      (drain_i.set[SET_W-1:0]),
       .drain_block_o    (drain_block),
       .keep_i           (keep_i),
+      .head_ready_i     (sb_head_ready_i),
       .load_touch_i     (touch_q),
       .load_touch_set_i (touch_set_q),
       .load_touch_way_i (touch_way_q),

@@ -46,8 +46,9 @@ module tnl_dcache_coh
     input  logic       [SET_W-1:0] drain_set_i,
     output logic                   drain_block_o,
 
-    // Lines the store buffer keeps
+    // Lines the store buffer keeps, and a head that holds its line
     input sb_keep_t [SB_ENTRIES-1:0] keep_i,
+    input logic                      head_ready_i,
 
     // Load hits for replacement
     input logic [LOAD_PIPES-1:0]            load_touch_i,
@@ -149,6 +150,7 @@ module tnl_dcache_coh
   mesi_e    [  DCACHE_WAYS-1:0] b_states;
   logic     [  DCACHE_WAYS-1:0] valid_vec;
   logic     [  DCACHE_WAYS-1:0] modified_vec;
+  logic     [  DCACHE_WAYS-1:0] exclusive_vec;
   logic     [  DCACHE_WAYS-1:0] hit_vec;
   logic     [  DCACHE_WAYS-1:0] lock_vec;
   logic     [  DCACHE_WAYS-1:0] shadow_vec;
@@ -156,6 +158,10 @@ module tnl_dcache_coh
   logic     [  DCACHE_WAYS-1:0] allowed_vec;
   logic     [  DCACHE_WAYS-1:0] spare_vec;
   logic     [  DCACHE_WAYS-1:0] free_vec;
+  logic     [  DCACHE_WAYS-1:0] waiting_vec;
+  logic     [  DCACHE_WAYS-1:0] open_vec;
+  logic                         waiting_full;
+  logic                         cornered;
   logic     [  DCACHE_WAYS-1:0] candidate_vec;
   logic     [        WAY_W-1:0] hit_way;
   logic                         victim_found;
@@ -180,6 +186,7 @@ module tnl_dcache_coh
     for (int unsigned way = 0; way < DCACHE_WAYS; way++) begin
       valid_vec[way] = (b_states[way] != MESI_I);
       modified_vec[way] = (b_states[way] == MESI_M);
+      exclusive_vec[way] = (b_states[way] == MESI_E);
       hit_vec[way] = valid_vec[way] && (b_row[way] == b_tag) && (high_q[b_set][way] == b_high);
       lock_vec[way]     = (sb_lock_i.valid && (sb_lock_i.set[SET_W-1:0] == b_set)
                            && (sb_lock_i.way == WAY_BITS'(way)))
@@ -204,14 +211,35 @@ module tnl_dcache_coh
   end
 
   // Victim candidates: an invalid way first, then any way that no
-  // store-buffer entry keeps. A kept way is never a victim. The store buffer
-  // keeps at most DCACHE_WAYS - 1 ways of a set, so a choice waits only for
-  // ways that locks and other requests release. The line itself is never a
-  // candidate.
-  assign allowed_vec   = ~lock_vec & ~shadow_vec & ~hit_vec & ~b_req_q.exclude[DCACHE_WAYS-1:0];
-  assign spare_vec     = allowed_vec & ~keep_vec;
-  assign free_vec      = spare_vec & ~valid_vec;
-  assign candidate_vec = (free_vec != '0) ? free_vec : spare_vec;
+  // store-buffer entry keeps. The line itself is never a candidate.
+  //
+  // A request whose grant has not come takes no way when DCACHE_WAYS - 1 ways
+  // of the set are reserved by such requests, because their grants may wait
+  // on another hart. A granted request then always finds a way that is
+  // neither reserved so nor kept, or every way left is kept. In that last
+  // case it takes a kept way, unless the store-buffer head holds its line and
+  // so drains without help. The entry that loses the line asks again.
+  assign waiting_vec  = b_req_q.waiting[DCACHE_WAYS-1:0];
+  assign open_vec     = ~waiting_vec;
+  assign waiting_full = (open_vec & (open_vec - 1'b1)) == '0;
+  assign cornered     = b_req_q.granted && !head_ready_i && ((keep_vec | waiting_vec) == '1);
+  assign allowed_vec  = ~lock_vec & ~shadow_vec & ~hit_vec & ~b_req_q.exclude[DCACHE_WAYS-1:0];
+  assign spare_vec    = allowed_vec & ~keep_vec;
+  assign free_vec     = spare_vec & ~valid_vec;
+
+  always_comb begin
+    if (is_victim && !b_req_q.granted && waiting_full) begin
+      candidate_vec = '0;
+    end else if (free_vec != '0) begin
+      candidate_vec = free_vec;
+    end else if (spare_vec != '0) begin
+      candidate_vec = spare_vec;
+    end else if (cornered) begin
+      candidate_vec = allowed_vec;
+    end else begin
+      candidate_vec = '0;
+    end
+  end
 
   // Operation outcome
   logic                 b_retry;
@@ -231,6 +259,12 @@ module tnl_dcache_coh
     b_new     = MESI_I;
     b_rsp_tag = b_tag;
     unique case (b_req_q.op)
+      COH_PROBE: begin
+        // A line in S would be reserved for its Upgrade
+        b_hit   = |hit_vec;
+        b_way   = hit_way;
+        b_retry = waiting_full && ((hit_vec & ~modified_vec & ~exclusive_vec) != '0);
+      end
       COH_SNP_SHARED, COH_SNP_INVAL: begin
         b_hit = |hit_vec;
         b_way = hit_way;
@@ -502,7 +536,12 @@ module tnl_dcache_coh
   `TNL_ASSERT(victim_way_allowed,
               (b_valid_q && is_victim && victim_found) |-> allowed_vec[victim_way])
   `TNL_ASSERT(victim_spares_kept_way,
-              (b_valid_q && is_victim && victim_found) |-> !keep_vec[victim_way])
+              (b_valid_q && is_victim && victim_found && keep_vec[victim_way]) |-> cornered)
+  `TNL_ASSERT(victim_leaves_waiting_room,
+              (b_valid_q && is_victim && victim_found && !b_req_q.granted) |-> !waiting_full)
+  `TNL_ASSERT(
+      probe_leaves_waiting_room,
+      (b_valid_q && (b_req_q.op == COH_PROBE) && !b_retry && (b_old == MESI_S)) |-> !waiting_full)
   `TNL_ASSERT(kept_ways_leave_one, (b_valid_q && is_victim) |-> (keep_vec != '1))
 
 endmodule

@@ -25,6 +25,10 @@ module tnl_mshr_coh
     output logic        [MSHR_ENTRIES-1:0] take_o,
     output logic                           victim_reserve_o,
 
+    // Store-buffer entries with room in their set, and a head that drains
+    input logic [MAX_OWNERS-1:0] room_i,
+    input logic                  head_ready_i,
+
     // Lookups of queued ownership requests, answered by queue index
     input  logic                      pre_want_i,
     input  logic [       QUEUE_W-1:0] pre_index_i,
@@ -79,6 +83,11 @@ module tnl_mshr_coh
   /* verilator lint_on UNUSEDSIGNAL */
 
   coh_req_t coh_q;
+
+  // A reserved way whose request has had no answer yet
+  function automatic logic ungranted(mshr_phase_e phase, logic answered);
+    return (phase == PHASE_REQUEST) || ((phase == PHASE_GRANT) && !answered);
+  endfunction
 
   // ===========================================================================
   // Victim line address
@@ -180,19 +189,33 @@ module tnl_mshr_coh
   logic                    mshr_take;
   logic                    offer_hit;
   logic [    MAX_WAYS-1:0] exclude;
+  logic [    MAX_WAYS-1:0] waiting;
+  logic [MSHR_ENTRIES-1:0] room_wait;
 
   assign coh_load = !coh_q.valid || coh_ready_i;
 
+  // An ownership request whose store-buffer entries all lack room in their
+  // set takes no way while the head of the store buffer holds its line. The
+  // drain then gives it room within a bounded time, and its line is kept
+  // once installed rather than left to the next victim choice of the set.
+  always_comb begin
+    for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
+      room_wait[i] = head_ready_i && (entry_i[i].owners != '0) &&
+                     ((entry_i[i].owners & room_i) == '0);
+    end
+  end
+
   // Installs go ahead of probes and victim choices, because each one frees
-  // an MSHR
+  // an MSHR. A probe may reserve the way of a line in S, so probes and
+  // victim choices of one set go one at a time.
   always_comb begin
     for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
       install_want[i] = entry_i[i].valid && (entry_i[i].phase == PHASE_INSTALL) && !snoop_queued[i];
       case (entry_i[i].phase)
-        PHASE_PROBE: coh_want[i] = entry_i[i].valid;
+        PHASE_PROBE: coh_want[i] = entry_i[i].valid && !set_busy_i[set_of(entry_i[i].line)];
         PHASE_VICTIM:
         coh_want[i] = entry_i[i].valid && !set_busy_i[set_of(entry_i[i].line)] && wbb_free_i &&
-            victim_free_i;
+            victim_free_i && !room_wait[i];
         PHASE_INSTALL: coh_want[i] = entry_i[i].valid && !snoop_queued[i];
         default: coh_want[i] = 1'b0;
       endcase
@@ -230,17 +253,23 @@ module tnl_mshr_coh
   assign pre_take_o = coh_load && !snoop_valid_i && !arb_valid && pre_want_i;
   assign victim_reserve_o = mshr_take && (entry_i[arb_index].phase == PHASE_VICTIM);
 
-  // Victim choice skips ways reserved in the set and ways still on hold
+  // Victim choice skips ways reserved in the set and ways still on hold.
+  // Ways reserved by requests whose grant has not come are marked apart,
+  // because such a grant may wait on another hart.
   always_comb begin
     logic [SET_W-1:0] set;
     set     = set_of(entry_i[arb_index].line);
     exclude = '0;
+    waiting = '0;
     for (int unsigned w = DCACHE_WAYS; w < MAX_WAYS; w++) begin
       exclude[w] = 1'b1;
     end
     for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
       if (entry_i[i].valid && entry_i[i].way_valid && set_of(entry_i[i].line) == set) begin
         exclude[entry_i[i].way] = 1'b1;
+        if (ungranted(entry_i[i].phase, entry_i[i].answered)) begin
+          waiting[entry_i[i].way] = 1'b1;
+        end
       end
     end
     for (int unsigned k = 0; k < HOLD_CYCLES; k++) begin
@@ -274,11 +303,14 @@ module tnl_mshr_coh
         coh_q.way   <= entry_i[arb_index].way;
         case (entry_i[arb_index].phase)
           PHASE_PROBE: begin
-            coh_q.op <= COH_PROBE;
+            coh_q.op  <= COH_PROBE;
+            coh_q.waiting <= waiting;
           end
           PHASE_VICTIM: begin
             coh_q.op      <= COH_VICTIM;
             coh_q.exclude <= exclude;
+            coh_q.waiting <= waiting;
+            coh_q.granted <= entry_i[arb_index].answered;
           end
           default: begin
             coh_q.op    <= entry_i[arb_index].no_data ? COH_SET_STATE : COH_INSTALL;
@@ -338,5 +370,27 @@ module tnl_mshr_coh
   `TNL_ASSERT(a_take_one_hot, $onehot0(take_o))
   `TNL_ASSERT(a_pre_alone, pre_take_o |-> (!snoop_take_o && !mshr_take))
   `TNL_ASSERT(a_pre_is_probe, pre_q |-> (coh_q.valid && coh_q.op == COH_PROBE))
+
+`ifndef SYNTHESIS
+  // At most DCACHE_WAYS - 1 ways of a set are reserved by requests not granted
+  logic [MSHR_ENTRIES-1:0] waiting_room;
+
+  always_comb begin
+    for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
+      int unsigned count;
+      count = 0;
+      for (int unsigned j = 0; j < MSHR_ENTRIES; j++) begin
+        if (entry_i[j].valid && entry_i[j].way_valid &&
+            ungranted(entry_i[j].phase, entry_i[j].answered) &&
+            (set_of(entry_i[j].line) == set_of(entry_i[i].line))) begin
+          count++;
+        end
+      end
+      waiting_room[i] = count < DCACHE_WAYS;
+    end
+  end
+
+  `TNL_ASSERT(a_waiting_leaves_one, &waiting_room)
+`endif
 
 endmodule

@@ -226,6 +226,7 @@ module tnl_mshr_entry
 
       // Grant beats
       if (gnt_data_i && gnt_id_i == ID_W'(i)) begin
+        entry_d[i].answered = 1'b1;
         entry_d[i].error = entry_q[i].error || gnt_error_i;
         entry_d[i].state = gnt_state_i;
         if (gnt_park_i) begin
@@ -240,6 +241,7 @@ module tnl_mshr_entry
 
       // Grant without data. A refused Upgrade leaves the line in S.
       if (grant_i && ack_in_id_i == ID_W'(i)) begin
+        entry_d[i].answered = 1'b1;
         entry_d[i].sent    = 1'b0;
         entry_d[i].granted = 1'b1;
         entry_d[i].no_data = 1'b1;
@@ -332,12 +334,16 @@ module tnl_mshr_entry
         end
       end
 
-      // Further request after the grant was acknowledged
+      // Further request after the grant was acknowledged. It probes again
+      // and gives up its way, so that its next reservation is counted
+      // against the set like any other.
       if (entry_q[i].valid && entry_q[i].phase == PHASE_DONE && entry_q[i].follow &&
           !entry_q[i].ack_pending && !entry_q[i].wake_pending) begin
-        entry_d[i].phase  = PHASE_REQUEST;
-        entry_d[i].follow = 1'b0;
-        entry_d[i].error  = 1'b0;
+        entry_d[i].phase     = PHASE_PROBE;
+        entry_d[i].way_valid = 1'b0;
+        entry_d[i].answered  = 1'b0;
+        entry_d[i].follow    = 1'b0;
+        entry_d[i].error     = 1'b0;
       end
 
       // Slot released once the way is reserved and nothing is left to copy

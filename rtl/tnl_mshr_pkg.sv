@@ -8,8 +8,8 @@ package tnl_mshr_pkg;
   // ===========================================================================
   // Widths sized for the largest configuration
   // ===========================================================================
-  localparam int unsigned SLOT_BITS = 2;  // early-grant slots up to 4
-  localparam int unsigned MAX_SLOTS = 4;
+  localparam int unsigned SLOT_BITS = 3;  // early-grant slots up to 5
+  localparam int unsigned MAX_SLOTS = 5;
   localparam int unsigned MAX_OWNERS = 1 << SB_IDX_BITS;
   localparam int unsigned HOLD_CYCLES = 8;
   localparam int unsigned VICTIM_ID_BITS = TXN_ID_BITS;  // victim entries up to 64
@@ -71,6 +71,7 @@ package tnl_mshr_pkg;
     logic                      way_valid;     // way is reserved by this entry
     logic [WAY_BITS-1:0]       way;
     logic                      sent;          // REQ sent, grant not complete
+    logic                      answered;      // a beat or the Grant of the REQ has come
     logic                      granted;       // grant complete, not yet installed
     logic                      slot_valid;    // early-grant slot held
     logic [SLOT_BITS-1:0]      slot;

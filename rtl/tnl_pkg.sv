@@ -697,12 +697,14 @@ package tnl_pkg;
   typedef struct packed {
     logic                              valid;
     coh_op_e                           op;
-    logic [MSHR_ID_BITS-1:0]           id;     // returned with the response
+    logic [MSHR_ID_BITS-1:0]           id;       // returned with the response
     logic [LINE_ADDR_BITS-1:0]         line;
-    logic [WAY_BITS-1:0]               way;    // COH_INSTALL, COH_SET_STATE
-    logic [MAX_WAYS-1:0] exclude;              // COH_VICTIM: reserved ways
-    mesi_e                             state;  // COH_INSTALL, COH_SET_STATE
-    logic [MAX_WAYS-1:0][TAG_BITS-1:0] row;    // COH_INSTALL: current tags of the set
+    logic [WAY_BITS-1:0]               way;      // COH_INSTALL, COH_SET_STATE
+    logic [MAX_WAYS-1:0] exclude;                // COH_VICTIM: reserved ways
+    logic [MAX_WAYS-1:0]               waiting;  // COH_PROBE, COH_VICTIM: reserved, grant not in
+    logic                              granted;  // COH_VICTIM: the requester's grant is in
+    mesi_e                             state;    // COH_INSTALL, COH_SET_STATE
+    logic [MAX_WAYS-1:0][TAG_BITS-1:0] row;      // COH_INSTALL: current tags of the set
   } coh_req_t;
 
   typedef struct packed {
