@@ -78,8 +78,7 @@ tnl_l2_home.svh       L2 home for one to four caches, each with its own channels
                       ignore. It fails a run on a request or message the block must not send in its
                       state, a missing GrantAck, an RSP message for a line whose GrantAck has not been
                       sent, a victim ID reused before its WbAck, a snoop not answered within 128
-                      cycles, a GrantAck later than the bound below, or a missing or unexpected bus
-                      error.
+                      cycles, or a missing or unexpected bus error.
 tnl_io_device.svh     uncached device behind the home. It logs every ReadNoSnoop and WriteNoSnoop
                       (address, size, mask, data, cycle), advances each byte it reads so that a second
                       read returns other data, and refuses a chosen read or write, or writes at a
@@ -106,44 +105,20 @@ tb_core_check.sv      result checks of the core and reference models: a scripted
                       of its own store-type walk whose line another agent writes before its result
 ====================  ================================================================================
 
-The home times every GrantAck against the rule of the interface specification,
-section 3.8, from events at the ports alone. For a grant that installs its
-line (GrantData or Grant without error) the bound starts at the later of the
-last GrantData beat, or the Grant, and, for GrantData answering ReadShared or
-ReadUnique, the cycle 6 + 5 x (N - 1) + 2 x R after its REQ. N counts the
-requests of the line's set (PA[11:6] in the default build) outstanding at any
-time from the REQ to the last beat, the grant's own included, and R the
-cacheable REQs of other lines sent after its REQ and up to its last beat.
-When the bound starts at the REQ, the beat is parked. Each GrantData beat or
-Grant of another grant that arrives after the last beat and up to the GrantAck
-adds one cycle to the 4 that the GrantAck may take. A GrantAck over that bound
-still passes when it comes at most 8 cycles, plus one per such beat or Grant,
-after a GrantAck of another line of its set or a WbAck sent after its last
-beat. A cycle in which a snoop is offered on SNP, or has been taken and not
-yet answered on RSP, is not counted. A GrantAck over the bound fails every
-tb_top run and home_check, and +no_ack_bound, used by no run, turns the
-failure off. The four-hart runs count and print the grants over the bound
-without failing. The ports do not show when a snoop holds the coherence port,
-so every cycle of an outstanding snoop is left out, and the check is looser
-than the rule while snoops are in flight.
+The interface specification, section 3.8, places GrantAck after the install
+of the line and gives it no bound in cycles, so the home only watches for a
+hang. A grant whose GrantAck has not come ack_watch cycles after its last
+GrantData beat, or its Grant, fails the run with its line, MSHR ID and the
+cycles waited. ack_watch is a testbench watchdog of 3,000 cycles by default,
+and the plusarg +ack_watch sets it in tb_top and tb_mp. A GrantAck for an ID
+with no grant delivered, or a second one, also fails the run, and a refused
+grant must be answered with exactly one GrantAck like any other.
 
-The victim choice of each MSHR, taken in tb_top and tb_mp by one hierarchical
-reference per hart, does not set the bound. It only gives the longest time
-from a choice later than the last beat to the GrantAck in the summary line.
-With +ack_record the home prints one line per grant with its REQ, last beat
-and GrantAck cycles, its set, the requests of the set outstanding at the REQ
-and at the last beat, the victim messages awaiting WbAck, the WbAcks,
-GrantAcks of the set and GNT beats between the last beat and the GrantAck,
-and the counts R and the GrantData beats and Grants of other grants that the
-bound takes.
-
-Refused grants are not installed and have no bound. Each must still be
-answered with exactly one GrantAck, and the home fails a run when a GrantAck
-comes for an ID with no grant delivered, a second time, or not within 4,000
-cycles of the grant. Every run prints one summary line with the installed
-grants checked, the longest time from the last beat and its grant, the grants
-over the bound, those timed from the REQ and those with snoop cycles left out,
-and the longest time of a refused grant.
+The home measures the delay of every grant, refused ones included, as the
+cycle of the GrantAck less the cycle of the last beat or the Grant. Each
+tb_top and tb_mp run prints the largest delay N, the mean M and the number
+of grants K at its end in one line, ``home: GrantAck after last beat max N
+mean M cycles over K grants``.
 
 1.3 Protocol models
 --------------------------------------------------------------------------------
@@ -174,19 +149,16 @@ listed in dv/known_failures.txt with its reason.
 dv/known_failures.txt lists two runs, top_refusal_taken and
 top_sb_set_loads_all_lines.
 
-Every grant of every tb_top run keeps the GrantAck bound of section 1.2. A
-GrantAck came up to 83 cycles after its last beat behind a parked beat
-(top_max_random_atomic), and up to 391 cycles in top_fr1, within 8 cycles of
-a WbAck that freed the victim choice. In top_sb_set_loads 2 grants waited for
-a GrantAck of their set (at most 4 cycles after it), and one in
-top_sb_set_loads_sv39. No line of a store is requested twice in any
+The longest GrantAck delay measured is 391 cycles after the last beat, in
+top_fr1 (32.0 cycles on average over 145 grants), well inside the ack
+watchdog of section 1.2. No line of a store is requested twice in any
 set-loads run. A line filled for a load can be chosen as a victim before its
 load has read it, while the store buffer keeps all but one way of the set,
 and is then requested again: 21 lines at 20 cycles, which fails
 top_sb_set_loads_all_lines, 1 at 20 to 80 cycles and 9 under Sv39. On the
 store buffer before its set-room rule, top_sb_set_loads failed with 22 lines
-of stores requested twice and 40 grants over the bound (up to 732 cycles
-after the last beat), while top_sb_set_loads_fixed passed, so only the run at
+of stores requested twice and a GrantAck up to 732 cycles after its last
+beat, while top_sb_set_loads_fixed passed, so only the run at
 20 to 80 cycles tells the two designs apart.
 
 top_refusal_taken passes every check of its 43 rounds but never reaches its
@@ -238,12 +210,11 @@ sb_one_set          35 rounds of 4, 7, 8, 12 and 16 lines of one set,     A x L 
                     requested twice
 max_sb_one_set      the same rounds with 16 ways, each within its bound   A x L + 5 x N
                                                                           + 40 cycles
-random              4,471 installed grants within the bound, a GrantAck   bound of
-                    up to 43 cycles after its last beat                   section 1.2
-sb_set_loads        241 grants within the bound, a GrantAck up to 68      bound of
-                    cycles after its last beat, 2 after a GrantAck of     section 1.2
-                    the set, 1 line of a load requested twice and none
-                    of a store
+random              4,524 grants, a GrantAck up to 52 cycles after its    none
+                    last beat and 3.2 cycles on average
+sb_set_loads        241 grants, a GrantAck up to 68 cycles after its      none
+                    last beat and 4.6 cycles on average, 1 line of a
+                    load requested twice and none of a store
 ==================  ====================================================  ===============
 
 2.2 Continuous integration
@@ -436,14 +407,16 @@ tb_mshr                MSHR_ENTRIES, WBB_ENTRIES,  Misses, ownership requests, s
 home_check             (no design)                 The L2 home against two scripted caches: a read, a snoop of the
                                                    other cache, a WriteBack and uncached accesses, a refused
                                                    ReadUnique and its bus error, an Upgrade from S, two sharers and
-                                                   an Upgrade, a GrantAck 4 cycles after the last beat, a later
-                                                   victim choice or a Grant, one 9 cycles after the last beat with a
-                                                   snoop outstanding for 5 of them, and a refused grant acknowledged
-                                                   after 30 cycles, with no error, and a refused ReadUnique without
-                                                   its bus error, which the final check must report, then 23 breaches
-                                                   (a GrantAck 5 cycles after the last beat, the victim choice or a
-                                                   Grant, or 10 cycles after with 5 snoop cycles, a refused grant
-                                                   with no GrantAck, a GrantAck with no grant or twice, an RSP
+                                                   an Upgrade, a GrantAck exactly ack_watch cycles after the last
+                                                   beat (3,000) or the Grant (set to 25), four grants acknowledged
+                                                   11, 5, 1 and 31 cycles after their last beat or Grant, two of
+                                                   them out of order, whose delay line must read max 31 mean 12.0
+                                                   over 4 grants, and a refused grant acknowledged after 30 cycles,
+                                                   with no error, and a refused ReadUnique without its bus error,
+                                                   which the final check must report, then 21 breaches (a GrantAck
+                                                   one cycle past ack_watch after the last beat or the Grant and a
+                                                   refused grant with no GrantAck, each of which must raise the
+                                                   ack watchdog alone, a GrantAck with no grant or twice, an RSP
                                                    message before GrantAck, a request before WbAck, a victim ID
                                                    reused, ReadShared, ReadUnique or WriteBack of a line in S, a
                                                    stray or repeated snoop response, an undefined RSP op, a request
@@ -935,17 +908,15 @@ sb_one_set            9          4, 7, 8, 12 and 16 committed stores to lines 4 
 sb_set_loads          3.8, 9     Rounds of 24 committed 8-byte stores to lines 4 KiB apart (one     top
                                  set, none in the cache), then 8-byte loads to 16 other lines of
                                  that set, with new lines in every round, no snoops and the home
-                                 at 20 to 80 cycles. The reference model checks every load, no
-                                 line of a store may be requested twice in the run, and every
-                                 GrantAck must keep the bound of the home. Run
+                                 at 20 to 80 cycles. The reference model checks every load, and
+                                 no line of a store may be requested twice in the run. Run
                                  top_sb_set_loads_fixed repeats it with the home at 20 cycles, and
                                  top_sb_set_loads_all_lines adds that no line at all may be
                                  requested twice. Run top_sb_set_loads_sv39 repeats the pattern in
                                  Sv39 over lines of two sets with a slow home (100 to 200 cycles
                                  to the first beat). Prints the cycles of each round, the longest
-                                 GrantAck time after the last beat, the GrantAcks more than 4
-                                 cycles after it and over the bound, and the lines of stores and
-                                 of loads requested twice.
+                                 GrantAck time after the last beat and the lines of stores and of
+                                 loads requested twice.
 store_walk_kill       3.6, 5.3   In Sv39 a load fills the DTLB with a page whose A bit is set and   top, top_min, top_max
                                  D clear, and a store to the page at the ROB head walks with the
                                  store access type while the walker refuses the request for 20
@@ -1017,9 +988,6 @@ The items below are not covered by any test or model yet.
   write is answered 1 to 3 cycles after the result, so at the top level only
   a write between the result and the commit is reached. The earlier window is
   checked by core_check alone.
-* The GrantAck bound in cycles in which a snoop is outstanding, because the
-  ports do not show when it holds the coherence port, and on the netlist of
-  make gate-test, which has no victim choice to sample.
 
 6 Four harts
 ================================================================================

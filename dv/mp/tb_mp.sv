@@ -125,14 +125,6 @@ module tb_mp
       .bus (bus)
     );
 
-    // Victim choices for the GrantAck bound, as in tb_top
-    always_comb begin
-      bus.mshr_victim = '0;
-      if (u_dut.u_mshr.rsp_mshr && u_dut.u_mshr.coh_rsp_i.op == COH_VICTIM && !u_dut.u_mshr.coh_rsp_i.retry) begin
-        bus.mshr_victim[u_dut.u_mshr.rsp_id] = 1'b1;
-      end
-    end
-
     // The reset starts high so that every instance sees a falling edge before the first clock
     initial begin
       bus.rst_ni           = 1'b1;
@@ -206,6 +198,7 @@ module tb_mp
     if ($value$plusargs("ops=%d", value)) cfg.ops = value;
     if ($value$plusargs("iterations=%d", value)) iterations = value;
     if ($value$plusargs("max_cycles=%d", value)) cfg.max_cycles = value;
+    if ($value$plusargs("ack_watch=%d", value)) cfg.ack_watch = value;
     trace = $test$plusargs("trace");
     if ($value$plusargs("litmus=%s", path)) name = "litmus";
     value = cfg.seed;

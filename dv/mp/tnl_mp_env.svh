@@ -415,7 +415,7 @@ class tnl_mp_env;
     end
     $display("summary: cycles %0d, L2 %0d requests, %0d fills, %0d snoops, %0d writebacks, %0d evicts, %0d line images, %0d atomic writes seen before completion",
              cycle, home.requests, home.fills, home.snoops, home.writebacks, home.evicts, images_seen, atomic_writes_inferred);
-    $display("summary: %s", home.grant_ack_summary());
+    $display("%s", home.ack_delay_report());
     foreach (late_count[kind]) $display("summary: %0d cases of '%s'", late_count[kind], kind);
     if (failed) $display("TEST FAILED %s: %s", test_name, fail_reason);
     else if (late_failed) $display("TEST FAILED %s: %s", test_name, late_reason);

@@ -53,7 +53,6 @@ module tb_home_check
     bus[port].l2_ack_out_valid = 1'b0;
     bus[port].l2_ack_out       = '0;
     bus[port].bus_error        = '0;
-    bus[port].mshr_victim      = '0;
   endfunction
 
   task automatic next_cycle();
@@ -105,16 +104,10 @@ module tb_home_check
     bus[port].l2_ack_out_valid = 1'b0;
   endtask
 
-  task automatic victim_choice(int port, int id);
-    bus[port].mshr_victim     = '0;
-    bus[port].mshr_victim[id] = 1'b1;
-    next_cycle();
-    bus[port].mshr_victim = '0;
-  endtask
-
   // GrantAck in a given cycle, as the home counts cycles
   task automatic grant_ack_at(int port, int id, longint unsigned when);
     while (cycle < when) next_cycle();
+    if (cycle != when) missed.push_back($sformatf("GrantAck id %0d due in cycle %0d went out in cycle %0d", id, when, cycle));
     grant_ack(port, id);
   endtask
 
@@ -122,73 +115,6 @@ module tb_home_check
   task automatic grant_ack_after(int port, int id, int cycles);
     repeat (cycles - 1) next_cycle();
     grant_ack(port, id);
-  endtask
-
-  // Parked grant of id 1 on line_a with line_b held by the home. Line_b is
-  // asked for just after line_a (OTHER_NONE), or before it and released
-  // after the last beat of line_a, to come as two GrantData beats or as the
-  // Grant of an Upgrade. The bound follows the rule from the cycles seen at
-  // the port, and the GrantAck goes out the given number of cycles past it.
-  typedef enum int {OTHER_NONE, OTHER_DATA, OTHER_GRANT} other_kind_e;
-
-  task automatic parked_with_other(other_kind_e kind, int past);
-    l2_gnt_t         beat;
-    l2_ack_in_t      ack;
-    longint unsigned sent;
-    longint unsigned other_sent;
-    longint unsigned last;
-    longint unsigned other_last;
-    longint unsigned start;
-    longint unsigned bound;
-    int              requests = 0;
-    int              installs = 0;
-    fresh();
-    if (kind == OTHER_GRANT) begin
-      home.line_state(line_of(line_b)).other_copy = 1'b1;
-      read_line(0, 3, line_b);
-    end
-    cfg.l2_latency_min = 3;
-    cfg.l2_latency_max = 3;
-    home.line_state(line_of(line_b)).hold_grant = 1'b1;
-    if (kind != OTHER_NONE) begin
-      request(0, (kind == OTHER_GRANT) ? REQ_UPGRADE : REQ_READ_SHARED, 2, line_b);
-      other_sent = cycle - 1;
-    end
-    request(0, REQ_READ_SHARED, 1, line_a);
-    sent = cycle - 1;
-    if (kind == OTHER_NONE) begin
-      request(0, REQ_READ_SHARED, 2, line_b);
-      other_sent = cycle - 1;
-    end
-    await_gnt(0, beat);
-    last = cycle - 1;
-    if (beat.id != 1) note_missing("the first GrantData was not the one of line_a");
-    if (other_sent > sent && other_sent < last) requests++;
-    start = sent + 6 + 2 * requests;
-    if (start <= last) note_missing("the grant of line_a was not parked");
-    if (start < last) start = last;
-    bound = start + 4;
-    if (kind != OTHER_NONE) begin
-      home.line_state(line_of(line_b)).hold_grant = 1'b0;
-      if (kind == OTHER_GRANT) begin
-        await_ack(0, ack);
-        if (ack.op != ACK_GRANT || ack.id != 2) note_missing("the Upgrade of line_b was not answered with Grant");
-        installs = 1;
-      end else begin
-        await_gnt(0, beat);
-        if (beat.id != 2) note_missing("the second GrantData was not the one of line_b");
-        installs = 2;
-      end
-      other_last = cycle - 1;
-      if (other_last >= bound) note_missing("line_b was granted too late to extend the bound");
-      grant_ack(0, 2);
-    end
-    grant_ack_at(0, 1, bound + installs + past);
-    if (kind == OTHER_NONE) begin
-      home.line_state(line_of(line_b)).hold_grant = 1'b0;
-      await_gnt(0, beat);
-      grant_ack(0, 2);
-    end
   endtask
 
   // Wait for the last beat of a GNT message or for an ACK in message
@@ -236,7 +162,6 @@ module tb_home_check
   task automatic fresh();
     for (int port = 0; port < PORTS; port++) quiet(port);
     cfg = new();
-    cfg.ack_bound = 1'b1;
     cfg.mshr_entries   = 16;
     cfg.l2_latency_min = 6;
     cfg.l2_latency_max = 6;
@@ -253,13 +178,16 @@ module tb_home_check
     next_cycle();
   endtask
 
-  task automatic expect_errors(string name, bit breach);
+  task automatic expect_errors(string name, bit breach, bit watchdog = 1'b0);
     next_cycle();
     next_cycle();
     cases++;
     if (breach && error_count != 0) caught++;
     if (breach && error_count == 0) missed.push_back($sformatf("%s: the breach raised no error", name));
     if (!breach && error_count != 0) missed.push_back($sformatf("%s: a legal sequence raised %0d errors (%s)", name, error_count, fail_reason));
+    if (breach && watchdog && (error_count != 1 || fail_reason.substr(0, 11) != "ack watchdog")) begin
+      missed.push_back($sformatf("%s: expected only the ack watchdog, got %0d errors (%s)", name, error_count, fail_reason));
+    end
     $display("home check %-28s %s, %0d errors", name, breach ? "breach" : "legal", error_count);
     failed      = 1'b0;
     late_failed = 1'b0;
@@ -295,8 +223,10 @@ module tb_home_check
     l2_gnt_t         beat;
     l2_ack_in_t      ack;
     l2_snp_t         snoop;
-    longint unsigned sent;
-    longint unsigned acked;
+    longint unsigned last;
+    longint unsigned beat_cycle[4];
+    longint unsigned ack_cycle[4];
+    string           report;
     if ($test$plusargs("trace")) trace = 1'b1;
     rng_seed(1);
     for (int port = 0; port < PORTS; port++) quiet(port);
@@ -363,72 +293,67 @@ module tb_home_check
     grant_ack(0, 2);
     expect_errors("two sharers, upgrade", 1'b0);
 
-    // GrantAck bound: 4 cycles after the last beat, or after the REQ of a
-    // parked grant plus 6 and 5 per other request of its set, leaving out
-    // cycles in which a snoop waits
+    // Ack watchdog: a GrantAck exactly ack_watch cycles after the last beat
+    // or the Grant passes, one a cycle later fails
     fresh();
-    request(0, REQ_READ_SHARED, 1, line_a);
-    await_gnt(0, beat);
-    grant_ack_after(0, 1, 4);
-    expect_errors("GrantAck 4 after last beat", 1'b0);
+    if (cfg.ack_watch != 3000) missed.push_back($sformatf("the ack watchdog defaults to %0d cycles, not 3000", cfg.ack_watch));
+    for (int past = 0; past <= 1; past++) begin
+      fresh();
+      request(0, REQ_READ_SHARED, 1, line_a);
+      await_gnt(0, beat);
+      last = cycle - 1;
+      grant_ack_at(0, 1, last + 3000 + past);
+      expect_errors(past ? "GrantAck 3001 after last beat" : "GrantAck 3000 after last beat", past == 1, 1'b1);
+    end
 
-    fresh();
-    cfg.l2_latency_min = 1;
-    cfg.l2_latency_max = 1;
-    request(0, REQ_READ_SHARED, 1, line_a);
-    sent = cycle - 1;
-    await_gnt(0, beat);
-    grant_ack_at(0, 1, sent + 10);
-    expect_errors("parked, GrantAck REQ + 10", 1'b0);
+    for (int past = 0; past <= 1; past++) begin
+      fresh();
+      cfg.ack_watch = 25;
+      home.line_state(line_of(line_b)).other_copy = 1'b1;
+      read_line(0, 1, line_b);
+      request(0, REQ_UPGRADE, 2, line_b);
+      await_ack(0, ack);
+      if (ack.op != ACK_GRANT) note_missing("Upgrade from S was not answered with Grant");
+      last = cycle - 1;
+      grant_ack_at(0, 2, last + 25 + past);
+      expect_errors(past ? "GrantAck 26 after Grant, watch 25" : "GrantAck 25 after Grant, watch 25", past == 1, 1'b1);
+    end
 
+    // Delay figures: two fills acknowledged out of order, then a fill and the
+    // Grant of its Upgrade, at 11, 5, 1 and 31 cycles after the last beat
     fresh();
-    cfg.l2_latency_min = 1;
-    cfg.l2_latency_max = 1;
     request(0, REQ_READ_SHARED, 1, line_a);
     request(0, REQ_READ_SHARED, 2, line_c);
-    sent = cycle - 1;
     await_gnt(0, beat);
-    grant_ack(0, 1);
-    grant_ack_at(0, 2, sent + 15);
-    expect_errors("parked second, REQ + 15", 1'b0);
-
-    // A REQ of another line before the last beat delays the victim choice
-    // by 2, and each GrantData beat or Grant of another grant before the
-    // GrantAck delays a parked beat by 1
-    parked_with_other(OTHER_NONE, 0);
-    expect_errors("parked, REQ after it, at bound", 1'b0);
-    parked_with_other(OTHER_DATA, 0);
-    expect_errors("parked, 2 beats after, at bound", 1'b0);
-    parked_with_other(OTHER_GRANT, 0);
-    expect_errors("parked, Grant after, at bound", 1'b0);
-
-    fresh();
-    victim_choice(0, 1);
-    request(0, REQ_READ_UNIQUE, 1, line_a);
+    beat_cycle[0] = cycle - 1;
+    if (beat.id != 1) note_missing("the first GrantData was not the one of line_a");
     await_gnt(0, beat);
-    grant_ack_after(0, 1, 4);
-    expect_errors("victim before the grant", 1'b0);
-
-    fresh();
+    beat_cycle[1] = cycle - 1;
+    if (beat.id != 2) note_missing("the second GrantData was not the one of line_c");
+    ack_cycle[0] = beat_cycle[0] + 11;
+    ack_cycle[1] = beat_cycle[1] + 5;
+    if (ack_cycle[1] >= ack_cycle[0] || ack_cycle[1] <= cycle) missed.push_back("the fills of line_a and line_c came too far apart for the GrantAck order");
+    grant_ack_at(0, 2, ack_cycle[1]);
+    grant_ack_at(0, 1, ack_cycle[0]);
     home.line_state(line_of(line_b)).other_copy = 1'b1;
-    read_line(0, 1, line_b);
-    request(0, REQ_UPGRADE, 2, line_b);
-    await_ack(0, ack);
-    grant_ack_after(0, 2, 4);
-    expect_errors("GrantAck 4 after Grant", 1'b0);
-
-    // A snoop offered for 4 cycles and answered in the next leaves out 5
-    fresh();
-    bus[0].l2_snp_ready = 1'b0;
-    request(0, REQ_READ_SHARED, 1, line_a);
+    request(0, REQ_READ_SHARED, 3, line_b);
     await_gnt(0, beat);
-    home.stray_snoop(line_of(line_b), SNP_SHARED, 0);
-    repeat (4) next_cycle();
-    bus[0].l2_snp_ready = 1'b1;
-    await_snoop(0, snoop);
-    respond(0, RSP_SNOOP, 0, snoop.snoop_id, line_b, 1'b0, '0);
-    grant_ack_after(0, 1, 3);
-    expect_errors("GrantAck 9 after, 5 snoop", 1'b0);
+    beat_cycle[2] = cycle - 1;
+    ack_cycle[2]  = beat_cycle[2] + 1;
+    grant_ack_at(0, 3, ack_cycle[2]);
+    request(0, REQ_UPGRADE, 4, line_b);
+    await_ack(0, ack);
+    if (ack.op != ACK_GRANT) note_missing("Upgrade from S was not answered with Grant");
+    beat_cycle[3] = cycle - 1;
+    ack_cycle[3]  = beat_cycle[3] + 31;
+    grant_ack_at(0, 4, ack_cycle[3]);
+    report = home.ack_delay_report();
+    if (home.ack_delay_max != 31 || home.ack_delay_sum != 48 || home.ack_delay_count != 4 ||
+        report != "home: GrantAck after last beat max 31 mean 12.0 cycles over 4 grants") begin
+      missed.push_back($sformatf("delay figures: home reports max %0d, sum %0d over %0d grants (\"%s\"), expected max 31, sum 48 over 4", home.ack_delay_max,
+                                 home.ack_delay_sum, home.ack_delay_count, report));
+    end
+    expect_errors("GrantAck delay figures", 1'b0);
 
     fresh();
     home.line_state(line_of(line_a)).error_next_ownership = 1'b1;
@@ -440,114 +365,11 @@ module tb_home_check
 
     // Breaches
     fresh();
-    request(0, REQ_READ_SHARED, 1, line_a);
-    await_gnt(0, beat);
-    grant_ack_after(0, 1, 5);
-    expect_errors("GrantAck 5 after last beat", 1'b1);
-
-    // The sampled victim choice no longer extends the bound
-    fresh();
-    request(0, REQ_READ_SHARED, 1, line_a);
-    await_gnt(0, beat);
-    repeat (6) next_cycle();
-    victim_choice(0, 1);
-    grant_ack_after(0, 1, 4);
-    expect_errors("GrantAck 4 after victim", 1'b1);
-
-    fresh();
-    cfg.l2_latency_min = 1;
-    cfg.l2_latency_max = 1;
-    request(0, REQ_READ_SHARED, 1, line_a);
-    sent = cycle - 1;
-    await_gnt(0, beat);
-    grant_ack_at(0, 1, sent + 11);
-    expect_errors("parked, GrantAck REQ + 11", 1'b1);
-
-    fresh();
-    cfg.l2_latency_min = 1;
-    cfg.l2_latency_max = 1;
-    request(0, REQ_READ_SHARED, 1, line_a);
-    request(0, REQ_READ_SHARED, 2, line_c);
-    sent = cycle - 1;
-    await_gnt(0, beat);
-    grant_ack(0, 1);
-    grant_ack_at(0, 2, sent + 16);
-    expect_errors("parked second, REQ + 16", 1'b1);
-
-    parked_with_other(OTHER_NONE, 1);
-    expect_errors("parked, REQ after it, bound + 1", 1'b1);
-    parked_with_other(OTHER_DATA, 1);
-    expect_errors("parked, 2 beats after, bound + 1", 1'b1);
-    parked_with_other(OTHER_GRANT, 1);
-    expect_errors("parked, Grant after, bound + 1", 1'b1);
-
-    // Each beat of another grant adds one cycle to the bound of one not parked
-    fresh();
-    cfg.l2_latency_min = 20;
-    cfg.l2_latency_max = 20;
-    home.line_state(line_of(line_b)).hold_grant = 1'b1;
-    request(0, REQ_READ_SHARED, 2, line_b);
-    request(0, REQ_READ_SHARED, 1, line_a);
-    await_gnt(0, beat);
-    acked = cycle - 1;
-    home.line_state(line_of(line_b)).hold_grant = 1'b0;
-    await_gnt(0, beat);
-    if (cycle - 1 >= acked + 5) note_missing("the beats of line_b did not come before the GrantAck");
-    grant_ack_at(0, 1, acked + 7);
-    grant_ack(0, 2);
-    expect_errors("2 beats after, not parked, bound + 1", 1'b1);
-
-    // A GrantAck of the set does not extend the bound
-    fresh();
-    request(0, REQ_READ_SHARED, 1, line_a);
-    request(0, REQ_READ_SHARED, 2, line_c);
-    await_gnt(0, beat);
-    await_gnt(0, beat);
-    acked = cycle;
-    grant_ack(0, 1);
-    grant_ack_at(0, 2, acked + 17);
-    expect_errors("GrantAck 17 after set's", 1'b1);
-
-    // A grant waiting for a way of its set that another request reserves is
-    // acknowledged at most 8 cycles after that request's GrantAck
-    for (int past = 0; past <= 1; past++) begin
-      fresh();
-      request(0, REQ_READ_SHARED, 1, line_a);
-      request(0, REQ_READ_SHARED, 2, line_c);
-      await_gnt(0, beat);
-      await_gnt(0, beat);
-      acked = cycle + 3;
-      grant_ack_at(0, 1, acked);
-      grant_ack_at(0, 2, acked + 8 + past);
-      expect_errors(past ? "GrantAck 9 after set's" : "GrantAck 8 after set's", past == 1);
-    end
-
-    fresh();
-    home.line_state(line_of(line_b)).other_copy = 1'b1;
-    read_line(0, 1, line_b);
-    request(0, REQ_UPGRADE, 2, line_b);
-    await_ack(0, ack);
-    grant_ack_after(0, 2, 5);
-    expect_errors("GrantAck 5 after Grant", 1'b1);
-
-    fresh();
-    bus[0].l2_snp_ready = 1'b0;
-    request(0, REQ_READ_SHARED, 1, line_a);
-    await_gnt(0, beat);
-    home.stray_snoop(line_of(line_b), SNP_SHARED, 0);
-    repeat (4) next_cycle();
-    bus[0].l2_snp_ready = 1'b1;
-    await_snoop(0, snoop);
-    respond(0, RSP_SNOOP, 0, snoop.snoop_id, line_b, 1'b0, '0);
-    grant_ack_after(0, 1, 4);
-    expect_errors("GrantAck 10 after, 5 snoop", 1'b1);
-
-    fresh();
     home.line_state(line_of(line_a)).error_next_ownership = 1'b1;
     request(0, REQ_READ_UNIQUE, 1, line_a);
     await_gnt(0, beat);
-    repeat (4010) next_cycle();
-    expect_errors("refused grant, no GrantAck", 1'b1);
+    repeat (3010) next_cycle();
+    expect_errors("refused grant, no GrantAck", 1'b1, 1'b1);
 
     fresh();
     grant_ack(0, 5);

@@ -130,7 +130,6 @@ module tb_top
   assign bus.mshr_free        = '0;
   assign bus.mshr_alloc       = '0;
   assign bus.mshr_alloc_store = '0;
-  assign bus.mshr_victim      = '0;
   assign bus.dtlb_req         = '0;
   assign bus.dtlb_rsp         = '0;
 `else
@@ -159,15 +158,6 @@ module tb_top
         bus.mshr_alloc[u_dut.u_mshr.intake_id[r]]       = 1'b1;
         bus.mshr_alloc_store[u_dut.u_mshr.intake_id[r]] = (r == 0);
       end
-    end
-  end
-
-  // A victim is chosen when the victim response reaches the MSHR without a
-  // retry, which is the cycle its way is reserved
-  always_comb begin
-    bus.mshr_victim = '0;
-    if (u_dut.u_mshr.rsp_mshr && u_dut.u_mshr.coh_rsp_i.op == COH_VICTIM && !u_dut.u_mshr.coh_rsp_i.retry) begin
-      bus.mshr_victim[u_dut.u_mshr.rsp_id] = 1'b1;
     end
   end
 
@@ -253,13 +243,9 @@ module tb_top
     cfg.pmp_entries  = PMP_ENTRIES;
     cfg.pma_regions  = PMA_REGIONS;
     cfg.lrsc_window  = LRSC_WINDOW;
-`ifdef TNL_GATE_NETLIST
-    cfg.victim_visible = 1'b0;
-`endif
     if ($value$plusargs("seed=%d", value)) cfg.seed = value;
     if ($value$plusargs("max_cycles=%d", value)) cfg.max_cycles = value;
-    cfg.ack_bound = !$test$plusargs("no_ack_bound");
-    cfg.ack_record = $test$plusargs("ack_record");
+    if ($value$plusargs("ack_watch=%d", value)) cfg.ack_watch = value;
     trace = $test$plusargs("trace");
 
 `ifndef TNL_GATE_NETLIST

@@ -24,15 +24,6 @@ typedef enum int {
   GRANT_DATALESS
 } tb_grant_e;
 
-// Port event that starts the GrantAck bound of a grant
-typedef enum int {
-  ACK_FROM_GRANT,
-  ACK_FROM_REQUEST,
-  ACK_FROM_SET_ACK,
-  ACK_FROM_WBACK,
-  ACK_FROM_COUNT
-} tb_ack_from;
-
 // Directory state of one cache for one line
 typedef enum int {
   DIR_I,
@@ -56,21 +47,7 @@ class tnl_l2_txn;
   bit                        error;
   bit                        done;
   longint                    grant_cycle;   // last GrantData beat or the Grant
-  longint                    grant_free;    // free_cycles of its port in that cycle
-  int unsigned               set_index;
-  int unsigned               set_at_request;  // requests of the set outstanding, itself included
-  int unsigned               set_at_grant;
-  int unsigned               set_seen;        // requests of the set outstanding from the REQ to the grant
-  int unsigned               victims_at_grant;  // WriteBack and Evict messages awaiting WbAck
-  longint                    wbacks_at_grant;
-  longint                    set_acks_at_grant;
-  longint                    beats_at_grant;
-  longint                    installs_at_grant;
-  longint                    requests_at_accept;   // REQs of the port up to its own, itself included
-  longint                    requests_at_grant;
-  longint                    accept_free;
-  longint                    first_wback = -1;  // first WbAck and GrantAck of the set after the grant
-  longint                    first_set_ack = -1;
+  bit                        ack_overdue;
   logic [63:0]               write_mask;
   bit                        use_data;     // write write_data instead of fresh values
   logic [511:0]              write_data;
@@ -160,27 +137,6 @@ class tnl_l2_port;
   int unsigned              bus_errors_expected[longint unsigned];
   int unsigned              bus_errors_delivered[longint unsigned];
 
-  // GrantAck bound: cycles with no snoop offered or unanswered, and the
-  // latest victim choice of each MSHR ID since its last GrantAck
-  int unsigned              snoops_unanswered;
-  longint                   free_cycles;
-  longint                   victim_cycle[int unsigned];
-  longint                   victim_free[int unsigned];
-
-  // Port events that a grant's GrantAck may wait on
-  longint                   wback_count;
-  longint                   wback_last = -1;
-  longint                   wback_free;   // free-cycle count at the last WbAck
-  longint                   victim_count;
-  longint                   victim_last = -1;
-  longint                   beat_count;
-  longint                   beat_last = -1;
-  longint                   install_events;   // GrantData beats and Grants
-  longint                   request_count;
-  longint                   set_ack_count[int unsigned];
-  longint                   set_ack_last[int unsigned];
-  longint                   set_ack_free[int unsigned];   // free-cycle count at the last GrantAck of the set
-
   function new(int unsigned index);
     this.index = index;
   endfunction
@@ -203,20 +159,6 @@ class tnl_l2_port;
     rsp_middle = 1'b0;
     bus_errors_expected.delete();
     bus_errors_delivered.delete();
-    snoops_unanswered = 0;
-    victim_cycle.delete();
-    victim_free.delete();
-    wback_count    = 0;
-    wback_last     = -1;
-    victim_count   = 0;
-    victim_last    = -1;
-    beat_count     = 0;
-    beat_last      = -1;
-    install_events = 0;
-    request_count  = 0;
-    set_ack_count.delete();
-    set_ack_last.delete();
-    set_ack_free.delete();
   endfunction
 
   function bit quiet();
@@ -262,25 +204,10 @@ class tnl_l2_home;
   longint           ack_to_victim_min = -1;   // fewest cycles from a GrantAck to a victim message of its line
   int unsigned      requests_after_wback;     // requests within 8 cycles of the WbAck of their line
 
-  // GrantAck bound from port events, in cycles with no snoop waiting
-  localparam int          GRANT_ACK_BOUND = 4;
-  localparam int          PARK_CYCLES     = 6;    // REQ to the victim choice of a parked grant
-  localparam int          CHOICE_SPACING  = 5;    // between victim choices of one set
-  localparam int          REQUEST_WAIT    = 2;    // per REQ of another line up to the last beat
-  localparam int          INSTALL_WAIT    = 1;    // per GrantData beat or Grant of another grant up to the GrantAck
-  localparam int          SET_ACK_WAIT    = 8;    // after a GrantAck of its set that frees a reserved way
-  localparam int          WBACK_WAIT      = 8;    // after a WbAck that frees a write-back buffer line or victim ID
-  int unsigned      installed_acks;
-  longint           set_ack_wait_max;         // longest wait after a GrantAck of the set, over the other bounds
-  longint           wback_wait_max;           // longest wait after a WbAck, over the other bounds
-  int unsigned      installed_from[ACK_FROM_COUNT];
-  int unsigned      installed_with_snoops;
-  longint           choice_ack_max;
-  longint           installed_ack_max;
-  string            installed_ack_worst;
-  int unsigned      installed_late;
-  int unsigned      refused_acks;
-  longint           refused_ack_max;
+  // GrantAck delay after the last beat or Grant, over the whole run
+  longint           ack_delay_max;
+  longint           ack_delay_sum;
+  int unsigned      ack_delay_count;
 
   // MSHR reuse on cacheable requests: REQ to first beat, last beat to GrantAck,
   // GrantAck to the next REQ with the same id
@@ -495,13 +422,9 @@ class tnl_l2_home;
                      first_beat, install, gap, first_beat_count, install_count, reuse_gap_count);
   endfunction
 
-  function string grant_ack_summary();
-    return $sformatf("GrantAck bound %0d: %0d installed grants, longest %0d cycles after the last beat or Grant (%s), %0d over the bound, %0d timed from the REQ, %0d from a GrantAck of the set (longest %0d), %0d from a WbAck (longest %0d), %0d with snoop cycles left out%s; %0d refused grants, longest %0d cycles",
-                     GRANT_ACK_BOUND, installed_acks, installed_ack_max, choose(installed_acks != 0, installed_ack_worst, "none"),
-                     installed_late, installed_from[ACK_FROM_REQUEST], installed_from[ACK_FROM_SET_ACK], set_ack_wait_max, installed_from[ACK_FROM_WBACK], wback_wait_max,
-                     installed_with_snoops,
-                     choose(cfg.victim_visible, $sformatf(", longest %0d cycles after a victim choice later than the last beat", choice_ack_max), ""),
-                     refused_acks, refused_ack_max);
+  function string ack_delay_report();
+    real mean = (ack_delay_count != 0) ? real'(ack_delay_sum) / ack_delay_count : 0.0;
+    return $sformatf("home: GrantAck after last beat max %0d mean %0.1f cycles over %0d grants", ack_delay_max, mean, ack_delay_count);
   endfunction
 
   function string final_check();
@@ -624,9 +547,10 @@ class tnl_l2_home;
       if (state.active != null) begin
         tnl_l2_txn txn = state.active;
         if (txn.phase == PHASE_WAIT_GRANT && cycle >= txn.due_cycle && !state.hold_grant) send_grant(state, txn);
-        if (txn.phase == PHASE_WAIT_ACK && cycle - txn.phase_cycle > 4000) begin
-          tb_fail($sformatf("no GrantAck for id %0d line %h within 4000 cycles of its grant%s", txn.id, {line, 6'b0}, where(txn.port)));
-          txn.phase_cycle = cycle;
+        if (txn.phase == PHASE_WAIT_ACK && !txn.ack_sent && !txn.ack_overdue && cycle - txn.grant_cycle > cfg.ack_watch) begin
+          tb_fail($sformatf("ack watchdog: no GrantAck for id %0d line %h %0d cycles after its last beat or Grant in cycle %0d, watchdog %0d%s",
+                            txn.id, {line, 6'b0}, cycle - txn.grant_cycle, txn.grant_cycle, cfg.ack_watch, where(txn.port)));
+          txn.ack_overdue = 1'b1;
         end
         if (txn.done) state.active = null;
       end
@@ -765,31 +689,11 @@ class tnl_l2_home;
     end
   endfunction
 
-  function int unsigned set_of(logic [LINE_ADDR_BITS-1:0] line);
-    return int'(longint'(line) % longint'(cfg.dcache_sets));
-  endfunction
-
-  function int unsigned set_outstanding(tnl_l2_port bus, int unsigned set);
-    int unsigned count = 0;
-    foreach (bus.request_by_id[id]) begin
-      if (!bus.request_by_id[id].ack_sent && bus.request_by_id[id].set_index == set) count++;
-    end
-    return count;
-  endfunction
-
   function void grant_delivered(tnl_l2_port bus, tnl_l2_txn txn, tb_grant_e kind, bit error);
     tnl_l2_line state = line_state(txn.line);
     txn.phase       = PHASE_WAIT_ACK;
     txn.phase_cycle = cycle;
     txn.grant_cycle = cycle;
-    txn.grant_free  = bus.free_cycles;
-    txn.set_at_grant      = set_outstanding(bus, txn.set_index);
-    txn.victims_at_grant  = bus.victim_count - bus.wback_count;
-    txn.wbacks_at_grant   = bus.wback_count;
-    txn.set_acks_at_grant = bus.set_ack_count.exists(txn.set_index) ? bus.set_ack_count[txn.set_index] : 0;
-    txn.beats_at_grant    = bus.beat_count;
-    txn.installs_at_grant = bus.install_events;
-    txn.requests_at_grant = bus.request_count;
     state.grant_last_cycle = cycle;
     state.grant_ops.push_back(kind);
     if (kind == GRANT_DATA && !error) fills++;
@@ -819,24 +723,13 @@ class tnl_l2_home;
   // ACK out is taken ahead of RSP in the same cycle
   function void sample_port(tnl_l2_port bus);
     virtual tnl_tb_if vif = bus.vif;
-    if (!vif.l2_snp_valid && bus.snoops_unanswered == 0) bus.free_cycles++;
     if (vif.l2_ack_out_valid) accept_grant_ack(bus, vif.l2_ack_out);
-    for (int unsigned id = 0; id < cfg.mshr_entries; id++) begin
-      if (vif.mshr_victim[id]) begin
-        tb_trace($sformatf("MSHR %0d victim chosen%s", id, where(bus.index)));
-        bus.victim_cycle[id] = cycle;
-        bus.victim_free[id]  = bus.free_cycles;
-      end
-    end
     if (ports == 1) sample_mshr_events(vif);
     while (bus.ack_transit.size() != 0 && bus.ack_transit_due[0] <= cycle) begin
       finish_grant_ack(bus, bus.ack_transit.pop_front());
       void'(bus.ack_transit_due.pop_front());
     end
     if (vif.l2_req_valid && vif.l2_req_ready) accept_request(bus, vif.l2_req);
-    if (vif.l2_rsp_valid && vif.l2_rsp_ready && !bus.rsp_middle && vif.l2_rsp.op == RSP_SNOOP && bus.snoops_unanswered != 0) begin
-      bus.snoops_unanswered--;
-    end
     if (vif.l2_rsp_valid && vif.l2_rsp_ready) accept_rsp_flit(bus, vif.l2_rsp);
     process_held_rsp(bus);
 
@@ -845,7 +738,6 @@ class tnl_l2_home;
                          {bus.snoop_presented.message.line, 6'b0}, where(bus.index)));
       bus.snoop_inflight.push_back(bus.snoop_presented);
       bus.snoop_presented = null;
-      bus.snoops_unanswered++;
     end
     begin
       tnl_l2_snoop oldest = (bus.snoop_inflight.size() != 0) ? bus.snoop_inflight[0] : bus.snoop_presented;
@@ -869,9 +761,6 @@ class tnl_l2_home;
         first_beat_count++;
       end
       message.sent++;
-      bus.beat_count++;
-      bus.beat_last = cycle;
-      if (message.head.op == GNT_DATA) bus.install_events++;
       // A refused GrantData counts from its first beat, which carries the error
       if (message.sent == 1 && message.head.op == GNT_DATA && message.head.error && message.txn != null &&
           message.txn.op != REQ_READ_SHARED) begin
@@ -893,22 +782,12 @@ class tnl_l2_home;
       bus.ack_presented = null;
       tb_trace($sformatf("ACK in %s id %0d error %0d%s", ack_name(message.ack.op), message.ack.id, message.ack.error, where(bus.index)));
       case (message.ack.op)
-        ACK_GRANT: begin
-          bus.install_events++;
-          grant_delivered(bus, message.txn, GRANT_DATALESS, message.ack.error);
-        end
+        ACK_GRANT:  grant_delivered(bus, message.txn, GRANT_DATALESS, message.ack.error);
         ACK_WB_ACK: begin
-          bus.wback_count++;
-          bus.wback_last = cycle;
-          bus.wback_free = bus.free_cycles;
-          foreach (bus.request_by_id[id]) begin
-            tnl_l2_txn waiting = bus.request_by_id[id];
-            if (waiting.phase == PHASE_WAIT_ACK && !waiting.ack_sent && waiting.first_wback < 0) waiting.first_wback = cycle;
-          end
           if (bus.victim_by_id.exists(message.ack.id)) line_state(bus.victim_by_id[message.ack.id][LINE_ADDR_BITS-1:0]).wback_ack_cycle = cycle;
           bus.victim_by_id.delete(message.ack.id);
         end
-        default:       io_answered(bus, message.io_index);
+        default:    io_answered(bus, message.io_index);
       endcase
     end
 
@@ -957,8 +836,7 @@ class tnl_l2_home;
       return;
     end
     txn.ack_sent = 1'b1;
-    check_ack_bound(bus, txn);
-    note_set_ack(bus, txn);
+    note_ack_delay(txn);
     line_state(txn.line).grant_ack_cycle = cycle;
     install_sum += cycle - txn.phase_cycle;
     install_count++;
@@ -975,122 +853,11 @@ class tnl_l2_home;
     bus.ack_transit_due.push_back(cycle + cfg.ack_out_delay);
   endfunction
 
-  // The bound runs from the latest of the port events below and counts only
-  // cycles with no snoop offered on SNP or waiting for its response. A victim
-  // choice sampled before the GrantAck of an earlier grant of the same ID
-  // belongs to that grant and was dropped with it.
-  function void check_ack_bound(tnl_l2_port bus, tnl_l2_txn txn);
-    longint     start_free = txn.grant_free;
-    tb_ack_from from       = ACK_FROM_GRANT;
-    longint     counted;
-    longint     choice     = -1;
-    longint     other_requests = txn.requests_at_grant - txn.requests_at_accept;
-    longint     other_installs = bus.install_events - txn.installs_at_grant;
-    longint     allowed        = GRANT_ACK_BOUND;
-    if (bus.victim_cycle.exists(txn.id)) choice = bus.victim_cycle[txn.id];
-
-    // Parked beat: the victim choices of the set one at a time after the REQ,
-    // behind those of the REQs sent after it. A parked beat is written only
-    // after the installs of other grants that arrive in the meantime.
-    if (txn.op != REQ_UPGRADE) begin
-      longint parked = txn.accept_free + PARK_CYCLES + CHOICE_SPACING * (longint'(txn.set_seen) - 1) + REQUEST_WAIT * other_requests;
-      if (parked > start_free) begin
-        start_free = parked;
-        from       = ACK_FROM_REQUEST;
-      end
-    end
-    allowed += INSTALL_WAIT * other_installs;
-
-    counted = bus.free_cycles - start_free;
-
-    // A victim choice that found every allowed way of its set reserved by
-    // other requests waits for one of their GrantAcks after its last beat
-    if (counted > allowed && txn.op != REQ_UPGRADE && txn.first_set_ack >= 0 && bus.set_ack_free.exists(txn.set_index)) begin
-      longint after_set = bus.free_cycles - bus.set_ack_free[txn.set_index];
-      if (after_set > set_ack_wait_max) set_ack_wait_max = after_set;
-      if (after_set <= SET_ACK_WAIT + INSTALL_WAIT * other_installs) begin
-        from    = ACK_FROM_SET_ACK;
-        counted = after_set;
-        allowed = SET_ACK_WAIT + INSTALL_WAIT * other_installs;
-      end
-    end
-    // A victim choice that found no free write-back buffer line or victim ID
-    // waits for a WbAck after its last beat
-    if (counted > allowed && txn.op != REQ_UPGRADE && txn.first_wback >= 0) begin
-      longint after_wback = bus.free_cycles - bus.wback_free;
-      if (after_wback > wback_wait_max) wback_wait_max = after_wback;
-      if (after_wback <= WBACK_WAIT + INSTALL_WAIT * other_installs) begin
-        from    = ACK_FROM_WBACK;
-        counted = after_wback;
-        allowed = WBACK_WAIT + INSTALL_WAIT * other_installs;
-      end
-    end
-    if (cfg.ack_record) record_grant(bus, txn, bus.free_cycles - txn.grant_free, choice, from, counted, other_requests, other_installs);
-    bus.victim_cycle.delete(txn.id);
-    bus.victim_free.delete(txn.id);
-    if (txn.error) begin
-      refused_acks++;
-      if (bus.free_cycles - txn.grant_free > refused_ack_max) refused_ack_max = bus.free_cycles - txn.grant_free;
-      return;
-    end
-    installed_acks++;
-    installed_from[from]++;
-    if (bus.free_cycles - txn.grant_free != cycle - txn.grant_cycle) installed_with_snoops++;
-    if (choice > longint'(txn.grant_cycle) && cycle - choice > choice_ack_max) choice_ack_max = cycle - choice;
-    if (installed_acks == 1 || bus.free_cycles - txn.grant_free > installed_ack_max) begin
-      installed_ack_max   = bus.free_cycles - txn.grant_free;
-      installed_ack_worst = $sformatf("id %0d line %h, last beat or Grant in cycle %0d, GrantAck in cycle %0d%s", txn.id, {txn.line, 6'b0},
-                                      txn.grant_cycle, cycle, where(bus.index));
-    end
-    if (counted > allowed) installed_late++;
-    if (counted > allowed && cfg.ack_bound) begin
-      tb_fail_late("GrantAck bound", $sformatf("GrantAck id %0d line %h %0d cycles after its last beat or Grant in cycle %0d, %0d over the bound %0d from the %s (%0d GrantData beats and Grants of other grants after its own, %0d REQs after its own and %0d requests of set %0d from the REQ in cycle %0d, %0d at the grant)%s",
-                   txn.id, {txn.line, 6'b0}, cycle - txn.grant_cycle, txn.grant_cycle, counted - allowed, allowed,
-                   ack_from_name(from), other_installs, other_requests, txn.set_seen, txn.set_index, txn.accept_cycle, txn.set_at_grant,
-                   where(bus.index)));
-    end
-  endfunction
-
-  function string ack_from_name(tb_ack_from from);
-    case (from)
-      ACK_FROM_REQUEST: return "REQ of a parked grant";
-      ACK_FROM_SET_ACK: return "last GrantAck of its set";
-      ACK_FROM_WBACK:   return "last WbAck";
-      default:          return "last beat or Grant";
-    endcase
-  endfunction
-
-  // One line per grant, with the cycles from each port event to the GrantAck
-  function void record_grant(tnl_l2_port bus, tnl_l2_txn txn, longint counted, longint choice, tb_ack_from from, longint over,
-                             longint other_requests, longint other_installs);
-    longint set_acks = bus.set_ack_count.exists(txn.set_index) ? bus.set_ack_count[txn.set_index] : 0;
-    longint wbacks   = bus.wback_count - txn.wbacks_at_grant;
-    longint others   = set_acks - txn.set_acks_at_grant;
-    longint beats    = bus.beat_count - txn.beats_at_grant;
-    longint victims  = bus.victim_count - bus.wback_count;
-    $display("ack record: id=%0d line=%h op=%s error=%0d set=%0d req=%0d grant=%0d ack=%0d after=%0d counted=%0d out_req=%0d out_grant=%0d victims_grant=%0d victims_ack=%0d seen=%0d wb_any=%0d set_any=%0d wb=%0d wb_first=%0d wb_last=%0d set_acks=%0d set_first=%0d set_last=%0d beats=%0d beat_last=%0d choice=%0d from=%s from_start=%0d from_req=%0d reqs=%0d installs=%0d%s",
-             txn.id, {txn.line, 6'b0}, txn.op.name(), txn.error, txn.set_index, txn.accept_cycle, txn.grant_cycle, cycle,
-             cycle - txn.grant_cycle, counted, txn.set_at_request, txn.set_at_grant, txn.victims_at_grant, victims, txn.set_seen,
-             (bus.wback_last >= 0) ? cycle - bus.wback_last : -1,
-             bus.set_ack_last.exists(txn.set_index) ? cycle - bus.set_ack_last[txn.set_index] : -1,
-             wbacks, (txn.first_wback >= 0) ? cycle - txn.first_wback : -1, (wbacks != 0) ? cycle - bus.wback_last : -1,
-             others, (txn.first_set_ack >= 0) ? cycle - txn.first_set_ack : -1, (others != 0) ? cycle - bus.set_ack_last[txn.set_index] : -1,
-             beats, (beats != 0) ? cycle - bus.beat_last : -1, (choice >= 0) ? cycle - choice : -1, from.name(), over,
-             bus.free_cycles - txn.accept_free, other_requests, other_installs, where(bus.index));
-  endfunction
-
-  function void note_set_ack(tnl_l2_port bus, tnl_l2_txn txn);
-    if (!bus.set_ack_count.exists(txn.set_index)) bus.set_ack_count[txn.set_index] = 0;
-    bus.set_ack_count[txn.set_index]++;
-    bus.set_ack_last[txn.set_index] = cycle;
-    bus.set_ack_free[txn.set_index] = bus.free_cycles;
-    foreach (bus.request_by_id[id]) begin
-      tnl_l2_txn waiting = bus.request_by_id[id];
-      if (waiting != txn && waiting.set_index == txn.set_index && waiting.phase == PHASE_WAIT_ACK && !waiting.ack_sent &&
-          waiting.first_set_ack < 0) begin
-        waiting.first_set_ack = cycle;
-      end
-    end
+  function void note_ack_delay(tnl_l2_txn txn);
+    longint delay = longint'(cycle) - txn.grant_cycle;
+    if (delay > ack_delay_max) ack_delay_max = delay;
+    ack_delay_sum += delay;
+    ack_delay_count++;
   endfunction
 
   // A request id is free again once its GrantAck has been sent
@@ -1157,17 +924,7 @@ class tnl_l2_home;
     txn.id           = request.id;
     txn.line         = line;
     txn.accept_cycle = cycle;
-    txn.set_index    = set_of(line);
-    txn.accept_free  = bus.free_cycles;
-    bus.request_count++;
-    txn.requests_at_accept = bus.request_count;
     bus.request_by_id[request.id] = txn;
-    txn.set_at_request = set_outstanding(bus, txn.set_index);
-    txn.set_seen       = txn.set_at_request;
-    foreach (bus.request_by_id[id]) begin
-      tnl_l2_txn other = bus.request_by_id[id];
-      if (other != txn && other.set_index == txn.set_index && !other.ack_sent && other.phase != PHASE_WAIT_ACK) other.set_seen++;
-    end
     if (ports == 1 && last_ack_by_id.exists(request.id)) begin
       reuse_gap_sum += cycle - last_ack_by_id[request.id];
       reuse_gap_count++;
@@ -1275,10 +1032,6 @@ class tnl_l2_home;
       if (txn.line == head.line && txn.phase == PHASE_WAIT_ACK && !txn.ack_sent) begin
         tb_fail($sformatf("%s for line %h sent before the GrantAck of its grant (id %0d)%s", head.op.name(), {head.line, 6'b0}, id, where(bus.index)));
       end
-    end
-    if (head.op != RSP_SNOOP) begin
-      bus.victim_count++;
-      bus.victim_last = cycle;
     end
     if (head.op != RSP_SNOOP && line_state(head.line).grant_ack_cycle >= 0) begin
       longint gap = cycle - line_state(head.line).grant_ack_cycle;

@@ -57,9 +57,7 @@ class tnl_tb_cfg;
   int unsigned spurious_snoop = 0;
   int unsigned grant_m_rate   = 200;
   int unsigned ack_out_delay  = 0;
-  bit          victim_visible = 1'b1;   // victim choices sampled for a printed figure
-  bit          ack_bound      = 1'b0;   // a GrantAck over the bound fails the run
-  bit          ack_record     = 1'b0;   // one line per installed grant
+  int unsigned ack_watch      = 3000;   // testbench watchdog, last beat or Grant to GrantAck
 
   // ===========================================================================
   // Walker

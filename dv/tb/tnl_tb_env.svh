@@ -141,7 +141,7 @@ class tnl_tb_env;
              ref_model.stores_dropped, ref_model.doubts_made, ref_model.doubts_settled);
     $display("summary: %0d walk-window atomics entered at line data before their result, %0d AMOs whose write left such data unchanged",
              ref_model.window_placed, ref_model.window_unchanged);
-    $display("summary: %s", home.grant_ack_summary());
+    $display("%s", home.ack_delay_report());
     $display("summary: %0d atomics and fences committed, SC %0d passed %0d failed, %0d uncached ops committed, %0d device accesses, %0d kills held by nonint_o, flush requests %0d ordering %0d load-load, %0d RSP messages held",
              core.committed_atomics, core.sc_passed, core.sc_failed, core.committed_io, home.device.log.size(), core.kills_deferred,
              core.flush_requests_order, core.flush_requests_loadload, home.held_rsp_messages);

@@ -97,9 +97,6 @@ interface tnl_tb_if
   logic           [31:0]                   mshr_alloc;
   logic           [31:0]                   mshr_alloc_store;
 
-  // Victim choices of the MSHRs, one bit per MSHR ID, for the GrantAck bound
-  logic           [31:0]                   mshr_victim;
-
   // Drain-lock and held-LR events of the cover points, for the tests that
   // must reach them
   logic                                    sb_first_drain;
