@@ -232,12 +232,16 @@ sb_parallel         12 ownership requests outstanding together and a      12, an
                     Every line that another hart took behind a held       specification
                     head was asked for again before the head's grant,
                     and the block drained 26 cycles after that grant.
-sb_one_set          35 rounds of 4, 7, 8, 12 and 16 lines of one set,     A x L + 5 x N
-                    each within its bound, 16 lines in 189 to 277         + 40 cycles
-                    cycles against bounds of 240 to 360, no line
-                    requested twice
-max_sb_one_set      the same rounds with 16 ways, each within its bound   A x L + 5 x N
-                                                                          + 40 cycles
+sb_one_set          22 of 35 rounds of 4, 7, 8, 12 and 16 lines of one    L + 5 x N + 40
+                    set within their bounds. 8 lines drained in 123 to    cycles up to
+                    182 cycles against bounds of 120 to 158 and missed    DCACHE_WAYS + 4
+                    in 5 of 7 rounds, 12 lines in 148 to 211 against      lines, 2 x L
+                    140 to 180 and missed in all 7, and 16 lines in 190   above
+                    to 278 against 202 to 280, with one round of a full
+                    set 11 cycles over. No line was requested twice.
+max_sb_one_set      the same rounds with 16 ways, each within its bound,  L + 5 x N + 40
+                    16 lines in 142 to 170 cycles against bounds of 160   cycles
+                    to 200
 random              4,471 installed grants within the bound, a GrantAck   bound of
                     up to 43 cycles after its last beat                   section 1.2
 sb_set_loads        241 grants within the bound, a GrantAck up to 68      bound of
@@ -927,11 +931,13 @@ sb_one_set            9          4, 7, 8, 12 and 16 committed stores to lines 4 
                                  back and each WbAck 40 cycles after its victim. Each round takes
                                  an empty set, and two more rounds at 40 to 80 cycles store to new
                                  lines of the set that the round before has filled with dirty
-                                 lines. The FENCE must complete within A x L + 5 x N + 40 cycles
-                                 of the first store's commit, where L is the longest REQ to first
-                                 GrantData beat of the round and A = ceil(N / (DCACHE_WAYS - 1)),
-                                 and no line may be requested twice. Prints N, L, the drain and
-                                 the bound of each round.
+                                 lines. The FENCE must complete within L + 5 x N + 40 cycles of
+                                 the first store's commit for N up to DCACHE_WAYS + 4, and within
+                                 2 x L + 5 x N + 40 above, where L is the longest REQ to first
+                                 GrantData beat of the round. No line may be requested twice.
+                                 Once a set is no longer used, every line is taken back and each
+                                 store's bytes are compared in the L2. Prints N, L, the drain, the
+                                 bound and PASS or MISS for each round.
 sb_set_loads          3.8, 9     Rounds of 24 committed 8-byte stores to lines 4 KiB apart (one     top
                                  set, none in the cache), then 8-byte loads to 16 other lines of
                                  that set, with new lines in every round, no snoops and the home

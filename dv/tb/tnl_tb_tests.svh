@@ -4571,13 +4571,16 @@ class tnl_tb_tests extends tnl_tb_env;
   // victim. The fifth round of each N runs at a fixed latency of 40, and the
   // last two store to new lines of a set that the round before has filled
   // with dirty lines. L is the longest REQ to first GrantData beat of the
-  // round. Only DCACHE_WAYS - 1 lines of a set are asked for at a time, so
-  // the drain must end within A x L + 5 x N + B cycles, where A is N divided
-  // by DCACHE_WAYS - 1 and rounded up. No line may be asked for twice.
+  // round. Up to DCACHE_WAYS + 4 lines the drain must end within one round
+  // trip, L + 5 x N + 40 cycles, and above it within 2 x L + 5 x N + 40. No
+  // line may be asked for twice.
+  localparam int unsigned SB_ONE_SET_EXTRA = 4;
+
   task test_sb_one_set();
     int unsigned counts[$];
     int unsigned lines;
     int unsigned most = (cfg.sb_entries < cfg.mshr_entries) ? cfg.sb_entries : cfg.mshr_entries;
+    int unsigned one_trip = cfg.dcache_ways + SB_ONE_SET_EXTRA;
     int unsigned set = 7;
     int unsigned fixed = 40;
     int unsigned in_bound = 0;
@@ -4587,42 +4590,52 @@ class tnl_tb_tests extends tnl_tb_env;
     string       twice_text;
     string       owned_text;
     bit          no_lines[longint unsigned];
+    tnl_op       unchecked[$];
     if ($value$plusargs("sb_lines=%d", lines)) counts.push_back(lines);
     else counts = '{4, 7, 8, 12, 16};
     void'($value$plusargs("sb_fixed_cycles=%d", fixed));
     setup_protocol(40);
     cfg.set_full_speed();
-    home.wback_latency = 40;
+    home.wback_latency     = 40;
+    home.wback_latency_max = 40;
+    tb_info($sformatf("sb_one_set: DCACHE_WAYS %0d, bound L + 5 x N + %0d up to N = %0d, 2 x L + 5 x N + %0d above",
+                      cfg.dcache_ways, fixed, one_trip, fixed));
     foreach (counts[i]) begin
       if (counts[i] > most) begin
         tb_fail($sformatf("sb one set: %0d lines, more than the %0d ownership requests the SB and MSHRs can hold", counts[i], most));
         return;
       end
+
       // Five rounds in empty sets, the last at a fixed latency, then two in
       // the set of the round before, whose dirty lines are then the victims
       for (int round = 0; round < 7 && !failed; round++) begin
         bit met;
         if (round < 5) set++;
-        sb_one_set_round(counts[i], set, (round < 5) ? 0 : 16 * (round - 4), round == 4, fixed, met);
+        sb_one_set_round(counts[i], set, (round < 5) ? 0 : 16 * (round - 4), round == 4, fixed, one_trip, unchecked, met);
         rounds++;
         if (met) in_bound++;
+
+        // Rounds 5 and 6 evict the dirty lines of the round before, so the
+        // stores of rounds 4 to 6 are checked together after round 6
+        if (round != 4 && round != 5 && !failed) sb_one_set_memory(unchecked, $sformatf("sb one set, %0d lines in set %0d", counts[i], set));
       end
     end
+
     twice = lines_asked_twice(no_lines, twice_owned, twice_text, owned_text);
-    $display("MEASURE sb_one_set %0d of %0d drains within A x L + 5 x N + %0d, %0d lines requested twice",
-             in_bound, rounds, fixed, twice);
+    $display("MEASURE sb_one_set %0d of %0d drains within their bounds (DCACHE_WAYS %0d, one round trip up to N = %0d), %0d lines requested twice",
+             in_bound, rounds, cfg.dcache_ways, one_trip, twice);
     if (twice != 0) tb_fail_late("line requested twice", $sformatf("sb one set: %0d lines requested more than once with no snoop%s", twice, twice_text));
   endtask
 
   task sb_one_set_round(int unsigned lines, int unsigned set, int unsigned first_slot, bit fixed_latency, int unsigned fixed,
-                        output bit met);
+                        int unsigned one_trip, ref tnl_op unchecked[$], output bit met);
     string           what = $sformatf("sb one set, %0d lines in set %0d%s", lines, set, choose(first_slot != 0, " already full", ""));
     logic [XLEN-1:0] base = 64'h8240_0000 + 64'(set) * 64 + 64'(first_slot) * 64'h1000;
     longint          round_start = cycle;
     tnl_op           stores[$];
     tnl_op           fence;
     int              latency = -1;
-    int              trips = (int'(lines) + int'(cfg.dcache_ways) - 2) / (int'(cfg.dcache_ways) - 1);
+    int              trips = (lines <= one_trip) ? 1 : 2;
     int              drain;
     int              bound;
     met = 1'b0;
@@ -4632,6 +4645,7 @@ class tnl_tb_tests extends tnl_tb_env;
     fence = core.new_fence(4'b0001, 4'b0011, 0, "w,rw");
     foreach (stores[i]) core.push(stores[i]);
     core.push(fence);
+    foreach (stores[i]) unchecked.push_back(stores[i]);
     wait_op(fence, 10000, what, 1'b0);
     wait_settled(4000, what);
     if (failed) return;
@@ -4659,13 +4673,51 @@ class tnl_tb_tests extends tnl_tb_env;
     drain = int'(fence.complete_cycle - stores[0].commit_cycle);
     bound = trips * latency + 5 * int'(lines) + int'(fixed);
     met   = (drain <= bound);
-    $display("MEASURE sb_one_set N %0d, %s set, L2 %0d to %0d cycles: L %0d, drained in %0d cycles (bound %0d = %0d x L + 5 x %0d + %0d)",
+    $display("MEASURE sb_one_set N %0d, %s set, L2 %0d to %0d cycles: L %0d, drain %0d, bound %0d (%0d x L + 5 x %0d + %0d), %s",
              lines, choose(first_slot != 0, "full", "empty"), cfg.l2_latency_min, cfg.l2_latency_max, latency, drain, bound, trips,
-             lines, fixed);
+             lines, fixed, choose(met, "PASS", "MISS"));
     if (!met) begin
       tb_fail_late("sb one set bound", $sformatf("%s: drained in %0d cycles from the first commit in cycle %0d to the FENCE completion in cycle %0d, over the bound of %0d (%0d x L, L %0d)",
                                                  what, drain, stores[0].commit_cycle, fence.complete_cycle, bound, trips, latency));
     end
+  endtask
+
+  // Take every line back from the core, then compare each store's bytes in
+  // the home's memory with its data. Each line of the test is stored once.
+  task sb_one_set_memory(ref tnl_op stores[$], input string what);
+    int unsigned waited = 0;
+    int unsigned differ = 0;
+    void'(home.sweep());
+    while (!home.quiet() || home.core_holds_any()) begin
+      tick();
+      if (++waited > 4000) begin
+        tb_fail($sformatf("%s: lines still held 4000 cycles after the sweep", what));
+        return;
+      end
+    end
+    tick(4);
+    foreach (stores[i]) begin
+      tnl_op                     op = stores[i];
+      logic [LINE_ADDR_BITS-1:0] line = va_line(op.vaddr);
+      if (op.bytes != 8 || !op.committed) begin
+        tb_fail($sformatf("%s: %s was not committed as an 8-byte store", what, op.describe()));
+        return;
+      end
+      if (ref_model.pending_count(line) != 0) begin
+        tb_fail($sformatf("%s: %0d committed stores of line %h never reached the L2", what, ref_model.pending_count(line), {line, 6'b0}));
+        return;
+      end
+      for (int b = 0; b < 8; b++) begin
+        logic [7:0] value = home.memory.read_byte(op.byte_paddr[b]);
+        if (value != op.store_data[8*b+:8]) begin
+          if (differ == 0) tb_fail($sformatf("%s: PA %h is %h in the L2, expected %h from %s", what, op.byte_paddr[b], value,
+                                             op.store_data[8*b+:8], op.describe()));
+          differ++;
+        end
+      end
+    end
+    tb_info($sformatf("%s: %0d stores checked in the L2 after the sweep, %0d bytes differ", what, stores.size(), differ));
+    stores.delete();
   endtask
 
   // ===========================================================================
