@@ -253,8 +253,7 @@ not draining and is not behind a barrier, or allocates a new entry. A new
 entry whose line is held by an older entry, or by the last entry that drained,
 is owned at allocation in that way and sends no request. Any other new entry
 probes the coherence tag copy, and when its line is not in M or E it asks the
-MSHRs for ownership (ReadUnique, or Upgrade from S) once it has room in its
-set, as described below. A probe blocks snoops of its line while it is in
+MSHRs for ownership (ReadUnique, or Upgrade from S) as described below. A probe blocks snoops of its line while it is in
 flight, so a probe for every entry would keep a snoop waiting behind a run of
 stores committed after it. A snoop or eviction of the line clears the
 ownership of every entry and of the remembered line. An entry that loses a
@@ -263,14 +262,15 @@ harts that store to the same lines would otherwise take them from each other
 without end. After a second loss the entry waits until it is the head, which
 re-requests its line through the MSHR kept for the oldest requester.
 
-The head asks at once. An entry behind the head has room in its set while at
-most DCACHE_WAYS - 2 older entries of the SB are of its set, counting every
-entry that is neither lingering nor uncached, and it asks only while it has
-room. The entries of a set that hold or ask for lines are therefore among its
-DCACHE_WAYS - 1 oldest, and only those keep their ways from victim choice
-(section 6.3). An entry that was owned at allocation from the last drained
-entry without room keeps nothing, so it may lose the line, and it then asks
-again once it has room.
+The head asks at once. An entry behind the head asks while at most
+DCACHE_WAYS + 3 older entries of the SB are of its set, counting every entry
+that is neither lingering nor uncached, so the lines of a set are granted
+ahead of the drain. It has room in its set while at most DCACHE_WAYS - 2 such
+entries are older, and only entries with room keep their ways from victim
+choice (section 6.3), which leaves one way of every set unkept. The grant of
+an entry without room waits in its MSHR for the drain to give it room (section
+6.3). An entry that was owned at allocation from the last drained entry
+without room keeps nothing, so it may lose the line, and it then asks again.
 
 Several entries of one line can have requests in flight at once (merged
 into one MSHR, waiting in the MSHR intake or in the miss queue), so a refused
@@ -1071,15 +1071,31 @@ A load that misses in S2 asks the MSHRs in S3. A line has at most one MSHR.
 Misses to one line in the same cycle, from several pipes or from the SB, are
 compared and the younger joins the older. A request that needs ownership the
 pending request will not give sets a flag, and the MSHR follows a grant in S
-with an Upgrade. One allocation per set is made per cycle. The MSHR chooses a
-victim by PLRU among ways that are not locked, not reserved, not held after a
-fill, not kept and do not hold the line, and reserves it. A way is kept while
-an SB entry with room in its set (section 4) owns its line and has not drained
-it, and a kept way is never a victim. The SB keeps at most DCACHE_WAYS - 1
-ways of a set, so at least one way of every set is free of keeps and no victim
-choice waits for the SB to drain. A choice that finds no way retries. An
+with an Upgrade, after probing the line again. One allocation per set is made
+per cycle. The MSHR chooses a victim by PLRU among ways that are not locked,
+not reserved, not held after a fill, not kept and do not hold the line, and
+reserves it. A way is kept while an SB entry with room in its set (section 4)
+owns its line and has not drained it. A choice that finds no way retries. An
 Upgrade reserves the way of its S copy, which stays reserved if a snoop
 invalidates it.
+
+A grant that waits for a way must never wait for a grant to the block,
+because the home may hold that grant until another core's GrantAck, and that
+core may be waiting for this one. Ways reserved by requests that have had no
+GrantData beat or Grant are therefore capped at DCACHE_WAYS - 1 per set. The
+MSHR sends with each probe and victim choice the mask of such ways of the set
+(``coh_req_t.waiting``), and the coherence pipe answers retry to a victim
+choice of a request without its grant, or to a probe that finds its line in S,
+when the mask holds DCACHE_WAYS - 1 ways. Probes and victim choices of one set
+go through the port one at a time, so the mask is exact when it is used. A
+request that has its grant (``coh_req_t.granted``) then always finds a way
+that is neither kept nor waiting, or every such way is kept. In that case it
+takes a kept way, unless the head of the SB holds its line, because the head
+then drains without help and frees a way of its own set or moves on. The SB
+entry that loses its line asks again. An ownership request whose SB entries
+all lack room makes no victim choice while the head holds its line, so that
+its line is kept from the fill on and is not left to the next choice of the
+set.
 Loads leave one MSHR free, which any ownership request of the SB may take,
 because every such request comes from a committed store or the ROB head.
 
@@ -1143,7 +1159,7 @@ round trip beyond the fill that evicted it while its MSHR is reused at once.
 
 A grant beat never writes a way whose line is valid. A load miss sends its REQ
 at allocation when the REQ register is idle, before its victim is chosen, and
-holds one of up to four early-grant slots. A beat that arrives before the way
+holds one of up to five early-grant slots. A beat that arrives before the way
 is reserved is parked in that slot and copied into the way once the victim
 operation has invalidated it. Without a free slot the REQ waits for the victim
 response, which is the cycle the line is invalidated or, for a dirty line,

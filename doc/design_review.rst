@@ -326,32 +326,33 @@ DR-40  A load to a page with an invalid leaf     architectural  The fault travel
        valid without sfence.vma, and the load                   taking the cause of its own access type,
        faulted again with no walk: the DTLB                     and no entry is filled.
        kept a 4 KiB fault entry.
-DR-41  Sixteen committed stores to lines of one  performance    A way holding a line that a store-buffer  tb_top sb_one_set (N = 4, 7, 8, 12
-       8-way set, grants 40 to 80 cycles late.                  entry owns is kept from victim choice,    and 16, one round trip per
-       Younger entries' fills evicted lines                     with the rule of DR-44, and the one-set   DCACHE_WAYS - 1 lines), tb_dcache and
-       granted to older entries before they                     drain bound of the interface              tb_sb keep phases, assertion
-       drained, and the drain fell to one line                  specification, section 9, counts a round  victim_spares_kept_way.
-       per round trip (343 to 1,209 cycles).                    trip per DCACHE_WAYS - 1 lines.
+DR-41  Sixteen committed stores to lines of one  performance    A way holding a line that a store-buffer  tb_top sb_one_set and max_sb_one_set (N
+       8-way set, grants 40 to 80 cycles late.                  entry with room in its set owns is kept   = 4 to 16 against the drain table of the
+       Younger entries' fills evicted lines                     from victim choice (DR-44), and the       interface specification, section 9),
+       granted to older entries before they                     grant of an entry without room waits for  tb_dcache and tb_sb keep phases,
+       drained, and the drain fell to one line                  the drain to give it room (DR-46). Up to  assertion victim_spares_kept_way.
+       per round trip (343 to 1,209 cycles).                    DCACHE_WAYS + 4 lines of a set are asked
+                                                                for together.
 DR-42  The walker held a store-type walk off     architectural  A store, AMO or SC that walks with the    tb_top store_walk_kill on three builds,
        for 20 cycles and the core killed or                     store type is non-interruptible from the  tb_dtlb window phase.
        flushed the store meanwhile. The                         cycle before its request is offered
        request stayed valid and the walker set                  until it commits (interface
        D for a store never performed.                           specification, section 3.6).
-DR-43  A GrantData beat arrived before the       protocol       Not changed in the RTL. The bound of the  The bound from port events enforced in
-       victim choice of its MSHR, or in its      timing         interface specification, section 3.8, is  every tb_top run, tb_home_check (each
-       cycle, and was parked in an early-grant                  now counted from port events and names    allowance at and one past the bound).
-       slot. Its GrantAck came 5 cycles after                   these waits: the REQ-based cycle of a
-       the later of the two, and up to 69                       parked beat, other grants' beats, and a
-       cycles while other grants' beats                         GrantAck of the set or a WbAck that
-       arrived back to back (bound 4).                          frees a waiting victim choice.
-DR-44  Committed stores to lines of one set      protocol       An entry behind the head asks for         tb_top sb_set_loads (three runs and
-       filled the SB while loads and younger     timing         ownership only while at most              sb_set_loads_sv39), tb_sb (ask limit per
-       entries missed in that set. Every way                    DCACHE_WAYS - 2 older entries of the SB   set), tb_dcache (no kept victim),
-       whose line an SB entry held was kept                     are of its set, and only such entries     assertions a_ask_set_room, a_set_keeps,
-       from every victim choice but the head's,                 keep their ways, so one way of every set  victim_spares_kept_way and
-       so the grants of loads and younger                       is free of keeps. A kept way is never a   kept_ways_leave_one.
-       entries were parked, with their                          victim, and the 511-cycle lift of every
-       GrantAcks held, until the head drained.                  keep is removed.
+DR-43  A GrantData beat arrived before the       protocol       Not changed in the RTL. The interface     The home's GrantAck watchdog in every
+       victim choice of its MSHR, or in its      timing         specification, section 3.8, gives no      tb_top run, which also prints the
+       cycle, and was parked in an early-grant                  cycle bound for GrantAck and names what   longest GrantAck delay, and
+       slot. Its GrantAck came 5 cycles after                   the install waits for, none of which is   tb_home_check.
+       the later of the two, and up to 69                       a grant to the block.
+       cycles while other grants' beats arrived
+       back to back (bound 4).
+DR-44  Committed stores to lines of one set      protocol       Only an SB entry with at most             tb_top sb_set_loads (three runs and
+       filled the SB while loads and younger     timing         DCACHE_WAYS - 2 older entries of its set  sb_set_loads_sv39), tb_sb (room and asks
+       entries missed in that set. Every way                    keeps its way, so one way of every set    per set), tb_dcache, assertions
+       whose line an SB entry held was kept                     is free of keeps. The head has no         a_set_keeps, victim_spares_kept_way and
+       from every victim choice but the head's,                 fallback of its own, and the 511-cycle    kept_ways_leave_one.
+       so the grants of loads and younger                       lift of every keep is removed. A kept
+       entries were parked, with their                          way is a victim only as DR-46 allows.
+       GrantAcks held, until the head drained.
        The head's own choice fell back to kept
        ways and evicted lines that younger
        entries held, which then asked for them
@@ -364,6 +365,17 @@ DR-45  A younger load missed the DTLB in the     interrupt      The slot for whi
        load-type walk was offered first and the
        store-type request waited behind it with
        nonint_o already high.
+DR-46  Two harts. On each, the SB head and a     hang           At most DCACHE_WAYS - 1 ways of a set     tb_top held_grants, held_grants_loads
+       load miss reserved the two ways of a set                 are reserved by requests that have had    and max_held_grants, tb_mshr and
+       not kept by six younger SB entries, and                  no grant, so a granted request finds a    tb_dcache cases, assertions
+       their grants were held by the home                       way that is neither kept nor waiting on   a_waiting_leaves_one,
+       behind the other hart's GrantAcks. The                   a grant, or takes a kept way when the SB  victim_leaves_waiting_room and
+       grants of two further loads of the set                   head does not hold its line. The entry    probe_leaves_waiting_room.
+       then found no way and were not                           that loses the line asks again. No
+       acknowledged, and those were the                         GrantAck waits for a grant to the block.
+       GrantAcks the other hart's grants waited
+       for. Eight reserved ways with no keeps
+       hang the same way.
 =====  ========================================  =============  ========================================  ========================================
 
 7 Review of the miss queue
