@@ -817,8 +817,25 @@ module tnl_sb
     assign keep_o[e].way   = way_q[e];
   end
 
-  assign room_o       = set_room;
-  assign head_ready_o = head_live && owned_q[head_q] && !head_io;
+  // Room and the head's line reach the MSHRs and the victim choice from
+  // flops, one cycle late. A stale value only delays a choice by a cycle or
+  // takes a kept way that the head would have freed, and an entry's room is
+  // never used before its request has reached an MSHR.
+  vec_t room_q;
+  logic head_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q       <= '0;
+      head_ready_q <= 1'b0;
+    end else begin
+      room_q       <= set_room;
+      head_ready_q <= head_live && owned_q[head_q] && !head_io;
+    end
+  end
+
+  assign room_o       = room_q;
+  assign head_ready_o = head_ready_q;
 
   // ===========================================================================
   // Forwarding
