@@ -991,6 +991,18 @@ store_walk_younger    3.6        In Sv39 two to four stores to pages with D clea
                                  walk slot in the cycle before nonint_o rose, and of these the
                                  ones with a lower slot than the store's, and fails when there is
                                  none of the last.
+held_grants           3.8        Committed 8-byte stores to H and to DCACHE_WAYS - 2 more lines of  top, top_max
+                                 one set (4 KiB apart, none in the cache), then, once those lines
+                                 are installed, loads of L1, Y and X of that set, with the home at
+                                 10 to 50 cycles. The home withholds the grants of H and L1 until
+                                 the block has sent the GrantAcks of Y and X, as another hart that
+                                 holds H and L1 unacknowledged would. The held grants must go out
+                                 within 3,000 cycles of their due cycle, and the reference model
+                                 checks every load and final memory. Prints the REQ, victim
+                                 choice, grant and GrantAck cycles of each line.
+held_grants_loads     3.8        Loads of DCACHE_WAYS lines of one set, then of Y and X of that     top
+                                 set. The grants of the first DCACHE_WAYS lines are withheld until
+                                 the GrantAcks of Y and X. Checks as in held_grants.
 ====================  =========  =================================================================  =====================
 
 5 Not covered

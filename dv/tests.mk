@@ -582,6 +582,13 @@ top_min_store_walk_younger_ARGS  := +test=store_walk_younger +seed=1
 top_max_store_walk_younger_BUILD := top_max
 top_max_store_walk_younger_ARGS  := +test=store_walk_younger +seed=1
 
+# Grants of one set held at the home until the block acknowledges grants of
+# other lines of that set, behind store lines and behind load lines
+$(foreach test,held_grants held_grants_loads,$(eval $(call top_run,$(test))))
+RUNS += top_max_held_grants
+top_max_held_grants_BUILD := top_max
+top_max_held_grants_ARGS  := +test=held_grants +seed=1
+
 
 # -----------------------------------------------------------------------------
 # Four harts

@@ -130,6 +130,29 @@ class tnl_rsp_message;
   logic [511:0] data;
 endclass
 
+// Grants of some lines withheld until the block has acknowledged grants of
+// others, as when another hart holds the first lines unacknowledged while it
+// waits for the second ones
+class tnl_l2_hold;
+  logic [LINE_ADDR_BITS-1:0] held[$];
+  logic [LINE_ADDR_BITS-1:0] awaited[$];
+  longint                    ack_cycle[longint unsigned];
+  longint                    armed_cycle;
+  longint                    released_cycle = -1;
+  bit                        reported;
+
+  function bit holds(logic [LINE_ADDR_BITS-1:0] line);
+    if (released_cycle >= 0) return 1'b0;
+    foreach (held[i]) if (held[i] == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function bit awaits(logic [LINE_ADDR_BITS-1:0] line);
+    foreach (awaited[i]) if (awaited[i] == line) return 1'b1;
+    return 1'b0;
+  endfunction
+endclass
+
 // =============================================================================
 // Channels of one cache
 // =============================================================================
@@ -245,6 +268,7 @@ class tnl_l2_home;
   int unsigned      wback_delay;
   int               wback_latency = -1;   // fixed WbAck latency, or drawn like a grant
   int               wback_latency_max = -1;   // above wback_latency, WbAck drawn from the range between
+  tnl_l2_hold       grant_holds[$];
 
   // Statistics
   int unsigned      fills;
@@ -343,6 +367,78 @@ class tnl_l2_home;
 
   function string where(int unsigned index);
     return (ports > 1) ? $sformatf(" (cache %0d)", index) : "";
+  endfunction
+
+  // ===========================================================================
+  // Grants held for GrantAcks of other lines
+  // ===========================================================================
+  function tnl_l2_hold hold_grants(logic [LINE_ADDR_BITS-1:0] held[$], logic [LINE_ADDR_BITS-1:0] awaited[$]);
+    tnl_l2_hold hold = new();
+    hold.held        = held;
+    hold.awaited     = awaited;
+    hold.armed_cycle = cycle;
+    grant_holds.push_back(hold);
+    return hold;
+  endfunction
+
+  function bit grant_withheld(logic [LINE_ADDR_BITS-1:0] line);
+    foreach (grant_holds[i]) if (grant_holds[i].holds(line)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function void hold_acked(logic [LINE_ADDR_BITS-1:0] line);
+    foreach (grant_holds[i]) begin
+      tnl_l2_hold hold = grant_holds[i];
+      if (hold.released_cycle >= 0 || !hold.awaits(line) || hold.ack_cycle.exists(longint'(line))) continue;
+      hold.ack_cycle[longint'(line)] = cycle;
+      if (hold.ack_cycle.size() == hold.awaited.size()) begin
+        hold.released_cycle = cycle;
+        tb_info($sformatf("held grants of %0d lines released, the last awaited GrantAck (line %h) came %0d cycles after the hold began",
+                          hold.held.size(), {line, 6'b0}, cycle - hold.armed_cycle));
+      end
+    end
+  endfunction
+
+  // A held request past its due cycle by more than held_grant_limit fails the
+  // run, once per hold
+  function void check_holds();
+    foreach (grant_holds[i]) begin
+      tnl_l2_hold hold = grant_holds[i];
+      longint     oldest = -1;
+      string      text = "";
+      if (hold.released_cycle >= 0 || hold.reported) continue;
+      foreach (hold.held[k]) begin
+        tnl_l2_txn txn = line_state(hold.held[k]).active;
+        if (txn == null || txn.kind != TXN_CORE_REQUEST || txn.phase != PHASE_WAIT_GRANT || cycle < txn.due_cycle) continue;
+        if (oldest < 0 || txn.due_cycle < oldest) oldest = txn.due_cycle;
+      end
+      if (oldest < 0 || cycle - oldest <= cfg.held_grant_limit) continue;
+      hold.reported = 1'b1;
+      foreach (hold.held[k]) text = {text, "\n    held ", held_status(hold.held[k])};
+      foreach (hold.awaited[k]) text = {text, "\n    awaited ", awaited_status(hold, hold.awaited[k])};
+      tb_fail($sformatf("grants held for GrantAcks of other lines not released within %0d cycles of their due cycle (hold from cycle %0d)%s",
+                        cfg.held_grant_limit, hold.armed_cycle, text));
+    end
+  endfunction
+
+  function string held_status(logic [LINE_ADDR_BITS-1:0] line);
+    tnl_l2_txn txn = line_state(line).active;
+    if (txn == null || txn.kind != TXN_CORE_REQUEST) return $sformatf("line %h: no request of the block", {line, 6'b0});
+    if (txn.phase != PHASE_WAIT_GRANT) return $sformatf("line %h: %s id %0d REQ in cycle %0d, %s", {line, 6'b0}, txn.op.name(), txn.id,
+                                                       txn.accept_cycle, txn.phase.name());
+    return $sformatf("line %h: %s id %0d REQ in cycle %0d, grant due in cycle %0d and withheld for %0d cycles", {line, 6'b0},
+                     txn.op.name(), txn.id, txn.accept_cycle, txn.due_cycle, cycle - txn.due_cycle);
+  endfunction
+
+  function string awaited_status(tnl_l2_hold hold, logic [LINE_ADDR_BITS-1:0] line);
+    tnl_l2_line state = line_state(line);
+    if (hold.ack_cycle.exists(longint'(line))) return $sformatf("line %h: GrantAck in cycle %0d", {line, 6'b0}, hold.ack_cycle[longint'(line)]);
+    if (state.grant_last_cycle >= hold.armed_cycle) begin
+      return $sformatf("line %h: last grant beat in cycle %0d, no GrantAck for %0d cycles", {line, 6'b0}, state.grant_last_cycle,
+                       cycle - state.grant_last_cycle);
+    end
+    if (state.request_cycle >= hold.armed_cycle) return $sformatf("line %h: REQ in cycle %0d, not granted", {line, 6'b0}, state.request_cycle);
+    return $sformatf("line %h: not requested", {line, 6'b0});
   endfunction
 
   // ===========================================================================
@@ -523,6 +619,7 @@ class tnl_l2_home;
   // ===========================================================================
   function void drive();
     progress_lines();
+    check_holds();
     if (cfg.virtual_rate != 0 && shared_lines.size() != 0 && chance(cfg.virtual_rate)) begin
       void'(add_virtual(chance(500) ? TXN_VIRTUAL_WRITE : TXN_VIRTUAL_READ,
                         shared_lines[rand_below(shared_lines.size())], ports + rand_below(3)));
@@ -623,7 +720,7 @@ class tnl_l2_home;
       end
       if (state.active != null) begin
         tnl_l2_txn txn = state.active;
-        if (txn.phase == PHASE_WAIT_GRANT && cycle >= txn.due_cycle && !state.hold_grant) send_grant(state, txn);
+        if (txn.phase == PHASE_WAIT_GRANT && cycle >= txn.due_cycle && !state.hold_grant && !grant_withheld(line)) send_grant(state, txn);
         if (txn.phase == PHASE_WAIT_ACK && cycle - txn.phase_cycle > 4000) begin
           tb_fail($sformatf("no GrantAck for id %0d line %h within 4000 cycles of its grant%s", txn.id, {line, 6'b0}, where(txn.port)));
           txn.phase_cycle = cycle;
@@ -958,6 +1055,7 @@ class tnl_l2_home;
     end
     txn.ack_sent = 1'b1;
     check_ack_bound(bus, txn);
+    hold_acked(txn.line);
     note_set_ack(bus, txn);
     line_state(txn.line).grant_ack_cycle = cycle;
     install_sum += cycle - txn.phase_cycle;

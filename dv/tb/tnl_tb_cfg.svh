@@ -60,6 +60,7 @@ class tnl_tb_cfg;
   bit          victim_visible = 1'b1;   // victim choices sampled for a printed figure
   bit          ack_bound      = 1'b0;   // a GrantAck over the bound fails the run
   bit          ack_record     = 1'b0;   // one line per installed grant
+  int unsigned held_grant_limit = 3000;   // cycles a grant held for other GrantAcks may wait past its due cycle
 
   // ===========================================================================
   // Walker

@@ -367,6 +367,8 @@ class tnl_tb_tests extends tnl_tb_env;
       "store_walk_younger":   test_store_walk_younger();
       "refusal_load":         test_refusal_load();
       "walk_atomic_snoop":    test_walk_atomic_snoop();
+      "held_grants":          test_held_grants(0);
+      "held_grants_loads":    test_held_grants(1);
       default:          super.run_test(name);
     endcase
   endtask
@@ -4839,6 +4841,231 @@ class tnl_tb_tests extends tnl_tb_env;
       end
     end
     return twice;
+  endfunction
+
+  // ===========================================================================
+  // Grants held for GrantAcks of another hart
+  // ===========================================================================
+  // Another hart holds some lines unacknowledged while it waits for others,
+  // so the home withholds the grants of the first lines until the block has
+  // acknowledged grants of the second ones. Every line is in one set, 4 KiB
+  // apart, with the home at 10 to 50 cycles. The store variant commits stores
+  // to H and the DCACHE_WAYS - 2 lines P1 and on, loads L1 once the P lines
+  // are installed, then Y and X, and holds H and L1 for Y and X. The load
+  // variant loads A1 to A<DCACHE_WAYS>, then Y and X, and holds the A lines.
+  localparam logic [XLEN-1:0] VA_HELD_GRANTS  = 64'h0000_0000_8380_0000;
+  localparam int unsigned     HELD_GRANTS_SET = 45;
+
+  bit          victim_monitor_on;
+  longint      victim_event_cycle[$];
+  int unsigned victim_event_id[$];
+
+  task test_held_grants(bit loads_only);
+    string                     name = loads_only ? "held_grants_loads" : "held_grants";
+    int unsigned               ways = cfg.dcache_ways;
+    logic [XLEN-1:0]           address[$];
+    string                     label[$];
+    logic [LINE_ADDR_BITS-1:0] held[$];
+    logic [LINE_ADDR_BITS-1:0] awaited[$];
+    tnl_op                     stores[$];
+    tnl_op                     loads[$];
+    tnl_op                     fence;
+    tnl_l2_hold                hold;
+    int unsigned               checked_before;
+    int unsigned               waited;
+
+    // Lines and roles
+    for (int k = 0; k < int'(ways) + 2; k++) begin
+      address.push_back(VA_HELD_GRANTS + 64'(HELD_GRANTS_SET) * 64 + 64'(k) * 64'h1000 + 64'(8 * (k % 8)));
+      if (k >= int'(ways)) label.push_back(choose(k == int'(ways), "Y", "X"));
+      else if (loads_only) label.push_back($sformatf("A%0d", k + 1));
+      else if (k == 0) label.push_back("H");
+      else if (k == int'(ways) - 1) label.push_back("L1");
+      else label.push_back($sformatf("P%0d", k));
+    end
+    if (loads_only) for (int k = 0; k < int'(ways); k++) held.push_back(va_line(address[k]));
+    else held = '{va_line(address[0]), va_line(address[ways-1])};
+    awaited = '{va_line(address[ways]), va_line(address[ways+1])};
+
+    setup_bare();
+    cfg.l2_latency_min = 10;
+    cfg.l2_latency_max = 50;
+    cfg.set_full_speed();
+    start_watch();
+    start_victim_monitor();
+    tick(12);
+    checked_before = ref_model.loads_checked;
+    hold = home.hold_grants(held, awaited);
+
+    // Stores to H and the P lines, which stay kept behind H
+    if (!loads_only) begin
+      for (int k = 0; k < int'(ways) - 1; k++) stores.push_back(core.new_op(1, address[k], SIZE_8, 0, 0, label[k]));
+      foreach (stores[i]) core.push(stores[i]);
+      wait_committed(stores[$], 2000, name);
+      for (int k = 1; k < int'(ways) - 1 && !failed; k++) wait_grant_ack(address[k], 2000, name);
+      if (failed) return;
+      tick(20);
+    end
+
+    // Held load lines, each reserving a way
+    for (int k = stores.size(); k < int'(ways); k++) begin
+      loads.push_back(core.new_op(0, address[k], SIZE_8, 0, 0, label[k]));
+      core.push(loads[$]);
+    end
+    for (int k = stores.size(); k < int'(ways) && !failed; k++) wait_request(address[k], 0, 2000, name);
+    for (waited = 0; waited < 200; waited++) begin
+      bit chosen = 1'b1;
+      for (int k = 0; k < int'(ways); k++) if (victim_cycle_of(va_line(address[k])) < 0) chosen = 1'b0;
+      if (chosen) break;
+      tick();
+    end
+    if (failed) return;
+
+    // Y and X, granted after 10 to 50 cycles
+    for (int k = ways; k < int'(ways) + 2; k++) begin
+      loads.push_back(core.new_op(0, address[k], SIZE_8, 0, 0, label[k]));
+      core.push(loads[$]);
+    end
+    for (waited = 0; waited < 1000 && !(line_granted(va_line(address[ways])) && line_granted(va_line(address[ways+1]))); waited++) tick();
+    foreach (address[k]) tb_info($sformatf("%s %s", name, line_events(label[k], va_line(address[k]))));
+    report_held_pattern(name, loads_only, address, label);
+
+    // The home fails the run when the held grants wait past its limit
+    wait_idle(cfg.hang_cycles, name);
+    if (failed) return;
+    fence = core.new_fence(4'b0001, 4'b0011, 0, "w,rw");
+    core.push(fence);
+    wait_op(fence, 4000, name, 1'b0);
+    if (failed) return;
+
+    foreach (address[k]) tb_info($sformatf("%s %s", name, line_events(label[k], va_line(address[k]))));
+    if (hold.released_cycle < 0) begin
+      tb_fail($sformatf("%s: loads done with the held grants never released", name));
+      return;
+    end
+    foreach (held[k]) begin
+      tnl_l2_event request = watch.first(CHAN_REQ, -1, held[k]);
+      tnl_l2_event grant = (request != null) ? watch.grant_of(request) : null;
+      if (grant != null && grant.cycle <= hold.released_cycle) begin
+        tb_fail($sformatf("%s: %s came before the GrantAcks that release it in cycle %0d", name, grant.describe(), hold.released_cycle));
+      end
+    end
+    foreach (loads[i]) begin
+      tnl_op done = done_op(loads[i], name);
+      if (done != null && !done.wb_valid) tb_fail($sformatf("%s: %s committed without data", name, done.describe()));
+    end
+    if (ref_model.loads_checked - checked_before != loads.size()) begin
+      tb_fail($sformatf("%s: %0d loads checked by the reference model, expected %0d", name, ref_model.loads_checked - checked_before,
+                        loads.size()));
+    end
+    $display("MEASURE %s: held grants released in cycle %0d, %0d cycles after the hold began, %0d loads checked, FENCE done in cycle %0d",
+             name, hold.released_cycle, hold.released_cycle - hold.armed_cycle, loads.size(), fence.complete_cycle);
+  endtask
+
+  task start_victim_monitor();
+    if (victim_monitor_on) return;
+    victim_monitor_on = 1'b1;
+    fork
+      forever begin
+        @(posedge vif.clk_i);
+        #8;
+        if (vif.rst_ni) begin
+          for (int unsigned id = 0; id < cfg.mshr_entries; id++) begin
+            if (vif.mshr_victim[id]) begin
+              victim_event_cycle.push_back(cycle);
+              victim_event_id.push_back(id);
+            end
+          end
+        end
+      end
+    join_none
+  endtask
+
+  task wait_grant_ack(logic [XLEN-1:0] vaddr, int unsigned limit, string what);
+    int unsigned waited = 0;
+    while (watch.first(CHAN_ACK_OUT, -1, va_line(vaddr)) == null) begin
+      tick();
+      if (++waited > limit) begin
+        tb_fail($sformatf("%s: no GrantAck of line %h within %0d cycles%s", what, vaddr & ~64'h3f, limit, watch.history(va_line(vaddr))));
+        return;
+      end
+    end
+  endtask
+
+  function bit line_granted(logic [LINE_ADDR_BITS-1:0] line);
+    tnl_l2_event request = watch.first(CHAN_REQ, -1, line);
+    tnl_l2_event grant = (request != null) ? watch.grant_of(request) : null;
+    return grant != null && grant.last_cycle > grant.cycle;
+  endfunction
+
+  // Victim choice of the first request of a line: the first of its MSHR after
+  // the GrantAck that freed the MSHR before the REQ, and not after its own
+  function longint victim_cycle_of(logic [LINE_ADDR_BITS-1:0] line);
+    tnl_l2_event request = watch.first(CHAN_REQ, -1, line);
+    tnl_l2_event grant;
+    tnl_l2_event ack;
+    longint      freed = -1;
+    if (request == null) return -1;
+    grant = watch.grant_of(request);
+    ack   = (grant != null) ? watch.grant_ack_of(grant) : null;
+    foreach (watch.events[i]) begin
+      tnl_l2_event entry = watch.events[i];
+      if (entry.channel == CHAN_ACK_OUT && entry.id == request.id && entry.cycle < request.cycle) freed = entry.cycle;
+    end
+    foreach (victim_event_cycle[i]) begin
+      if (victim_event_id[i] != request.id || victim_event_cycle[i] <= freed) continue;
+      if (ack != null && victim_event_cycle[i] > ack.cycle) break;
+      return victim_event_cycle[i];
+    end
+    return -1;
+  endfunction
+
+  function string cycle_text(longint value);
+    return (value < 0) ? "none" : $sformatf("%0d", value);
+  endfunction
+
+  function string line_events(string role, logic [LINE_ADDR_BITS-1:0] line);
+    tnl_l2_event request = watch.first(CHAN_REQ, -1, line);
+    tnl_l2_event grant;
+    tnl_l2_event ack;
+    if (request == null) return $sformatf("%s line %h: no request", role, {line, 6'b0});
+    grant = watch.grant_of(request);
+    ack   = (grant != null) ? watch.grant_ack_of(grant) : null;
+    return $sformatf("%s line %h: %s id %0d in cycle %0d, victim chosen in cycle %s, grant beats in cycles %s to %s, GrantAck in cycle %s",
+                     role, {line, 6'b0}, choose(request.op == REQ_READ_SHARED, "ReadShared", choose(request.op == REQ_READ_UNIQUE, "ReadUnique", "Upgrade")),
+                     request.id, request.cycle, cycle_text(victim_cycle_of(line)), cycle_text((grant != null) ? grant.cycle : -1),
+                     cycle_text((grant != null) ? grant.last_cycle : -1), cycle_text((ack != null) ? ack.cycle : -1));
+  endfunction
+
+  // Whether the run reached the pattern: every way of the set kept or reserved
+  // by a held request when the grants of Y and X arrive
+  function void report_held_pattern(string name, bit loads_only, logic [XLEN-1:0] address[$], string label[$]);
+    int unsigned ways = cfg.dcache_ways;
+    longint      late_request = -1;
+    longint      late_grant = -1;
+    int unsigned reserved = 0;
+    int unsigned kept = 0;
+    string       missing = "";
+    for (int k = ways; k < int'(ways) + 2; k++) begin
+      tnl_l2_event request = watch.first(CHAN_REQ, -1, va_line(address[k]));
+      tnl_l2_event grant = (request != null) ? watch.grant_of(request) : null;
+      if (request != null && (late_request < 0 || request.cycle < late_request)) late_request = request.cycle;
+      if (grant != null && grant.last_cycle > late_grant) late_grant = grant.last_cycle;
+    end
+    for (int k = 0; k < int'(ways); k++) begin
+      logic [LINE_ADDR_BITS-1:0] line = va_line(address[k]);
+      tnl_l2_event request = watch.first(CHAN_REQ, -1, line);
+      tnl_l2_event grant = (request != null) ? watch.grant_of(request) : null;
+      tnl_l2_event ack = (grant != null) ? watch.grant_ack_of(grant) : null;
+      longint      victim = victim_cycle_of(line);
+      bit          is_kept = !loads_only && k != 0 && k != int'(ways) - 1;
+      if (is_kept && ack != null && late_request >= 0 && ack.cycle < late_request) kept++;
+      else if (!is_kept && victim >= 0 && (grant == null || (late_grant >= 0 && grant.cycle > late_grant))) reserved++;
+      else missing = {missing, " ", label[k]};
+    end
+    tb_info($sformatf("%s pattern: Y and X asked for from cycle %s, their last grant beat in cycle %s, %0d ways held by installed store lines before that, %0d reserved by requests whose grants are held%s",
+                      name, cycle_text(late_request), cycle_text(late_grant), kept, reserved,
+                      choose(missing == "", ", every way of the set", {", not reached for", missing})));
   endfunction
 
   // ===========================================================================
