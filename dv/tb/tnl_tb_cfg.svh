@@ -58,6 +58,7 @@ class tnl_tb_cfg;
   int unsigned grant_m_rate   = 200;
   int unsigned ack_out_delay  = 0;
   int unsigned ack_watch      = 3000;   // testbench watchdog, last beat or Grant to GrantAck
+  int unsigned held_grant_limit = 3000; // cycles a grant held for other GrantAcks may wait past its due cycle
 
   // ===========================================================================
   // Walker
