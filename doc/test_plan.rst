@@ -975,8 +975,8 @@ held_grants           3.8        Committed 8-byte stores to H and to DCACHE_WAYS
                                  the block has sent the GrantAcks of Y and X, as another hart that
                                  holds H and L1 unacknowledged would. The held grants must go out
                                  within 3,000 cycles of their due cycle, and the reference model
-                                 checks every load and final memory. Prints the REQ, victim
-                                 choice, grant and GrantAck cycles of each line.
+                                 checks every load and final memory. Prints the REQ, grant and
+                                 GrantAck cycles of each line.
 held_grants_loads     3.8        Loads of DCACHE_WAYS lines of one set, then of Y and X of that     top
                                  set. The grants of the first DCACHE_WAYS lines are withheld until
                                  the GrantAcks of Y and X. Checks as in held_grants.

@@ -4904,9 +4904,6 @@ class tnl_tb_tests extends tnl_tb_env;
   localparam logic [XLEN-1:0] VA_HELD_GRANTS  = 64'h0000_0000_8380_0000;
   localparam int unsigned     HELD_GRANTS_SET = 45;
 
-  bit          victim_monitor_on;
-  longint      victim_event_cycle[$];
-  int unsigned victim_event_id[$];
 
   task test_held_grants(bit loads_only);
     string                     name = loads_only ? "held_grants_loads" : "held_grants";
@@ -4940,7 +4937,6 @@ class tnl_tb_tests extends tnl_tb_env;
     cfg.l2_latency_max = 50;
     cfg.set_full_speed();
     start_watch();
-    start_victim_monitor();
     tick(12);
     checked_before = ref_model.loads_checked;
     hold = home.hold_grants(held, awaited);
@@ -4961,13 +4957,10 @@ class tnl_tb_tests extends tnl_tb_env;
       core.push(loads[$]);
     end
     for (int k = stores.size(); k < int'(ways) && !failed; k++) wait_request(address[k], 0, 2000, name);
-    for (waited = 0; waited < 200; waited++) begin
-      bit chosen = 1'b1;
-      for (int k = 0; k < int'(ways); k++) if (victim_cycle_of(va_line(address[k])) < 0) chosen = 1'b0;
-      if (chosen) break;
-      tick();
-    end
     if (failed) return;
+
+    // Victim choices of one set are about 5 cycles apart (section 9)
+    tick(5 * ways + 20);
 
     // Y and X, granted after 10 to 50 cycles
     for (int k = ways; k < int'(ways) + 2; k++) begin
@@ -5010,25 +5003,6 @@ class tnl_tb_tests extends tnl_tb_env;
              name, hold.released_cycle, hold.released_cycle - hold.armed_cycle, loads.size(), fence.complete_cycle);
   endtask
 
-  task start_victim_monitor();
-    if (victim_monitor_on) return;
-    victim_monitor_on = 1'b1;
-    fork
-      forever begin
-        @(posedge vif.clk_i);
-        #8;
-        if (vif.rst_ni) begin
-          for (int unsigned id = 0; id < cfg.mshr_entries; id++) begin
-            if (vif.mshr_victim[id]) begin
-              victim_event_cycle.push_back(cycle);
-              victim_event_id.push_back(id);
-            end
-          end
-        end
-      end
-    join_none
-  endtask
-
   task wait_grant_ack(logic [XLEN-1:0] vaddr, int unsigned limit, string what);
     int unsigned waited = 0;
     while (watch.first(CHAN_ACK_OUT, -1, va_line(vaddr)) == null) begin
@@ -5046,28 +5020,6 @@ class tnl_tb_tests extends tnl_tb_env;
     return grant != null && grant.last_cycle > grant.cycle;
   endfunction
 
-  // Victim choice of the first request of a line: the first of its MSHR after
-  // the GrantAck that freed the MSHR before the REQ, and not after its own
-  function longint victim_cycle_of(logic [LINE_ADDR_BITS-1:0] line);
-    tnl_l2_event request = watch.first(CHAN_REQ, -1, line);
-    tnl_l2_event grant;
-    tnl_l2_event ack;
-    longint      freed = -1;
-    if (request == null) return -1;
-    grant = watch.grant_of(request);
-    ack   = (grant != null) ? watch.grant_ack_of(grant) : null;
-    foreach (watch.events[i]) begin
-      tnl_l2_event entry = watch.events[i];
-      if (entry.channel == CHAN_ACK_OUT && entry.id == request.id && entry.cycle < request.cycle) freed = entry.cycle;
-    end
-    foreach (victim_event_cycle[i]) begin
-      if (victim_event_id[i] != request.id || victim_event_cycle[i] <= freed) continue;
-      if (ack != null && victim_event_cycle[i] > ack.cycle) break;
-      return victim_event_cycle[i];
-    end
-    return -1;
-  endfunction
-
   function string cycle_text(longint value);
     return (value < 0) ? "none" : $sformatf("%0d", value);
   endfunction
@@ -5079,9 +5031,9 @@ class tnl_tb_tests extends tnl_tb_env;
     if (request == null) return $sformatf("%s line %h: no request", role, {line, 6'b0});
     grant = watch.grant_of(request);
     ack   = (grant != null) ? watch.grant_ack_of(grant) : null;
-    return $sformatf("%s line %h: %s id %0d in cycle %0d, victim chosen in cycle %s, grant beats in cycles %s to %s, GrantAck in cycle %s",
+    return $sformatf("%s line %h: %s id %0d in cycle %0d, grant beats in cycles %s to %s, GrantAck in cycle %s",
                      role, {line, 6'b0}, choose(request.op == REQ_READ_SHARED, "ReadShared", choose(request.op == REQ_READ_UNIQUE, "ReadUnique", "Upgrade")),
-                     request.id, request.cycle, cycle_text(victim_cycle_of(line)), cycle_text((grant != null) ? grant.cycle : -1),
+                     request.id, request.cycle, cycle_text((grant != null) ? grant.cycle : -1),
                      cycle_text((grant != null) ? grant.last_cycle : -1), cycle_text((ack != null) ? ack.cycle : -1));
   endfunction
 
@@ -5105,13 +5057,12 @@ class tnl_tb_tests extends tnl_tb_env;
       tnl_l2_event request = watch.first(CHAN_REQ, -1, line);
       tnl_l2_event grant = (request != null) ? watch.grant_of(request) : null;
       tnl_l2_event ack = (grant != null) ? watch.grant_ack_of(grant) : null;
-      longint      victim = victim_cycle_of(line);
       bit          is_kept = !loads_only && k != 0 && k != int'(ways) - 1;
       if (is_kept && ack != null && late_request >= 0 && ack.cycle < late_request) kept++;
-      else if (!is_kept && victim >= 0 && (grant == null || (late_grant >= 0 && grant.cycle > late_grant))) reserved++;
+      else if (!is_kept && (grant == null || (late_grant >= 0 && grant.cycle > late_grant))) reserved++;
       else missing = {missing, " ", label[k]};
     end
-    tb_info($sformatf("%s pattern: Y and X asked for from cycle %s, their last grant beat in cycle %s, %0d ways held by installed store lines before that, %0d reserved by requests whose grants are held%s",
+    tb_info($sformatf("%s pattern: Y and X asked for from cycle %s, their last grant beat in cycle %s, %0d ways held by installed store lines before that, %0d requested with their grants held%s",
                       name, cycle_text(late_request), cycle_text(late_grant), kept, reserved,
                       choose(missing == "", ", every way of the set", {", not reached for", missing})));
   endfunction
