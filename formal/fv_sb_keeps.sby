@@ -1,9 +1,9 @@
 # =============================================================================
-# fv_sb_keeps.sby : ways kept or asked for per set, SB 4, 3 ways, 2 sets
+# fv_sb_keeps.sby : kept ways, room and asks per set, SB 4, 3 ways
 # =============================================================================
 
 [options]
-# abc pdr closes in about 12 minutes
+# abc pdr closes in a few seconds
 mode prove
 
 [engines]
