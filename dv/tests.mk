@@ -351,6 +351,14 @@ $(foreach case,queue_idle_sb queue_reserved_sb queue_flush_free queue_snoop, \
   $(eval mshr_$(case)_min_BUILD := mshr_2_1_1_64) \
   $(eval mshr_$(case)_min_ARGS := +seed=1 +case=$(case) +fixed_latency))
 
+# A granted request behind DCACHE_WAYS - 1 ways waiting on withheld grants,
+# at 8 and at 16 ways
+RUNS += mshr_waiting_bound mshr_waiting_bound_w16
+mshr_waiting_bound_BUILD     := mshr_16_4_2_64
+mshr_waiting_bound_ARGS      := +seed=1 +case=waiting_bound
+mshr_waiting_bound_w16_BUILD := mshr_32_4_3_64
+mshr_waiting_bound_w16_ARGS  := +seed=1 +case=waiting_bound
+
 # Fill rate of the MSHRs alone on a streaming miss pattern, 40-cycle L2
 BUILDS += mshr_stream
 mshr_stream_TOP    := tb_mshr

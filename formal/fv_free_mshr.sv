@@ -32,6 +32,8 @@ module fv_free_mshr
     input logic [            2:0] own_line_i,
     input logic [SB_IDX_BITS-1:0] own_entry_i,
     input logic                   own_head_i,
+    input logic [ SB_ENTRIES-1:0] sb_room_i,
+    input logic                   sb_head_ready_i,
 
     // Cache side: locks, victim way, stores
     input logic                lock_i,
@@ -171,6 +173,8 @@ module fv_free_mshr
       .own_req_i         (own_req),
       .own_req_ready_o   (own_req_ready),
       .own_rsp_o         (own_rsp),
+      .sb_room_i         (sb_room_i),
+      .sb_head_ready_i   (sb_head_ready_i),
       .wake_o            (wake),
       .release_o         (release_pulse),
       .coh_req_o         (coh_req),
@@ -321,6 +325,7 @@ module fv_free_mshr
   logic                                        b_hit;
   logic     [WAY_BITS-1:0]                     b_way;
   logic                                        victim_ok;
+  logic                                        waiting_full;
   logic     [LINE_ADDR_BITS-1:0]               victim_line;
   logic                                        store_ok;
 
@@ -351,7 +356,19 @@ module fv_free_mshr
                 !(way_valid[b_set][victim_way_i] && way_line_q[b_set][victim_way_i] == b_line);
   end
 
-  // Outcome of the operation in stage B
+  // DCACHE_WAYS - 1 ways of the set are reserved by requests with no answer
+  always_comb begin
+    int unsigned count;
+    count = 0;
+    for (int unsigned w = 0; w < DCACHE_WAYS; w++) begin
+      if (stage_b_q.waiting[w]) count++;
+    end
+    waiting_full = count >= DCACHE_WAYS - 1;
+  end
+
+  // Outcome of the operation in stage B. A probe that finds its line in S and
+  // the victim choice of a request with no answer are refused while the set
+  // has no room for another waiting way.
   always_comb begin
     perform       = '0;
     perform.valid = stage_b_q.valid;
@@ -362,6 +379,7 @@ module fv_free_mshr
         perform.hit   = b_hit;
         perform.way   = b_way;
         perform.state = b_hit ? way_state_q[b_set][b_way] : MESI_I;
+        perform.retry = b_hit && way_state_q[b_set][b_way] == MESI_S && waiting_full;
       end
       COH_SNP_SHARED, COH_SNP_INVAL: begin
         perform.hit = b_hit;
@@ -373,7 +391,7 @@ module fv_free_mshr
         end
       end
       COH_VICTIM: begin
-        if (!victim_ok || lock_i) begin
+        if (!victim_ok || lock_i || (!stage_b_q.granted && waiting_full)) begin
           perform.retry = 1'b1;
         end else begin
           perform.way   = victim_way_i;
@@ -1223,6 +1241,8 @@ module fv_free_mshr
   // Every cycle with a due request gives one of them a beat or a Grant. A
   // WriteBack or Evict is due WBACK_LIMIT cycles after its last flit, and
   // every cycle with one due carries a WbAck of a due victim or a Grant.
+  // The store-buffer head holds its line at most READY_LIMIT cycles in a row,
+  // because it then drains.
   localparam int unsigned READY_LIMIT = 2;
   localparam int unsigned GRANT_LIMIT = 4;
   localparam int unsigned WBACK_LIMIT = 4;
@@ -1230,6 +1250,7 @@ module fv_free_mshr
 
   logic [WAIT_W-1:0]                    req_stall_q;
   logic [WAIT_W-1:0]                    rsp_stall_q;
+  logic [WAIT_W-1:0]                    head_stall_q;
   logic [MSHR_ENTRIES-1:0][WAIT_W-1:0]  grant_wait_q;
   logic [     VICTIMS-1:0][WAIT_W-1:0]  wback_wait_q;
   logic [MSHR_ENTRIES-1:0]              grant_due;
@@ -1251,11 +1272,13 @@ module fv_free_mshr
     if (!rst_n) begin
       req_stall_q  <= '0;
       rsp_stall_q  <= '0;
+      head_stall_q <= '0;
       grant_wait_q <= '0;
       wback_wait_q <= '0;
     end else begin
       req_stall_q <= (l2_req_valid && !req_ready_i) ? req_stall_q + 1'b1 : '0;
       rsp_stall_q <= (l2_rsp_valid && !rsp_ready_i) ? rsp_stall_q + 1'b1 : '0;
+      head_stall_q <= sb_head_ready_i ? head_stall_q + 1'b1 : '0;
 
       for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
         if (request_q[i].valid && request_q[i].step == GRANT_WAIT && !open_q[request_q[i].line] &&
@@ -1283,6 +1306,7 @@ module fv_free_mshr
     if (rst_n) begin
       assume (!(l2_req_valid && 32'(req_stall_q) >= READY_LIMIT) || req_ready_i);
       assume (!(l2_rsp_valid && 32'(rsp_stall_q) >= READY_LIMIT) || rsp_ready_i);
+      assume (32'(head_stall_q) < READY_LIMIT || !sb_head_ready_i);
       if (grant_due != '0) begin
         assume ((beat_ok && int'(beat_id_i) < MSHR_ENTRIES && grant_due[beat_id_i[ID_W-1:0]]) ||
                 (grant_ok && grant_due[grant_id_i[ID_W-1:0]]));
@@ -1380,6 +1404,27 @@ module fv_free_mshr
   // ===========================================================================
   // Properties
   // ===========================================================================
+  // The check of tnl_mshr_coh that the SYNTHESIS define leaves out: at most
+  // DCACHE_WAYS - 1 ways of a set are reserved by requests with no answer
+  logic waiting_room;
+
+  always_comb begin
+    int unsigned count;
+    waiting_room = 1'b1;
+    for (int unsigned s = 0; s < DCACHE_SETS; s++) begin
+      count = 0;
+      for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
+        if (u_mshr.entry_q[i].valid && u_mshr.entry_q[i].way_valid &&
+            32'(u_mshr.entry_q[i].line[0]) == s &&
+            (u_mshr.entry_q[i].phase == tnl_mshr_pkg::PHASE_REQUEST ||
+             (u_mshr.entry_q[i].phase == tnl_mshr_pkg::PHASE_GRANT && !u_mshr.entry_q[i].answered))) begin
+          count++;
+        end
+      end
+      if (count >= DCACHE_WAYS) waiting_room = 1'b0;
+    end
+  end
+
 `ifdef FV_LIVE
   for (genvar g = 0; g < MSHR_ENTRIES; g++) begin : g_mshr_busy
     always_ff @(posedge clk_i) begin
@@ -1406,6 +1451,7 @@ module fv_free_mshr
   always_ff @(posedge clk_i) begin
     if (rst_n) begin
       a_mshr_alloc_free : assert (mshr_alloc_ok);
+      a_waiting_leaves_one : assert (waiting_room);
       a_mshr_free_once : assert (mshr_free_ok);
       a_mshr_state : assert (mshr_state_ok);
       a_mshr_req_once : assert (mshr_req_ok);
@@ -1446,6 +1492,9 @@ module fv_free_mshr
       c_wbb_cancel : cover (cover_wbb_cancel);
       c_wbb_reuse : cover (cover_wbb_reuse);
       c_queue_take : cover (u_mshr.head_take);
+      c_victim_refused : cover (stage_b_q.valid && stage_b_q.op == COH_VICTIM &&
+                                !stage_b_q.granted && waiting_full);
+      c_probe_refused : cover (stage_b_q.valid && stage_b_q.op == COH_PROBE && perform.retry);
     end
   end
 `endif

@@ -29,6 +29,8 @@ module fv_mshr_snoop
     input logic [            2:0] own_line_i,
     input logic [SB_IDX_BITS-1:0] own_entry_i,
     input logic                   own_head_i,
+    input logic [ SB_ENTRIES-1:0] sb_room_i,
+    input logic                   sb_head_ready_i,
 
     // Cache side: locks, victim way, stores
     input logic                  lock_i,
@@ -174,6 +176,8 @@ module fv_mshr_snoop
       .own_req_i         (own_req),
       .own_req_ready_o   (own_req_ready),
       .own_rsp_o         (own_rsp),
+      .sb_room_i         (sb_room_i),
+      .sb_head_ready_i   (sb_head_ready_i),
       .wake_o            (wake),
       .release_o         (release_pulse),
       .coh_req_o         (coh_req),
@@ -287,6 +291,7 @@ module fv_mshr_snoop
   logic                                        b_hit;
   logic     [WAY_BITS-1:0]                     b_way;
   logic                                        victim_ok;
+  logic                                        waiting_full;
   logic     [LINE_ADDR_BITS-1:0]               victim_line;
   logic                                        store_ok;
 
@@ -317,7 +322,19 @@ module fv_mshr_snoop
                 !(way_valid[b_set][victim_way_i] && way_line_q[b_set][victim_way_i] == b_line);
   end
 
-  // Outcome of the operation in stage B
+  // DCACHE_WAYS - 1 ways of the set are reserved by requests with no answer
+  always_comb begin
+    int unsigned count;
+    count = 0;
+    for (int unsigned w = 0; w < DCACHE_WAYS; w++) begin
+      if (stage_b_q.waiting[w]) count++;
+    end
+    waiting_full = count >= DCACHE_WAYS - 1;
+  end
+
+  // Outcome of the operation in stage B. A probe that finds its line in S and
+  // the victim choice of a request with no answer are refused while the set
+  // has no room for another waiting way.
   always_comb begin
     perform       = '0;
     perform.valid = stage_b_q.valid;
@@ -328,6 +345,7 @@ module fv_mshr_snoop
         perform.hit   = b_hit;
         perform.way   = b_way;
         perform.state = b_hit ? way_state_q[b_set][b_way] : MESI_I;
+        perform.retry = b_hit && way_state_q[b_set][b_way] == MESI_S && waiting_full;
       end
       COH_SNP_SHARED, COH_SNP_INVAL: begin
         perform.hit = b_hit;
@@ -342,7 +360,7 @@ module fv_mshr_snoop
         end
       end
       COH_VICTIM: begin
-        if (!victim_ok || lock_i) begin
+        if (!victim_ok || lock_i || (!stage_b_q.granted && waiting_full)) begin
           perform.retry = 1'b1;
         end else begin
           perform.way   = victim_way_i;
@@ -773,6 +791,27 @@ module fv_mshr_snoop
   // ===========================================================================
   // Properties
   // ===========================================================================
+  // The check of tnl_mshr_coh that the SYNTHESIS define leaves out: at most
+  // DCACHE_WAYS - 1 ways of a set are reserved by requests with no answer
+  logic waiting_room;
+
+  always_comb begin
+    int unsigned count;
+    waiting_room = 1'b1;
+    for (int unsigned s = 0; s < DCACHE_SETS; s++) begin
+      count = 0;
+      for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
+        if (u_mshr.entry_q[i].valid && u_mshr.entry_q[i].way_valid &&
+            32'(u_mshr.entry_q[i].line[0]) == s &&
+            (u_mshr.entry_q[i].phase == tnl_mshr_pkg::PHASE_REQUEST ||
+             (u_mshr.entry_q[i].phase == tnl_mshr_pkg::PHASE_GRANT && !u_mshr.entry_q[i].answered))) begin
+          count++;
+        end
+      end
+      if (count >= DCACHE_WAYS) waiting_room = 1'b0;
+    end
+  end
+
   logic data_right;
   logic owned_once;
   logic copies_single;
@@ -845,6 +884,7 @@ module fv_mshr_snoop
   always_ff @(posedge clk_i) begin
     if (rst_n) begin
       a_snoop_answer : assert (!snoop_wrong);
+      a_waiting_leaves_one : assert (waiting_room);
       a_victim_answer : assert (!victim_wrong);
       a_owned_once_ports : assert (!owned_twice);
       a_tracked : assert (!lost_track);
@@ -865,6 +905,9 @@ module fv_mshr_snoop
       c_early_beat : cover (cover_early_beat);
       c_grant_error : cover (beat_ok && beat_error_i && beat_request.step == GRANT_WAIT);
       c_in_flight : cover (cover_in_flight);
+      c_victim_refused : cover (stage_b_q.valid && stage_b_q.op == COH_VICTIM &&
+                                !stage_b_q.granted && waiting_full);
+      c_probe_refused : cover (stage_b_q.valid && stage_b_q.op == COH_PROBE && perform.retry);
     end
   end
 `endif

@@ -25,6 +25,8 @@ module tb_mshr;
   localparam int unsigned HOME_S = 1;
   localparam int unsigned HOME_OWNER = 2;
   localparam int unsigned TB_LQ = 64;  // LQ entries of the load model
+  localparam int unsigned EARLY_SLOTS = (MSHR_ENTRIES < 5) ? MSHR_ENTRIES : 5;
+  localparam int unsigned ACK_BOUND = 200;  // last beat to GrantAck, waiting_bound case
 
   typedef logic [LINE_ADDR_BITS-1:0] line_t;
   typedef logic [LINE_BITS-1:0] data_t;
@@ -47,6 +49,8 @@ module tb_mshr;
   own_req_t                     own_req;
   logic                         own_req_ready;
   own_rsp_t                     own_rsp;
+  logic        [SB_ENTRIES-1:0] sb_room;
+  logic                         sb_head_ready;
   mshr_wake_t                   wake;
   logic                         release_pulse;
   coh_req_t                     coh_req;
@@ -95,6 +99,8 @@ module tb_mshr;
       .own_req_i         (own_req),
       .own_req_ready_o   (own_req_ready),
       .own_rsp_o         (own_rsp),
+      .sb_room_i         (sb_room),
+      .sb_head_ready_i   (sb_head_ready),
       .wake_o            (wake),
       .release_o         (release_pulse),
       .coh_req_o         (coh_req),
@@ -216,6 +222,8 @@ module tb_mshr;
   logic grant_error[int unsigned];
   logic refused_upgrade[int unsigned];  // Grant with error, the S copy stays
   int unsigned bus_errors_expected[line_t];
+  logic withheld[line_t];  // REQs the home leaves unanswered
+  int unsigned last_beat_of[line_t];
 
   // Interface rules on IDs and lines, tracked from the messages
   logic guarded[line_t];  // victim line until its WbAck
@@ -252,8 +260,48 @@ module tb_mshr;
   int unsigned cache_lock[DCACHE_SETS][DCACHE_WAYS];
   coh_rsp_t coh_pipe[2];
   int unsigned coh_pipe_set[2];
+  logic coh_pipe_lookup[2];
   coh_rsp_t coh_response;
   int unsigned coh_response_set;
+  logic coh_response_lookup;
+  int unsigned rsp_set_q;  // set and kind of the response on coh_rsp
+  logic rsp_lookup_q;
+
+  // Store-buffer view: kept ways per set, entries with room, a ready head
+  logic [DCACHE_WAYS-1:0] keep_mask[DCACHE_SETS];
+  logic sb_directed;  // a directed case drives room, head and keeps
+  logic head_held;
+  int unsigned head_phase_end;
+  logic head_seen;  // sb_head_ready and sb_room one cycle back
+  logic [SB_ENTRIES-1:0] room_seen;
+
+  // Ways reserved by each MSHR ID and its answer, from the coherence
+  // responses, REQ, GNT, ACK in and GrantAck alone
+  typedef struct {
+    logic        reserved;
+    int unsigned set;
+    int unsigned way;
+    logic        answered;
+    logic        early;     // REQ sent before the way was reserved
+  } resv_t;
+
+  resv_t resv[MSHR_ENTRIES];
+  resv_t resv_snap[MSHR_ENTRIES];  // as the MSHR saw it when loading coh_req
+  logic coh_load_seen;
+  int unsigned early_max;
+
+  // Probes and victim choices of MSHRs in flight per set, and the cycle the
+  // last answer was driven
+  int unsigned set_inflight[DCACHE_SETS];
+  int          set_answered_at[DCACHE_SETS];
+
+  int unsigned cover_victim_full;
+  int unsigned cover_probe_full;
+  int unsigned cover_cornered;
+  int unsigned cover_head_refused;
+  int unsigned cover_granted_choice;
+  int unsigned cover_room_ready;
+  int unsigned cover_room_free;
 
   // Coherence tag port accesses per fill, by MSHR ID
   int unsigned port_uses[int unsigned];
@@ -272,6 +320,35 @@ module tb_mshr;
   endfunction
   line_t last_victim;
 
+  // Ways of a set reserved by requests with no answer, the requester's own
+  // left out (requester -1 leaves none out)
+  function automatic logic [MAX_WAYS-1:0] model_waiting(int unsigned set, int requester,
+                                                        logic from_snap);
+    logic [MAX_WAYS-1:0] mask;
+    resv_t               entry;
+    mask = '0;
+    for (int i = 0; i < MSHR_ENTRIES; i++) begin
+      entry = from_snap ? resv_snap[i] : resv[i];
+      if (i != requester && entry.reserved && !entry.answered && entry.set == set) begin
+        mask[entry.way] = 1'b1;
+      end
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [DCACHE_WAYS-1:0] waiting_ways(int unsigned set, int requester);
+    logic [MAX_WAYS-1:0] mask;
+    mask = model_waiting(set, requester, 1'b0);
+    return mask[DCACHE_WAYS-1:0];
+  endfunction
+
+  function automatic int unsigned early_count();
+    int unsigned count;
+    count = 0;
+    for (int i = 0; i < MSHR_ENTRIES; i++) if (resv[i].early) count++;
+    return count;
+  endfunction
+
   function automatic int find_way(line_t line);
     int unsigned set;
     set = set_of(line);
@@ -283,22 +360,40 @@ module tb_mshr;
     return -1;
   endfunction
 
-  function automatic coh_rsp_t coh_execute(coh_req_t op);
-    coh_rsp_t    result;
-    int unsigned set;
-    int          way;
-    int unsigned candidates[$];
+  function automatic coh_rsp_t coh_execute(coh_req_t op, logic lookup);
+    coh_rsp_t               result;
+    int unsigned            set;
+    int                     way;
+    int unsigned            candidates[$];
+    logic [DCACHE_WAYS-1:0] waiting;
+    logic [DCACHE_WAYS-1:0] allowed;
+    logic [DCACHE_WAYS-1:0] valid;
+    logic [DCACHE_WAYS-1:0] pick;
+    logic                   granted;
+    logic                   cornered;
     set          = set_of(op.line);
     result       = '0;
     result.valid = 1'b1;
     result.op    = op.op;
     result.id    = op.id;
     way          = find_way(op.line);
+    waiting      = '0;
+    granted      = 1'b0;
+    if (!lookup && int'(op.id) < MSHR_ENTRIES) begin
+      waiting = waiting_ways(set, int'(op.id));
+      granted = resv[int'(op.id)].answered;
+    end
     case (op.op)
+      // A line in S would be reserved for its Upgrade
       COH_PROBE: begin
         result.hit   = (way >= 0);
         result.way   = (way >= 0) ? WAY_BITS'(way) : '0;
         result.state = (way >= 0) ? cache_st[set][way] : MESI_I;
+        if (!lookup && way >= 0 && cache_st[set][way] == MESI_S &&
+            $countones(waiting) >= DCACHE_WAYS - 1) begin
+          result.retry = 1'b1;
+          cover_probe_full++;
+        end
       end
       COH_SNP_SHARED, COH_SNP_INVAL: begin
         if (way >= 0 && cache_lock[set][way] != 0) begin
@@ -313,19 +408,39 @@ module tb_mshr;
           cache_st[set][way] = (op.op == COH_SNP_SHARED) ? MESI_S : MESI_I;
         end
       end
+      // Invalid ways first, then ways no store-buffer entry keeps. A granted
+      // request whose set is all kept or waiting takes a kept way, unless the
+      // head holds its line and drains without help.
       COH_VICTIM: begin
         if (way >= 0) begin
           fail($sformatf("victim choice for line %h that is present", op.line));
-        end
-        for (int w = 0; w < DCACHE_WAYS; w++) begin
-          if (!op.exclude[w] && cache_lock[set][w] == 0) begin
-            candidates.push_back(w);
-          end
         end
         for (int w = DCACHE_WAYS; w < MAX_WAYS; w++) begin
           if (!op.exclude[w]) begin
             fail("victim exclude leaves a way that does not exist");
           end
+        end
+        if (granted) cover_granted_choice++;
+        for (int w = 0; w < DCACHE_WAYS; w++) begin
+          allowed[w] = !op.exclude[w] && cache_lock[set][w] == 0;
+          valid[w]   = cache_st[set][w] != MESI_I;
+        end
+        cornered = granted && ((keep_mask[set] | waiting) == '1);
+        if (!granted && $countones(waiting) >= DCACHE_WAYS - 1) begin
+          pick = '0;
+          cover_victim_full++;
+        end else if ((allowed & ~keep_mask[set] & ~valid) != '0) begin
+          pick = allowed & ~keep_mask[set] & ~valid;
+        end else if ((allowed & ~keep_mask[set]) != '0) begin
+          pick = allowed & ~keep_mask[set];
+        end else if (cornered && !sb_head_ready) begin
+          pick = allowed;
+        end else begin
+          pick = '0;
+          if (cornered) cover_head_refused++;
+        end
+        for (int w = 0; w < DCACHE_WAYS; w++) begin
+          if (pick[w]) candidates.push_back(w);
         end
         if (candidates.size() == 0) begin
           result.retry = 1'b1;
@@ -335,6 +450,10 @@ module tb_mshr;
           result.way   = WAY_BITS'(way);
           result.state = cache_st[set][way];
           result.tag   = cache_line[set][way][LINE_ADDR_BITS-1:6];
+          if (keep_mask[set][way]) begin
+            keep_mask[set][way] = 1'b0;
+            cover_cornered++;
+          end
           if (cache_st[set][way] == MESI_M) begin
             result.data = cache_data[set][way];
             last_victim = cache_line[set][way];
@@ -435,6 +554,7 @@ module tb_mshr;
   logic        sb_busy          [SB_ENTRIES];
   line_t       sb_line          [SB_ENTRIES];
   int unsigned sb_since         [SB_ENTRIES];
+  int unsigned sb_taken         [SB_ENTRIES];  // cycle the request was taken
 
   int unsigned loads_sent;
   int unsigned loads_woken;
@@ -502,6 +622,54 @@ module tb_mshr;
     return cycle + wback_extra + ($urandom % LATENCY);
   endfunction
 
+  // A probe or victim choice as the MSHRs loaded it, one cycle before it is
+  // seen here, from the reservations and inputs of that cycle
+  function automatic void check_loaded(coh_req_t op);
+    int unsigned         id;
+    logic [MAX_WAYS-1:0] expected;
+    logic                lacking;
+    logic                settled;
+    int unsigned         owners;
+    id = int'(op.id);
+    if (id >= MSHR_ENTRIES) begin
+      fail($sformatf("%s of %h from id %0d", op.op.name(), op.line, id));
+      return;
+    end
+    expected = model_waiting(set_of(op.line), int'(id), 1'b1);
+    if (op.waiting != expected) begin
+      fail($sformatf("%s of %h (id %0d) marks ways %h waiting, the reservations without an answer are %h",
+                     op.op.name(), op.line, id, op.waiting, expected));
+    end
+    if (op.op != COH_VICTIM) return;
+    if (op.granted != resv_snap[id].answered) begin
+      fail($sformatf("victim choice of %h (id %0d) marked granted %0d, answered %0d", op.line, id,
+                     op.granted, resv_snap[id].answered));
+    end
+
+    // Store-buffer entries of the line. One taken at least 8 cycles ago has
+    // surely joined the MSHR, and any entry of the line may have.
+    lacking = 1'b1;
+    settled = 1'b0;
+    owners  = 0;
+    for (int e = 0; e < SB_ENTRIES; e++) begin
+      if (sb_busy[e] && sb_line[e] == op.line) begin
+        owners++;
+        if (room_seen[e]) lacking = 1'b0;
+        if (sb_taken[e] + 8 <= cycle) settled = 1'b1;
+      end
+    end
+    if (owners != 0 && settled && lacking) begin
+      if (head_seen) begin
+        fail($sformatf("victim choice of %h, whose store-buffer entries all lack room, while the head holds its line",
+                       op.line));
+      end else begin
+        cover_room_free++;
+      end
+    end else if (owners != 0 && settled && head_seen) begin
+      cover_room_ready++;
+    end
+  endfunction
+
   // ===========================================================================
   // Cycle model
   // ===========================================================================
@@ -509,18 +677,51 @@ module tb_mshr;
     if (rst_n) begin
       cycle <= cycle + 1;
 
+      // ---- probes and victim choices as the MSHRs loaded them ----
+      if (coh_load_seen && coh_req.valid && !dut.u_coh.pre_q &&
+          coh_req.op inside {COH_PROBE, COH_VICTIM}) begin
+        check_loaded(coh_req);
+      end
+      coh_load_seen = !coh_req.valid || coh_ready;
+      head_seen     = sb_head_ready;
+      room_seen     = sb_room;
+      resv_snap     = resv;
+
+      // ---- reservations made by the response the MSHRs took ----
+      if (coh_rsp.valid && !rsp_lookup_q && !coh_rsp.retry && int'(coh_rsp.id) < MSHR_ENTRIES &&
+          (coh_rsp.op == COH_VICTIM ||
+           (coh_rsp.op == COH_PROBE && coh_rsp.hit && coh_rsp.state == MESI_S))) begin
+        int unsigned id;
+        id = int'(coh_rsp.id);
+        resv[id].reserved = 1'b1;
+        resv[id].set      = rsp_set_q;
+        resv[id].way      = int'(coh_rsp.way);
+        resv[id].early    = 1'b0;
+        if (coh_rsp.op == COH_PROBE) resv[id].answered = 1'b0;
+      end
+
       // ---- coherence port: response pipe and fills ----
       // accepted at h, answered during h + COH_LATENCY
       coh_response = coh_pipe[1];
-      if (coh_response.valid && coh_response.retry &&
-          !(coh_response.op inside {COH_SNP_SHARED, COH_SNP_INVAL})) begin
+      coh_response_lookup = coh_pipe_lookup[1];
+      // Probes count as extra when they are sent, retried or not
+      if (coh_response.valid && coh_response.retry && !coh_response_lookup &&
+          !(coh_response.op inside {COH_SNP_SHARED, COH_SNP_INVAL, COH_PROBE})) begin
         port_extra[int'(coh_response.id)]++;
       end
       coh_response_set = coh_pipe_set[1];
+      if (coh_response.valid && !coh_response_lookup &&
+          coh_response.op inside {COH_PROBE, COH_VICTIM}) begin
+        set_inflight[coh_response_set]--;
+        set_answered_at[coh_response_set] = int'(cycle);
+      end
       coh_pipe[1] = coh_pipe[0];
       coh_pipe_set[1] = coh_pipe_set[0];
+      coh_pipe_lookup[1] = coh_pipe_lookup[0];
       coh_pipe[0] = '0;
-      if (coh_req.valid && coh_ready && !(coh_req.op inside {COH_SNP_SHARED, COH_SNP_INVAL})) begin
+      coh_pipe_lookup[0] = 1'b0;
+      if (coh_req.valid && coh_ready && !dut.u_coh.pre_q &&
+          !(coh_req.op inside {COH_SNP_SHARED, COH_SNP_INVAL})) begin
         int unsigned id;
         id = int'(coh_req.id);
         // a new line under this ID is a new allocation, even when the last one
@@ -549,16 +750,32 @@ module tb_mshr;
       end
       coh_pipe_set[0] = set_of(coh_req.line);
 
+      // One probe or victim choice of a set in flight, and the next taken
+      // no sooner than the MSHRs can have seen the answer
       if (coh_req.valid && coh_ready) begin
-        coh_pipe[0] = coh_execute(coh_req);
+        logic lookup;
+        lookup = dut.u_coh.pre_q;
+        if (!lookup && coh_req.op inside {COH_PROBE, COH_VICTIM}) begin
+          int unsigned set;
+          set = set_of(coh_req.line);
+          if (set_inflight[set] != 0 || int'(cycle) < set_answered_at[set] + 3) begin
+            fail($sformatf("%s of %h while another probe or victim choice of set %0d is in flight",
+                           coh_req.op.name(), coh_req.line, set));
+          end
+          set_inflight[set]++;
+        end
+        coh_pipe[0] = coh_execute(coh_req, lookup);
+        coh_pipe_lookup[0] = lookup;
       end
       // A probe or victim row carries every install taken up to this edge,
       // the one taken now included, as the cache forwards its tag writes
       if (coh_response.valid && coh_response.op inside {COH_PROBE, COH_VICTIM}) begin
         coh_response.row = set_row(coh_response_set);
       end
-      coh_rsp   <= coh_response;
-      coh_ready <= STREAM ? 1'b1 : logic'(chance(85));
+      coh_rsp      <= coh_response;
+      coh_ready    <= STREAM ? 1'b1 : logic'(chance(85));
+      rsp_set_q    = coh_response_set;
+      rsp_lookup_q = coh_response_lookup;
 
       if (fill.valid) begin
         if (cache_st[fill.set][fill.way] != MESI_I) begin
@@ -800,6 +1017,7 @@ module tb_mshr;
 
       if (own_req.valid && own_req_ready) begin
         own_req <= '0;
+        sb_taken[own_req.entry] = cycle;
       end else if (!own_req.valid && stimulus_on && STREAM == 0 && chance(8) != 0) begin
         int unsigned entry;
         entry = $urandom % SB_ENTRIES;
@@ -814,6 +1032,7 @@ module tb_mshr;
           sb_busy[entry]  = 1'b1;
           sb_line[entry]  = line;
           sb_since[entry] = cycle;
+          sb_taken[entry] = cycle + WATCHDOG;
         end
       end
       for (int s = 0; s < SB_ENTRIES; s++) begin
@@ -912,6 +1131,9 @@ module tb_mshr;
         end
         if (ack_at.exists(int'(req.id))) reuse_add(3, cycle - ack_at[int'(req.id)]);
         req_at[int'(req.id)] = cycle;
+        if (int'(req.id) < MSHR_ENTRIES && !resv[int'(req.id)].reserved) begin
+          resv[int'(req.id)].early = 1'b1;
+        end
 
         home_reqs.push_back(
             '{op: req.op, id: int'(req.id), line: req.addr[PA_BITS-1:LINE_OFF_BITS],
@@ -921,7 +1143,8 @@ module tb_mshr;
       req_ready <= (STREAM != 0) ? 1'b1 : logic'(chance(75));
 
       for (int k = 0; k < home_reqs.size(); k++) begin
-        if (home_reqs[k].due <= cycle && line_busy[home_reqs[k].line] == 0) begin
+        if (home_reqs[k].due <= cycle && line_busy[home_reqs[k].line] == 0 &&
+            !withheld.exists(home_reqs[k].line)) begin
           home_req_t hr;
           l2_gnt_t   msg;
           logic      error;
@@ -1024,6 +1247,8 @@ module tb_mshr;
       // ---- L2 home: GNT (never waits) and ACK in ----
       if (gnt_valid && !gnt_ready) fail("GNT not ready out of reset");
       if (gnt_valid && gnt_ready) begin
+        if (gnt.op == GNT_DATA && int'(gnt.id) < MSHR_ENTRIES) resv[int'(gnt.id)].answered = 1'b1;
+        if (gnt.op == GNT_DATA && gnt.last) last_beat_of[granted_line[int'(gnt.id)]] = cycle;
         if (gnt.op == GNT_DATA && !gnt.beat) begin
           first_beat_at[int'(gnt.id)] = cycle;
           if (req_at.exists(int'(gnt.id))) reuse_add(0, cycle - req_at[int'(gnt.id)]);
@@ -1053,6 +1278,7 @@ module tb_mshr;
           end
         end else if (ack_in.op == ACK_GRANT) begin
           ack_owed[int'(ack_in.id)] = 1'b1;
+          if (int'(ack_in.id) < MSHR_ENTRIES) resv[int'(ack_in.id)].answered = 1'b1;
         end
       end
       if (ack_queue.size() != 0) begin
@@ -1068,6 +1294,7 @@ module tb_mshr;
         int unsigned id;
         line_t       line;
         id = int'(ack_out.id);
+        if (id < MSHR_ENTRIES) resv[id] = '{reserved: 1'b0, set: 0, way: 0, answered: 1'b0, early: 1'b0};
         if (!ack_owed.exists(id) || !ack_owed[id]) begin
           fail($sformatf("GrantAck for id %0d without a grant", id));
         end else begin
@@ -1230,6 +1457,40 @@ module tb_mshr;
       end
       rsp_ready <= (STREAM != 0) ? 1'b1 : logic'(chance(rsp_ready_pct));
 
+      // ---- early-grant slots: a REQ out before its way is reserved ----
+      if (early_count() > EARLY_SLOTS) begin
+        fail($sformatf("%0d requests sent ahead of their way, %0d early-grant slots", early_count(),
+                       EARLY_SLOTS));
+      end
+      if (early_count() > early_max) early_max = early_count();
+
+      // ---- store buffer: room, head and kept ways ----
+      // In some stretches the head stays ready throughout. Kept ways change
+      // now and then, at most DCACHE_WAYS - 1 of a set, and drain away
+      // faster while the head is held ready.
+      if (STREAM == 0 && !sb_directed) begin
+        int unsigned set;
+        int unsigned way;
+        if (cycle >= head_phase_end) begin
+          head_held      = logic'(chance(40));
+          head_phase_end = cycle + 200 + $urandom % 1200;
+        end
+        sb_head_ready <= head_held || logic'(chance(30));
+        for (int e = 0; e < SB_ENTRIES; e++) begin
+          if (chance(2) != 0) sb_room[e] <= logic'(chance(60));
+        end
+        if (chance(3) != 0) begin
+          set = ($urandom % USED_SETS) % DCACHE_SETS;
+          way = $urandom % DCACHE_WAYS;
+          if (keep_mask[set][way]) begin
+            keep_mask[set][way] = 1'b0;
+          end else if ($countones(keep_mask[set]) < DCACHE_WAYS - 1 &&
+                       (!head_held || chance(30) != 0)) begin
+            keep_mask[set][way] = 1'b1;
+          end
+        end
+      end
+
       // ---- watchdog on waiting loads ----
       if (waiters.size() != 0 && cycle > waiters[0].since + WATCHDOG) begin
         fail($sformatf("load to %h waits on id %0d forever", waiters[0].line, waiters[0].id));
@@ -1376,6 +1637,7 @@ module tb_mshr;
     sb_busy[entry]  = 1'b1;
     sb_line[entry]  = line;
     sb_since[entry] = cycle;
+    sb_taken[entry] = cycle + WATCHDOG;
   endtask
 
   task automatic wait_own(int unsigned entry, int unsigned bound, string what);
@@ -1420,6 +1682,99 @@ module tb_mshr;
     foreach (waiters[k]) if (waiters[k].queued) n++;
     return n;
   endfunction
+
+  // DCACHE_WAYS - 1 ways of the set reserved and the other early-grant slots
+  // held by requests whose grants the home withholds. Then one more request
+  // of the set is granted (WAIT_FREE, WAIT_KEPT), or a store asks for the
+  // line in S in the last way (WAIT_PROBE). Sets from USED_SETS on see no
+  // random locks.
+  typedef enum {
+    WAIT_FREE,
+    WAIT_KEPT,
+    WAIT_PROBE
+  } wait_case_e;
+
+  task automatic waiting_bound(int unsigned set, wait_case_e kind);
+    line_t       lines[$];
+    line_t       last;
+    int unsigned start;
+    int unsigned refused;
+    int unsigned cornered;
+    int unsigned probes;
+    logic        ready;
+    refused  = cover_victim_full;
+    cornered = cover_cornered;
+    probes   = cover_probe_full;
+
+    // The S line of way 3 is kept out of victim choice until the set is full
+    if (kind == WAIT_PROBE) keep_mask[set][3] = 1'b1;
+    for (int unsigned k = 0; k < DCACHE_WAYS + EARLY_SLOTS - 2; k++) begin
+      lines.push_back(fresh_line(set));
+      withheld[lines[k]] = 1'b1;
+      load_at(k % LOAD_PIPES, lines[k]);
+    end
+
+    start = cycle;
+    ready = 1'b0;
+    while (!ready && cycle < start + 20 * LATENCY) begin
+      @(negedge clk);
+      ready = $countones(waiting_ways(set, -1)) == DCACHE_WAYS - 1 &&
+              early_count() == EARLY_SLOTS - 1;
+    end
+    if (!ready) begin
+      fail($sformatf("set %0d: %0d ways waiting and %0d requests sent early, not %0d and %0d", set,
+                     $countones(waiting_ways(set, -1)), early_count(), DCACHE_WAYS - 1,
+                     EARLY_SLOTS - 1));
+    end else if (kind == WAIT_PROBE) begin
+      keep_mask[set] = '0;
+      last = initial_line(set, 3);
+      if (find_way(last) != 3 || cache_st[set][3] != MESI_S) begin
+        fail($sformatf("set %0d: line %h is not in S in way 3", set, last));
+      end
+      own_at(1, last);
+      start = cycle;
+      while (cover_probe_full == probes && cycle < start + 10 * LATENCY) @(negedge clk);
+      if (cover_probe_full == probes) begin
+        fail($sformatf("set %0d: no probe of %h in S was refused", set, last));
+      end
+      repeat (4 * LATENCY) @(negedge clk);
+      if (!sb_busy[1]) fail($sformatf("set %0d: store to %h answered with every way waiting", set, last));
+      $display("set %0d, line in S: %0d probes refused with %0d ways waiting", set,
+               cover_probe_full - probes, $countones(waiting_ways(set, -1)));
+    end else begin
+      if (kind == WAIT_KEPT) keep_mask[set] = ~waiting_ways(set, -1);
+      last = fresh_line(set);
+      load_at(0, last);
+      start = cycle;
+      while (!last_beat_of.exists(last) && cycle < start + 10 * LATENCY) @(negedge clk);
+      if (!last_beat_of.exists(last)) begin
+        fail($sformatf("request of %h behind %0d waiting ways was never granted", last,
+                       DCACHE_WAYS - 1));
+      end else begin
+        while (!ack_cycle.exists(last) && cycle < last_beat_of[last] + ACK_BOUND) @(negedge clk);
+        if (!ack_cycle.exists(last)) begin
+          fail($sformatf("no GrantAck for %h within %0d cycles of its grant, %0d ways of set %0d waiting",
+                         last, ACK_BOUND, DCACHE_WAYS - 1, set));
+        end else begin
+          $display("set %0d, last way %s: GrantAck of %h %0d cycles after its grant, %0d ways waiting",
+                   set, (kind == WAIT_KEPT) ? "kept" : "free", last,
+                   ack_cycle[last] - last_beat_of[last], $countones(waiting_ways(set, -1)));
+        end
+      end
+      if (cover_victim_full == refused) fail($sformatf("set %0d: no victim choice was refused", set));
+      if (kind == WAIT_KEPT && cover_cornered == cornered) begin
+        fail($sformatf("set %0d: the granted request did not take the kept way", set));
+      end
+    end
+
+    foreach (lines[k]) withheld.delete(lines[k]);
+    keep_mask[set] = '0;
+    start = cycle;
+    while ((waiters.size() != 0 || sb_any_busy()) && cycle < start + 40 * LATENCY) @(negedge clk);
+    if (waiters.size() != 0 || sb_any_busy()) begin
+      fail($sformatf("set %0d: requests not answered once the grants were given", set));
+    end
+  endtask
 
   task automatic run_case();
     line_t lines[$];
@@ -1520,6 +1875,24 @@ module tb_mshr;
         wait_own(1, 6 * LATENCY, "SB request whose S line was snooped while queued");
       end
 
+      // With every other way of its set waiting on withheld grants, a granted
+      // request takes the last way, free or kept by the store buffer, and
+      // sends its GrantAck in bounded time. A probe of a line in S is refused.
+      "waiting_bound": begin
+        if (MSHR_ENTRIES < DCACHE_WAYS + EARLY_SLOTS + 1 || DCACHE_SETS < USED_SETS + 3) begin
+          fail($sformatf("case waiting_bound needs %0d MSHRs and %0d sets",
+                         DCACHE_WAYS + EARLY_SLOTS + 1, USED_SETS + 3));
+        end else begin
+          waiting_bound(USED_SETS, WAIT_FREE);
+          waiting_bound(USED_SETS + 1, WAIT_KEPT);
+          waiting_bound(USED_SETS + 2, WAIT_PROBE);
+          if (early_max != EARLY_SLOTS) begin
+            fail($sformatf("at most %0d requests were sent ahead of their way, %0d early-grant slots",
+                           early_max, EARLY_SLOTS));
+          end
+        end
+      end
+
       default: fail($sformatf("unknown case %s", case_name));
     endcase
   endtask
@@ -1582,7 +1955,40 @@ module tb_mshr;
     rsp_first      = '0;
     stream_next    = {1'b1, 25'h0, 6'h0};
     last_victim    = pool_line();
-    for (int k = 0; k < 2; k++) coh_pipe[k] = '0;
+    for (int k = 0; k < 2; k++) begin
+      coh_pipe[k]        = '0;
+      coh_pipe_lookup[k] = 1'b0;
+    end
+    coh_response_lookup  = 1'b0;
+    rsp_set_q            = 0;
+    rsp_lookup_q         = 1'b0;
+    coh_load_seen        = 1'b1;
+    early_max            = 0;
+    cover_victim_full    = 0;
+    cover_probe_full     = 0;
+    cover_cornered       = 0;
+    cover_head_refused   = 0;
+    cover_granted_choice = 0;
+    cover_room_ready     = 0;
+    cover_room_free      = 0;
+    for (int i = 0; i < MSHR_ENTRIES; i++) begin
+      resv[i] = '{reserved: 1'b0, set: 0, way: 0, answered: 1'b0, early: 1'b0};
+    end
+    resv_snap = resv;
+    for (int s = 0; s < DCACHE_SETS; s++) begin
+      keep_mask[s]       = '0;
+      set_inflight[s]    = 0;
+      set_answered_at[s] = -8;
+    end
+
+    // The directed cases start with a quiet store buffer
+    sb_directed    = (case_name != "");
+    sb_room        = '1;
+    sb_head_ready  = 1'b0;
+    head_held      = 1'b0;
+    head_phase_end = 0;
+    head_seen      = 1'b0;
+    room_seen      = '1;
     for (int k = 0; k < 256; k++)
     other_txn[k] = '{write: 1'b0, line: '0, snoop_id: '0, open: 1'b0};
     for (int p = 0; p < LOAD_PIPES; p++) begin
@@ -1596,6 +2002,7 @@ module tb_mshr;
       sb_busy[s]  = 1'b0;
       sb_line[s]  = '0;
       sb_since[s] = 0;
+      sb_taken[s] = 0;
     end
 
     // Start with every way valid: M lines in the streaming run, a mix otherwise
@@ -1695,6 +2102,12 @@ module tb_mshr;
         "coherence tag port: %0d fills, %0.2f accesses per fill, at most %0d with probes and retries",
         port_fills, (port_fills != 0) ? real'(port_total) / real'(port_fills) : 0.0, port_max);
     $display("uncached reads %0d writes %0d errors %0d", io_reads, io_writes, io_errors);
+    $display(
+        "waiting ways: victim choices refused %0d, probes in S refused %0d, granted choices %0d, kept ways taken %0d, refused with the head ready %0d",
+        cover_victim_full, cover_probe_full, cover_granted_choice, cover_cornered, cover_head_refused);
+    $display(
+        "early-grant slots: at most %0d of %0d in use; ownership victim choices without room %0d (head not ready), with room and the head ready %0d",
+        early_max, EARLY_SLOTS, cover_room_free, cover_room_ready);
     if (STREAM == 0 && case_name == "" && io_reads + io_writes == 0) fail("no uncached access completed");
     if (STREAM == 0 && case_name == "" && refused_upgrades == 0) fail("no Upgrade was refused");
     if (STREAM != 0) begin
