@@ -271,18 +271,29 @@ module fv_sb_keeps
   logic [SB_ENTRIES-1:0] ask_rule_q;
   logic [SB_ENTRIES-1:0] room_rule_q;
   logic [SB_ENTRIES-1:0] held_no_room_q;
+  logic [SB_ENTRIES-1:0] live_q;
+  logic                  head_rule_q;
+  logic                  run_q;
 
+  // room_o and head_ready_o leave from flops, one cycle after the state
+  // they describe
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
       load_q         <= 1'b0;
       ask_rule_q     <= '0;
       room_rule_q    <= '0;
       held_no_room_q <= '0;
+      live_q         <= '0;
+      head_rule_q    <= 1'b0;
+      run_q          <= 1'b0;
     end else begin
       load_q         <= !own_req.valid || own_req_ready_i;
       ask_rule_q     <= ask_rule;
       room_rule_q    <= room_rule;
       held_no_room_q <= way_user & u_sb.owned_q & ~room_rule;
+      live_q         <= live;
+      head_rule_q    <= head_rule;
+      run_q          <= 1'b1;
     end
   end
 
@@ -310,14 +321,14 @@ module fv_sb_keeps
     always_ff @(posedge clk_i) begin
       if (rst_n) begin
         a_keep_room : assert (!keep[e].valid || room_rule[e]);
-        a_room : assert (!live[e] || (room[e] == room_rule[e]));
+        a_room : assert (!run_q || !live_q[e] || (room[e] == room_rule_q[e]));
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (rst_n) begin
-      a_head_ready : assert (head_ready == head_rule);
+      a_head_ready : assert (!run_q || (head_ready == head_rule_q));
       a_ask_limit : assert (!new_ask || ask_rule_q[own_req.entry[IDX_BITS-1:0]]);
     end
   end

@@ -476,19 +476,34 @@ module tb_sb;
     if (head_wait >= int'(LONG_WAIT) && (want & ~(h >= 0 ? (1 << ent[h].slot) : 0)) != '0) n_keep_long++;
   endtask
 
-  // Room of every live entry, and a head that may drain its line. Free and
+  // Room of every live entry, and a head that may drain its line, both from
+  // flops and so judged against the state of the cycle before. Free and
   // lingering slots have no room to check.
+  bit                  room_known;
+  bit [SB_ENTRIES-1:0] room_live_q;
+  bit [SB_ENTRIES-1:0] room_want_q;
+  int                  room_older_q [SB_ENTRIES];
+  bit                  head_want_q;
+
   task automatic check_room(int h);
-    bit want;
+    if (room_known && !first_after_reset) begin
+      for (int slot = 0; slot < SB_ENTRIES; slot++) begin
+        if (room_live_q[slot] && room[slot] !== room_want_q[slot]) begin
+          fail($sformatf("room of slot %0d is %0b with %0d older entries of its set a cycle before", slot,
+                         room[slot], room_older_q[slot]));
+        end
+      end
+      if (head_ready !== head_want_q) fail($sformatf("head ready %0b expected %0b", head_ready, head_want_q));
+    end
+    room_live_q = '0;
     foreach (active[i]) begin
       int id = active[i];
-      if (room[ent[id].slot] !== set_room(id)) begin
-        fail($sformatf("room of slot %0d is %0b with %0d older entries of its set", ent[id].slot,
-                       room[ent[id].slot], older_in_set(id)));
-      end
+      room_live_q[ent[id].slot]  = 1'b1;
+      room_want_q[ent[id].slot]  = set_room(id);
+      room_older_q[ent[id].slot] = older_in_set(id);
     end
-    want = (h >= 0) && !ent[h].io && ent[h].owned;
-    if (head_ready !== want) fail($sformatf("head ready %0b expected %0b", head_ready, want));
+    head_want_q = (h >= 0) && !ent[h].io && ent[h].owned;
+    room_known  = 1'b1;
   endtask
 
   // A request loaded at the last edge for an entry behind the head came from
