@@ -36,6 +36,7 @@ module tnl_tb_sva
   logic                  rsp_middle_q;
   l2_rsp_t               rsp_head_q;
   logic                  head_fault;
+  logic                  head_flushed;
   logic                  head_fault_q;
   rob_tag_t              head_fault_rob_q;
 
@@ -96,11 +97,16 @@ module tnl_tb_sva
     end
   end
 
+  // Judge a flush by the head's tag, not the kept one, because the kept tag is
+  // stale until the head faults and a flush of younger ops can come in the
+  // cycle of the fault
+  assign head_flushed = bus.flush_valid && !rob_older(bus.commit_ptr, bus.flush_rob);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_fault_q     <= 1'b0;
       head_fault_rob_q <= '0;
-    end else if (bus.kill || (bus.flush_valid && !rob_older(head_fault_rob_q, bus.flush_rob))) begin
+    end else if (bus.kill || head_flushed) begin
       head_fault_q <= 1'b0;
     end else if (head_fault) begin
       head_fault_q     <= 1'b1;
