@@ -29,11 +29,9 @@ module tnl_mshr
     input  logic        [LQ_ENTRIES-1:0] lq_kill_i,
 
     // Store-buffer ownership
-    input  own_req_t                  own_req_i,
-    output logic                      own_req_ready_o,
-    output own_rsp_t                  own_rsp_o,
-    input  logic     [SB_ENTRIES-1:0] sb_room_i,
-    input  logic                      sb_head_ready_i,
+    input  own_req_t own_req_i,
+    output logic     own_req_ready_o,
+    output own_rsp_t own_rsp_o,
 
     // Wake waiting loads
     output mshr_wake_t wake_o,
@@ -535,8 +533,6 @@ module tnl_mshr
       .wbb_free_i      (wbb_free),
       .victim_free_i   (victim_free),
       .take_o          (coh_take),
-      .room_i          (MAX_OWNERS'(sb_room_i)),
-      .head_ready_i    (sb_head_ready_i),
       .victim_reserve_o(wbb_reserve),
       .pre_want_i      (pre_want),
       .pre_index_i     (pre_index),

@@ -25,10 +25,6 @@ module tnl_mshr_coh
     output logic        [MSHR_ENTRIES-1:0] take_o,
     output logic                           victim_reserve_o,
 
-    // Store-buffer entries with room in their set, and a head that drains
-    input logic [MAX_OWNERS-1:0] room_i,
-    input logic                  head_ready_i,
-
     // Lookups of queued ownership requests, answered by queue index
     input  logic                      pre_want_i,
     input  logic [       QUEUE_W-1:0] pre_index_i,
@@ -190,20 +186,8 @@ module tnl_mshr_coh
   logic                    offer_hit;
   logic [    MAX_WAYS-1:0] exclude;
   logic [    MAX_WAYS-1:0] waiting;
-  logic [MSHR_ENTRIES-1:0] room_wait;
 
   assign coh_load = !coh_q.valid || coh_ready_i;
-
-  // An ownership request whose store-buffer entries all lack room in their
-  // set takes no way while the head of the store buffer holds its line. The
-  // drain then gives it room within a bounded time, and its line is kept
-  // once installed rather than left to the next victim choice of the set.
-  always_comb begin
-    for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
-      room_wait[i] = head_ready_i && (entry_i[i].owners != '0) &&
-                     ((entry_i[i].owners & room_i) == '0);
-    end
-  end
 
   // Installs go ahead of probes and victim choices, because each one frees
   // an MSHR. A probe may reserve the way of a line in S, so probes and
@@ -215,7 +199,7 @@ module tnl_mshr_coh
         PHASE_PROBE: coh_want[i] = entry_i[i].valid && !set_busy_i[set_of(entry_i[i].line)];
         PHASE_VICTIM:
         coh_want[i] = entry_i[i].valid && !set_busy_i[set_of(entry_i[i].line)] && wbb_free_i &&
-            victim_free_i && !room_wait[i];
+            victim_free_i;
         PHASE_INSTALL: coh_want[i] = entry_i[i].valid && !snoop_queued[i];
         default: coh_want[i] = 1'b0;
       endcase

@@ -37,10 +37,9 @@ module tnl_sb
     input  logic          [DC_BANKS-1:0] drain_gnt_i,
     output dc_lock_t                     lock_o,
 
-    // Held lines kept from every victim choice, entries with room in their
-    // set, and a head that holds its line
+    // Held lines kept from every victim choice, and a head that holds its
+    // line
     output sb_keep_t [SB_ENTRIES-1:0] keep_o,
-    output logic     [SB_ENTRIES-1:0] room_o,
     output logic                      head_ready_o,
 
     // Atomics
@@ -68,10 +67,9 @@ module tnl_sb
   localparam int unsigned URGENT_CYCLES = 8;
   localparam int unsigned REFUSE_BITS = $clog2(URGENT_CYCLES + 1);
   localparam int unsigned LINE_BITS = LINE_BYTES * 8;
-  // Older entries of its set with which an entry may keep its way, or ask
-  localparam int unsigned KEEP_AHEAD = DCACHE_WAYS - 2;
-  localparam int unsigned ASK_AHEAD = DCACHE_WAYS + 3;
-  localparam int unsigned AHEAD_BITS = $clog2(SB_ENTRIES + 1);
+  // Older entries of its set with which an entry behind the head may ask
+  localparam int unsigned ASK_AHEAD = DCACHE_WAYS - 2;
+  localparam int unsigned AHEAD_BITS = $clog2(ASK_AHEAD + 2);
 
   typedef logic [SB_ENTRIES-1:0] vec_t;
   typedef logic [IDX_BITS-1:0] idx_t;
@@ -451,7 +449,6 @@ module tnl_sb
   vec_t     from_head;
   vec_t     way_user;
   vec_t     set_room;
-  vec_t     ask_room;
   vec_t     early_need;
   logic     head_ask;
   logic     own_load;
@@ -459,12 +456,11 @@ module tnl_sb
   idx_t     ask_idx;
   own_req_t own_req_d;
 
-  // An entry has room in its set while at most DCACHE_WAYS - 2 older entries
-  // are of that set, and only such entries keep their ways, which leaves one
-  // way of every set to other requests. An entry asks for its line while at
-  // most DCACHE_WAYS + 3 older entries are of its set, so the lines of a set
-  // are granted ahead of the drain. A grant of an entry without room waits
-  // for the drain in the MSHRs. The head asks at once.
+  // An entry behind the head asks only while at most DCACHE_WAYS - 2 older
+  // entries hold a line of its set, so the entries of one set that hold or
+  // ask for lines are always among its DCACHE_WAYS - 1 oldest. Their kept
+  // ways then leave one way of the set to other requests. The head asks at
+  // once, and no older entry is of its set.
   //
   // Valid entries run from the head, so f is older than e when both are on
   // the same side of the head pointer and f has the lower index, or when only
@@ -479,17 +475,19 @@ module tnl_sb
       ahead = '0;
       for (int f = 0; f < SB_ENTRIES; f++) begin
         older = (from_head[f] == from_head[e]) ? (f < e) : from_head[f];
-        ahead = ahead + AHEAD_BITS'((f != e) && way_user[f] && older
-                                    && (line_q[f][SET_W-1:0] == line_q[e][SET_W-1:0]));
+        if ((f != e) && way_user[f] && older
+            && (line_q[f][SET_W-1:0] == line_q[e][SET_W-1:0])
+            && (ahead != AHEAD_BITS'(ASK_AHEAD + 1))) begin
+          ahead = ahead + 1'b1;
+        end
       end
-      set_room[e] = 32'(ahead) <= KEEP_AHEAD;
-      ask_room[e] = 32'(ahead) <= ASK_AHEAD;
+      set_room[e] = ahead <= AHEAD_BITS'(ASK_AHEAD);
     end
   end
 
   for (genvar e = 0; e < SB_ENTRIES; e++) begin : g_from_head
     assign early_need[e] = valid_q[e] && !linger_q[e] && !asked_q[e] && !busy_q[e] && !denied_q[e]
-                        && !owned_q[e] && !io_q[e] && filled_q[e] && !drop_hit[e] && ask_room[e];
+                        && !owned_q[e] && !io_q[e] && filled_q[e] && !drop_hit[e] && set_room[e];
   end
 
   assign from_head = ~((vec_t'(1) << head_q) - vec_t'(1));
@@ -806,8 +804,8 @@ module tnl_sb
   // ===========================================================================
   // Kept lines
   // ===========================================================================
-  // An entry that holds its line keeps its way from every victim choice, so a
-  // line granted out of order waits for its turn to drain. Only entries that
+  // An entry that holds its line keeps its way from victim choice, so a line
+  // granted out of order waits for its turn to drain. Only entries that
   // may ask keep, which leaves a way of each set that no entry keeps: an
   // entry that took its line at allocation from the last drained entry
   // without room in its set may lose it, and asks again once it has room.
@@ -817,24 +815,19 @@ module tnl_sb
     assign keep_o[e].way   = way_q[e];
   end
 
-  // Room and the head's line reach the MSHRs and the victim choice from
-  // flops, one cycle late. A stale value only delays a choice by a cycle or
-  // takes a kept way that the head would have freed, and an entry's room is
-  // never used before its request has reached an MSHR.
-  vec_t room_q;
+  // The head's line reaches the victim choice from a flop, one cycle late. A
+  // stale value only delays a choice by a cycle or takes a kept way that the
+  // head would have freed.
   logic head_ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      room_q       <= '0;
       head_ready_q <= 1'b0;
     end else begin
-      room_q       <= set_room;
       head_ready_q <= head_live && owned_q[head_q] && !head_io;
     end
   end
 
-  assign room_o       = room_q;
   assign head_ready_o = head_ready_q;
 
   // ===========================================================================
@@ -901,7 +894,7 @@ module tnl_sb
   `TNL_ASSERT(a_known_way,
               (commit_i.valid && known_q && (known_line_q == line0)) |-> (way0 == known_way_q))
   `TNL_ASSERT(a_one_writer, accept |-> !(atomic_fire || atomic_active_q))
-  `TNL_ASSERT(a_ask_room, (own_load && (ask_pick != '0) && !head_ask) |-> (|(ask_pick & ask_room)))
+  `TNL_ASSERT(a_ask_set_room, (own_load && (ask_pick != '0) && !head_ask) |-> (|(ask_pick & set_room)))
   for (genvar e = 0; e < SB_ENTRIES; e++) begin : g_held_way
     `TNL_ASSERT(a_held_way, (commit_i.valid && held0[e]) |-> (way_q[e] == way0))
     `TNL_ASSERT(a_filled_mask, filled_q[e] == (mask_q[e] != '0))
@@ -911,18 +904,19 @@ module tnl_sb
     `TNL_ASSERT(a_drop_unowned, drop_hit[e] |-> !owned_q[e])
   end
 
-  // At most DCACHE_WAYS - 1 entries of one set keep their ways
+  // At most DCACHE_WAYS - 1 entries of one set hold lines or wait for them
   for (genvar e = 0; e < SB_ENTRIES; e++) begin : g_set_keeps
     logic [$clog2(SB_ENTRIES+1)-1:0] holders;
     always_comb begin
       holders = '0;
       for (int f = 0; f < SB_ENTRIES; f++) begin
-        if (keep_o[f].valid && (line_q[f][SET_W-1:0] == line_q[e][SET_W-1:0])) begin
+        if ((keep_o[f].valid || (way_user[f] && busy_q[f]))
+            && (line_q[f][SET_W-1:0] == line_q[e][SET_W-1:0])) begin
           holders = holders + 1'b1;
         end
       end
     end
-    `TNL_ASSERT(a_set_keeps, keep_o[e].valid |-> (32'(holders) < DCACHE_WAYS))
+    `TNL_ASSERT(a_set_keeps, (keep_o[e].valid || (way_user[e] && busy_q[e])) |-> (32'(holders) < DCACHE_WAYS))
   end
 
 endmodule

@@ -185,7 +185,6 @@ module tnl_top
   logic             [      DC_BANKS-1:0]               drain_gnt;
   dc_lock_t                                            sb_lock;
   sb_keep_t         [    SB_ENTRIES-1:0]               sb_keep;
-  logic             [    SB_ENTRIES-1:0]               sb_room;
   logic                                                sb_head_ready;
   logic                                                sfence_wait;
   logic                                                barrier_wait;
@@ -519,7 +518,6 @@ module tnl_top
       .drain_gnt_i       (drain_gnt),
       .lock_o            (sb_lock),
       .keep_o            (sb_keep),
-      .room_o            (sb_room),
       .head_ready_o      (sb_head_ready),
       .atomic_req_i      (atomic_req),
       .atomic_req_ready_o(atomic_req_ready),
@@ -661,8 +659,6 @@ module tnl_top
       .own_req_i         (own_req),
       .own_req_ready_o   (own_req_ready),
       .own_rsp_o         (own_rsp),
-      .sb_room_i         (sb_room),
-      .sb_head_ready_i   (sb_head_ready),
       .wake_o            (mshr_wake),
       .release_o         (mshr_release),
       .coh_req_o         (coh_req),
