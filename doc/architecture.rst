@@ -253,7 +253,8 @@ not draining and is not behind a barrier, or allocates a new entry. A new
 entry whose line is held by an older entry, or by the last entry that drained,
 is owned at allocation in that way and sends no request. Any other new entry
 probes the coherence tag copy, and when its line is not in M or E it asks the
-MSHRs for ownership (ReadUnique, or Upgrade from S) as described below. A probe blocks snoops of its line while it is in
+MSHRs for ownership (ReadUnique, or Upgrade from S) once it has room in its
+set, as described below. A probe blocks snoops of its line while it is in
 flight, so a probe for every entry would keep a snoop waiting behind a run of
 stores committed after it. A snoop or eviction of the line clears the
 ownership of every entry and of the remembered line. An entry that loses a
@@ -262,15 +263,15 @@ harts that store to the same lines would otherwise take them from each other
 without end. After a second loss the entry waits until it is the head, which
 re-requests its line through the MSHR kept for the oldest requester.
 
-The head asks at once. An entry behind the head asks while at most
-DCACHE_WAYS + 3 older entries of the SB are of its set, counting every entry
-that is neither lingering nor uncached, so the lines of a set are granted
-ahead of the drain. It has room in its set while at most DCACHE_WAYS - 2 such
-entries are older, and only entries with room keep their ways from victim
-choice (section 6.3), which leaves one way of every set unkept. The grant of
-an entry without room waits in its MSHR for the drain to give it room (section
-6.3). An entry that was owned at allocation from the last drained entry
-without room keeps nothing, so it may lose the line, and it then asks again.
+The head asks at once. An entry behind the head has room in its set while at
+most DCACHE_WAYS - 2 older entries of the SB are of its set, counting every
+entry that is neither lingering nor uncached, and it asks only while it has
+room. The entries of a set that hold or ask for lines are therefore among its
+DCACHE_WAYS - 1 oldest, and only those keep their ways from victim choice
+(section 6.3). An entry that was owned at allocation from the last drained
+entry without room keeps nothing, so it may lose the line, and it then asks
+again once it has room. The SB also shows the victim choice whether its head
+holds its line (``head_ready_o``, from a flop).
 
 Several entries of one line can have requests in flight at once (merged
 into one MSHR, waiting in the MSHR intake or in the miss queue), so a refused
@@ -1092,10 +1093,7 @@ request that has its grant (``coh_req_t.granted``) then always finds a way
 that is neither kept nor waiting, or every such way is kept. In that case it
 takes a kept way, unless the head of the SB holds its line, because the head
 then drains without help and frees a way of its own set or moves on. The SB
-entry that loses its line asks again. An ownership request whose SB entries
-all lack room makes no victim choice while the head holds its line, so that
-its line is kept from the fill on and is not left to the next choice of the
-set.
+entry that loses its line asks again.
 Loads leave one MSHR free, which any ownership request of the SB may take,
 because every such request comes from a committed store or the ROB head.
 

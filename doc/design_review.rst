@@ -326,13 +326,12 @@ DR-40  A load to a page with an invalid leaf     architectural  The fault travel
        valid without sfence.vma, and the load                   taking the cause of its own access type,
        faulted again with no walk: the DTLB                     and no entry is filled.
        kept a 4 KiB fault entry.
-DR-41  Sixteen committed stores to lines of one  performance    A way holding a line that a store-buffer  tb_top sb_one_set and max_sb_one_set (N
-       8-way set, grants 40 to 80 cycles late.                  entry with room in its set owns is kept   = 4 to 16 against the drain table of the
-       Younger entries' fills evicted lines                     from victim choice (DR-44), and the       interface specification, section 9),
-       granted to older entries before they                     grant of an entry without room waits for  tb_dcache and tb_sb keep phases,
-       drained, and the drain fell to one line                  the drain to give it room (DR-46). Up to  assertion victim_spares_kept_way.
-       per round trip (343 to 1,209 cycles).                    DCACHE_WAYS + 4 lines of a set are asked
-                                                                for together.
+DR-41  Sixteen committed stores to lines of one  performance    A way holding a line that a store-buffer  tb_top sb_one_set (N = 4, 7, 8, 12
+       8-way set, grants 40 to 80 cycles late.                  entry owns is kept from victim choice,    and 16, one round trip per
+       Younger entries' fills evicted lines                     with the rule of DR-44, and the one-set   DCACHE_WAYS - 1 lines), tb_dcache and
+       granted to older entries before they                     drain bound of the interface              tb_sb keep phases, assertion
+       drained, and the drain fell to one line                  specification, section 9, counts a round  victim_spares_kept_way.
+       per round trip (343 to 1,209 cycles).                    trip per DCACHE_WAYS - 1 lines.
 DR-42  The walker held a store-type walk off     architectural  A store, AMO or SC that walks with the    tb_top store_walk_kill on three builds,
        for 20 cycles and the core killed or                     store type is non-interruptible from the  tb_dtlb window phase.
        flushed the store meanwhile. The                         cycle before its request is offered
@@ -345,15 +344,15 @@ DR-43  A GrantData beat arrived before the       protocol       Not changed in t
        the later of the two, and up to 69                       a grant to the block.
        cycles while other grants' beats arrived
        back to back (bound 4).
-DR-44  Committed stores to lines of one set      protocol       Only an SB entry with at most             tb_top sb_set_loads (three runs and
-       filled the SB while loads and younger     timing         DCACHE_WAYS - 2 older entries of its set  sb_set_loads_sv39), tb_sb (room and asks
-       entries missed in that set. Every way                    keeps its way, so one way of every set    per set), tb_dcache, assertions
-       whose line an SB entry held was kept                     is free of keeps. The head has no         a_set_keeps, victim_spares_kept_way and
-       from every victim choice but the head's,                 fallback of its own, and the 511-cycle    kept_ways_leave_one.
-       so the grants of loads and younger                       lift of every keep is removed. A kept
-       entries were parked, with their                          way is a victim only as DR-46 allows.
-       GrantAcks held, until the head drained.
-       The head's own choice fell back to kept
+DR-44  Committed stores to lines of one set      protocol       An entry behind the head asks for its     tb_top sb_set_loads (three runs and
+       filled the SB while loads and younger     timing         line only while at most DCACHE_WAYS - 2   sb_set_loads_sv39), tb_sb (ask limit per
+       entries missed in that set. Every way                    older entries of the SB are of its set,   set), tb_dcache, assertions
+       whose line an SB entry held was kept                     and only such entries keep their ways,    a_ask_set_room, a_set_keeps,
+       from every victim choice but the head's,                 so one way of every set is free of        victim_spares_kept_way and
+       so the grants of loads and younger                       keeps. The head has no fallback of its    kept_ways_leave_one.
+       entries were parked, with their                          own, and the 511-cycle lift of every
+       GrantAcks held, until the head drained.                  keep is removed. A kept way is a victim
+       The head's own choice fell back to kept                  only as DR-46 allows.
        ways and evicted lines that younger
        entries held, which then asked for them
        again.

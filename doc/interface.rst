@@ -657,9 +657,10 @@ The block keeps these rules:
   for ownership (ReadUnique, or Upgrade from S) when it is allocated, once more
   as soon as it loses a line it was granted, and again whenever it is the head
   entry without the line and no request for that line is in flight. An entry
-  behind the head asks only while at most DCACHE_WAYS + 3 older entries of the
-  store buffer are of its set. An entry whose request was refused asks no more
-  before the pulse of section 3.9.
+  behind the head asks only while at most DCACHE_WAYS - 2 older entries of the
+  store buffer are of its set, so the store buffer holds or asks for at most
+  DCACHE_WAYS - 1 lines of a set. An entry whose request was refused asks no
+  more before the pulse of section 3.9.
 * An MSHR ID carries one request per allocation. Where a store merged onto a
   ReadShared, a follow-up request for the same line may follow its GrantAck
   under the same ID: an Upgrade after GrantData in S, or a ReadUnique after
@@ -675,24 +676,22 @@ The block keeps these rules:
   write-back buffer line and victim ID, which WbAcks return, for ways that are
   locked by a drain or an atomic, held for 8 cycles after a fill or reserved by
   another request that has had its grant, for the snoops queued for its line,
-  and, for a ReadUnique or Upgrade whose store-buffer entries all lack room in
-  their set, for the drain of the store buffer while its head holds its line.
+  and, in a set whose every way is kept or reserved by requests without their
+  grant, for the drain of the store buffer while its head holds its line.
 * The probes and victim choices of all MSHRs go one at a time through one
   coherence port, and those of one set about 5 cycles apart, so a request can
   leave before its MSHR has chosen a victim (section 9). A choice takes an
   invalid way first, then a valid way that is not locked, not reserved by
-  another request, not held after a fill and not kept. A store-buffer entry
-  has room while at most DCACHE_WAYS - 2 older entries of the store buffer are
-  of its set, and only an entry with room keeps the way of a line it holds for
-  stores not yet drained, so at most DCACHE_WAYS - 1 ways of a set are kept. A
-  request that has had no GrantData beat or Grant reserves no way while
-  DCACHE_WAYS - 1 ways of its set are reserved by such requests, and a
-  ReadUnique or Upgrade whose entries all lack room reserves none while the
-  store-buffer head holds its line. A request that has had its grant, in a set
-  whose every way is kept or reserved by requests without their grant, takes a
-  kept way unless the store-buffer head holds its line, and the entry that
-  loses the line asks for it again. A choice also waits for a free write-back
-  buffer line and victim ID.
+  another request, not held after a fill and not kept. A way is kept while a
+  store-buffer entry with at most DCACHE_WAYS - 2 older entries of its set
+  holds its line for stores not yet drained, so at most DCACHE_WAYS - 1 ways
+  of a set are kept. A request that has had no GrantData beat or Grant
+  reserves no way while DCACHE_WAYS - 1 ways of its set are reserved by such
+  requests. A request that has had its grant, in a set whose every way is kept
+  or reserved by requests without their grant, takes a kept way unless the
+  store-buffer head holds its line, and the entry that loses the line asks for
+  it again. A choice also waits for a free write-back buffer line and victim
+  ID.
 * No RSP message for a line is sent before the GrantAck of that line's latest
   grant. The two may leave in the same cycle.
 * WriteBack is sent only for a line held in M, and snoop data only by the
@@ -1292,7 +1291,7 @@ AMO, LR, SC and I/O loads wait for it before they execute at the ROB head.
 
 Committed stores to lines that are not in the cache overlap their misses. Each
 new store-buffer entry asks for its line as soon as it is allocated and at
-most DCACHE_WAYS + 3 older entries are of its set (section 3.8), and the MSHRs
+most DCACHE_WAYS - 2 older entries are of its set (section 3.8), and the MSHRs
 take one such request every 2 cycles. Loads leave one MSHR to the store
 buffer and the store buffer may take every free MSHR, so with no load miss in
 flight up to the smaller of SB_ENTRIES and MSHR_ENTRIES requests (16 in the
@@ -1305,21 +1304,22 @@ which a FENCE with predecessor W placed after them completes. L is the longest
 L2 latency from REQ to the first GrantData beat among the N requests, and N is
 at most the smaller of SB_ENTRIES and MSHR_ENTRIES.
 
-==========================================  ==========================
+==========================================  ==========================================
 Lines                                       Drain time, in cycles
-==========================================  ==========================
+==========================================  ==========================================
 in N different sets                         at most L + 2 x N + 40
-all in one set, N up to DCACHE_WAYS + 4     at most L + 5 x N + 40
-all in one set, larger N                    at most 2 x L + 5 x N + 40
-==========================================  ==========================
+all in one set, N up to DCACHE_WAYS - 1     at most L + 5 x N + 40
+all in one set, larger N                    at most A x L + 5 x N + 40, with
+                                            A = ceil(N / (DCACHE_WAYS - 1))
+==========================================  ==========================================
 
-Up to DCACHE_WAYS + 4 requests of one set are outstanding together, because
-DCACHE_WAYS - 1 of them may reserve ways before their grants and the others
-wait in the 5 early-grant slots. A further line of the set is asked for when a
-slot frees, one more round trip. The bounds are derived from the design, with
-the 40 cycles covering the first request, the last grant, install and drain,
-and the FENCE. ``make test`` measures them in the top_sb_parallel run for N
-different sets and in the top_sb_one_set runs for one set.
+Each further DCACHE_WAYS - 1 lines of one set ask only as older entries of the
+set drain, one more round trip each. The bounds are derived from the design,
+with the 40 cycles covering the first request, the last grant, install and
+drain, and the FENCE. ``make test`` measures them in the top_sb_parallel run
+for N different sets and in the top_sb_one_set runs for one set. Those runs
+hold the drain of up to DCACHE_WAYS + 4 lines of one set to a target of
+L + 5 x N + 40 cycles, which the design misses from DCACHE_WAYS lines on.
 
 10 Protocol model results
 ================================================================================

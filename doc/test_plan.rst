@@ -372,14 +372,11 @@ tb_sb                  SB_ENTRIES, LOAD_PIPES,     Merging, drain in allocation 
                                                    and leave later stores of the line to a new entry. The run fails
                                                    unless a pulse dropped two entries at once and one dropped an
                                                    entry with its request in flight. No entry behind the head may
-                                                   ask while more than DCACHE_WAYS + 3 older entries of its set are
+                                                   ask while more than DCACHE_WAYS - 2 older entries of its set are
                                                    in the SB, and an entry that holds its line must show its set and
-                                                   way as kept exactly while it has room in its set. room_o and
-                                                   head_ready_o must match the model's room and head of the cycle
-                                                   before. A phase stores to many lines of one set, so that the
-                                                   limits are reached often, and a directed phase fills one set past
-                                                   the ask limit and drains it one head at a time, each drain giving
-                                                   the next entry room and its keep.
+                                                   way as kept exactly while it has room in its set. head_ready_o
+                                                   must match the model's head of the cycle before. A phase stores
+                                                   to many lines of one set, so that the limit is reached often.
 tb_dcache              DCACHE_WAYS, DCACHE_SETS,   Loads, fill beats, drains, locks and coherence operations against
                        LOAD_PIPES, +seed, +cycles  the line model and PLRU, in phases on a few hot sets, back-to-back
                                                    installs into one set, all sets, and a reset in mid-traffic. Drain
@@ -415,9 +412,8 @@ tb_mshr                MSHR_ENTRIES, WBB_ENTRIES,  Misses, ownership requests, s
                                                    for the SB and follows the victim rules of the interface
                                                    specification, section 3.8, and the bench checks the waiting mask
                                                    and granted flag of every probe and victim choice against its own
-                                                   record of REQ and GNT, that no MSHR whose owners all lack room
-                                                   chooses a victim while sb_head_ready_i is high, and at most 5
-                                                   requests sent before their way. +case=waiting_bound holds
+                                                   record of REQ and GNT, and at most 5 requests sent before their
+                                                   way. +case=waiting_bound holds
                                                    DCACHE_WAYS - 1 waiting ways and 4 early slots behind withheld
                                                    grants, and a later grant of the set must be acknowledged within
                                                    200 cycles, with the last way free and with it kept.
@@ -1614,7 +1610,7 @@ LQ and SQ entries freed once               tnl_alloc,   fv_free,              LQ
 store buffer drains in order               tnl_sb       fv_sb_order           SB 4               abc bmc3   depth 11
 store-buffer entries freed within a bound  tnl_sb       fv_free_sb            SB 2               abc bmc3   depth 45
 at most DCACHE_WAYS - 1 entries of a set   tnl_sb       fv_sb_keeps           SB 4, 3 ways, 2    abc pdr    unbounded
-keep, only with room, one way unkept                                          sets
+keep or ask, one way of each set unkept                                       sets
 same-line load order across a snoop        tnl_lq       fv_ll_snoop           LQ 4, SQ 4, one    yices      unbounded
                                                                               pipe                          (k 3)
 LR/SC reservation check                    tnl_amo      fv_lrsc               LRSC_WINDOW 6      abc pdr    unbounded
@@ -1637,10 +1633,8 @@ fv_free_sb, depth 14 for fv_sb_keeps, depth 16 for fv_ll_snoop). The bounds
 and restrictions below apply.
 
 * fv_sb_keeps: tnl_sb with the refusal pulse and the atomics inputs held at
-  zero, at one size (3 ways). With 4 entries every entry may ask, so the ask
-  limit holds there without a check, and tb_sb checks it at larger sizes.
-  Copies with the room one higher, with room_o taken from the ask limit, with
-  head_ready_o without ownership or with a keep without room fail it.
+  zero, at one size (3 ways). A copy with the ask limit one higher fails it.
+  It also checks head_ready_o against the head of the cycle before.
 
 * fv_free is unbounded, by k-induction over two steps (smtbmc with yices).
   Invariants, written as assertions in the harness and checked like the

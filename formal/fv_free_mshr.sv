@@ -32,8 +32,6 @@ module fv_free_mshr
     input logic [            2:0] own_line_i,
     input logic [SB_IDX_BITS-1:0] own_entry_i,
     input logic                   own_head_i,
-    input logic [ SB_ENTRIES-1:0] sb_room_i,
-    input logic                   sb_head_ready_i,
 
     // Cache side: locks, victim way, stores
     input logic                lock_i,
@@ -173,8 +171,6 @@ module fv_free_mshr
       .own_req_i         (own_req),
       .own_req_ready_o   (own_req_ready),
       .own_rsp_o         (own_rsp),
-      .sb_room_i         (sb_room_i),
-      .sb_head_ready_i   (sb_head_ready_i),
       .wake_o            (wake),
       .release_o         (release_pulse),
       .coh_req_o         (coh_req),
@@ -1241,8 +1237,6 @@ module fv_free_mshr
   // Every cycle with a due request gives one of them a beat or a Grant. A
   // WriteBack or Evict is due WBACK_LIMIT cycles after its last flit, and
   // every cycle with one due carries a WbAck of a due victim or a Grant.
-  // The store-buffer head holds its line at most READY_LIMIT cycles in a row,
-  // because it then drains.
   localparam int unsigned READY_LIMIT = 2;
   localparam int unsigned GRANT_LIMIT = 4;
   localparam int unsigned WBACK_LIMIT = 4;
@@ -1250,7 +1244,6 @@ module fv_free_mshr
 
   logic [WAIT_W-1:0]                    req_stall_q;
   logic [WAIT_W-1:0]                    rsp_stall_q;
-  logic [WAIT_W-1:0]                    head_stall_q;
   logic [MSHR_ENTRIES-1:0][WAIT_W-1:0]  grant_wait_q;
   logic [     VICTIMS-1:0][WAIT_W-1:0]  wback_wait_q;
   logic [MSHR_ENTRIES-1:0]              grant_due;
@@ -1272,13 +1265,11 @@ module fv_free_mshr
     if (!rst_n) begin
       req_stall_q  <= '0;
       rsp_stall_q  <= '0;
-      head_stall_q <= '0;
       grant_wait_q <= '0;
       wback_wait_q <= '0;
     end else begin
       req_stall_q <= (l2_req_valid && !req_ready_i) ? req_stall_q + 1'b1 : '0;
       rsp_stall_q <= (l2_rsp_valid && !rsp_ready_i) ? rsp_stall_q + 1'b1 : '0;
-      head_stall_q <= sb_head_ready_i ? head_stall_q + 1'b1 : '0;
 
       for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
         if (request_q[i].valid && request_q[i].step == GRANT_WAIT && !open_q[request_q[i].line] &&
@@ -1306,7 +1297,6 @@ module fv_free_mshr
     if (rst_n) begin
       assume (!(l2_req_valid && 32'(req_stall_q) >= READY_LIMIT) || req_ready_i);
       assume (!(l2_rsp_valid && 32'(rsp_stall_q) >= READY_LIMIT) || rsp_ready_i);
-      assume (32'(head_stall_q) < READY_LIMIT || !sb_head_ready_i);
       if (grant_due != '0) begin
         assume ((beat_ok && int'(beat_id_i) < MSHR_ENTRIES && grant_due[beat_id_i[ID_W-1:0]]) ||
                 (grant_ok && grant_due[grant_id_i[ID_W-1:0]]));

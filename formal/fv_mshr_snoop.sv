@@ -29,8 +29,6 @@ module fv_mshr_snoop
     input logic [            2:0] own_line_i,
     input logic [SB_IDX_BITS-1:0] own_entry_i,
     input logic                   own_head_i,
-    input logic [ SB_ENTRIES-1:0] sb_room_i,
-    input logic                   sb_head_ready_i,
 
     // Cache side: locks, victim way, stores
     input logic                  lock_i,
@@ -176,8 +174,6 @@ module fv_mshr_snoop
       .own_req_i         (own_req),
       .own_req_ready_o   (own_req_ready),
       .own_rsp_o         (own_rsp),
-      .sb_room_i         (sb_room_i),
-      .sb_head_ready_i   (sb_head_ready_i),
       .wake_o            (wake),
       .release_o         (release_pulse),
       .coh_req_o         (coh_req),

@@ -1,9 +1,9 @@
 # =============================================================================
-# fv_sb_keeps.sby : kept ways, room and asks per set, SB 4, 3 ways
+# fv_sb_keeps.sby : ways kept or asked for per set, SB 4, 3 ways, 2 sets
 # =============================================================================
 
 [options]
-# abc pdr closes in a few seconds
+# abc pdr closes in about 12 minutes
 mode prove
 
 [engines]

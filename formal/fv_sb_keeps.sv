@@ -1,5 +1,5 @@
 // =============================================================================
-// fv_sb_keeps.sv : store-buffer kept ways, room and asks per set
+// fv_sb_keeps.sv : store-buffer ways kept or asked for per set
 // =============================================================================
 
 module fv_sb_keeps
@@ -32,8 +32,6 @@ module fv_sb_keeps
   localparam int unsigned IDX_BITS = $clog2(SB_ENTRIES);
   localparam int unsigned SET_W = $clog2(DCACHE_SETS);
   localparam int unsigned USE_BITS = $clog2(SB_ENTRIES + 1);
-  localparam int unsigned KEEP_AHEAD = DCACHE_WAYS - 2;
-  localparam int unsigned ASK_AHEAD = DCACHE_WAYS + 3;
 
   // Lines differ only in bits 0 to 2, so two sets hold four lines each
   localparam logic [LINE_ADDR_BITS-1:0] LINE_FREE = LINE_ADDR_BITS'('h7);
@@ -53,20 +51,19 @@ module fv_sb_keeps
   // ===========================================================================
   // Unit
   // ===========================================================================
-  sq_commit_t                      commit;
-  logic                            commit_ready;
-  own_req_t                        own_req;
-  own_rsp_t                        own_rsp;
-  dc_drain_req_t                   drain;
-  dc_lock_t                        lock;
-  io_store_t                       io_store;
-  sb_atomic_rsp_t                  atomic_rsp;
-  sb_fwd_rsp_t                     fwd_rsp;
-  sb_keep_t       [SB_ENTRIES-1:0] keep;
-  logic           [SB_ENTRIES-1:0] room;
-  logic                            head_ready;
-  logic                            atomic_req_ready;
-  logic                            empty;
+  sq_commit_t                       commit;
+  logic                             commit_ready;
+  own_req_t                         own_req;
+  own_rsp_t                         own_rsp;
+  dc_drain_req_t                    drain;
+  dc_lock_t                         lock;
+  io_store_t                        io_store;
+  sb_atomic_rsp_t                   atomic_rsp;
+  sb_fwd_rsp_t                      fwd_rsp;
+  sb_keep_t       [SB_ENTRIES-1:0]  keep;
+  logic                             head_ready;
+  logic                             atomic_req_ready;
+  logic                             empty;
 
   tnl_sb #(
       .SB_ENTRIES (SB_ENTRIES),
@@ -90,7 +87,6 @@ module fv_sb_keeps
       .drain_gnt_i       (drain_gnt_i),
       .lock_o            (lock),
       .keep_o            (keep),
-      .room_o            (room),
       .head_ready_o      (head_ready),
       .atomic_req_i      ('0),
       .atomic_req_ready_o(atomic_req_ready),
@@ -205,20 +201,38 @@ module fv_sb_keeps
   end
 
   // ===========================================================================
-  // Ways kept
+  // Ways kept or asked for
   // ===========================================================================
-  // The set of a kept way comes from the port, not from the entry
-  logic [DCACHE_SETS-1:0][USE_BITS-1:0] keepers;
-  logic [DCACHE_SETS-1:0][  WAY_BITS:0] kept_ways;
+  // An entry uses a way of its set while it keeps one, while its request is
+  // in flight and while its request waits in the request register. The set
+  // comes from the ports, not from the entry.
+  logic [SB_ENTRIES-1:0]            user;
+  logic [SB_ENTRIES-1:0][SET_W-1:0] user_set;
+  logic [SB_ENTRIES-1:0]            user_kept;
+  logic [SB_ENTRIES-1:0]            user_kept_other;
+
+  for (genvar e = 0; e < SB_ENTRIES; e++) begin : g_user
+    logic waiting;
+
+    assign waiting  = own_req.valid && (own_req.entry[IDX_BITS-1:0] == IDX_BITS'(e));
+    assign user[e]  = keep[e].valid || asked_q[e] || waiting;
+    assign user_set[e] = keep[e].valid ? keep[e].set[SET_W-1:0] :
+                         asked_q[e]    ? asked_line_q[e][SET_W-1:0] : own_req.line[SET_W-1:0];
+  end
+
+  logic [DCACHE_SETS-1:0][USE_BITS-1:0] users;
+  logic [DCACHE_SETS-1:0][ WAY_BITS:0]  kept_ways;
 
   always_comb begin
     for (int s = 0; s < DCACHE_SETS; s++) begin
       logic [DCACHE_WAYS-1:0] ways;
-      keepers[s] = '0;
-      ways       = '0;
+      users[s] = '0;
+      ways     = '0;
       for (int e = 0; e < SB_ENTRIES; e++) begin
+        if (user[e] && (user_set[e] == SET_W'(s))) begin
+          users[s] = users[s] + 1'b1;
+        end
         if (keep[e].valid && (keep[e].set[SET_W-1:0] == SET_W'(s))) begin
-          keepers[s]        = keepers[s] + 1'b1;
           ways[keep[e].way] = 1'b1;
         end
       end
@@ -230,129 +244,58 @@ module fv_sb_keeps
   end
 
   // ===========================================================================
-  // Room and ask limit
-  // ===========================================================================
-  // Older entries of the set are counted by distance from the head, which
-  // the unit does not use
-  logic [SB_ENTRIES-1:0]               live;
-  logic [SB_ENTRIES-1:0]               way_user;
-  logic [SB_ENTRIES-1:0][  IDX_BITS:0] age;
-  logic [SB_ENTRIES-1:0][USE_BITS-1:0] ahead;
-  logic [SB_ENTRIES-1:0]               room_rule;
-  logic [SB_ENTRIES-1:0]               ask_rule;
-  logic                                head_rule;
-
-  for (genvar e = 0; e < SB_ENTRIES; e++) begin : g_age
-    assign live[e] = u_sb.valid_q[e] && !u_sb.linger_q[e];
-    assign way_user[e] = live[e] && !u_sb.io_q[e];
-    assign age[e]      = (IDX_BITS'(e) >= u_sb.head_q) ? (IDX_BITS + 1)'(e) - u_sb.head_q
-                                                       : (IDX_BITS + 1)'(e + SB_ENTRIES) - u_sb.head_q;
-  end
-
-  always_comb begin
-    for (int e = 0; e < SB_ENTRIES; e++) begin
-      ahead[e] = '0;
-      for (int f = 0; f < SB_ENTRIES; f++) begin
-        if ((f != e) && way_user[f] && (age[f] < age[e])
-            && (u_sb.line_q[f][SET_W-1:0] == u_sb.line_q[e][SET_W-1:0])) begin
-          ahead[e] = ahead[e] + 1'b1;
-        end
-      end
-      room_rule[e] = 32'(ahead[e]) <= KEEP_AHEAD;
-      ask_rule[e]  = 32'(ahead[e]) <= ASK_AHEAD;
-    end
-  end
-
-  assign head_rule = live[u_sb.head_q] && u_sb.owned_q[u_sb.head_q] && !u_sb.io_q[u_sb.head_q];
-
-  // A request in the register was loaded when the register was free or
-  // taken, and is judged by the state of that cycle
-  logic                  load_q;
-  logic [SB_ENTRIES-1:0] ask_rule_q;
-  logic [SB_ENTRIES-1:0] room_rule_q;
-  logic [SB_ENTRIES-1:0] held_no_room_q;
-  logic [SB_ENTRIES-1:0] live_q;
-  logic                  head_rule_q;
-  logic                  run_q;
-
-  // room_o and head_ready_o leave from flops, one cycle after the state
-  // they describe
-  always_ff @(posedge clk_i) begin
-    if (!rst_n) begin
-      load_q         <= 1'b0;
-      ask_rule_q     <= '0;
-      room_rule_q    <= '0;
-      held_no_room_q <= '0;
-      live_q         <= '0;
-      head_rule_q    <= 1'b0;
-      run_q          <= 1'b0;
-    end else begin
-      load_q         <= !own_req.valid || own_req_ready_i;
-      ask_rule_q     <= ask_rule;
-      room_rule_q    <= room_rule;
-      held_no_room_q <= way_user & u_sb.owned_q & ~room_rule;
-      live_q         <= live;
-      head_rule_q    <= head_rule;
-      run_q          <= 1'b1;
-    end
-  end
-
-  // ===========================================================================
   // Properties
   // ===========================================================================
-  // An entry asks only with at most DCACHE_WAYS + 3 older entries of its
-  // set. With 4 entries no entry has more than 3 older entries, so every
-  // entry may ask here and a_ask_limit holds trivially. tb_sb checks the
-  // limit at larger sizes.
-  logic new_ask;
-
-  assign new_ask = load_q && own_req.valid && !own_req.head;
-
   for (genvar s = 0; s < DCACHE_SETS; s++) begin : g_set
     always_ff @(posedge clk_i) begin
       if (rst_n) begin
-        a_set_keeps : assert (32'(keepers[s]) <= DCACHE_WAYS - 1);
+        a_set_users : assert (32'(users[s]) <= DCACHE_WAYS - 1);
         a_way_left : assert (32'(kept_ways[s]) <= DCACHE_WAYS - 1);
       end
     end
   end
 
-  for (genvar e = 0; e < SB_ENTRIES; e++) begin : g_entry
-    always_ff @(posedge clk_i) begin
-      if (rst_n) begin
-        a_keep_room : assert (!keep[e].valid || room_rule[e]);
-        a_room : assert (!run_q || !live_q[e] || (room[e] == room_rule_q[e]));
-      end
+  // head_ready_o leaves from a flop, one cycle after the head state it shows
+  logic head_rule_q;
+  logic run_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      head_rule_q <= 1'b0;
+      run_q       <= 1'b0;
+    end else begin
+      head_rule_q <= u_sb.valid_q[u_sb.head_q] && !u_sb.linger_q[u_sb.head_q] &&
+                     u_sb.owned_q[u_sb.head_q] && !u_sb.io_q[u_sb.head_q];
+      run_q       <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (rst_n) begin
       a_head_ready : assert (!run_q || (head_ready == head_rule_q));
-      a_ask_limit : assert (!new_ask || ask_rule_q[own_req.entry[IDX_BITS-1:0]]);
     end
   end
 
   // ===========================================================================
   // Reachability
   // ===========================================================================
-  // A full set of kept ways with one more entry holding its line without
-  // room, an entry asking without room, and one that gains room and keeps
-  logic                  held_no_room;
-  logic [SB_ENTRIES-1:0] gained_keep;
+  // An entry that holds stores for a line it does not own waits for room
+  logic held_back;
 
-  assign held_no_room = (way_user & u_sb.owned_q & ~room_rule) != '0;
-
-  for (genvar e = 0; e < SB_ENTRIES; e++) begin : g_gained
-    assign gained_keep[e] = held_no_room_q[e] && keep[e].valid;
+  always_comb begin
+    held_back = 1'b0;
+    for (int e = 0; e < SB_ENTRIES; e++) begin
+      if (u_sb.valid_q[e] && !u_sb.linger_q[e] && !u_sb.io_q[e] && u_sb.filled_q[e] && !u_sb.owned_q[e]
+          && !u_sb.asked_q[e] && !u_sb.set_room[e]) begin
+        held_back = 1'b1;
+      end
+    end
   end
 
   always_ff @(posedge clk_i) begin
     if (rst_n) begin
-      c_set_full : cover (32'(keepers[0]) == DCACHE_WAYS - 1);
-      c_held_no_room : cover (held_no_room && (32'(keepers[0]) == DCACHE_WAYS - 1));
-      c_ask_no_room : cover (new_ask && !room_rule_q[own_req.entry[IDX_BITS-1:0]]);
-      c_room_gained : cover (gained_keep != '0);
+      c_set_full : cover (32'(users[0]) == DCACHE_WAYS - 1);
+      c_held_back : cover (held_back && (32'(users[0]) == DCACHE_WAYS - 1));
       c_kept_full : cover (32'(kept_ways[1]) == DCACHE_WAYS - 1);
     end
   end

@@ -4,8 +4,8 @@
 
 [options]
 mode cover
-# A set with two kept ways and a third entry holding its line, an entry
-# asking without room, an entry gaining room, and two kept ways in one set
+# A set with two ways in use, an entry held back for room, and two kept
+# ways in one set
 depth 14
 
 [engines]

@@ -49,7 +49,6 @@ module tb_mshr;
   own_req_t                     own_req;
   logic                         own_req_ready;
   own_rsp_t                     own_rsp;
-  logic        [SB_ENTRIES-1:0] sb_room;
   logic                         sb_head_ready;
   mshr_wake_t                   wake;
   logic                         release_pulse;
@@ -99,8 +98,6 @@ module tb_mshr;
       .own_req_i         (own_req),
       .own_req_ready_o   (own_req_ready),
       .own_rsp_o         (own_rsp),
-      .sb_room_i         (sb_room),
-      .sb_head_ready_i   (sb_head_ready),
       .wake_o            (wake),
       .release_o         (release_pulse),
       .coh_req_o         (coh_req),
@@ -267,13 +264,11 @@ module tb_mshr;
   int unsigned rsp_set_q;  // set and kind of the response on coh_rsp
   logic rsp_lookup_q;
 
-  // Store-buffer view: kept ways per set, entries with room, a ready head
+  // Store-buffer view: kept ways per set and a ready head
   logic [DCACHE_WAYS-1:0] keep_mask[DCACHE_SETS];
-  logic sb_directed;  // a directed case drives room, head and keeps
+  logic sb_directed;  // a directed case drives the head and keeps
   logic head_held;
   int unsigned head_phase_end;
-  logic head_seen;  // sb_head_ready and sb_room one cycle back
-  logic [SB_ENTRIES-1:0] room_seen;
 
   // Ways reserved by each MSHR ID and its answer, from the coherence
   // responses, REQ, GNT, ACK in and GrantAck alone
@@ -300,8 +295,6 @@ module tb_mshr;
   int unsigned cover_cornered;
   int unsigned cover_head_refused;
   int unsigned cover_granted_choice;
-  int unsigned cover_room_ready;
-  int unsigned cover_room_free;
 
   // Coherence tag port accesses per fill, by MSHR ID
   int unsigned port_uses[int unsigned];
@@ -627,9 +620,6 @@ module tb_mshr;
   function automatic void check_loaded(coh_req_t op);
     int unsigned         id;
     logic [MAX_WAYS-1:0] expected;
-    logic                lacking;
-    logic                settled;
-    int unsigned         owners;
     id = int'(op.id);
     if (id >= MSHR_ENTRIES) begin
       fail($sformatf("%s of %h from id %0d", op.op.name(), op.line, id));
@@ -644,29 +634,6 @@ module tb_mshr;
     if (op.granted != resv_snap[id].answered) begin
       fail($sformatf("victim choice of %h (id %0d) marked granted %0d, answered %0d", op.line, id,
                      op.granted, resv_snap[id].answered));
-    end
-
-    // Store-buffer entries of the line. One taken at least 8 cycles ago has
-    // surely joined the MSHR, and any entry of the line may have.
-    lacking = 1'b1;
-    settled = 1'b0;
-    owners  = 0;
-    for (int e = 0; e < SB_ENTRIES; e++) begin
-      if (sb_busy[e] && sb_line[e] == op.line) begin
-        owners++;
-        if (room_seen[e]) lacking = 1'b0;
-        if (sb_taken[e] + 8 <= cycle) settled = 1'b1;
-      end
-    end
-    if (owners != 0 && settled && lacking) begin
-      if (head_seen) begin
-        fail($sformatf("victim choice of %h, whose store-buffer entries all lack room, while the head holds its line",
-                       op.line));
-      end else begin
-        cover_room_free++;
-      end
-    end else if (owners != 0 && settled && head_seen) begin
-      cover_room_ready++;
     end
   endfunction
 
@@ -683,8 +650,6 @@ module tb_mshr;
         check_loaded(coh_req);
       end
       coh_load_seen = !coh_req.valid || coh_ready;
-      head_seen     = sb_head_ready;
-      room_seen     = sb_room;
       resv_snap     = resv;
 
       // ---- reservations made by the response the MSHRs took ----
@@ -1464,7 +1429,7 @@ module tb_mshr;
       end
       if (early_count() > early_max) early_max = early_count();
 
-      // ---- store buffer: room, head and kept ways ----
+      // ---- store buffer: head and kept ways ----
       // In some stretches the head stays ready throughout. Kept ways change
       // now and then, at most DCACHE_WAYS - 1 of a set, and drain away
       // faster while the head is held ready.
@@ -1476,9 +1441,6 @@ module tb_mshr;
           head_phase_end = cycle + 200 + $urandom % 1200;
         end
         sb_head_ready <= head_held || logic'(chance(30));
-        for (int e = 0; e < SB_ENTRIES; e++) begin
-          if (chance(2) != 0) sb_room[e] <= logic'(chance(60));
-        end
         if (chance(3) != 0) begin
           set = ($urandom % USED_SETS) % DCACHE_SETS;
           way = $urandom % DCACHE_WAYS;
@@ -1969,8 +1931,6 @@ module tb_mshr;
     cover_cornered       = 0;
     cover_head_refused   = 0;
     cover_granted_choice = 0;
-    cover_room_ready     = 0;
-    cover_room_free      = 0;
     for (int i = 0; i < MSHR_ENTRIES; i++) begin
       resv[i] = '{reserved: 1'b0, set: 0, way: 0, answered: 1'b0, early: 1'b0};
     end
@@ -1983,12 +1943,9 @@ module tb_mshr;
 
     // The directed cases start with a quiet store buffer
     sb_directed    = (case_name != "");
-    sb_room        = '1;
     sb_head_ready  = 1'b0;
     head_held      = 1'b0;
     head_phase_end = 0;
-    head_seen      = 1'b0;
-    room_seen      = '1;
     for (int k = 0; k < 256; k++)
     other_txn[k] = '{write: 1'b0, line: '0, snoop_id: '0, open: 1'b0};
     for (int p = 0; p < LOAD_PIPES; p++) begin
@@ -2106,8 +2063,7 @@ module tb_mshr;
         "waiting ways: victim choices refused %0d, probes in S refused %0d, granted choices %0d, kept ways taken %0d, refused with the head ready %0d",
         cover_victim_full, cover_probe_full, cover_granted_choice, cover_cornered, cover_head_refused);
     $display(
-        "early-grant slots: at most %0d of %0d in use; ownership victim choices without room %0d (head not ready), with room and the head ready %0d",
-        early_max, EARLY_SLOTS, cover_room_free, cover_room_ready);
+        "early-grant slots: at most %0d of %0d in use", early_max, EARLY_SLOTS);
     if (STREAM == 0 && case_name == "" && io_reads + io_writes == 0) fail("no uncached access completed");
     if (STREAM == 0 && case_name == "" && refused_upgrades == 0) fail("no Upgrade was refused");
     if (STREAM != 0) begin

@@ -17,11 +17,8 @@ module tb_sb;
   localparam int unsigned STALL     = 3000;
   localparam int unsigned SET_W     = $clog2(DCACHE_SETS);
   localparam int unsigned SET_LINES = 2 * DCACHE_WAYS + 2;
-  // Older entries of its set with which an entry keeps its way, or asks
-  localparam int unsigned KEEP_AHEAD = DCACHE_WAYS - 2;
-  localparam int unsigned ASK_AHEAD  = DCACHE_WAYS + 3;
-  // Entries of the directed set, one beyond the ask limit
-  localparam int unsigned DIRECTED_LINES = (SB_ENTRIES < ASK_AHEAD + 2) ? SB_ENTRIES : ASK_AHEAD + 2;
+  // Older entries of its set with which an entry behind the head may ask
+  localparam int unsigned ASK_AHEAD = DCACHE_WAYS - 2;
   // A head wait well beyond an L2 round trip
   localparam int unsigned LONG_WAIT = 511;
 
@@ -55,7 +52,6 @@ module tb_sb;
   logic                                        io_store_done;
   lock_wait_t                                  lock_wait;
   sb_keep_t    [SB_ENTRIES-1:0]                keep;
-  logic        [SB_ENTRIES-1:0]                room;
   logic                                        head_ready;
 
   tnl_sb #(
@@ -80,7 +76,6 @@ module tb_sb;
     .drain_gnt_i     (drain_gnt),
     .lock_o          (lock),
     .keep_o          (keep),
-    .room_o          (room),
     .head_ready_o    (head_ready),
     .atomic_req_i       (atomic_req),
     .atomic_req_ready_o (atomic_req_ready),
@@ -172,9 +167,9 @@ module tb_sb;
   int          last_progress;
   int          head_wait;
 
-  // Ask limit of every slot and the load of the request register, sampled
+  // Set room of every slot and the load of the request register, sampled
   // before the edge, so a request is checked against the state it came from
-  bit          ask_seen [SB_ENTRIES];
+  bit          room_seen [SB_ENTRIES];
   bit          ask_load_seen;
 
   // Address pools
@@ -182,7 +177,6 @@ module tb_sb;
   logic [37:0] load_lines  [8];
   logic [37:0] io_line;
   logic [37:0] set_lines   [SET_LINES];
-  logic [37:0] directed_lines [DIRECTED_LINES];
   bit          one_set;
 
   // Atomic entry (the atomics unit is played by the testbench)
@@ -271,9 +265,6 @@ module tb_sb;
   int n_keep_withheld;
   int n_asks_behind;
   int n_asks_at_limit;
-  int n_asks_no_room;
-  int n_room_gained;
-  int n_ask_gained;
   bit first_after_reset;
 
   function automatic void fail(string what);
@@ -303,10 +294,6 @@ module tb_sb;
   endfunction
 
   function automatic bit set_room(int id);
-    return older_in_set(id) <= int'(KEEP_AHEAD);
-  endfunction
-
-  function automatic bit ask_room(int id);
     return older_in_set(id) <= int'(ASK_AHEAD);
   endfunction
 
@@ -429,17 +416,30 @@ module tb_sb;
       if (s2[p].valid) check_load(p);
     end
     check_keep(h);
-    check_room(h);
+    check_head_ready(h);
     check_ask();
   endtask
 
   // An entry that holds its line keeps its way while it has room in its set.
-  // No more than DCACHE_WAYS - 1 entries of one set keep their ways.
+  // No more than DCACHE_WAYS - 1 entries of one set keep their ways or wait
+  // for a line.
+  // The head holds its line: a flop, so judged against the cycle before
+  bit head_known;
+  bit head_want_q;
+
+  task automatic check_head_ready(int h);
+    if (head_known && !first_after_reset && head_ready !== head_want_q) begin
+      fail($sformatf("head ready %0b expected %0b", head_ready, head_want_q));
+    end
+    head_want_q = (h >= 0) && !ent[h].io && ent[h].owned;
+    head_known  = 1'b1;
+  endtask
+
   task automatic check_keep(int h);
     logic [SB_ENTRIES-1:0] want = '0;
     logic [3:0]            way  [SB_ENTRIES];
     logic [5:0]            set  [SB_ENTRIES];
-    int                    keepers [int];
+    int                    users [int];
     foreach (active[i]) begin
       int id = active[i];
       if (ent[id].owned && !ent[id].io) begin
@@ -460,15 +460,18 @@ module tb_sb;
                        keep[e].way, set[e], way[e]));
       end
     end
-    for (int e = 0; e < int'(SB_ENTRIES); e++) begin
-      int s;
-      if (keep[e].valid !== 1'b1) continue;
-      s = int'(keep[e].set) % int'(DCACHE_SETS);
-      keepers[s] = keepers.exists(s) ? keepers[s] + 1 : 1;
+    foreach (active[i]) begin
+      int id = active[i];
+      int s  = set_of(ent[id].line);
+      if (ent[id].io) continue;
+      if (keep[ent[id].slot].valid === 1'b1 || ent[id].outstanding
+          || (own_req.valid && int'(own_req.entry) == ent[id].slot)) begin
+        users[s] = users.exists(s) ? users[s] + 1 : 1;
+      end
     end
-    foreach (keepers[s]) begin
-      if (keepers[s] > int'(DCACHE_WAYS) - 1) begin
-        fail($sformatf("%0d entries of set %0d keep their ways", keepers[s], s));
+    foreach (users[s]) begin
+      if (users[s] > int'(DCACHE_WAYS) - 1) begin
+        fail($sformatf("%0d entries of set %0d keep their ways or wait for a line", users[s], s));
       end
     end
     if (want != '0) n_kept++;
@@ -476,56 +479,26 @@ module tb_sb;
     if (head_wait >= int'(LONG_WAIT) && (want & ~(h >= 0 ? (1 << ent[h].slot) : 0)) != '0) n_keep_long++;
   endtask
 
-  // Room of every live entry, and a head that may drain its line, both from
-  // flops and so judged against the state of the cycle before. Free and
-  // lingering slots have no room to check.
-  bit                  room_known;
-  bit [SB_ENTRIES-1:0] room_live_q;
-  bit [SB_ENTRIES-1:0] room_want_q;
-  int                  room_older_q [SB_ENTRIES];
-  bit                  head_want_q;
-
-  task automatic check_room(int h);
-    if (room_known && !first_after_reset) begin
-      for (int slot = 0; slot < SB_ENTRIES; slot++) begin
-        if (room_live_q[slot] && room[slot] !== room_want_q[slot]) begin
-          fail($sformatf("room of slot %0d is %0b with %0d older entries of its set a cycle before", slot,
-                         room[slot], room_older_q[slot]));
-        end
-      end
-      if (head_ready !== head_want_q) fail($sformatf("head ready %0b expected %0b", head_ready, head_want_q));
-    end
-    room_live_q = '0;
-    foreach (active[i]) begin
-      int id = active[i];
-      room_live_q[ent[id].slot]  = 1'b1;
-      room_want_q[ent[id].slot]  = set_room(id);
-      room_older_q[ent[id].slot] = older_in_set(id);
-    end
-    head_want_q = (h >= 0) && !ent[h].io && ent[h].owned;
-    room_known  = 1'b1;
-  endtask
-
   // A request loaded at the last edge for an entry behind the head came from
-  // an entry within the ask limit of its set
+  // an entry with room in its set
   task automatic check_ask();
     if (!ask_load_seen || !own_req.valid || own_req.head) return;
-    if (!ask_seen[own_req.entry]) begin
+    if (!room_seen[own_req.entry]) begin
       fail($sformatf("slot %0d asked for its line with %0d or more older entries of its set", own_req.entry,
                      ASK_AHEAD + 1));
     end
   endtask
 
-  // Ask limit of each slot in this cycle, and entries that wait for it
+  // Set room of each slot in this cycle, and entries that wait for it
   task automatic sample_room();
     int h;
     h = head_id();
-    foreach (ask_seen[e]) ask_seen[e] = 0;
+    foreach (room_seen[e]) room_seen[e] = 0;
     foreach (active[i]) begin
       int id = active[i];
-      ask_seen[ent[id].slot] = ask_room(id);
+      room_seen[ent[id].slot] = set_room(id);
       if (id != h && !ent[id].io && !ent[id].owned && !ent[id].asked && !ent[id].outstanding && ent[id].has != 0
-          && !ent[id].denied && !ask_room(id)) begin
+          && !ent[id].denied && !set_room(id)) begin
         n_no_room++;
       end
     end
@@ -743,7 +716,6 @@ module tb_sb;
         if (!seen_own_req.head) begin
           n_asks_behind++;
           if (older_in_set(id) == int'(ASK_AHEAD)) n_asks_at_limit++;
-          if (!set_room(id)) n_asks_no_room++;
         end
         if (ent[id].asked) n_rerequests++;
         if (!seen_own_req.head && ent[id].again) n_again_requests++;
@@ -1127,7 +1099,6 @@ module tb_sb;
 
   task automatic drive_cycle(bit traffic);
     int h;
-    int answer;
     h = head_id();
 
     // Committed stores, held until taken, none around an atomic
@@ -1199,52 +1170,41 @@ module tb_sb;
       if (w == hot_bank && !drain.urgent) drain_gnt[w] = 1'b0;
     end
 
-    // Ownership answers after their delay, those of one line in the order of
-    // their requests and those of other lines in any order, because each
-    // line has its own MSHR. Requests of one line in flight together share
-    // that MSHR, so a refusal answers all of them, and the line is not
-    // granted before the refusal's pulse. A line that the buffer holds is
-    // never refused. The pulse comes with the first answer, up to two cycles
-    // after it or up to two cycles before it.
+    // Ownership answers after their delay, oldest first. Requests of one line
+    // in flight together share an MSHR, so a refusal answers all of them, and
+    // the line is not granted before the refusal's pulse. A line that the
+    // buffer holds is never refused. The pulse comes with the first answer,
+    // up to two cycles after it or up to two cycles before it.
     own_rsp = '0;
-    answer  = -1;
-    foreach (pend[i]) begin
-      bit behind;
-      behind = 0;
-      for (int k = 0; k < i; k++) if (pend[k].line == pend[i].line) behind = 1;
-      if (answer < 0 && !behind && pend[i].due <= cycle) answer = i;
-    end
-    if (answer >= 0) begin
+    if (pend.size() > 0 && pend[0].due <= cycle) begin
       bit refuse;
       bit fresh_refusal;
       int order;
-      refuse = pend[answer].refuse || pulse_due(pend[answer].line);
+      refuse = pend[0].refuse || pulse_due(pend[0].line);
       fresh_refusal = 0;
-      if (!refuse && refusable(pend[answer].line)) begin
+      if (!refuse && refusable(pend[0].line)) begin
         fresh_refusal = ($urandom_range(999) < p_error)
-                     || (atomic_active && pend[answer].slot == ent[atomic_id].slot && $urandom_range(99) < 8);
+                     || (atomic_active && pend[0].slot == ent[atomic_id].slot && $urandom_range(99) < 8);
       end
       order = $urandom_range(3);
       if (fresh_refusal) begin
-        for (int k = answer + 1; k < pend.size(); k++) if (pend[k].line == pend[answer].line) pend[k].refuse = 1;
-        pulses.push_back('{line: pend[answer].line, due: (order == 3) ? cycle : cycle + order});
+        for (int k = 1; k < pend.size(); k++) if (pend[k].line == pend[0].line) pend[k].refuse = 1;
+        pulses.push_back('{line: pend[0].line, due: (order == 3) ? cycle : cycle + order});
         refuse = 1;
       end
       if (fresh_refusal && order == 3) begin
-        pend[answer].refuse = 1;
-        pend[answer].due    = cycle + 1 + $urandom_range(1);
+        pend[0].refuse = 1;
+        pend[0].due    = cycle + 1 + $urandom_range(1);
       end else begin
         own_rsp.valid = 1'b1;
-        own_rsp.entry = SB_IDX_BITS'(pend[answer].slot);
-        own_rsp.line  = pend[answer].line;
+        own_rsp.entry = SB_IDX_BITS'(pend[0].slot);
+        own_rsp.line  = pend[0].line;
         own_rsp.error = refuse;
         own_rsp.owned = !own_rsp.error;
-        if (!line_way.exists(pend[answer].line)) begin
-          line_way[pend[answer].line] = 4'($urandom_range(DCACHE_WAYS - 1));
-        end
-        own_rsp.way = line_way[pend[answer].line];
+        if (!line_way.exists(pend[0].line)) line_way[pend[0].line] = 4'($urandom_range(DCACHE_WAYS - 1));
+        own_rsp.way   = line_way[pend[0].line];
         if (own_rsp.error) n_errors++;
-        pend.delete(answer);
+        void'(pend.pop_front());
       end
     end
 
@@ -1365,135 +1325,6 @@ module tb_sb;
   endtask
 
   // ===========================================================================
-  // Directed: one set beyond its room
-  // ===========================================================================
-  task automatic directed_store(logic [37:0] line);
-    store_t     s;
-    logic [2:0] word;
-    word = 3'($urandom_range(7));
-    s.nbytes = 8;
-    for (int k = 0; k < 8; k++) begin
-      s.pa[k]      = {line, word, 3'(k)};
-      s.value[k]   = 8'($urandom);
-      s.dropped[k] = 0;
-    end
-    st.push_back(s);
-    commit = '0;
-    commit.valid       = 1'b1;
-    commit.attr        = PMA_MEM;
-    commit.part0.valid = 1'b1;
-    commit.part0.word  = {line, word};
-    commit.part0.mask  = 8'hff;
-    for (int k = 0; k < 8; k++) commit.data0[8*k+:8] = s.value[k];
-    commit_hold = 1;
-  endtask
-
-  // Runs until every entry within the ask limit holds its line, and a while
-  // longer so that an entry past the limit would have asked
-  task automatic directed_settle();
-    int quiet;
-    quiet = 0;
-    for (int c = 0; c < 600 && quiet < 40; c++) begin
-      bit waiting;
-      waiting = 0;
-      foreach (active[i]) if (ask_room(active[i]) && !ent[active[i]].owned) waiting = 1;
-      quiet = waiting ? 0 : quiet + 1;
-      drive_cycle(1'b0);
-      tick();
-    end
-    if (quiet < 40) fail("directed set: entries within the ask limit never held their lines");
-  endtask
-
-  // Every entry is of the set, so its place in the buffer is its count of
-  // older entries of the set
-  task automatic directed_check(int ids[$], bit no_room[int], bit no_ask[int]);
-    foreach (ids[k]) begin
-      int id;
-      int slot;
-      id   = ids[k];
-      slot = ent[id].slot;
-      if (older_in_set(id) != k) fail($sformatf("directed set: entry %0d has %0d older entries", k, older_in_set(id)));
-      if (k <= int'(ASK_AHEAD)) begin
-        if (!ent[id].asked || !ent[id].owned) begin
-          fail($sformatf("directed set: entry with %0d older entries did not ask for its line", k));
-        end
-        if (keep[slot].valid !== (k <= int'(KEEP_AHEAD))) begin
-          fail($sformatf("directed set: keep of the entry with %0d older entries is %0b", k, keep[slot].valid));
-        end
-        if (room[slot] !== (k <= int'(KEEP_AHEAD))) begin
-          fail($sformatf("directed set: room of the entry with %0d older entries is %0b", k, room[slot]));
-        end
-      end else if (ent[id].asked || ent[id].outstanding || ent[id].owned) begin
-        fail($sformatf("directed set: entry with %0d older entries asked for its line", k));
-      end
-      if (no_room.exists(id) && k <= int'(KEEP_AHEAD) && keep[slot].valid === 1'b1) n_room_gained++;
-      if (no_ask.exists(id) && k <= int'(ASK_AHEAD) && ent[id].owned) n_ask_gained++;
-    end
-  endtask
-
-  task automatic directed_set();
-    int ids[$];
-    bit no_room[int];
-    bit no_ask[int];
-
-    // Empty buffer, no refusals or snoops
-    hot_bank    = -1;
-    p_gnt       = 70;
-    p_event     = 0;
-    p_error     = 0;
-    p_lock_wait = 0;
-    p_slow      = 0;
-    p_atomic    = 0;
-    for (int i = 0; i < 4000 && (occupancy() > 0 || commit_hold || atomic_req.valid || serve_due.num() > 0); i++) begin
-      drive_cycle(1'b0);
-      tick();
-    end
-    if (occupancy() > 0) fail("directed set: buffer not empty at the start");
-
-    // Fill with the drain held
-    p_gnt = 0;
-    foreach (directed_lines[i]) begin
-      directed_store(directed_lines[i]);
-      for (int c = 0; c < 100 && commit_hold; c++) begin
-        drive_cycle(1'b0);
-        tick();
-      end
-      if (commit_hold) fail("directed set: store not taken");
-      ids.push_back(active[active.size()-1]);
-    end
-    directed_settle();
-    directed_check(ids, no_room, no_ask);
-
-    // Drain one head at a time
-    while (ids.size() > 0) begin
-      int head;
-      no_room.delete();
-      no_ask.delete();
-      foreach (ids[k]) begin
-        if (k > int'(KEEP_AHEAD)) no_room[ids[k]] = 1;
-        if (k > int'(ASK_AHEAD)) no_ask[ids[k]] = 1;
-      end
-      head = ids.pop_front();
-      p_gnt = 100;
-      for (int c = 0; c < 100 && head_id() == head; c++) begin
-        drive_cycle(1'b0);
-        tick();
-      end
-      p_gnt = 0;
-      if (head_id() == head) fail("directed set: head did not drain");
-      directed_settle();
-      directed_check(ids, no_room, no_ask);
-    end
-
-    $display("directed set: %0d entries, %0d gained room and kept their ways, %0d reached the ask limit and asked",
-             DIRECTED_LINES, n_room_gained, n_ask_gained);
-    if (SB_ENTRIES >= DCACHE_WAYS && n_room_gained == 0) fail("directed set: no entry gained room");
-    if (SB_ENTRIES >= ASK_AHEAD + 2 && n_ask_gained == 0) fail("directed set: no entry reached the ask limit");
-    p_error  = 15;
-    p_atomic = 25;
-  endtask
-
-  // ===========================================================================
   // Reset in mid-traffic
   // ===========================================================================
   // Called one time unit after an edge. Bytes of words not yet written are
@@ -1589,11 +1420,6 @@ module tb_sb;
     tail_slot = 0;
     io_line = {$urandom, 6'd9};
     foreach (set_lines[i]) set_lines[i] = {$urandom, 6'd12};
-    begin
-      logic [31:0] ppn_d;
-      ppn_d = $urandom;
-      foreach (directed_lines[i]) directed_lines[i] = {ppn_d + 32'(i), 6'd12};
-    end
     one_set = 0;
     atomic_active = 0;
     atomic_take_now = 0;
@@ -1715,20 +1541,18 @@ module tb_sb;
       end
     end
 
-    // Stores to many lines of one set, so that entries ask and hold lines
-    // without room in the set, keep no way until they have room, and wait at
-    // the ask limit
+    // Stores to many lines of one set, so that entries wait for room in the
+    // set before they ask, and entries that took their line at allocation
+    // keep no way until they have room
     begin
       int no_room_before;
       int withheld_before;
       int behind_before;
       int at_limit_before;
-      int asks_no_room_before;
-      no_room_before      = n_no_room;
-      withheld_before     = n_keep_withheld;
-      behind_before       = n_asks_behind;
-      at_limit_before     = n_asks_at_limit;
-      asks_no_room_before = n_asks_no_room;
+      no_room_before  = n_no_room;
+      withheld_before = n_keep_withheld;
+      behind_before   = n_asks_behind;
+      at_limit_before = n_asks_at_limit;
       one_set  = 1;
       p_commit = 90;
       p_gnt    = 50;
@@ -1742,22 +1566,15 @@ module tb_sb;
       one_set  = 0;
       p_atomic = 25;
       p_io     = 8;
-      $display("one set: %0d entry cycles waiting for the ask limit, %0d entry cycles holding a line without a keep",
+      $display("one set: %0d entry cycles waiting for room, %0d entry cycles holding a line without a keep",
                n_no_room - no_room_before, n_keep_withheld - withheld_before);
-      $display("one set: %0d requests behind the head, %0d of them without room, %0d with %0d older entries of the set",
-               n_asks_behind - behind_before, n_asks_no_room - asks_no_room_before,
-               n_asks_at_limit - at_limit_before, ASK_AHEAD);
+      $display("one set: %0d requests behind the head, %0d of them with %0d older entries of the set",
+               n_asks_behind - behind_before, n_asks_at_limit - at_limit_before, ASK_AHEAD);
       if (SB_ENTRIES >= DCACHE_WAYS
-          && (n_keep_withheld == withheld_before || n_asks_no_room == asks_no_room_before)) begin
-        fail("one-set phase: no entry asked for or held its line without room");
-      end
-      if (SB_ENTRIES >= ASK_AHEAD + 2
           && (n_no_room == no_room_before || n_asks_at_limit == at_limit_before)) begin
         fail("one-set phase: the ask limit of a set was never reached");
       end
     end
-
-    directed_set();
 
     // Drain what is left
     hot_bank = -1;
@@ -1805,8 +1622,8 @@ module tb_sb;
     end
     $display("cycles with a kept way %0d, entry cycles waiting for room %0d, holding a line without a keep %0d",
              n_kept, n_no_room, n_keep_withheld);
-    $display("requests behind the head %0d, of which %0d without room and %0d with %0d older entries of the set",
-             n_asks_behind, n_asks_no_room, n_asks_at_limit, ASK_AHEAD);
+    $display("requests behind the head %0d, of which %0d with %0d older entries of the set", n_asks_behind,
+             n_asks_at_limit, ASK_AHEAD);
     if (n_kept == 0) fail("no entry ever kept its way");
     if (n_merges == 0 || n_splits == 0 || n_events == 0 || n_rerequests == 0 || n_again_requests == 0 || n_errors == 0
         || n_urgent == 0 || n_linger_fwd == 0 || n_fwd_bytes == 0 || n_inherited == 0) begin
