@@ -4600,8 +4600,8 @@ class tnl_tb_tests extends tnl_tb_env;
     cfg.set_full_speed();
     home.wback_latency     = 40;
     home.wback_latency_max = 40;
-    tb_info($sformatf("sb_one_set: DCACHE_WAYS %0d, bound L + 5 x N + %0d up to N = %0d, 2 x L + 5 x N + %0d above",
-                      cfg.dcache_ways, fixed, one_trip, fixed));
+    tb_info($sformatf("sb_one_set: DCACHE_WAYS %0d, bound L + 5 x N + %0d up to N = %0d, A x L + 5 x N + %0d above with A = ceil(N / %0d)",
+                      cfg.dcache_ways, fixed, one_trip, fixed, cfg.dcache_ways - 1));
     foreach (counts[i]) begin
       if (counts[i] > most) begin
         tb_fail($sformatf("sb one set: %0d lines, more than the %0d ownership requests the SB and MSHRs can hold", counts[i], most));
@@ -4637,7 +4637,7 @@ class tnl_tb_tests extends tnl_tb_env;
     tnl_op           stores[$];
     tnl_op           fence;
     int              latency = -1;
-    int              trips = (lines <= one_trip) ? 1 : 2;
+    int              trips = (lines <= one_trip) ? 1 : (int'(lines) + int'(cfg.dcache_ways) - 2) / (int'(cfg.dcache_ways) - 1);
     int              drain;
     int              bound;
     met = 1'b0;
