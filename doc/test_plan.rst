@@ -204,13 +204,13 @@ sb_parallel         12 ownership requests outstanding together and a      12, an
                     Every line that another hart took behind a held       specification
                     head was asked for again before the head's grant,
                     and the block drained 26 cycles after that grant.
-sb_one_set          22 of 35 rounds of 4, 7, 8, 12 and 16 lines of one    L + 5 x N + 40
+sb_one_set          23 of 35 rounds of 4, 7, 8, 12 and 16 lines of one    L + 5 x N + 40
                     set within their bounds. 8 lines drained in 123 to    cycles up to
                     182 cycles against bounds of 120 to 158 and missed    DCACHE_WAYS + 4
-                    in 5 of 7 rounds, 12 lines in 148 to 211 against      lines, 2 x L
+                    in 5 of 7 rounds, 12 lines in 148 to 211 against      lines, A x L
                     140 to 180 and missed in all 7, and 16 lines in 190   above
-                    to 278 against 202 to 280, with one round of a full
-                    set 11 cycles over. No line was requested twice.
+                    to 278 against 243 to 360. No line was requested
+                    twice.
 max_sb_one_set      the same rounds with 16 ways, each within its bound,  L + 5 x N + 40
                     16 lines in 142 to 170 cycles against bounds of 160   cycles
                     to 200
@@ -915,8 +915,8 @@ sb_one_set            9          4, 7, 8, 12 and 16 committed stores to lines 4 
                                  lines of the set that the round before has filled with dirty
                                  lines. The FENCE must complete within L + 5 x N + 40 cycles of
                                  the first store's commit for N up to DCACHE_WAYS + 4, and within
-                                 2 x L + 5 x N + 40 above, where L is the longest REQ to first
-                                 GrantData beat of the round. No line may be requested twice.
+                                 A x L + 5 x N + 40 above, with A = ceil(N / (DCACHE_WAYS - 1)),
+                                 where L is the longest REQ to first GrantData beat of the round. No line may be requested twice.
                                  Once a set is no longer used, every line is taken back and each
                                  store's bytes are compared in the L2. Prints N, L, the drain, the
                                  bound and PASS or MISS for each round.

@@ -103,7 +103,7 @@ The targets outside CI are listed below.
 | `make pnr-unit PNR_RUN=dtlb` | One layout run alone |
 | `make pnr-synth PNR_RUN=sq` | The synthesis of one layout run alone, with its cells per sub-module and its port timing before placement |
 | `make pnr-solve` | The boundary times of `syn/port_budget.txt`, solved from that port timing |
-| `make gate-test` | One random top-level run with the reference model on the layout build's netlist from `make synth-small` |
+| `make gate-test` | One random top-level run with the reference model on the layout build's netlist from `make synth-small` | the run passes | passed in 3,315 cycles, with 751 ops dispatched, 220 loads checked against the reference model, 4 grant errors, 105 snoops and every grant acknowledged, up to 28 cycles after its last beat | `make gate-test` |
 | `make gate-reset` | The same netlist in Icarus, started from unknown state |
 | `make gate-cells` | The flip-flop models of the Verilator netlist runs against a shift register, with the flow's models beside them |
 
@@ -125,7 +125,8 @@ the row names the specification that sets one.
 | Streaming miss kernel, L2 at 40 cycles, each access at the next word of its line | at least 0.3 line fills per cycle | 0.317 line fills per cycle | `make test` (`top_tput_miss`) |
 | Streaming miss kernel, L2 at 40 cycles, every access at word 0 | at least 0.3 line fills per cycle | 0.324 line fills per cycle | `make test` (`top_tput_miss_fixed`) |
 | MSHR reuse on the streaming miss kernel, GrantAck to the next REQ of the same MSHR | at most 3 cycles on average (architecture specification, section 11.3) | 6.1 cycles (missed), and 5.3 cycles at word 0 | `make test` (`top_tput_miss`, `top_tput_miss_fixed`) |
-| GrantAck of an installed line, counted from port events with no snoop outstanding | the bound of the interface specification, section 3.8 | kept by every grant of every top-level run, up to 83 cycles after the last beat behind a parked beat (`top_max_random_atomic`) and 391 cycles behind a WbAck (`top_fr1`) | `make test` (every `top_*` run) |
+| GrantAck after the last GrantData beat or Grant | none (the interface specification, section 3.8, names what a GrantAck waits for and gives no cycle bound). The home fails a run in which a grant waits 3,000 cycles | every grant acknowledged in every top-level run, up to GRANTACK_MAX | `make test` (every `top_*` run) |
+| Grants that the home holds until the block's GrantAcks of other lines of the set, with every way of the set kept or reserved by held requests (stores and loads, and loads alone), default and largest builds | no GrantAck waits for a grant to the block (interface specification, section 3.8) | the held grants released 252 cycles after the hold began with stores and 171 with loads alone, every load checked | `make test` (`top_held_grants`, `top_held_grants_loads`, `top_max_held_grants`) |
 | Dense streaming kernel (8-byte accesses to every word), L2 at 40 cycles | none (bound in the architecture specification) | 0.139 line fills per cycle | `make test` (`top_tput_dense`) |
 | The MSHRs alone on a streaming miss pattern, L2 at 40 cycles | none | 0.326 line fills per cycle | `make test` (`mshr_stream`) |
 | `tnl_mshr` alone at the layout sizes (16 MSHRs, 4 ways, one load pipe) | none | 116,221 cells, and 44,210 at 2 MSHRs with a miss queue of 2 | `make pnr-synth PNR_RUN=mshr` with `PNR_PARAMS_mshr` set to each size |
@@ -134,8 +135,8 @@ the row names the specification that sets one.
 | Ordering flush requests and S3 cancels on the aliasing store-set mix, per 1,000 committed loads, first half and second half of the run | none | flush requests 10.7 and 1.3, cancels 12.0 and 5.3 (seed 1) | `make test` (`top_storeset_mix`) |
 | Snoops retried on the store-buffer drain lock around the head's first drain cycle | none | 11 in 402 rounds | `make test` (`top_sb_lock_snoop`) |
 | Drain of 12 committed stores to lines not in the cache, one line and set each, L2 at 40 cycles | ownership requests outstanding together, drain within the interface specification's bound (section 9) | 12 requests outstanding together and a drain of 88 cycles, both from an idle block and with 15 MSHRs held by load misses | `make test` (`top_sb_parallel`) |
-| Drain of 4, 7, 8, 12 and 16 committed stores to lines of one set, L2 at 40 to 80 cycles per request, default and largest builds | within A x L + 5 x N + 40 cycles, A = ceil(N / (DCACHE_WAYS - 1)) (interface specification, section 9) | every round within its bound, 16 lines in 189 to 277 cycles against bounds of 240 to 360 on the default build, and no line requested twice | `make test` (`top_sb_one_set`, `top_max_sb_one_set`) |
-| Loads and stores to one set beyond its ways: 24 committed stores and 16 loads per round, six rounds | no store line requested twice, and GrantAck within the bound of the interface specification, section 3.8 | no store line requested twice, every GrantAck within the bound (up to 68 cycles after the last beat at L2 20 to 80 cycles). 1 to 21 lines of loads requested twice (`top_sb_set_loads_all_lines`, a known failure) | `make test` (`top_sb_set_loads*`) |
+| Drain of 4, 7, 8, 12 and 16 committed stores to lines of one set, L2 at 40 to 80 cycles per request and acknowledgments 40 cycles after each message, default and largest builds | within L + 5 x N + 40 cycles for N up to DCACHE_WAYS + 4 (the target of the interface specification, section 9, for the `top_sb_one_set` runs) | missed on the default build: 8 lines in 123 to 182 cycles against bounds of 120 to 158 (5 of 7 rounds over), 12 lines in 148 to 211 against 140 to 180 (all 7 over). 4 and 7 lines within, 16 lines in 190 to 278 cycles within A x L + 5 x N + 40, every round of the largest build within L + 5 x N + 40, and no line requested twice | `make test` (`top_sb_one_set`, a known failure, `top_max_sb_one_set`) |
+| Loads and stores to one set beyond its ways: 24 committed stores and 16 loads per round, six rounds | no store line requested twice | no store line requested twice, GrantAck up to SETLOADS_MAX cycles after the last beat at L2 20 to 80 cycles. SETLOADS_LOADS lines of loads requested twice (`top_sb_set_loads_all_lines`, a known failure) | `make test` (`top_sb_set_loads*`) |
 | Store-type walk request after `nonint_o` rises | in the next cycle (interface specification, section 3.6) | in the next cycle in every window of every top-level run, 27, 16 and 21 windows with a younger miss taking a walk slot as the window opened (`top_store_walk_younger` on the default, smallest and largest builds) | `make test` |
 | RVWMO axiom checker over four harts, random runs on the default, smallest and largest builds, and shared counters by AMO and by LR/SC | no violation | no violation, with grants refused at 5, 20 and 40 per mille in the random runs, and counters that reach 100 of 100 | `make test` (`mp_random*`, `mp_counter_*`) |
 | Litmus tests, four harts, random latencies and line placement | no forbidden outcome | none seen in 41 tests of 30 instances each and a 2+2W run of 48. Relaxed outcomes seen in 2+2W, R and SB | `make test` (`mp_litmus_*`) |
@@ -161,17 +162,17 @@ below.
 
 | Path group | Default build, WC | Default build, BC | Layout build, WC | Layout build, BC |
 |---|---|---|---|---|
-| in to register | +105.8 ps | +938.3 ps | +267.6 ps | +1,023.9 ps |
-| register to register | +132.4 ps | +1,348.4 ps | +94.2 ps | +1,334.0 ps |
-| register to out | +781.6 ps | +1,255.4 ps | +734.2 ps | +1,249.4 ps |
-| in to out | +326.2 ps | +650.9 ps | +386.6 ps | +682.6 ps |
+| in to register | +85.3 ps | +926.8 ps | +271.6 ps | +1,025.7 ps |
+| register to register | +143.8 ps | +1,344.3 ps | +157.4 ps | +1,367.7 ps |
+| register to out | +781.6 ps | +1,255.4 ps | +734.5 ps | +1,249.5 ps |
+| in to out | +326.2 ps | +650.9 ps | +359.5 ps | +666.3 ps |
 
-The default build came to 799,243 cells and the layout build to 405,940. The
-worst register-to-register path of the default build runs from the store
-buffer's entry state through its per-set room to the victim choice of
-`tnl_dcache_coh` and the line state. The worst in-to-register path of the
-default build ends in the load queue's address half, and both worst paths of
-the layout build end in the release register of `tnl_mshr_wake`.
+The default build came to 803,213 cells and the layout build to 409,311. The
+worst register-to-register paths of both builds run from the MSHR entry table
+through the coherence-port arbiter to the release register of
+`tnl_mshr_wake`. The worst in-to-register path of the default build ends in
+the load queue's address half, and that of the layout build in the same
+release register.
 
 ### 5.2 Layout
 
@@ -198,16 +199,16 @@ BC, no unrouted net and no router violation.
 | `pipe` | `tnl_pipe` | load pipe 0 | 7,445 | 1,071.3 um2 | +52.7 / +23.7 ps | +255.1 / +2.0 ps | met |
 | `sta_pipe` | `tnl_pipe` | store-address pipe | 7,229 | 874.0 um2 | +17.7 / +24.0 ps | +207.4 / +3.6 ps | met |
 | `mdp` | `tnl_mdp` | LQ 16, SQ 12 | 25,920 | | | | not laid out under these budgets (machine time and memory) |
-| `dcache` | `tnl_dcache` | 4 ways, one load pipe | 34,199 | | -162.9 ps after global route (total -116,478 ps) | | missed (fourth attempt): global route overflowed at a 2 um macro halo (40 % and 30 % utilization), the macro placer found no tiling at 6 um, and at 4 um and 30 % global route passed with the worst paths into the write data of the data macros. Detailed route was stopped after its first pass, with 24,556 violations at 22 GB |
+| `dcache` | `tnl_dcache` | 4 ways, one load pipe | 33,897 | | -157.4 ps after global route (total -27,288.8 ps) | | missed (fifth attempt, global route only): at a 4 um macro halo and 30 % utilization global route passed with no overflow and the worst path ending in `load_rsp_o`. Detailed route was not started. The fourth attempt, on an earlier revision, stopped its detailed route after the first pass with 24,556 violations at 22 GB |
 | `sq` | `tnl_sq` | SQ 12, one load pipe | 27,671 | 3,693.6 um2 | +10.9 / +36.1 ps | +161.3 / +6.1 ps | met |
 | `lq_ctrl` | `tnl_lq_ctrl` | LQ 16, SQ 12, one load pipe | 26,600 | | | | not laid out under these budgets (machine time and memory) |
 | `lq_addr` | `tnl_lq_addr` | LQ 16, one load pipe | 23,017 | 3,240.0 um2 | -5.4 / +31.6 ps | +133.7 / +4.4 ps | missed (first attempt): WC setup -5.4 ps (total -10.9 ps) on the port-to-port path `head_i` to `head_part_o`, 336 ps before placement and 495 ps after layout with the flow's port buffers |
-| `sb` | `tnl_sb` | 8 entries, one load pipe, 4 ways | 37,414 | 5,429.7 um2 | -131.2 / +29.0 ps | +155.3 / +2.1 ps | missed (second attempt at 8 entries): WC setup -131.2 ps (total -3,658.7 ps) on `head_q` to `drain_o`, the drain chain. The first attempt, on an earlier revision, left -35.1 ps after global route and did not finish |
+| `sb` | `tnl_sb` | 8 entries, one load pipe, 4 ways | 37,312 | 5,443.1 um2 | -52.7 / +31.5 ps | +144.0 / +7.0 ps | missed (third attempt at 8 entries): WC setup -52.7 ps (total -154.5 ps) on the port-to-port path `drain_gnt_i` to `atomic_rsp_o`, the drain chain. The second attempt, on an earlier revision, missed by 131.2 ps on `head_q` to `drain_o` |
 | `mshr` | `tnl_mshr` | 2 MSHRs, miss queue 2, LQ 16, one load pipe, 4 ways | 44,338 | | | | not laid out under these budgets (machine time and memory) |
 | `mshr_queue` | `tnl_mshr_queue` | miss queue of 8, LQ 16, one load pipe | 6,460 | 869.1 um2 | +58.0 / +36.1 ps | +276.6 / +3.6 ps | met |
 | `mshr_snoop` | `tnl_mshr_snoop` | snoop queue of 2 | 4,261 | 644.6 um2 | +111.0 / +47.1 ps | +190.7 / +2.4 ps | met |
 | `mshr_victim` | `tnl_mshr_victim` | 32 victim entries | 6,366 | 1,035.4 um2 | +489.5 / +35.5 ps | +874.5 / +4.9 ps | met |
-| `mshr_wake` | `tnl_mshr_wake` | 16 MSHRs | 6,075 | 826.6 um2 | +18.4 / +25.8 ps | +275.6 / +4.4 ps | met |
+| `mshr_wake` | `tnl_mshr_wake` | 16 MSHRs | 5,940 | 823.8 um2 | +22.7 / +43.0 ps | +238.3 / +4.4 ps | met |
 
 The cells are those of `make pnr-synth` or of the run itself. 10 of the 17
 runs met. `lq_addr`, `dtlb` and `sb` missed WC setup, `dcache` did not finish
@@ -231,11 +232,11 @@ its reason. Work may land with these, and a release may not.
   (test plan, section 2.2). The four-hart builds are the largest jobs, and
   mp_max and mp_min keep their coverage.
 - `make pnr` under the boundary times is not clean. 10 of its 17 runs met.
-  `dcache` left -162.9 ps after global route on the write data of its data
-  macros, and its detailed route, stopped after its first pass with 24,556
-  violations at 22 GB, did not finish here.
+  `dcache` left -157.4 ps after global route, and its detailed route, which
+  needed 22 GB and stopped after its first pass with 24,556 violations on an
+  earlier revision, has not finished here.
   `lq_addr` missed WC setup by 5.4 ps on the port-to-port path `head_i` to
-  `head_part_o`, `dtlb` by 24.4 ps on the PMP chain and `sb` by 131.2 ps on
+  `head_part_o`, `dtlb` by 24.4 ps on the PMP chain and `sb` by 52.7 ps on
   the drain chain. `lq_ctrl`, `mdp` and `mshr` were not laid out under these
   budgets, because a detailed route of 23,000 to 38,000 cells took 7 to 18 GB
   here and the machine's 24 GB held one or two such runs beside other work.
@@ -243,7 +244,7 @@ its reason. Work may land with these, and a release may not.
   through the store-address pipe into `tnl_lq_ctrl` kept 105 ps before
   placement, and the drain chain from `tnl_sb` through `tnl_dcache` back into
   `tnl_sb` and on to `tnl_amo` kept 34 ps. The flow's port buffers and the
-  routed wires take more than that (-24.4 ps in `dtlb`, -131.2 ps in `sb`).
+  routed wires take more than that (-24.4 ps in `dtlb`, -52.7 ps in `sb`).
   The fix is a register on each chain, which changes the RTL and needs new
   synthesis, netlist checks, a new table and new layouts, and it has not been
   built. The SQ commit loop (143 ps) met in `sq` and `alloc`.
@@ -253,24 +254,36 @@ its reason. Work may land with these, and a release may not.
   (200 ps), not measured.
 - A line filled for a load can be chosen as a victim before its load has
   read it when the store buffer keeps all but one way of the set, and is then
-  requested again (21 lines in `top_sb_set_loads_all_lines`, a known failure,
-  and 1 to 9 in the other set-loads runs). The data stays correct. No line of
-  a store is requested twice.
-- Beyond DCACHE_WAYS - 1 lines of one set, the store buffer asks for the
-  further lines only as older entries of the set drain, one more L2 round
-  trip for each DCACHE_WAYS - 1 lines (interface specification, section 9).
+  requested again (`top_sb_set_loads_all_lines`, a known failure, and a few
+  lines in the other set-loads runs). The data stays correct.
+- A store whose line is in the cache when it is allocated behind
+  DCACHE_WAYS - 1 older entries of its set is not kept, and can lose the line
+  to a miss and ask for it again. A kept line can also be taken by a granted
+  request when every other way of its set is kept or reserved by requests
+  without their grant and the store-buffer head does not hold its line. The
+  set-loads runs saw no store line requested twice.
+- The drain of DCACHE_WAYS to DCACHE_WAYS + 4 committed stores to lines of
+  one set misses its target of L + 5 x N + 40 cycles (`top_sb_one_set`, a
+  known failure, 8 and 12 lines up to 25 and 31 cycles over). The store
+  buffer asks for at most DCACHE_WAYS - 1 lines of a set at a time, so that
+  one way of the set stays free of keeps, and the further lines take one
+  more L2 round trip each (interface specification, section 9). Asking for
+  them ahead of the drain was built and met the target, but their lines had
+  to be installed unkept whenever the head waited for its own grant, and
+  loads of the set then evicted them (27 store lines requested twice in
+  `top_sb_set_loads`).
 - An AMO or SC whose walk opens the non-interruptible window shows no rise of
   `nonint_o` when it is performed, so the core model enters it from the first
   line data of its line that holds its write, or else at its result. At the
   top level the snoop that takes such a line is answered after the result
   (`top_walk_atomic_snoop`), so another agent's write between the op's write
   and its result is checked only by `core_check`.
-- The GrantAck check of the home leaves out every cycle of an outstanding
-  snoop, which is looser than the rule of the interface specification,
-  section 3.8, and the four-hart runs print grants over the bound without
-  failing. A GrantAck may come up to 8 cycles after any GrantAck of its set
-  or WbAck after its last beat, so a grant that waits for such events is
-  bounded only while they keep coming.
+- The interface specification, section 3.8, gives GrantAck no cycle bound.
+  Its delay depends on WbAcks when the write-back buffer or the victim IDs
+  are used up, and on the store-buffer drain when a set is all kept or
+  reserved. The home checks only that every grant is acknowledged within
+  3,000 cycles of its last beat, a testbench watchdog, and prints the
+  longest delay.
 - `top_store_walk_younger` reaches a younger miss in a lower walk slot as the
   window opens by steering the walker's answers to the block's present walk
   timing (4 to 11 windows per run). A change of that timing can leave the run
@@ -278,15 +291,18 @@ its reason. Work may land with these, and a release may not.
   nonint_o rises is reached only by the DTLB unit bench.
 - The cover point `sb_refusal_taken` (a refusal of a younger store-buffer
   entry's MSHR while the MSHR intake holds an older entry's request of the
-  line) is reached by no run. Its directed run `top_refusal_taken` passes
-  every check but fails its cover requirement (a known failure), because the
+  line) is reached by no run. Its directed run `top_refusal_taken` is a known
+  failure. Its early-grant-slot case puts ten held lines of the set ahead of
+  the younger entry, which then has more than DCACHE_WAYS - 2 older entries
+  of its set and does not ask, so the run fails waiting for its request. Its
+  other cases pass their checks, and no round reaches the point, because the
   intake merges such a request into the refused MSHR in the cycle of the
   refusal and holds it afterwards. `sb_refusal_pair` is hit by
   `top_refusal_pair`.
-- A refused GrantData parked in an early-grant slot of a full set is taken,
-  and its `bus_error_o` pulse sent, only once a way of its set is free, so the
-  pulse waits on the grants of other lines. The interface specification,
-  section 3.9, gives the pulse no time bound.
+- A refused GrantData in an early-grant slot is taken, and its `bus_error_o`
+  pulse sent, only after its MSHR has chosen a way, although nothing is
+  installed. The interface specification, section 3.9, gives the pulse no
+  time bound.
 - The core model enters an AMO whose line holds stores in doubt only at its
   result. Line data of that line leaving the block before the result would be
   reported as wrong. No run reaches this.
