@@ -103,7 +103,7 @@ The targets outside CI are listed below.
 | `make pnr-unit PNR_RUN=dtlb` | One layout run alone |
 | `make pnr-synth PNR_RUN=sq` | The synthesis of one layout run alone, with its cells per sub-module and its port timing before placement |
 | `make pnr-solve` | The boundary times of `syn/port_budget.txt`, solved from that port timing |
-| `make gate-test` | One random top-level run with the reference model on the layout build's netlist from `make synth-small` | the run passes | passed in 3,315 cycles, with 751 ops dispatched, 220 loads checked against the reference model, 4 grant errors, 105 snoops and every grant acknowledged, up to 28 cycles after its last beat | `make gate-test` |
+| `make gate-test` | One random top-level run with the reference model on the layout build's netlist from `make synth-small` |
 | `make gate-reset` | The same netlist in Icarus, started from unknown state |
 | `make gate-cells` | The flip-flop models of the Verilator netlist runs against a shift register, with the flow's models beside them |
 
@@ -149,7 +149,7 @@ the row names the specification that sets one.
 | L1-L2 message model with split acknowledgment channels, 3 caches, 1 line | no error | 120,836 states, no error | `make model` |
 | Load, store-buffer and snoop pipeline model | no error | 166,032 states, no error | `make model` |
 | Planted faults caught (deliberate test bugs of `dv/mutants/mutants.tsv`) | every row, at most 2 waived | 43 of 44 caught, 1 waived with its reason | `make mutants` |
-| One random top-level run with the reference model on the layout build's netlist from `make synth-small` | the run passes | passed in 3,249 cycles, with 795 ops dispatched, 205 loads checked against the reference model, 6 grant errors, 91 snoops and every GrantAck within the bound | `make gate-test` |
+| One random top-level run with the reference model on the layout build's netlist from `make synth-small` | the run passes | passed in 3,315 cycles, with 751 ops dispatched, 220 loads checked against the reference model, 4 grant errors, 105 snoops and every grant acknowledged, up to 28 cycles after its last beat | `make gate-test` |
 | The layout build's netlist in Icarus from unknown state | every control output known after reset | every control output known in each of the 200 cycles after reset, and 3,417 unknown control outputs without reset | `make gate-reset` |
 | Flip-flop models of the netlist runs against a shift register | none | passes with the testbench's models and fails with the flow's | `make gate-cells` |
 
