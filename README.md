@@ -184,10 +184,10 @@ at the reduced sizes or in the parts that the Sizes column gives, for the
 reasons listed in that section.
 
 The figures below are those of `syn/pnr_report.py` (`make pnr-unit
-PNR_RUN=<run>`) under the table of `syn/port_budget.txt`. The `dtlb`, `sb` and
-`dcache` runs are of this revision. The other runs are of an earlier revision,
-whose RTL of their units is the same as this one's, and the table has not
-changed since. A run marked met has no negative setup or hold slack at WC and
+PNR_RUN=<run>`) under the table of `syn/port_budget.txt`. The `sb`, `dcache`,
+`mshr` and `mshr_wake` runs are of this revision. The other runs are of
+earlier revisions, whose RTL of their units is the same as this one's, and
+the table has not changed since. A run marked met has no negative setup or hold slack at WC and
 BC, no unrouted net and no router violation.
 
 | Run | Unit | Sizes | Cells after synthesis | Area after layout | WC setup / hold | BC setup / hold | Result |
@@ -204,18 +204,18 @@ BC, no unrouted net and no router violation.
 | `lq_ctrl` | `tnl_lq_ctrl` | LQ 16, SQ 12, one load pipe | 26,600 | | | | not laid out under these budgets (machine time and memory) |
 | `lq_addr` | `tnl_lq_addr` | LQ 16, one load pipe | 23,017 | 3,240.0 um2 | -5.4 / +31.6 ps | +133.7 / +4.4 ps | missed (first attempt): WC setup -5.4 ps (total -10.9 ps) on the port-to-port path `head_i` to `head_part_o`, 336 ps before placement and 495 ps after layout with the flow's port buffers |
 | `sb` | `tnl_sb` | 8 entries, one load pipe, 4 ways | 37,312 | 5,443.1 um2 | -52.7 / +31.5 ps | +144.0 / +7.0 ps | missed (third attempt at 8 entries): WC setup -52.7 ps (total -154.5 ps) on the port-to-port path `drain_gnt_i` to `atomic_rsp_o`, the drain chain. The second attempt, on an earlier revision, missed by 131.2 ps on `head_q` to `drain_o` |
-| `mshr` | `tnl_mshr` | 2 MSHRs, miss queue 2, LQ 16, one load pipe, 4 ways | 44,338 | | | | not laid out under these budgets (machine time and memory) |
+| `mshr` | `tnl_mshr` | 2 MSHRs, miss queue 2, LQ 16, one load pipe, 4 ways | 44,064 | | -16.8 ps after global route (total -157.7 ps) | | not finished (first attempt): global route passed with the worst path from `miss_req_i` into the miss queue. The kernel ended detailed route for lack of memory at 14.6 GB, in its first pass with 5,989 violations at 60 % |
 | `mshr_queue` | `tnl_mshr_queue` | miss queue of 8, LQ 16, one load pipe | 6,460 | 869.1 um2 | +58.0 / +36.1 ps | +276.6 / +3.6 ps | met |
 | `mshr_snoop` | `tnl_mshr_snoop` | snoop queue of 2 | 4,261 | 644.6 um2 | +111.0 / +47.1 ps | +190.7 / +2.4 ps | met |
 | `mshr_victim` | `tnl_mshr_victim` | 32 victim entries | 6,366 | 1,035.4 um2 | +489.5 / +35.5 ps | +874.5 / +4.9 ps | met |
 | `mshr_wake` | `tnl_mshr_wake` | 16 MSHRs | 5,940 | 823.8 um2 | +22.7 / +43.0 ps | +238.3 / +4.4 ps | met |
 
 The cells are those of `make pnr-synth` or of the run itself. 10 of the 17
-runs met. `lq_addr`, `dtlb` and `sb` missed WC setup, `dcache` did not finish
-detailed route, and `lq_ctrl`, `mdp` and `mshr` have not been laid out under
-these budgets. A detailed route of 23,000 to 38,000 cells took 7 to 22 GB of
-memory here, so at most two large runs fit beside each other on this
-machine, and the kernel ended three of them when other jobs grew beside them.
+runs met. `lq_addr`, `dtlb` and `sb` missed WC setup, `dcache` and `mshr` did
+not finish detailed route, and `lq_ctrl` and `mdp` have not been laid out
+under these budgets. A detailed route of 23,000 to 44,000 cells took 7 to
+22 GB of memory here, so at most two large runs fit beside each other on this
+machine, and the kernel ended four of them when other jobs grew beside them.
 
 `io` and `amo` ran under the table before its last solve. It gave their
 ports the same times, or an input a later arrival than the final one does,
@@ -237,9 +237,11 @@ its reason. Work may land with these, and a release may not.
   earlier revision, has not finished here.
   `lq_addr` missed WC setup by 5.4 ps on the port-to-port path `head_i` to
   `head_part_o`, `dtlb` by 24.4 ps on the PMP chain and `sb` by 52.7 ps on
-  the drain chain. `lq_ctrl`, `mdp` and `mshr` were not laid out under these
-  budgets, because a detailed route of 23,000 to 38,000 cells took 7 to 18 GB
-  here and the machine's 24 GB held one or two such runs beside other work.
+  the drain chain. `mshr` left -16.8 ps after global route, and the kernel
+  ended its detailed route for lack of memory beside other work. `lq_ctrl`
+  and `mdp` were not laid out under these budgets, because a detailed route
+  of 23,000 to 44,000 cells took 7 to 22 GB here and the machine's 24 GB held
+  one or two such runs beside other work.
 - Two chains across units miss in layout. The PMP chain from `tnl_dtlb`
   through the store-address pipe into `tnl_lq_ctrl` kept 105 ps before
   placement, and the drain chain from `tnl_sb` through `tnl_dcache` back into
