@@ -388,9 +388,14 @@ tb_dcache              DCACHE_WAYS, DCACHE_SETS,   Loads, fill beats, drains, lo
                                                    Each load carries an LQ age, and with more than one pipe the run
                                                    fails unless an older load on a higher pipe won a bank over a
                                                    younger one on a lower pipe.
-                                                   A phase keeps random ways for store-buffer entries. A victim
-                                                   choice must never take a kept way, and a choice with only kept
-                                                   and locked ways left must retry.
+                                                   A phase keeps random ways for store-buffer entries, and victim
+                                                   choices and probes carry random waiting masks, granted flags and
+                                                   a head that holds its line. Every answer is checked against the
+                                                   victim rules of the interface specification, section 3.8, and a
+                                                   directed phase reaches each branch: refused for waiting, a
+                                                   granted choice taking a kept way, a cornered choice with the
+                                                   head ready or the kept ways locked retrying, and a probe of an S
+                                                   line refused.
 tb_mshr                MSHR_ENTRIES, WBB_ENTRIES,  Misses, ownership requests, snoops and other-hart traffic against
                        LOAD_PIPES, DCACHE_WAYS,    the L2 home and cache models. Every request is answered and every
                        LATENCY, STREAM, CYCLES,    MSHR and WBB entry freed, and cache and home memory agree with the
@@ -880,6 +885,11 @@ draining_line_loads   DR-21   Loads to every word of a line while the SB head dr
 dcache_same_row       DR-21   A tb_dcache phase in which a load reads a row in the cycle a       same-row read and write in one
                               drain writes it. The load receives the old word, and a load one    cycle
                               cycle later the new one.
+victim_waiting_full   3.8     tb_dcache victim choices and probes with DCACHE_WAYS - 1 waiting   victim choice refused for waiting
+                              ways (tnl_tb_cover_coh.sv). Unanswered choices and probes of S     ways, a kept way taken, a probe of
+                              lines retry, and granted choices with every way kept or waiting    S refused (victim_waiting_full,
+                              take a kept way when the head does not hold its line.              victim_kept_way,
+                                                                                                 probe_waiting_full)
 ====================  ======  =================================================================  ==================================
 
 4.3 Tests of interface rules
@@ -1895,7 +1905,8 @@ each of its runs writes its own data file beside its log.
 dv/coverage/coverage.vlt turns coverage off under dv/, so the line and branch
 points come from rtl/ only. The cover modules are compiled into a build by
 what it contains: tnl_tb_cover.sv into every build of tb_top,
-tnl_tb_cover_row.sv into every build with tnl_dcache, and tnl_tb_cover_state.sv
+tnl_tb_cover_row.sv and tnl_tb_cover_coh.sv into every build with tnl_dcache,
+and tnl_tb_cover_state.sv
 with tnl_tb_cover_toggle.sv into every build with tnl_top. A run added to
 dv/tests.mk is therefore measured with no change to the coverage files.
 
@@ -1969,17 +1980,9 @@ tnl_mshr.sv            function set_of (all points)                     The func
 tnl_mshr_entry.sv      if (entry_q[i].line == entry_q[j].line), the     It feeds only a_one_mshr_per_line, so
                        if arm                                           the arm runs only when that assertion
                                                                         fails.
-tnl_mshr_entry.sv      if (entry_q[i].phase == PHASE_VICTIM_BUSY &&     It feeds only a_victim_one_per_set, so
-                       ...), the if arm                                 the arm runs only when that assertion
-                                                                        fails.
 tnl_mshr_victim.sv     if (u != v && entry_q[u].valid && ...), the if   It feeds only a_one_victim_per_line, so
                        arm                                              the arm runs only when that assertion
                                                                         fails.
-tnl_mshr_entry.sv      first if (rsp_retry_i), the elsif arm            The probe arm (PHASE_PROBE_BUSY).
-                                                                        tnl_dcache_coh never retries
-                                                                        COH_PROBE, only a snoop that hits a
-                                                                        locked way and a victim choice with no
-                                                                        allowed way.
 tnl_io.sv              the four arms of mask_size and the four arms     Verilator 5.052 never counts a case arm
                        of extend, the case points                       whose statement is a return, although
                                                                         the arm runs.

@@ -26,10 +26,11 @@ COVERAGE_RUNS = $(foreach run,$(RUNS),$(if $(filter $($(run)_BUILD),$(COVERAGE_O
 # Cover modules bound into the builds of make test
 # -----------------------------------------------------------------------------
 # Chosen by what a build compiles, so that a new build gets them unasked: the
-# test plan points need the top-level bench, the same-row point the data
-# cache, and the state, message and toggle points the whole tnl_top.
+# test plan points need the top-level bench, the same-row, victim choice and
+# probe points the data cache, and the state, message and toggle points the
+# whole tnl_top.
 COVER_PLAN  := dv/tb/tnl_tb_cover.sv
-COVER_ROW   := dv/tb/tnl_tb_cover_row.sv
+COVER_ROW   := dv/tb/tnl_tb_cover_row.sv dv/tb/tnl_tb_cover_coh.sv
 COVER_STATE := dv/tb/tnl_tb_cover_toggle.sv dv/tb/tnl_tb_cover_state.sv
 
 cover_sources = $(if $(filter rtl/tnl_dcache.sv,$($(1)_SRC)),$(COVER_ROW)) \

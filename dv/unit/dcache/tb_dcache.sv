@@ -26,8 +26,23 @@ module tb_dcache;
   typedef enum int {
     KIND_MSHR,
     KIND_SNOOP,
-    KIND_UPGRADE
+    KIND_UPGRADE,
+    KIND_DIRECTED
   } kind_e;
+
+  // Outcome of a probe or victim choice in the model
+  typedef enum int {
+    BRANCH_NONE,
+    BRANCH_WAIT_REFUSED,
+    BRANCH_FREE,
+    BRANCH_SPARE,
+    BRANCH_KEPT,
+    BRANCH_CORNER_HEAD,
+    BRANCH_CORNER_BLOCKED,
+    BRANCH_RETRY,
+    BRANCH_PROBE_REFUSED,
+    BRANCH_PROBE
+  } branch_e;
 
   typedef struct {
     coh_op_e     op;
@@ -37,6 +52,15 @@ module tb_dcache;
     mesi_e       state;
     kind_e       kind;
     int          agent;
+    bit          granted;
+    // Directed case: request fields, head and locks in stage B, outcome
+    bit          fixed;
+    logic [15:0] fixed_exclude;
+    logic [15:0] fixed_waiting;
+    bit          head_ready;
+    int          sb_lock_way;
+    int          amo_lock_way;
+    branch_e     want_branch;
   } coh_item_t;
 
   typedef struct {
@@ -50,6 +74,8 @@ module tb_dcache;
     mesi_e        state;
     logic [31:0]  tag;
     logic [511:0] data;
+    bit           cornered;
+    branch_e      branch;
     coh_item_t    item;
   } coh_expect_t;
 
@@ -94,6 +120,7 @@ module tb_dcache;
   coh_rsp_t                                       coh_rsp;
   line_event_t                                    line_event;
   sb_keep_t        [     KEEPS-1:0]               keep;
+  logic                                           sb_head_ready;
 
   tnl_dcache #(
       .DCACHE_WAYS(DCACHE_WAYS),
@@ -101,24 +128,25 @@ module tb_dcache;
       .LOAD_PIPES (LOAD_PIPES),
       .SB_ENTRIES (KEEPS)
   ) u_dut (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .load_req_i   (load_req),
-      .load_gnt_o   (load_gnt),
-      .load_ppn_i   (load_ppn),
-      .load_rsp_o   (load_rsp),
-      .fill_i       (fill),
-      .drain_i      (drain),
-      .drain_gnt_o  (drain_gnt),
-      .drain_rdata_o(drain_rdata),
-      .sb_lock_i    (sb_lock),
-      .amo_lock_i   (amo_lock),
-      .lock_wait_o  (lock_wait),
-      .keep_i       (keep),
-      .coh_req_i    (coh_req),
-      .coh_ready_o  (coh_ready),
-      .coh_rsp_o    (coh_rsp),
-      .line_event_o (line_event)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .load_req_i     (load_req),
+      .load_gnt_o     (load_gnt),
+      .load_ppn_i     (load_ppn),
+      .load_rsp_o     (load_rsp),
+      .fill_i         (fill),
+      .drain_i        (drain),
+      .drain_gnt_o    (drain_gnt),
+      .drain_rdata_o  (drain_rdata),
+      .sb_lock_i      (sb_lock),
+      .amo_lock_i     (amo_lock),
+      .lock_wait_o    (lock_wait),
+      .keep_i         (keep),
+      .sb_head_ready_i(sb_head_ready),
+      .coh_req_i      (coh_req),
+      .coh_ready_o    (coh_ready),
+      .coh_rsp_o      (coh_rsp),
+      .line_event_o   (line_event)
   );
 
   initial clk_i = 1'b0;
@@ -154,6 +182,8 @@ module tb_dcache;
   int unsigned n_snoop_retry, n_snoop_hit, n_snoop_miss, n_probe, n_upgrade, n_events;
   int unsigned n_install_pairs, last_install_cycle, last_install_set;
   int unsigned n_keep_retry, n_keep_lock_retry, n_keep_spared, n_keep_evict;
+  int unsigned n_wait_refused, n_wait_granted, n_corner_kept, n_corner_head, n_corner_blocked;
+  int unsigned n_probe_refused, n_probe_full_passed, n_directed;
 
   function automatic int unsigned set_of(logic [37:0] line);
     return int'(line[SET_W-1:0]);
@@ -230,6 +260,7 @@ module tb_dcache;
   logic          [37:0] a_line          [  AGENTS];
   int unsigned          a_way           [  AGENTS];
   bit                   a_group         [  AGENTS];
+  bit                   a_granted       [  AGENTS];
   logic          [63:0] a_words         [  AGENTS] [DC_BANKS];
 
   coh_item_t            coh_queue       [       $];
@@ -240,6 +271,8 @@ module tb_dcache;
   bit                   b_valid;
   coh_item_t            b_item;
   logic          [15:0] b_exclude;
+  logic          [15:0] b_waiting;
+  bit                   b_granted;
   logic          [ 4:0] b_id;
   coh_expect_t          rsp_expect      [       $];
   event_expect_t        event_expect    [       $];
@@ -247,7 +280,7 @@ module tb_dcache;
   int unsigned          c_set;
 
   dc_fill_t             fill_queue      [       $];
-  int unsigned          fill_agent_queue[       $];
+  int                   fill_agent_queue[       $];
 
   load_s2_t             s2_loads        [       $];
 
@@ -300,8 +333,9 @@ module tb_dcache;
   int unsigned   n_same_row_changed;
   int unsigned   n_same_row_after;
 
-  // Ways the store buffer keeps
+  // Ways the store buffer keeps, and a head that holds its line
   int unsigned   k_cycles           [     KEEPS];
+  bit            h_ready;
 
   // Plain line lock, on the SB or the AMO lock port
   bit            l_amo;
@@ -397,6 +431,54 @@ module tb_dcache;
     return 1'b0;
   endfunction
 
+  function automatic logic [15:0] all_ways();
+    return 16'((32'd1 << DCACHE_WAYS) - 1);
+  endfunction
+
+  function automatic logic [15:0] way_bit(int unsigned way);
+    return 16'(32'd1 << way);
+  endfunction
+
+  // Ways of agents whose victim is answered and whose first fill beat has
+  // not come
+  function automatic logic [15:0] agent_waiting(int unsigned set);
+    logic [15:0] ways = '0;
+    for (int agent = 0; agent < AGENTS; agent++) begin
+      if (a_state[agent] == AGENT_FILL && !a_granted[agent] && set_of(a_line[agent]) == set) begin
+        ways[a_way[agent]] = 1'b1;
+      end
+    end
+    return ways;
+  endfunction
+
+  // Waiting ways of a probe or victim choice. Beyond the agents' own, often
+  // a subset of the reserved ways, DCACHE_WAYS - 1 ways, one short of that,
+  // or every way that no entry keeps. The open way of a full set is often a
+  // kept way, so that a granted choice is cornered, or the probed line.
+  function automatic logic [15:0] choose_waiting(int unsigned set, logic [15:0] reserved,
+                                                 logic [37:0] line);
+    logic        [15:0] ways = agent_waiting(set);
+    logic        [15:0] kept = kept_ways(set) & all_ways();
+    int                 open = $urandom_range(DCACHE_WAYS - 1);
+    int                 other;
+    int unsigned        mode = $urandom_range(9);
+    if (kept != 0 && $urandom_range(1) == 0) begin
+      do open = $urandom_range(DCACHE_WAYS - 1); while (!kept[open]);
+    end else if (find_line(line) >= 0 && $urandom_range(1) == 0) begin
+      open = find_line(line);
+    end
+    do other = $urandom_range(DCACHE_WAYS - 1); while (other == open);
+    case (mode)
+      0, 1, 2: ways |= reserved & 16'($urandom);
+      3, 4:    ways = all_ways() & ~way_bit(open);
+      5:       ways = all_ways() & ~way_bit(open) & ~way_bit(other);
+      6:       ways |= all_ways() & ~kept & ~way_bit(open);
+      default: ;
+    endcase
+    if ($countones(ways & all_ways()) == DCACHE_WAYS) ways[open] = 1'b0;
+    return ways & all_ways();
+  endfunction
+
   // ===========================================================================
   // Coherence stage B of the model
   // ===========================================================================
@@ -412,6 +494,9 @@ module tb_dcache;
     logic        [15:0] allowed;
     logic        [15:0] spare;
     logic        [15:0] free_ways;
+    logic        [15:0] waiting;
+    bit                 waiting_full;
+    bit                 cornered;
     int                 hit_way = -1;
     mesi_e              old_state;
     mesi_e              next_state;
@@ -440,27 +525,43 @@ module tb_dcache;
       end
     end
 
-    wanted.retry = 0;
-    wanted.kept  = keep_vec;
-    wanted.hit   = 0;
-    wanted.way   = 0;
-    wanted.data  = '0;
-    wanted.due   = cycle + 2;
-    wanted.op    = b_item.op;
-    wanted.id    = b_id;
-    wanted.tag   = b_item.line[37:6];
-    wanted.item  = b_item;
-    wanted.state = MESI_I;
-    update       = 0;
-    update_way   = 0;
+    // At most one way of the set left open by waiting reservations, and
+    // for a granted choice every way kept or waiting with the head not ready
+    waiting      = b_waiting & all_ways();
+    waiting_full = $countones(all_ways() & ~waiting) <= 1;
+    cornered     = b_granted && !sb_head_ready && ((keep_vec | waiting) & all_ways()) == all_ways();
+
+    wanted.retry    = 0;
+    wanted.kept     = keep_vec;
+    wanted.cornered = 0;
+    wanted.branch   = BRANCH_NONE;
+    wanted.hit      = 0;
+    wanted.way      = 0;
+    wanted.data     = '0;
+    wanted.due      = cycle + 2;
+    wanted.op       = b_item.op;
+    wanted.id       = b_id;
+    wanted.tag      = b_item.line[37:6];
+    wanted.item     = b_item;
+    wanted.state    = MESI_I;
+    update          = 0;
+    update_way      = 0;
 
     case (b_item.op)
       COH_PROBE: begin
         n_probe++;
-        wanted.hit = (hit_way >= 0);
+        wanted.hit    = (hit_way >= 0);
+        wanted.branch = BRANCH_PROBE;
         if (hit_way >= 0) begin
           wanted.way   = hit_way;
           wanted.state = m_state[set][hit_way];
+        end
+        if (waiting_full && wanted.hit && wanted.state == MESI_S) begin
+          wanted.retry  = 1;
+          wanted.branch = BRANCH_PROBE_REFUSED;
+          n_probe_refused++;
+        end else if (waiting_full) begin
+          n_probe_full_passed++;
         end
       end
       COH_SNP_SHARED, COH_SNP_INVAL: begin
@@ -496,23 +597,48 @@ module tb_dcache;
       end
       COH_VICTIM: begin
         int pick;
-        // A kept way is never a victim, so a choice whose other ways are
-        // locked or excluded retries
-        logic [15:0] ways_all = '0;
-        allowed = ~lock_vec & ~shadow_vec & ~hit_vec & ~b_exclude;
-        for (int unsigned index = DCACHE_WAYS; index < 16; index++) allowed[index] = 1'b0;
-        for (int unsigned index = 0; index < DCACHE_WAYS; index++) ways_all[index] = 1'b1;
+        // An unanswered choice takes nothing from a set with DCACHE_WAYS - 1
+        // ways waiting. Otherwise an invalid way, then a way no entry keeps,
+        // and a kept way only for a cornered choice.
+        logic [15:0] ways_all = all_ways();
+        allowed   = ~lock_vec & ~shadow_vec & ~hit_vec & ~b_exclude & ways_all;
         spare     = allowed & ~keep_vec;
         free_ways = spare & ~valid_vec;
-        if (free_ways != 0) pick = tree_pick(set, free_ways);
-        else if (spare != 0) pick = tree_pick(set, spare);
-        else pick = -1;
-        if (pick < 0 && allowed != 0) n_keep_retry++;
-        if (pick < 0 && keep_vec != 0 && (lock_vec & ~keep_vec) != 0 && (keep_vec | lock_vec) == ways_all) begin
-          n_keep_lock_retry++;
+        pick      = -1;
+        if (!b_granted && waiting_full) begin
+          wanted.branch = BRANCH_WAIT_REFUSED;
+          n_wait_refused++;
+        end else if (free_ways != 0) begin
+          wanted.branch = BRANCH_FREE;
+          pick          = tree_pick(set, free_ways);
+        end else if (spare != 0) begin
+          wanted.branch = BRANCH_SPARE;
+          pick          = tree_pick(set, spare);
+        end else if (cornered && allowed != 0) begin
+          wanted.branch   = BRANCH_KEPT;
+          wanted.cornered = 1;
+          pick            = tree_pick(set, allowed);
+          n_corner_kept++;
+        end else if (cornered) begin
+          wanted.branch = BRANCH_CORNER_BLOCKED;
+          n_corner_blocked++;
+        end else if (b_granted && ((keep_vec | waiting) & ways_all) == ways_all) begin
+          wanted.branch = BRANCH_CORNER_HEAD;
+          n_corner_head++;
+        end else begin
+          wanted.branch = BRANCH_RETRY;
         end
-        if (pick >= 0 && (allowed & keep_vec) != 0) n_keep_spared++;
-        if (pick >= 0 && (allowed & keep_vec) != 0 && free_ways == 0) n_keep_evict++;
+        if (b_granted && waiting_full && pick >= 0) n_wait_granted++;
+        if (wanted.branch inside {BRANCH_RETRY, BRANCH_CORNER_HEAD}) begin
+          if (allowed != 0) n_keep_retry++;
+          if (keep_vec != 0 && (lock_vec & ~keep_vec) != 0 && (keep_vec | lock_vec) == ways_all) begin
+            n_keep_lock_retry++;
+          end
+        end
+        if (wanted.branch inside {BRANCH_FREE, BRANCH_SPARE} && (allowed & keep_vec) != 0) begin
+          n_keep_spared++;
+          if (free_ways == 0) n_keep_evict++;
+        end
         if (pick < 0) begin
           wanted.retry = 1;
           n_victim_retry++;
@@ -608,14 +734,14 @@ module tb_dcache;
   endfunction
 
   function automatic bit rsp_matches(coh_expect_t wanted);
-    bit full = !wanted.retry || wanted.item.kind != KIND_MSHR;
+    bit full = !wanted.retry || wanted.op != COH_VICTIM;
     bit tag_known = wanted.hit || wanted.op != COH_VICTIM;
     if (!coh_rsp.valid || coh_rsp.op != wanted.op || coh_rsp.id != wanted.id) return 0;
     if (coh_rsp.retry != wanted.retry) return 0;
     if (full && (coh_rsp.hit != wanted.hit || coh_rsp.state != wanted.state)) return 0;
     if (wanted.retry) return 1;
     if (int'(coh_rsp.way) != wanted.way || coh_rsp.data != wanted.data) return 0;
-    if (wanted.op == COH_VICTIM && wanted.kept[coh_rsp.way]) return 0;
+    if (wanted.op == COH_VICTIM && wanted.kept[coh_rsp.way] && !wanted.cornered) return 0;
     if (wanted.op inside {COH_PROBE, COH_VICTIM}) begin
       for (int way = 0; way < DCACHE_WAYS; way++) begin
         if (row_known[way] && coh_rsp.row[way] != row_expect[way]) return 0;
@@ -637,6 +763,14 @@ module tb_dcache;
     item.state         = state;
     item.kind          = kind;
     item.agent         = agent;
+    item.granted       = 0;
+    item.fixed         = 0;
+    item.fixed_exclude = '0;
+    item.fixed_waiting = '0;
+    item.head_ready    = 0;
+    item.sb_lock_way   = -1;
+    item.amo_lock_way  = -1;
+    item.want_branch   = BRANCH_NONE;
     return item;
   endfunction
 
@@ -644,6 +778,7 @@ module tb_dcache;
     coh_item_t item;
     item = new_item(COH_VICTIM, a_line[agent], 0, MESI_I, KIND_MSHR, agent);
     if ($urandom_range(3) == 0) item.extra_exclude = 16'($urandom);
+    item.granted = 1'($urandom);
     coh_queue.push_back(item);
   endfunction
 
@@ -682,13 +817,14 @@ module tb_dcache;
     end
   endfunction
 
-  function automatic void agent_response(int agent, coh_rsp_t rsp);
+  function automatic void agent_response(int agent, coh_rsp_t rsp, bit granted);
     if (a_state[agent] == AGENT_VICTIM) begin
       if (rsp.retry) begin
         push_victim(agent);
       end else begin
-        a_way[agent]   = int'(rsp.way);
-        a_state[agent] = AGENT_FILL;
+        a_way[agent]     = int'(rsp.way);
+        a_state[agent]   = AGENT_FILL;
+        a_granted[agent] = granted;
         for (int bank = 0; bank < DC_BANKS; bank++) a_words[agent][bank] = {$urandom, $urandom};
         for (int order = 0; order < 2; order++) begin
           dc_fill_t beat;
@@ -800,8 +936,26 @@ module tb_dcache;
       coh_req.way   = WAY_BITS'(coh_item.way);
       coh_req.state = coh_item.state;
       if (coh_item.op == COH_INSTALL) coh_req.row = install_row(set_of(coh_item.line));
-      if (coh_item.op == COH_VICTIM) begin
-        coh_req.exclude = reserved_ways(set_of(coh_item.line)) | coh_item.extra_exclude;
+
+      // Waiting ways of a victim choice are reserved, so they are excluded too.
+      // Other operations carry random waiting and granted fields, which they
+      // must ignore.
+      if (coh_item.fixed) begin
+        coh_req.exclude = coh_item.fixed_exclude;
+        coh_req.waiting = coh_item.fixed_waiting;
+        coh_req.granted = coh_item.granted;
+      end else if (coh_item.op inside {COH_PROBE, COH_VICTIM}) begin
+        logic [15:0] reserved = reserved_ways(set_of(coh_item.line)) | coh_item.extra_exclude;
+        coh_req.waiting = choose_waiting(set_of(coh_item.line), reserved, coh_item.line);
+        if (coh_item.op == COH_VICTIM) begin
+          coh_req.exclude = reserved | coh_req.waiting;
+          coh_req.granted = coh_item.granted;
+        end else begin
+          coh_req.granted = ($urandom_range(3) == 0);
+        end
+      end else if (coh_item.op != COH_INSTALL) begin
+        coh_req.waiting = 16'($urandom) & all_ways();
+        coh_req.granted = 1'($urandom);
       end
     end else if (!coh_present) begin
       coh_req = '0;
@@ -873,7 +1027,8 @@ module tb_dcache;
       fill  = fill_queue.pop_front();
       agent = fill_agent_queue.pop_front();
       n_fill_beats++;
-      if (fill_agent_queue.size() == 0 || fill_agent_queue[0] != agent) begin
+      if (agent >= 0) a_granted[agent] = 1'b1;
+      if (agent >= 0 && (fill_agent_queue.size() == 0 || fill_agent_queue[0] != agent)) begin
         if (a_group[agent]) a_state[agent] = AGENT_HOLD;
         else agent_install(agent);
       end
@@ -976,6 +1131,31 @@ module tb_dcache;
         end
       end
     end
+
+    // Head holding its line, only while some entry keeps a way, since a head
+    // that holds its line always has room
+    if (p_keep != 0) begin
+      if ($urandom_range(15) == 0) h_ready = !h_ready;
+    end else begin
+      h_ready = 0;
+    end
+    sb_head_ready = 1'b0;
+    foreach (keep[entry]) if (keep[entry].valid && h_ready) sb_head_ready = 1'b1;
+
+    // A directed case sets the head and the locks of its stage B
+    if (b_valid && b_item.fixed) begin
+      sb_head_ready = b_item.head_ready;
+      if (b_item.sb_lock_way >= 0) begin
+        sb_lock.valid = 1'b1;
+        sb_lock.set   = SET_BITS'(set_of(b_item.line));
+        sb_lock.way   = WAY_BITS'(b_item.sb_lock_way);
+      end
+      if (b_item.amo_lock_way >= 0) begin
+        amo_lock.valid = 1'b1;
+        amo_lock.set   = SET_BITS'(set_of(b_item.line));
+        amo_lock.way   = WAY_BITS'(b_item.amo_lock_way);
+      end
+    end
   endtask
 
   task automatic s2_load_ppn();
@@ -1048,6 +1228,8 @@ module tb_dcache;
     if (b_valid) begin
       b_item      = coh_item;
       b_exclude   = coh_req.exclude;
+      b_waiting   = coh_req.waiting;
+      b_granted   = coh_req.granted;
       b_id        = coh_req.id;
       coh_present = 1'b0;
     end
@@ -1075,7 +1257,9 @@ module tb_dcache;
         end
       end
       if (wanted.item.kind == KIND_MSHR) begin
-        agent_response(wanted.item.agent, coh_rsp);
+        agent_response(wanted.item.agent, coh_rsp, wanted.item.granted);
+      end else if (wanted.item.kind == KIND_DIRECTED) begin
+        directed_result(wanted);
       end else if (wanted.retry) begin
         coh_queue.push_back(wanted.item);
       end
@@ -1355,7 +1539,10 @@ module tb_dcache;
     amo_lock     = '0;
     keep         = '0;
     foreach (k_cycles[entry]) k_cycles[entry] = 0;
-    coh_req      = '0;
+    foreach (a_granted[agent]) a_granted[agent] = 0;
+    coh_req       = '0;
+    h_ready       = 0;
+    sb_head_ready = 0;
     repeat (cycles) @(posedge clk_i);
     #1 rst_ni = 1'b1;
   endtask
@@ -1430,6 +1617,213 @@ module tb_dcache;
     p_load = saved_load;
   endtask
 
+  // ===========================================================================
+  // Directed victim choices and probes
+  // ===========================================================================
+  function automatic bit retry_branch(branch_e branch);
+    return branch inside {BRANCH_WAIT_REFUSED, BRANCH_CORNER_HEAD, BRANCH_CORNER_BLOCKED,
+                          BRANCH_RETRY, BRANCH_PROBE_REFUSED};
+  endfunction
+
+  // The model must reach the branch the case was built for, and the answer
+  // must show it whatever way the model picked
+  function automatic void directed_result(coh_expect_t wanted);
+    coh_item_t item = wanted.item;
+    n_directed++;
+    if (wanted.branch != item.want_branch) begin
+      fail($sformatf("directed %s line %h: model reached %s, case built for %s", item.op.name(),
+                     item.line, wanted.branch.name(), item.want_branch.name()));
+    end
+    if (coh_rsp.retry !== retry_branch(item.want_branch)) begin
+      fail($sformatf("directed %s line %h (%s): retry %b", item.op.name(), item.line,
+                     item.want_branch.name(), coh_rsp.retry));
+    end else if (item.op == COH_VICTIM && !coh_rsp.retry) begin
+      logic [15:0] taken = way_bit(int'(coh_rsp.way));
+      logic [15:0] closed = item.fixed_exclude;
+      if (item.sb_lock_way >= 0) closed |= way_bit(item.sb_lock_way);
+      if (item.amo_lock_way >= 0) closed |= way_bit(item.amo_lock_way);
+      if ((taken & closed) != 0) begin
+        fail($sformatf("directed victim took way %0d, which is reserved or locked", coh_rsp.way));
+      end
+      if (item.want_branch == BRANCH_KEPT && (taken & wanted.kept) == 0) begin
+        fail($sformatf("cornered victim took way %0d, which no entry keeps", coh_rsp.way));
+      end
+      if (item.want_branch != BRANCH_KEPT && (taken & wanted.kept) != 0) begin
+        fail($sformatf("victim took kept way %0d with an unkept way left", coh_rsp.way));
+      end
+    end
+  endfunction
+
+  // A line of the set that is neither present nor on its way in
+  function automatic logic [37:0] fresh_line(int unsigned set);
+    logic [37:0] line;
+    bit          taken;
+    do begin
+      line            = {pool_tag($urandom_range(TAG_POOL - 1)), 6'($urandom)};
+      line[SET_W-1:0] = SET_W'(set);
+      taken           = find_line(line) >= 0;
+      foreach (coh_queue[index]) if (coh_queue[index].line == line) taken = 1;
+    end while (taken);
+    return line;
+  endfunction
+
+  function automatic mesi_e fill_state(int unsigned way);
+    case (way % 3)
+      0:       return MESI_S;
+      1:       return MESI_E;
+      default: return MESI_M;
+    endcase
+  endfunction
+
+  typedef struct {
+    coh_op_e     op;
+    int          probe_way;
+    bit          granted;
+    bit          head_ready;
+    logic [15:0] waiting;
+    logic [15:0] exclude;
+    logic [15:0] kept;
+    int          sb_lock_way;
+    int          amo_lock_way;
+    branch_e     want;
+  } directed_t;
+
+  function automatic directed_t directed(coh_op_e op, int probe_way, bit granted, bit head_ready,
+                                         logic [15:0] waiting, logic [15:0] exclude,
+                                         logic [15:0] kept, int sb_lock_way, int amo_lock_way,
+                                         branch_e want);
+    return '{op, probe_way, granted, head_ready, waiting, exclude, kept, sb_lock_way,
+             amo_lock_way, want};
+  endfunction
+
+  // Ways o and p are drawn for each round. Fill states put S in way 0 and E
+  // in way 1.
+  function automatic void directed_list(int round, ref directed_t list[$]);
+    logic [15:0] every = all_ways();
+    int unsigned o = $urandom_range(DCACHE_WAYS - 1);
+    int unsigned p;
+    logic [15:0] full;
+    logic [15:0] short;
+    do p = $urandom_range(DCACHE_WAYS - 1); while (p == o);
+    full  = every & ~way_bit(o);
+    short = full & ~way_bit(p);
+
+    // Waiting reservations
+    list.push_back(directed(COH_VICTIM, -1, 0, 0, full, full, '0, -1, -1, BRANCH_WAIT_REFUSED));
+    list.push_back(directed(COH_VICTIM, -1, 1, 0, full, full, '0, -1, -1, BRANCH_SPARE));
+    list.push_back(directed(COH_VICTIM, -1, 0, 0, short, short, '0, -1, -1, BRANCH_SPARE));
+
+    // Cornered choices
+    list.push_back(directed(COH_VICTIM, -1, 1, 1, full, full, way_bit(o), -1, -1,
+                            BRANCH_CORNER_HEAD));
+    list.push_back(directed(COH_VICTIM, -1, 1, 0, full, full, way_bit(o), -1, -1, BRANCH_KEPT));
+    list.push_back(directed(COH_VICTIM, -1, 1, 0, way_bit(o), way_bit(o), full, -1, -1,
+                            BRANCH_KEPT));
+    list.push_back(directed(COH_VICTIM, -1, 1, 0, full, full, way_bit(o), o, -1,
+                            BRANCH_CORNER_BLOCKED));
+    list.push_back(directed(COH_VICTIM, -1, 1, 0, short, short, ~short & every, o, p,
+                            BRANCH_CORNER_BLOCKED));
+    list.push_back(directed(COH_VICTIM, -1, 1, 0, full, every, way_bit(o), -1, -1,
+                            BRANCH_CORNER_BLOCKED));
+    list.push_back(directed(COH_VICTIM, -1, 0, 0, short, short, ~short & every, -1, -1,
+                            BRANCH_RETRY));
+    list.push_back(directed(COH_VICTIM, -1, 1, 0, short, short, way_bit(o), -1, -1,
+                            BRANCH_SPARE));
+
+    // Probes of a line in S and in E, and of a missing line
+    if (p == 0) p = 1 + $urandom_range(DCACHE_WAYS - 2);
+    list.push_back(directed(COH_PROBE, 0, round[0], 0, every & ~way_bit(0), '0, '0, -1, -1,
+                            BRANCH_PROBE_REFUSED));
+    list.push_back(directed(COH_PROBE, 0, round[0], 0, every & ~way_bit(0) & ~way_bit(p), '0,
+                            '0, -1, -1, BRANCH_PROBE));
+    list.push_back(directed(COH_PROBE, 1, round[0], 0, every & ~way_bit(1), '0, '0, -1, -1,
+                            BRANCH_PROBE));
+    list.push_back(directed(COH_PROBE, -1, round[0], 0, every & ~way_bit(o), '0, '0, -1, -1,
+                            BRANCH_PROBE));
+  endfunction
+
+  // Steps of a case: snoop out every line of the set, fill every way, install
+  // a new line in every way and set the keeps, then send the request
+  function automatic void directed_step(directed_t test, int unsigned set, int step);
+    coh_item_t   item;
+    int unsigned entry = 0;
+    case (step)
+      0: begin
+        for (int unsigned way = 0; way < DCACHE_WAYS; way++) begin
+          if (m_state[set][way] != MESI_I) begin
+            coh_queue.push_back(new_item(COH_SNP_INVAL, m_line[set][way], 0, MESI_I, KIND_SNOOP,
+                                         -1));
+          end
+        end
+      end
+      1: begin
+        for (int unsigned way = 0; way < DCACHE_WAYS; way++) begin
+          for (int unsigned beat = 0; beat < 2; beat++) begin
+            dc_fill_t fill_beat = '0;
+            fill_beat.valid = 1'b1;
+            fill_beat.set   = SET_BITS'(set);
+            fill_beat.way   = WAY_BITS'(way);
+            fill_beat.beat  = 1'(beat);
+            fill_beat.data  = {8{$urandom}};
+            fill_queue.push_back(fill_beat);
+            fill_agent_queue.push_back(-1);
+          end
+        end
+      end
+      2: begin
+        for (int unsigned way = 0; way < DCACHE_WAYS; way++) begin
+          coh_queue.push_back(new_item(COH_INSTALL, fresh_line(set), way, fill_state(way),
+                                       KIND_SNOOP, -1));
+        end
+        keep = '0;
+        foreach (k_cycles[index]) k_cycles[index] = 0;
+        for (int unsigned way = 0; way < DCACHE_WAYS; way++) begin
+          if (test.kept[way]) begin
+            keep[entry].valid = 1'b1;
+            keep[entry].set   = SET_BITS'(set);
+            keep[entry].way   = WAY_BITS'(way);
+            k_cycles[entry]   = 100000;
+            entry++;
+          end
+        end
+      end
+      default: begin
+        item = new_item(test.op, (test.probe_way >= 0) ? m_line[set][test.probe_way]
+                                                       : fresh_line(set), 0, MESI_I,
+                        KIND_DIRECTED, -1);
+        item.granted       = test.granted;
+        item.fixed         = 1;
+        item.fixed_waiting = test.waiting;
+        item.fixed_exclude = test.exclude;
+        item.head_ready    = test.head_ready;
+        item.sb_lock_way   = test.sb_lock_way;
+        item.amo_lock_way  = test.amo_lock_way;
+        item.want_branch   = test.want;
+        coh_queue.push_back(item);
+      end
+    endcase
+  endfunction
+
+  // A task with delays is copied into each place that calls it, so the cases
+  // run from one loop with one call of settle
+  task automatic directed_cases();
+    directed_t list[$];
+    for (int round = 0; round < 2; round++) directed_list(round, list);
+    foreach (list[index]) begin
+      int unsigned set = $urandom_range(DCACHE_SETS - 1);
+      int unsigned seen = n_directed;
+      for (int step = 0; step < 4; step++) begin
+        directed_step(list[index], set, step);
+        settle();
+      end
+      if (n_directed != seen + 1) begin
+        fail($sformatf("directed %s case got no answer", list[index].want.name()));
+      end
+      keep = '0;
+      foreach (k_cycles[entry]) k_cycles[entry] = 0;
+    end
+  endtask
+
   int unsigned seed;
   int unsigned cycles;
 
@@ -1502,6 +1896,16 @@ module tb_dcache;
     p_keep = 0;
     sweep();
 
+    // Directed victim choices and probes against waiting and kept ways
+    p_load   = 20;
+    p_snoop  = 0;
+    p_mshr   = 0;
+    p_drain  = 0;
+    p_lock   = 0;
+    hot_sets = 0;
+    directed_cases();
+    sweep();
+
     // Reset in mid-traffic, then traffic again from the first cycle
     reset_all(2);
     p_load   = 70;
@@ -1522,6 +1926,12 @@ module tb_dcache;
     $display("installs two cycles apart in one set %0d", n_install_pairs);
     $display("victims with kept ways: retried %0d, of which every way kept or locked %0d, spared %0d, of which evictions %0d",
              n_keep_retry, n_keep_lock_retry, n_keep_spared, n_keep_evict);
+    $display("victims refused for waiting ways %0d, granted past them %0d",
+             n_wait_refused, n_wait_granted);
+    $display("cornered victims on kept ways %0d, blocked %0d, held for a ready head %0d",
+             n_corner_kept, n_corner_blocked, n_corner_head);
+    $display("probes with waiting ways full: refused %0d, passed %0d, directed cases %0d",
+             n_probe_refused, n_probe_full_passed, n_directed);
     $display("snoops hit %0d miss %0d retry %0d with data %0d, line events %0d", n_snoop_hit,
              n_snoop_miss, n_snoop_retry, n_snoop_data, n_events);
     $display("drain reads %0d, lock waits %0d, AMO locks %0d", n_drain_reads, n_lock_waits,
@@ -1536,7 +1946,10 @@ module tb_dcache;
         && n_row_forward_b != 0 && n_row_forward_c != 0 && n_same_row_changed != 0
         && n_same_row_after != 0 && (LOAD_PIPES == 1 || n_load_age_won != 0)
         && n_keep_retry != 0 && n_keep_spared != 0
-        && n_keep_lock_retry != 0 && n_keep_evict != 0) begin
+        && n_keep_lock_retry != 0 && n_keep_evict != 0
+        && n_wait_refused != 0 && n_wait_granted != 0 && n_corner_kept != 0
+        && n_corner_blocked != 0 && n_corner_head != 0 && n_probe_refused != 0
+        && n_probe_full_passed != 0 && n_directed == 30) begin
       $display("TEST PASSED tb_dcache");
     end else if (errors == 0) begin
       $display("TEST FAILED tb_dcache: a traffic class was never seen");
