@@ -926,10 +926,11 @@ sb_one_set            9          4, 7, 8, 12 and 16 committed stores to lines 4 
                                  lines. The FENCE must complete within L + 5 x N + 40 cycles of
                                  the first store's commit for N up to DCACHE_WAYS + 4, and within
                                  A x L + 5 x N + 40 above, with A = ceil(N / (DCACHE_WAYS - 1)),
-                                 where L is the longest REQ to first GrantData beat of the round. No line may be requested twice.
-                                 Once a set is no longer used, every line is taken back and each
-                                 store's bytes are compared in the L2. Prints N, L, the drain, the
-                                 bound and PASS or MISS for each round.
+                                 where L is the longest REQ to first GrantData beat of the round.
+                                 No line may be requested twice. Once a set is no longer used,
+                                 every line is taken back and each store's bytes are compared in
+                                 the L2. Prints N, L, the drain, the bound and PASS or MISS for
+                                 each round.
 sb_set_loads          3.8, 9     Rounds of 24 committed 8-byte stores to lines 4 KiB apart (one     top
                                  set, none in the cache), then 8-byte loads to 16 other lines of
                                  that set, with new lines in every round, no snoops and the home
