@@ -150,12 +150,12 @@ dv/known_failures.txt lists two runs, top_refusal_taken and
 top_sb_set_loads_all_lines.
 
 The longest GrantAck delay measured is 391 cycles after the last beat, in
-top_fr1 (32.0 cycles on average over 145 grants), well inside the ack
+top_fr1 (37.1 cycles on average over 152 grants), well inside the ack
 watchdog of section 1.2. No line of a store is requested twice in any
 set-loads run. A line filled for a load can be chosen as a victim before its
 load has read it, while the store buffer keeps all but one way of the set,
-and is then requested again: 21 lines at 20 cycles, which fails
-top_sb_set_loads_all_lines, 1 at 20 to 80 cycles and 9 under Sv39. On the
+and is then requested again: 10 lines at 20 cycles, which fails
+top_sb_set_loads_all_lines, 5 at 20 to 80 cycles and 5 under Sv39. On the
 store buffer before its set-room rule, top_sb_set_loads failed with 22 lines
 of stores requested twice and a GrantAck up to 732 cycles after its last
 beat, while top_sb_set_loads_fixed passed, so only the run at
@@ -214,11 +214,11 @@ sb_one_set          23 of 35 rounds of 4, 7, 8, 12 and 16 lines of one    L + 5 
 max_sb_one_set      the same rounds with 16 ways, each within its bound,  L + 5 x N + 40
                     16 lines in 142 to 170 cycles against bounds of 160   cycles
                     to 200
-random              4,524 grants, a GrantAck up to 52 cycles after its    none
-                    last beat and 3.2 cycles on average
-sb_set_loads        241 grants, a GrantAck up to 68 cycles after its      none
-                    last beat and 4.6 cycles on average, 1 line of a
-                    load requested twice and none of a store
+random              4,816 grants, a GrantAck up to 42 cycles after its    none
+                    last beat and 3.3 cycles on average
+sb_set_loads        246 grants, a GrantAck up to 42 cycles after its      none
+                    last beat and 4.7 cycles on average, 5 lines of
+                    loads requested twice and none of a store
 ==================  ====================================================  ===============
 
 2.2 Continuous integration

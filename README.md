@@ -125,8 +125,8 @@ the row names the specification that sets one.
 | Streaming miss kernel, L2 at 40 cycles, each access at the next word of its line | at least 0.3 line fills per cycle | 0.317 line fills per cycle | `make test` (`top_tput_miss`) |
 | Streaming miss kernel, L2 at 40 cycles, every access at word 0 | at least 0.3 line fills per cycle | 0.324 line fills per cycle | `make test` (`top_tput_miss_fixed`) |
 | MSHR reuse on the streaming miss kernel, GrantAck to the next REQ of the same MSHR | at most 3 cycles on average (architecture specification, section 11.3) | 6.1 cycles (missed), and 5.3 cycles at word 0 | `make test` (`top_tput_miss`, `top_tput_miss_fixed`) |
-| GrantAck after the last GrantData beat or Grant | none (the interface specification, section 3.8, names what a GrantAck waits for and gives no cycle bound). The home fails a run in which a grant waits 3,000 cycles | every grant acknowledged in every top-level run, up to GRANTACK_MAX | `make test` (every `top_*` run) |
-| Grants that the home holds until the block's GrantAcks of other lines of the set, with every way of the set kept or reserved by held requests (stores and loads, and loads alone), default and largest builds | no GrantAck waits for a grant to the block (interface specification, section 3.8) | the held grants released 252 cycles after the hold began with stores and 171 with loads alone, every load checked | `make test` (`top_held_grants`, `top_held_grants_loads`, `top_max_held_grants`) |
+| GrantAck after the last GrantData beat or Grant | none (the interface specification, section 3.8, names what a GrantAck waits for and gives no cycle bound). The home fails a run in which a grant waits 3,000 cycles | every grant acknowledged in every top-level run, up to 97 cycles after its last beat in random traffic (`top_max_random`) and 391 cycles behind WbAcks (`top_fr1`) | `make test` (every `top_*` run) |
+| Grants that the home holds until the block's GrantAcks of other lines of the set, with every way of the set kept or reserved by held requests (stores and loads, and loads alone), default and largest builds | no GrantAck waits for a grant to the block (interface specification, section 3.8) | the held grants released 252 cycles after the hold began with stores (351 on the largest build) and 171 with loads alone, every load checked | `make test` (`top_held_grants`, `top_held_grants_loads`, `top_max_held_grants`) |
 | Dense streaming kernel (8-byte accesses to every word), L2 at 40 cycles | none (bound in the architecture specification) | 0.139 line fills per cycle | `make test` (`top_tput_dense`) |
 | The MSHRs alone on a streaming miss pattern, L2 at 40 cycles | none | 0.326 line fills per cycle | `make test` (`mshr_stream`) |
 | `tnl_mshr` alone at the layout sizes (16 MSHRs, 4 ways, one load pipe) | none | 116,221 cells, and 44,210 at 2 MSHRs with a miss queue of 2 | `make pnr-synth PNR_RUN=mshr` with `PNR_PARAMS_mshr` set to each size |
@@ -136,7 +136,7 @@ the row names the specification that sets one.
 | Snoops retried on the store-buffer drain lock around the head's first drain cycle | none | 11 in 402 rounds | `make test` (`top_sb_lock_snoop`) |
 | Drain of 12 committed stores to lines not in the cache, one line and set each, L2 at 40 cycles | ownership requests outstanding together, drain within the interface specification's bound (section 9) | 12 requests outstanding together and a drain of 88 cycles, both from an idle block and with 15 MSHRs held by load misses | `make test` (`top_sb_parallel`) |
 | Drain of 4, 7, 8, 12 and 16 committed stores to lines of one set, L2 at 40 to 80 cycles per request and acknowledgments 40 cycles after each message, default and largest builds | within L + 5 x N + 40 cycles for N up to DCACHE_WAYS + 4 (the target of the interface specification, section 9, for the `top_sb_one_set` runs) | missed on the default build: 8 lines in 123 to 182 cycles against bounds of 120 to 158 (5 of 7 rounds over), 12 lines in 148 to 211 against 140 to 180 (all 7 over). 4 and 7 lines within, 16 lines in 190 to 278 cycles within A x L + 5 x N + 40, every round of the largest build within L + 5 x N + 40, and no line requested twice | `make test` (`top_sb_one_set`, a known failure, `top_max_sb_one_set`) |
-| Loads and stores to one set beyond its ways: 24 committed stores and 16 loads per round, six rounds | no store line requested twice | no store line requested twice, GrantAck up to SETLOADS_MAX cycles after the last beat at L2 20 to 80 cycles. SETLOADS_LOADS lines of loads requested twice (`top_sb_set_loads_all_lines`, a known failure) | `make test` (`top_sb_set_loads*`) |
+| Loads and stores to one set beyond its ways: 24 committed stores and 16 loads per round, six rounds | no store line requested twice | no store line requested twice, GrantAck up to 42 cycles after the last beat at L2 20 to 80 cycles. 5 to 10 lines of loads requested twice (`top_sb_set_loads_all_lines`, a known failure) | `make test` (`top_sb_set_loads*`) |
 | Store-type walk request after `nonint_o` rises | in the next cycle (interface specification, section 3.6) | in the next cycle in every window of every top-level run, 27, 16 and 21 windows with a younger miss taking a walk slot as the window opened (`top_store_walk_younger` on the default, smallest and largest builds) | `make test` |
 | RVWMO axiom checker over four harts, random runs on the default, smallest and largest builds, and shared counters by AMO and by LR/SC | no violation | no violation, with grants refused at 5, 20 and 40 per mille in the random runs, and counters that reach 100 of 100 | `make test` (`mp_random*`, `mp_counter_*`) |
 | Litmus tests, four harts, random latencies and line placement | no forbidden outcome | none seen in 41 tests of 30 instances each and a 2+2W run of 48. Relaxed outcomes seen in 2+2W, R and SB | `make test` (`mp_litmus_*`) |
