@@ -288,7 +288,7 @@ its run ``mp_min_random`` took 181 s against 55 s, so the four-hart builds
 stay at -O1.
 
 The last whole run of ``.ci/run``, on a clean clone of this revision's RTL
-and tests with an empty HOME, took 31.3 wall minutes and 183.7 CPU minutes
+and tests with an empty HOME, took 30.2 wall minutes and 179.5 CPU minutes
 and passed every check, with no layout beside it. The largest jobs are
 the builds of mp_max (about 2,300 CPU seconds in the earlier run), mp (1,400),
 mp_min (700) and top_max (700). mp carries no coverage instrumentation, and
@@ -1947,25 +1947,25 @@ runs.
 The figures listed below are those of the last whole make ci run, on the RTL
 of this revision, which merges every instrumented build (all but mp). Every
 unit is at 100 % of lines. The branches missed are in
-tnl_lq_order and tnl_lq_ctrl (7), tnl_mshr_entry and tnl_mshr_queue (3) and
-tnl_pipe_xlate (2). build/coverage/uncovered.txt lists them.
+tnl_lq_order and tnl_lq_ctrl (6), tnl_mshr_entry, tnl_mshr_intake and
+tnl_mshr_queue (3) and tnl_pipe_xlate (2). build/coverage/uncovered.txt lists them.
 
 =======  ==================  ==================
 Unit     Lines               Branches
 =======  ==================  ==================
 alloc    114/114 (100 %)     40/40 (100 %)
 amo      114/114 (100 %)     100/100 (100 %)
-dcache   161/161 (100 %)     100/100 (100 %)
+dcache   177/177 (100 %)     98/98 (100 %)
 dtlb     170/170 (100 %)     94/94 (100 %)
 io       17/17 (100 %)       20/20 (100 %)
-lq       404/404 (100 %)     119/126 (94.4 %)
+lq       404/404 (100 %)     120/126 (95.2 %)
 mdp      78/78 (100 %)       56/56 (100 %)
-mshr     523/523 (100 %)     394/397 (99.2 %)
+mshr     537/537 (100 %)     399/402 (99.3 %)
 pipe     178/178 (100 %)     90/92 (97.8 %)
-sb       183/183 (100 %)     106/106 (100 %)
+sb       184/184 (100 %)     108/108 (100 %)
 sq       159/159 (100 %)     70/70 (100 %)
 top      10/10 (100 %)       8/8 (100 %)
-total    2111/2111 (100 %)   1197/1209 (99.0 %)
+total    2142/2142 (100 %)   1203/1214 (99.1 %)
 =======  ==================  ==================
 
 9.2 Exclusions
@@ -2076,10 +2076,10 @@ mshr    valid bit and phase of every MSHR, valid bit and state of every victim e
         state and active flag, the uncached busy flag
 ======  ==================================================================================
 
-The last whole make ci run toggled 7,789 of 8,030 edges (97.0 %). Every edge
+The last whole make ci run toggled 7,771 of 8,030 edges (96.8 %). Every edge
 of alloc, pipe, lq, sq, sb, amo, io, mdp and dcache toggled. tnl_dtlb toggled
-122 of 146 (its valid bits 52 and up exist only at larger sizes than the runs
-reach in use), and tnl_mshr 527 of 744: the phases and valid bits of the
+120 of 146 (its valid bits 52 and up exist only at larger sizes than the runs
+reach in use), and tnl_mshr 511 of 744: the phases and valid bits of the
 highest MSHRs and most victim entries of the largest build, and the fall of
 the snoop queue's active flag, were not toggled. The
 whole list is written to build/coverage/untoggled.txt.

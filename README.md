@@ -142,13 +142,13 @@ the row names the specification that sets one.
 | Litmus tests, four harts, random latencies and line placement | no forbidden outcome | none seen in 41 tests of 30 instances each and a 2+2W run of 48. Relaxed outcomes seen in 2+2W, R and SB | `make test` (`mp_litmus_*`) |
 | Trace replay against the instruction-set simulator, with AMO, LR, SC and FENCE, on the top-level builds | no mismatch | no mismatch in 18 runs of 9 programs (29,664 loads and 358 atomics compared) | `make test` (`trace_*`) |
 | Deliberate test bugs against the four-hart runs | every row caught | not run on this revision. The last full run caught 12 of 15, with 2 of no effect and b7 missed (test plan, section 6.6) | `make mp-checker-bugs` |
-| Line and branch coverage of `rtl/` per unit, over every run of `make test` | 90 % of lines and of branches in each unit | 100 % of lines in every unit and 99.0 % of branches overall, the lowest unit at 94.4 % (lq) | `make coverage` |
-| Toggle coverage of the control state, rise and fall of each bit in the top-level and four-hart runs | none | 97.0 % of 8,030 edges. `tnl_dtlb` 83.6 % and `tnl_mshr` 70.8 %, every other unit 100 % | `make coverage` |
-| Cover points of the test plan, sections 4.1, 4.2 and 9.3 | every point hit | 118 hit and 2 missed (`held_lr_refused` and `sb_refusal_taken`, each in the known-misses list with its reason) | `make coverage` |
+| Line and branch coverage of `rtl/` per unit, over every run of `make test` | 90 % of lines and of branches in each unit | 100 % of lines in every unit and 99.1 % of branches overall, the lowest unit at 95.2 % (lq) | `make coverage` |
+| Toggle coverage of the control state, rise and fall of each bit in the top-level and four-hart runs | none | 96.8 % of 8,030 edges. `tnl_dtlb` 82.2 % and `tnl_mshr` 68.7 %, every other unit 100 % | `make coverage` |
+| Cover points of the test plan, sections 4.1, 4.2 and 9.3 | every point hit | 121 hit and 2 missed (`held_lr_refused` and `sb_refusal_taken`, each in the known-misses list with its reason) | `make coverage` |
 | SymbiYosys proofs at the sizes of the test plan, section 8 | every proof passes | 26 of 26 pass in `make ci`, which are 8 unbounded proofs, 7 proofs bounded at their stated depths and 11 cover runs | `make formal` |
 | L1-L2 message model with split acknowledgment channels, 3 caches, 1 line | no error | 120,836 states, no error | `make model` |
 | Load, store-buffer and snoop pipeline model | no error | 166,032 states, no error | `make model` |
-| Planted faults caught (deliberate test bugs of `dv/mutants/mutants.tsv`) | every row, at most 2 waived | 43 of 44 caught, 1 waived with its reason | `make mutants` |
+| Planted faults caught (deliberate test bugs of `dv/mutants/mutants.tsv`) | every row, at most 2 waived | 44 of 45 caught, 1 waived with its reason | `make mutants` |
 | One random top-level run with the reference model on the layout build's netlist from `make synth-small` | the run passes | passed in 3,315 cycles, with 751 ops dispatched, 220 loads checked against the reference model, 4 grant errors, 105 snoops and every grant acknowledged, up to 28 cycles after its last beat | `make gate-test` |
 | The layout build's netlist in Icarus from unknown state | every control output known after reset | every control output known in each of the 200 cycles after reset, and 3,417 unknown control outputs without reset | `make gate-reset` |
 | Flip-flop models of the netlist runs against a shift register | none | passes with the testbench's models and fails with the flow's | `make gate-cells` |
@@ -228,7 +228,7 @@ its reason. Work may land with these, and a release may not.
 
 - `make ci` misses its aims of 30 wall minutes on 8 cores and 150 CPU
   minutes. `bash .ci/run` on a clean clone of this revision's tests and RTL
-  took 31.3 wall minutes and 183.7 CPU minutes with no layout beside it
+  took 30.2 wall minutes and 179.5 CPU minutes with no layout beside it
   (test plan, section 2.2). The four-hart builds are the largest jobs, and
   mp_max and mp_min keep their coverage.
 - `make pnr` under the boundary times is not clean. 10 of its 17 runs met.
