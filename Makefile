@@ -12,8 +12,9 @@ YOSYS      ?= yosys
 RTL_FILES   := $(shell grep -v '^\#' rtl/tnl.f)
 MACRO_FILES := $(shell grep -v '^\#' dv/macros/macros.f)
 
-# make TIMES=1 keeps wall, user and system seconds of each job in a .time file
-timed = $(if $(TIMES),/usr/bin/time -f '%e %U %S' -o $(1).time)
+# make TIMES=1 keeps wall, user and system seconds and the peak resident
+# kilobytes of each job in a .time file
+timed = $(if $(TIMES),/usr/bin/time -f '%e %U %S %M' -o $(1).time)
 
 # Smallest shipped build, also the one taken through layout
 PNR_PARAMS := -GLQ_ENTRIES=16 -GSQ_ENTRIES=12 -GLOAD_PIPES=1 -GDCACHE_WAYS=4
@@ -126,16 +127,17 @@ TEST_RESULTS := $(LONG_RESULTS) \
 test:
 	@rm -f $(TEST_RESULTS)
 	@$(MAKE) --no-print-directory POOL_STEPS=test pool
-	@status=0; $(test_tables) \
-	dv/summarize.sh $(BUILD)/test dv/known_failures.txt $(RUNS) || status=1; \
+	@status=0; failed=""; $(test_tables) \
+	dv/summarize.sh $(BUILD)/test dv/known_failures.txt $(RUNS) || failed="$$failed test"; \
 	$(job_times) \
+	[ -z "$$failed" ] || status=1; \
 	exit $$status
 
 # Trace replay totals and the litmus outcome table, ahead of the summary
 define test_tables
-$(if $(filter trace_%,$(RUNS)),python3 dv/trace/trace_summary.py $(BUILD)/test $(filter trace_%,$(RUNS)) || status=1;) \
+$(if $(filter trace_%,$(RUNS)),python3 dv/trace/trace_summary.py $(BUILD)/test $(filter trace_%,$(RUNS)) || failed="$$failed trace";) \
 python3 dv/mp/litmus_table.py $(BUILD)/test --known dv/known_failures.txt \
-  $(filter mp_litmus_%,$(RUNS)) || status=1;
+  $(filter mp_litmus_%,$(RUNS)) || failed="$$failed litmus";
 endef
 
 # Verilator runtime, compiled once and linked into every build. The delay in the
@@ -297,15 +299,16 @@ ci:
 	@rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/mutants
 	@rm -f $(TEST_RESULTS) $(FORMAL_RESULTS)
 	@$(MAKE) --no-print-directory POOL_STEPS="formal elab lint test mutants" pool
-	@status=0; \
-	( $(call report,lint,$(LINT_JOBS),every build clean) ) || status=1; \
+	@status=0; failed=""; \
+	( $(call report,lint,$(LINT_JOBS),every build clean) ) || failed="$$failed lint"; \
 	$(test_tables) \
-	dv/summarize.sh $(BUILD)/test dv/known_failures.txt $(RUNS) || status=1; \
-	( $(call report,elab,$(ELAB_JOBS),$(ELAB_CLEAN)) ) || status=1; \
-	( $(formal_report) ) || status=1; \
-	( $(mutant_report) ) || status=1; \
-	$(COVERAGE_REPORT_CALL) || status=1; \
+	dv/summarize.sh $(BUILD)/test dv/known_failures.txt $(RUNS) || failed="$$failed test"; \
+	( $(call report,elab,$(ELAB_JOBS),$(ELAB_CLEAN)) ) || failed="$$failed elab"; \
+	( $(formal_report) ) || failed="$$failed formal"; \
+	( $(mutant_report) ) || failed="$$failed mutants"; \
+	$(COVERAGE_REPORT_CALL) || failed="$$failed coverage"; \
 	$(job_times) \
+	[ -z "$$failed" ] || { echo "make ci: FAILED in$$failed (their lines above)"; status=1; }; \
 	exit $$status
 
 # With TIMES=1, the ten jobs that took the most CPU time and the sum over all.
@@ -315,15 +318,17 @@ define job_times
 if [ -n "$(TIMES)" ]; then \
   for file in $(BUILD)/lint/*.time $(BUILD)/elab/*.time $(BUILD)/test/*.time $(BUILD)/mutants/*.time; do \
     [ -f "$$file" ] && awk -v job="$$(basename "$$file" .time)" \
-      '/^[0-9.]+ [0-9.]+ [0-9.]+$$/ {cpu = $$2 + $$3; wall = $$1; found = 1} \
-       END {if (found) printf "%8.1f %8.1f  %s\n", cpu, wall, job; else printf "unmeasured %s\n", job}' "$$file"; \
+      '/^[0-9.]+ [0-9.]+ [0-9.]+ [0-9]+$$/ {cpu = $$2 + $$3; wall = $$1; peak = $$4 / 1024; found = 1} \
+       END {if (found) printf "%8.1f %8.1f %8.0f  %s\n", cpu, wall, peak, job; else printf "unmeasured %s\n", job}' "$$file"; \
   done | sort -rn > $(BUILD)/job_times.txt; \
-  echo "longest jobs (CPU seconds, wall seconds):"; \
+  echo "longest jobs (CPU seconds, wall seconds, peak MB):"; \
   grep -v '^unmeasured' $(BUILD)/job_times.txt | head -n 10; \
+  echo "largest jobs (peak MB):"; \
+  grep -v '^unmeasured' $(BUILD)/job_times.txt | sort -k3,3nr | head -n 5 | awk '{printf "%8d  %s\n", $$3, $$4}'; \
   awk '!/^unmeasured/ {cpu += $$1; n++} END {printf "timed jobs: %d, %.1f CPU minutes\n", n, cpu / 60}' $(BUILD)/job_times.txt; \
   if grep -q '^unmeasured' $(BUILD)/job_times.txt; then \
     echo "job times: FAILED, no time in $$(grep '^unmeasured' $(BUILD)/job_times.txt | cut -d' ' -f2 | tr '\n' ' ')"; \
-    status=1; fi; \
+    failed="$$failed job-times"; fi; \
 fi;
 endef
 

@@ -16,6 +16,7 @@ TOKEN = re.compile(r"\d*'[sS]?[bBoOdDhH][0-9a-fA-FxXzZ_?]+|'[01xXzZ]|[A-Za-z_$][
                    r"|<=|>=|==|!=|&&|\|\||<<|>>|::|\S")
 LEFT = {"(", ",", "=", "<=", "return"}
 RIGHT = {")", ",", ";"}
+PARAMETER = re.compile(r"\s*(localparam|parameter)\b")
 
 
 def tokens(text):
@@ -93,7 +94,11 @@ def main():
         if index < 0:
             print(number, "line-gone", line)
             continue
-        text = guard(old, new, number) if mode == "together" else new
+        # A parameter must stay constant, so its row is built alone
+        if mode == "together" and PARAMETER.match(old):
+            text = None
+        else:
+            text = guard(old, new, number) if mode == "together" else new
         if text is None:
             print(number, "guard-error", index + 1)
             continue

@@ -71,8 +71,8 @@ rows_of() {
 # =============================================================================
 # The rows of the run go into one copy, each chosen at run time by +mutant=ID.
 # The copy with no row chosen must pass the run. The rows it holds are listed
-# in rows, and a row left out (no whole operand to choose, or a failed build)
-# gets its own copy and build.
+# in rows, and a row left out (a parameter, no whole operand to choose, or a
+# failed build) gets its own copy and build.
 if [ "${1:-}" = --shared ]; then
   test=${2:?usage: $0 --shared RUN}
   dir=$OUT/shared_$test
