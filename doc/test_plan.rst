@@ -237,8 +237,10 @@ rtl/ and one build. The aims are 30 minutes of wall time on 8 idle
 cores and 150 CPU minutes.
 
 ``.ci/run`` installs the packages it needs, calls ``make ci TIMES=1`` and
-prints the wall and CPU minutes of the whole run and the ten jobs with the
-most CPU time. A time that cannot be read fails the run.
+prints the wall and CPU minutes of the whole run, the ten jobs with the most
+CPU time and the five with the largest peak memory. A time that cannot be
+read fails the run. A failed run ends with a line that names its failed
+steps.
 
 The CPU time goes mostly to C++ compiles of the Verilator builds. The choices
 that bound it are listed below with what each gives up.
@@ -253,8 +255,9 @@ Top-level and four-hart builds at -O1      Nothing. The class-based testbench ru
                                            faster than at -O0, for half again the compile time.
 Unit runs on the property build of         The plain bench at those sizes is not built. The runs
 their sizes                                reach the same lines and branches with the same counts.
-Mutant rows of one run in one build        Nothing. A row that does not widen to a whole operand, or
-                                           whose shared build fails, builds alone.
+Mutant rows of one run in one build        Nothing. A row on a parameter, a row that does not widen
+                                           to a whole operand, or one whose shared build fails,
+                                           builds alone.
 Trace replay on the top-level builds       No check. The replay of the smallest sizes moves from -O0
                                            to -O1, and the top-level bench holds more variables than
                                            the replay bench did, so the random start values of a run
