@@ -273,6 +273,12 @@ entry without room keeps nothing, so it may lose the line, and it then asks
 again once it has room. The SB also shows the victim choice whether its head
 holds its line (``head_ready_o``, from a flop).
 
+Asking for the further lines of a set ahead of the drain was built and met
+the one-set drain target of the interface specification, section 9. Their
+lines then had to be installed unkept whenever the head waited for its own
+grant, and loads of the set evicted them (27 store lines requested twice in
+top_sb_set_loads).
+
 Several entries of one line can have requests in flight at once (merged
 into one MSHR, waiting in the MSHR intake or in the miss queue), so a refused
 grant is dropped by line and not by entry. With each bus_error_o pulse of a
@@ -558,7 +564,9 @@ synth-unit UNIT=tnl_lq UNIT_PARAMS="LQ_ENTRIES 16 SQ_ENTRIES 12 LOAD_PIPES 1"``.
 The same target gave 50,679 cells on the revision before the split, whose
 modules differed only in the head part read, 1,596 cells that moved from
 ``tnl_lq_head`` into ``tnl_lq_addr``. The default sizes were not synthesized
-after the split. The scheduler is flattened into ``tnl_lq_ctrl``.
+after the split. The scheduler is flattened into ``tnl_lq_ctrl``. The cells
+below are of the revision before the predictor was trained on S3 cancels
+(section 5.3.2).
 
 ========================  ==========  =========  ==========================================
 Module                    Cells       Per entry  Contents
@@ -1550,8 +1558,9 @@ which a waiting miss that takes a freed MSHR within one cycle meets. Most of
 the measured gap above 2 cycles comes from the one MSHR that loads leave to
 the SB. It stays free while only loads wait, and its idle cycles count in the
 reuse of whichever MSHR it is. The MSHRs alone reach 0.326 line
-fills per cycle in the mshr_stream run of ``make test``. The other ceilings
-are computed from the use per fill and are not measured.
+fills per cycle on a streaming miss pattern with the L2 at 40 cycles, in the
+mshr_stream run of ``make test``. The other ceilings are computed from the
+use per fill and are not measured.
 
 12 Area
 ================================================================================
@@ -1639,7 +1648,8 @@ sizes.
 --------------------------------------------------------------------------------
 
 At its default 16 entries with one load pipe, ``tnl_sb`` synthesized to
-68,254 cells (``make pnr-synth PNR_RUN=sb16``), and at 8 entries to 36,182 cells
+68,254 cells on the revision before the refusal rule (``make pnr-synth
+PNR_RUN=sb16``), and at 8 entries to 36,182 cells
 (``make pnr-synth PNR_RUN=sb`` with ``PNR_PARAMS_sb`` set to 8 entries). Its three largest
 contributors are listed below with their cells at 16 entries. The cost per
 entry is the growth from 8 to 16 entries divided by the 8 added entries.
@@ -1717,6 +1727,26 @@ output and input to output) and the ten worst setup paths at WC. Hold is not
 judged before clock-tree synthesis. The reset recovery group is not judged
 either, because the reset net has no buffer tree before placement. ``make
 synth-unit`` takes one unit alone through the same steps (section 10).
+
+**Results of the last runs.** ``make synth`` (default build) and ``make
+synth-small`` (layout build) ran on the RTL of this revision. Their worst
+setup slack per path group is listed below.
+
+======================  ===========  ===========  ===========  ===========
+Path group              Default, WC  Default, BC  Layout, WC   Layout, BC
+======================  ===========  ===========  ===========  ===========
+in to register          +85.3 ps     +926.8 ps    +271.6 ps    +1,025.7 ps
+register to register    +143.8 ps    +1,344.3 ps  +157.4 ps    +1,367.7 ps
+register to out         +781.6 ps    +1,255.4 ps  +734.5 ps    +1,249.5 ps
+in to out               +326.2 ps    +650.9 ps    +359.5 ps    +666.3 ps
+======================  ===========  ===========  ===========  ===========
+
+The default build came to 803,213 cells and the layout build to 409,311. The
+worst register-to-register paths of both builds run from the MSHR entry table
+through the coherence-port arbiter to the release register of
+``tnl_mshr_wake``. The worst in-to-register path of the default build ends in
+the load queue's address half, and that of the layout build in the same
+release register.
 
 13.2 Layout runs
 --------------------------------------------------------------------------------
@@ -1841,6 +1871,82 @@ unrouted nets. ``syn/pnr_report.py`` prints them per run with the router's
 violation count, and fails when a run, a report or a figure is missing, when
 a line does not parse, or when a unit misses.
 
+**Results of the last runs.** The figures of each run from
+``syn/pnr_report.py`` (``make pnr-unit PNR_RUN=<run>``) under the table of
+``syn/port_budget.txt`` are listed below. The ``sb``, ``dcache``, ``mshr``
+and ``mshr_wake`` runs are of this revision. The other runs are of earlier
+revisions, whose RTL of their units is the same as this one's, and the table
+has not changed since. The Sizes column gives the reduced sizes or the parts
+in which the units above are laid out. The cells are those after synthesis,
+from ``make pnr-synth`` or the run itself, and the area is that after layout.
+A run marked met has no negative setup or hold slack at WC and BC, no
+unrouted net and no router violation.
+
+===============  ====================  ==================  =======  ===========  ==================  =================  ============================================
+Run              Unit                  Sizes               Cells    Area         WC setup / hold     BC setup / hold    Result
+===============  ====================  ==================  =======  ===========  ==================  =================  ============================================
+``io``           ``tnl_io``            none                2,027    340.2 um2    +200.0 / +30.3 ps   +584.2 / +6.7 ps   met
+``amo``          ``tnl_amo``           LRSC window 64      7,063    1,002.9 um2  +8.1 / +25.1 ps     +177.2 / +3.2 ps   met
+``alloc``        ``tnl_alloc``         LQ 16, SQ 12        8,074    1,091.0 um2  +89.1 / +14.8 ps    +329.6 / +4.2 ps   met
+``dtlb``         ``tnl_dtlb``          32 entries, 2       36,377   5,561.5 um2  -24.4 / +24.7 ps    +329.0 / +3.1 ps   missed (third attempt): WC setup -24.4 ps
+                                       ports                                                                            (total -114.7 ps) on ``priv_q`` to
+                                                                                                                        ``pmp_rsp_o``, the PMP chain. The second
+                                                                                                                        attempt, on an earlier revision, left
+                                                                                                                        -10.2 ps after global route and was ended by
+                                                                                                                        the kernel for lack of memory
+``pipe``         ``tnl_pipe``          load pipe 0         7,445    1,071.3 um2  +52.7 / +23.7 ps    +255.1 / +2.0 ps   met
+``sta_pipe``     ``tnl_pipe``          store-address pipe  7,229    874.0 um2    +17.7 / +24.0 ps    +207.4 / +3.6 ps   met
+``mdp``          ``tnl_mdp``           LQ 16, SQ 12        25,920                                                       not laid out under these budgets (machine
+                                                                                                                        time and memory)
+``dcache``       ``tnl_dcache``        4 ways, one load    33,897                -157.4 ps after                        missed (fifth attempt, global route only):
+                                       pipe                                      global route                           at a 4 um macro halo and 30 % utilization
+                                                                                 (total                                 global route passed with no overflow and the
+                                                                                 -27,288.8 ps)                          worst path ending in ``load_rsp_o``.
+                                                                                                                        Detailed route was not started. The fourth
+                                                                                                                        attempt, on an earlier revision, stopped its
+                                                                                                                        detailed route after the first pass with
+                                                                                                                        24,556 violations at 22 GB
+``sq``           ``tnl_sq``            SQ 12, one load     27,671   3,693.6 um2  +10.9 / +36.1 ps    +161.3 / +6.1 ps   met
+                                       pipe
+``lq_ctrl``      ``tnl_lq_ctrl``       LQ 16, SQ 12, one   26,600                                                       not laid out under these budgets (machine
+                                       load pipe                                                                        time and memory)
+``lq_addr``      ``tnl_lq_addr``       LQ 16, one load     23,017   3,240.0 um2  -5.4 / +31.6 ps     +133.7 / +4.4 ps   missed (first attempt): WC setup -5.4 ps
+                                       pipe                                                                             (total -10.9 ps) on the port-to-port path
+                                                                                                                        ``head_i`` to ``head_part_o``, 336 ps before
+                                                                                                                        placement and 495 ps after layout with the
+                                                                                                                        flow's port buffers
+``sb``           ``tnl_sb``            8 entries, one      37,312   5,443.1 um2  -52.7 / +31.5 ps    +144.0 / +7.0 ps   missed (third attempt at 8 entries): WC
+                                       load pipe, 4 ways                                                                setup -52.7 ps (total -154.5 ps) on the
+                                                                                                                        port-to-port path ``drain_gnt_i`` to
+                                                                                                                        ``atomic_rsp_o``, the drain chain. The
+                                                                                                                        second attempt, on an earlier revision,
+                                                                                                                        missed by 131.2 ps on ``head_q`` to
+                                                                                                                        ``drain_o``
+``mshr``         ``tnl_mshr``          2 MSHRs, miss       44,064                -16.8 ps after                         not finished (first attempt): global route
+                                       queue 2, LQ 16,                           global route                           passed with the worst path from
+                                       one load pipe, 4                          (total -157.7 ps)                      ``miss_req_i`` into the miss queue. The
+                                       ways                                                                             kernel ended detailed route for lack of
+                                                                                                                        memory at 14.6 GB, in its first pass with
+                                                                                                                        5,989 violations at 60 %
+``mshr_queue``   ``tnl_mshr_queue``    miss queue of 8,    6,460    869.1 um2    +58.0 / +36.1 ps    +276.6 / +3.6 ps   met
+                                       LQ 16, one load
+                                       pipe
+``mshr_snoop``   ``tnl_mshr_snoop``    snoop queue of 2    4,261    644.6 um2    +111.0 / +47.1 ps   +190.7 / +2.4 ps   met
+``mshr_victim``  ``tnl_mshr_victim``   32 victim entries   6,366    1,035.4 um2  +489.5 / +35.5 ps   +874.5 / +4.9 ps   met
+``mshr_wake``    ``tnl_mshr_wake``     16 MSHRs            5,940    823.8 um2    +22.7 / +43.0 ps    +238.3 / +4.4 ps   met
+===============  ====================  ==================  =======  ===========  ==================  =================  ============================================
+
+10 of the 17 runs met. ``lq_addr``, ``dtlb`` and ``sb`` missed WC setup,
+``dcache`` and ``mshr`` did not finish detailed route, and ``lq_ctrl`` and
+``mdp`` have not been laid out under these budgets. A detailed route of
+23,000 to 44,000 cells took 7 to 22 GB of memory here, so at most two large
+runs fit beside each other on this machine, and the kernel ended four of them
+when other jobs grew beside them.
+
+``io`` and ``amo`` ran under the table before its last solve. It gave their
+ports the same times, or an input a later arrival than the final one does,
+so their results hold under the final table.
+
 13.3 Netlist simulation
 --------------------------------------------------------------------------------
 
@@ -1859,7 +1965,8 @@ models, which keep the function of each cell (the asynchronous ``SETN`` of
 ``DFFASRHQNx1`` wins over ``RESETN``) and update with nonblocking
 assignments. A sequential cell without such a model stops the build. ``make
 gate-cells`` checks these models against a shift register and runs the flow's
-models beside them. Icarus keeps the flow's models.
+models beside them, and it passes with the testbench's models and fails with
+the flow's. Icarus keeps the flow's models.
 
 One Verilator build of the whole netlist does not fit beside other jobs, so
 the netlist is split into one file per module, and every module with 10,000

@@ -171,9 +171,9 @@ one in the cycle before it, so the window appears closed by the intake itself.
 A refused GrantData parked in a slot is taken, and pulsed, only once a way of
 its set is free, so its pulse waits on the grants of other lines.
 
-The measured figures of the top-level runs are listed below. The MSHR reuse
-figures are averages, and the store-set figures count per 1,000 committed
-loads in the first and second half of the run.
+The measured figures of the top-level runs, printed by ``make test``, are
+listed below. The MSHR reuse figures are averages, and the store-set figures
+count per 1,000 committed loads in the first and second half of the run.
 
 ==================  ====================================================  ===============
 Run                 Measured                                              Target
