@@ -1830,8 +1830,8 @@ Before placement every data path group of every run has positive setup slack
 at both corners. The port buffers that the flow inserts and the routed wires
 take more than the margins of the first two chains. The store-address pipe's
 part of the PMP chain meets in layout, but ``tnl_dtlb`` is left with
--24.4 ps on ``pmp_rsp_o``, and ``tnl_sb`` with -131.2 ps on the drain request
-of the drain chain. A register on each of the two chains is the fix, and it
+-24.4 ps on ``pmp_rsp_o``, and ``tnl_sb`` with -52.7 ps on the drain chain
+(``drain_gnt_i`` to ``atomic_rsp_o``). A register on each of the two chains is the fix, and it
 is not built.
 
 The glue logic of ``tnl_top`` (the flush filter of the result ports,

@@ -146,8 +146,8 @@ listed in dv/known_failures.txt with its reason.
 2.1 Results
 --------------------------------------------------------------------------------
 
-dv/known_failures.txt lists two runs, top_refusal_taken and
-top_sb_set_loads_all_lines.
+dv/known_failures.txt lists three runs, top_refusal_taken, top_sb_one_set
+and top_sb_set_loads_all_lines.
 
 The longest GrantAck delay measured is 391 cycles after the last beat, in
 top_fr1 (37.1 cycles on average over 152 grants), well inside the ack
@@ -161,8 +161,11 @@ of stores requested twice and a GrantAck up to 732 cycles after its last
 beat, while top_sb_set_loads_fixed passed, so only the run at
 20 to 80 cycles tells the two designs apart.
 
-top_refusal_taken passes every check of its 43 rounds but never reaches its
-cover point. The MSHR intake merges the older entry's request into an MSHR of
+top_refusal_taken fails in its early-grant-slot case, which puts ten held
+lines of the set ahead of the younger entry. That entry then has more than
+DCACHE_WAYS - 2 older entries of its set and does not ask, and the run stops
+with no request for its line within 400 cycles. Its other rounds pass their
+checks and never reach its cover point. The MSHR intake merges the older entry's request into an MSHR of
 the line that is still waiting for its grant, also in the cycle in which that
 MSHR takes its refusal. From the next cycle it holds the request until the
 pulse, and then queues it. The GrantData and Grant rounds reach both cycles
