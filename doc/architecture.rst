@@ -1922,12 +1922,14 @@ Run              Unit                  Sizes               Cells    Area        
                                                                                                                         second attempt, on an earlier revision,
                                                                                                                         missed by 131.2 ps on ``head_q`` to
                                                                                                                         ``drain_o``
-``mshr``         ``tnl_mshr``          2 MSHRs, miss       44,064                -16.8 ps after                         not finished (first attempt): global route
+``mshr``         ``tnl_mshr``          2 MSHRs, miss       44,064                -16.8 ps after                         not finished (second attempt): global route
                                        queue 2, LQ 16,                           global route                           passed with the worst path from
                                        one load pipe, 4                          (total -157.7 ps)                      ``miss_req_i`` into the miss queue. The
                                        ways                                                                             kernel ended detailed route for lack of
-                                                                                                                        memory at 14.6 GB, in its first pass with
-                                                                                                                        5,989 violations at 60 %
+                                                                                                                        memory at 15.2 GB in its second pass,
+                                                                                                                        after a first pass that left 10,761
+                                                                                                                        violations. The first attempt was ended
+                                                                                                                        at 14.6 GB in its first pass
 ``mshr_queue``   ``tnl_mshr_queue``    miss queue of 8,    6,460    869.1 um2    +58.0 / +36.1 ps    +276.6 / +3.6 ps   met
                                        LQ 16, one load
                                        pipe
@@ -1940,7 +1942,7 @@ Run              Unit                  Sizes               Cells    Area        
 ``dcache`` and ``mshr`` did not finish detailed route, and ``lq_ctrl`` and
 ``mdp`` have not been laid out under these budgets. A detailed route of
 23,000 to 44,000 cells took 7 to 22 GB of memory here, so at most two large
-runs fit beside each other on this machine, and the kernel ended four of them
+runs fit beside each other on this machine, and the kernel ended five of them
 when other jobs grew beside them.
 
 ``io`` and ``amo`` ran under the table before its last solve. It gave their

@@ -160,9 +160,11 @@ its reason. Work may land with these, and a release may not.
 - `make ci` took 30.2 wall and 179.5 CPU minutes against aims of 30 and 150
   (test plan, section 2.2). The four-hart builds are the largest jobs.
 - `make pnr` is not clean (section 5.1). The kernel ended the detailed route
-  of `mshr`, and `lq_ctrl` and `mdp` were not laid out, because a detailed
-  route of 23,000 to 44,000 cells took 7 to 22 GB and the machine's 24 GB held
-  one or two such runs beside other work.
+  of `mshr` twice, at 14.6 and 15.2 GB, with -16.8 ps left after global route,
+  `dcache` has not been taken past global route (-157.4 ps), and `lq_ctrl` and
+  `mdp` were not laid out, because a detailed route of 23,000 to 44,000 cells
+  took 7 to 22 GB and the machine's 24 GB held one or two such runs beside
+  other work.
 - The PMP chain and the drain chain kept 105 ps and 34 ps before placement,
   less than the port buffers and routed wires take (-24.4 ps in `dtlb`,
   -52.7 ps in `sb`). A register on each is the fix, not built because it needs
