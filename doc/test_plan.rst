@@ -71,8 +71,9 @@ tnl_core_model.svh    core model that dispatches groups within the free counts, 
                       matches every device access to the next uncached op in program order.
 tnl_l2_home.svh       L2 home for one to four caches, each with its own channels, with a MESI
                       directory per line and cache, per-line serialization, snoops of the other caches,
-                      latency and channel stalls, grant errors, requests from harts played by the home
-                      and spurious snoops. GrantAck arrives on ACK out and is taken ahead of RSP in the
+                      latency and channel stalls, grant errors, requests from harts played by the home,
+                      spurious snoops, and grants withheld until the GrantAcks of other lines, chosen by a
+                      test or at random. GrantAck arrives on ACK out and is taken ahead of RSP in the
                       same cycle. Grant, WbAck and WriteAck leave on ACK in, one per cycle. In a run
                       with grant errors every 16th WbAck carries the error bit, which the block must
                       ignore. It fails a run on a request or message the block must not send in its
@@ -146,12 +147,30 @@ listed in dv/known_failures.txt with its reason.
 2.1 Results
 --------------------------------------------------------------------------------
 
-dv/known_failures.txt lists two runs, top_refusal_taken and
-top_sb_set_loads_all_lines.
+dv/known_failures.txt lists five runs, top_refusal_taken,
+top_sb_set_loads_all_lines, top_sb_one_set, top_random_held_dense and
+top_max_random_held_dense.
 
-The longest GrantAck delay measured is 391 cycles after the last beat, in
-top_fr1 (37.1 cycles on average over 152 grants), well inside the ack
-watchdog of section 1.2. No line of a store is requested twice in any
+The random held-grant runs at their set rates pass, with GrantAcks up to 401
+cycles after their last beat, against 42 in random. top_random_held_dense
+stops in a set of 8 ways whose four delivered grants get no GrantAck for 3,000
+cycles, while six requests of the set wait for grants that the home withholds
+behind those GrantAcks. The interface specification, section 3.8, states that
+an install never waits for another grant to the block.
+
+In top_max_random_held_dense a load dispatched after a refused GrantData of
+its line, but before the GrantAck of that grant, completes with an access
+fault. The reference model allows the fault only for a refusal delivered
+between the dispatch and the completion of the load. Whether such a load
+waits on the refused grant is not stated by the specification.
+
+On the RTL before grants were kept from waiting on other harts, every random
+held-grant run fails, five of them on a held grant not released within 3,000
+cycles and top_max_random_held on WriteBack data.
+
+The longest GrantAck delay measured outside the held-grant runs is 391
+cycles after the last beat, in top_fr1 (37.1 cycles on average over 152
+grants), well inside the ack watchdog of section 1.2. No line of a store is requested twice in any
 set-loads run. A line filled for a load can be chosen as a victim before its
 load has read it, while the store buffer keeps all but one way of the set,
 and is then requested again: 10 lines at 20 cycles, which fails
@@ -219,6 +238,14 @@ random              4,816 grants, a GrantAck up to 42 cycles after its    none
 sb_set_loads        246 grants, a GrantAck up to 42 cycles after its      none
                     last beat and 4.7 cycles on average, 5 lines of
                     loads requested twice and none of a store
+random_held         281 and 299 grants withheld (seeds 1 and 2), the      none
+                    longest hold 322 cycles, at most 8 withheld at once
+                    in one set of 8 ways, and a GrantAck up to 306
+                    cycles after its last beat
+max_random_held     471 and 508 grants withheld on one set of 16 ways,    none
+                    the longest hold 471 cycles, at most 13 withheld
+                    at once, and a GrantAck up to 401 cycles after its
+                    last beat
 ==================  ====================================================  ===============
 
 2.2 Continuous integration
@@ -485,6 +512,21 @@ tb_top random_refusal  +test=random_refusal,       As random with atomics, fence
                        +ops, +seed                 grants in 100 refused, other-hart accesses at 60 per mille, and
                                                    bursts of 3 to 8 stores to one hot line split by FENCE R and I/O
                                                    stores, so that a refused line often has several SB entries.
+tb_top random_held     +test=random_held, +ops,    As random, with nine ops in ten sent to a few sets (+held_sets, 2
+                       +seed, +held_rate,          by default) across all 40 data pages. When a grant of the block
+                       +held_sets                  falls due, the home withholds it at +held_rate per mille (100 by
+                                                   default) until the block has sent the GrantAcks of one to three of
+                                                   its other outstanding requests, lines of the same set first, as a
+                                                   home that serializes the line behind another hart's unacknowledged
+                                                   grant would (interface specification, section 3.8). A line whose
+                                                   grant already waits on the held line, directly or through other
+                                                   holds, is never awaited. Each held grant must go out within 3,000
+                                                   cycles of its due cycle and each GrantAck must come within the ack
+                                                   watchdog. Prints the grants withheld, the longest hold, the holds
+                                                   ended and the most grants withheld at once in one set. Runs
+                                                   top_random_held and top_max_random_held (one set at 300 per mille)
+                                                   take seeds 1 and 2. top_random_held_dense holds at 300 per mille
+                                                   and top_max_random_held_dense at 500 on one set.
 tb_top dr1             +test=dr1                   The DR-1 sequence in three variants. The reference model checks
                                                    the load value and the flush requests are logged.
 tb_top split_fault     +test=split_fault           Loads and stores split across pages where one part faults. The

@@ -597,6 +597,23 @@ RUNS += top_max_held_grants
 top_max_held_grants_BUILD := top_max
 top_max_held_grants_ARGS  := +test=held_grants +seed=1
 
+# Random traffic on a few sets with grants withheld behind other lines'
+# GrantAcks, on two sets of 8 ways and on one set of 16, then denser holds
+RUNS += top_random_held top_random_held_seed2 top_max_random_held top_max_random_held_seed2 \
+        top_random_held_dense top_max_random_held_dense
+top_random_held_BUILD           := top
+top_random_held_ARGS            := +test=random_held +seed=1 +ops=2500
+top_random_held_seed2_BUILD     := top
+top_random_held_seed2_ARGS      := +test=random_held +seed=2 +ops=2500
+top_max_random_held_BUILD       := top_max
+top_max_random_held_ARGS        := +test=random_held +seed=1 +ops=2000 +held_sets=1 +held_rate=300
+top_max_random_held_seed2_BUILD := top_max
+top_max_random_held_seed2_ARGS  := +test=random_held +seed=2 +ops=2000 +held_sets=1 +held_rate=300
+top_random_held_dense_BUILD     := top
+top_random_held_dense_ARGS      := +test=random_held +seed=1 +ops=2500 +held_rate=300
+top_max_random_held_dense_BUILD := top_max
+top_max_random_held_dense_ARGS  := +test=random_held +seed=1 +ops=2500 +held_sets=1 +held_rate=500
+
 
 # -----------------------------------------------------------------------------
 # Four harts

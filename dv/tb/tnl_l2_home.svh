@@ -48,6 +48,7 @@ class tnl_l2_txn;
   bit                        done;
   longint                    grant_cycle;   // last GrantData beat or the Grant
   bit                        ack_overdue;
+  bit                        hold_drawn;
   logic [63:0]               write_mask;
   bit                        use_data;     // write write_data instead of fresh values
   logic [511:0]              write_data;
@@ -117,6 +118,7 @@ class tnl_l2_hold;
   longint                    armed_cycle;
   longint                    released_cycle = -1;
   bit                        reported;
+  bit                        drawn;
 
   function bit holds(logic [LINE_ADDR_BITS-1:0] line);
     if (released_cycle >= 0) return 1'b0;
@@ -211,6 +213,15 @@ class tnl_l2_home;
   int               wback_latency = -1;   // fixed WbAck latency, or drawn like a grant
   int               wback_latency_max = -1;   // above wback_latency, WbAck drawn from the range between
   tnl_l2_hold       grant_holds[$];
+  bit               holds_released;
+
+  // Grants withheld at random
+  int unsigned      drawn_holds;
+  int unsigned      drawn_awaited;
+  int unsigned      drawn_awaited_in_set;
+  int unsigned      drawn_ended;
+  longint           drawn_longest;
+  int unsigned      drawn_set_peak;
 
   // Statistics
   int unsigned      fills;
@@ -319,11 +330,128 @@ class tnl_l2_home;
       if (hold.released_cycle >= 0 || !hold.awaits(line) || hold.ack_cycle.exists(longint'(line))) continue;
       hold.ack_cycle[longint'(line)] = cycle;
       if (hold.ack_cycle.size() == hold.awaited.size()) begin
+        string text = $sformatf("held grants of %0d lines released, the last awaited GrantAck (line %h) came %0d cycles after the hold began",
+                                hold.held.size(), {line, 6'b0}, cycle - hold.armed_cycle);
         hold.released_cycle = cycle;
-        tb_info($sformatf("held grants of %0d lines released, the last awaited GrantAck (line %h) came %0d cycles after the hold began",
-                          hold.held.size(), {line, 6'b0}, cycle - hold.armed_cycle));
+        holds_released      = 1'b1;
+        if (hold.drawn) begin
+          drawn_ended++;
+          if (cycle - hold.armed_cycle > drawn_longest) drawn_longest = cycle - hold.armed_cycle;
+          tb_trace(text);
+        end else begin
+          tb_info(text);
+        end
       end
     end
+  endfunction
+
+  // A grant falling due is withheld, at held_grant_rate, until the block has
+  // acknowledged the grants of 1 to 3 other requests of its cache, lines of
+  // its set first. A line whose grant already waits, directly or through other
+  // holds, for this line's GrantAck is never awaited, so the waits stay acyclic.
+  function void draw_hold(tnl_l2_txn txn);
+    tnl_l2_port                bus = port[txn.port];
+    logic [LINE_ADDR_BITS-1:0] held[$];
+    logic [LINE_ADDR_BITS-1:0] set_lines[$];
+    logic [LINE_ADDR_BITS-1:0] other_lines[$];
+    logic [LINE_ADDR_BITS-1:0] awaited[$];
+    int unsigned               wanted;
+    int unsigned               in_set = 0;
+    tnl_l2_hold                hold;
+    txn.hold_drawn = 1'b1;
+    if (cfg.held_grant_rate == 0 || !chance(cfg.held_grant_rate)) return;
+
+    // Candidates
+    foreach (bus.request_by_id[id]) begin
+      tnl_l2_txn other = bus.request_by_id[id];
+      if (other == txn || other.ack_sent || other.line == txn.line || grant_waits_on(other.line, txn.line)) continue;
+      if (same_set(other.line, txn.line)) set_lines.push_back(other.line);
+      else other_lines.push_back(other.line);
+    end
+    if (set_lines.size() + other_lines.size() == 0) return;
+
+    // Awaited lines
+    wanted = rand_range(1, 3);
+    while (awaited.size() < wanted && set_lines.size() + other_lines.size() != 0) begin
+      int unsigned pick;
+      if (set_lines.size() != 0) begin
+        pick = rand_below(set_lines.size());
+        awaited.push_back(set_lines[pick]);
+        set_lines.delete(pick);
+        in_set++;
+      end else begin
+        pick = rand_below(other_lines.size());
+        awaited.push_back(other_lines[pick]);
+        other_lines.delete(pick);
+      end
+    end
+
+    held.push_back(txn.line);
+    hold = hold_grants(held, awaited);
+    hold.drawn = 1'b1;
+    drawn_holds++;
+    drawn_awaited        += awaited.size();
+    drawn_awaited_in_set += in_set;
+    begin
+      int unsigned withheld = 0;
+      foreach (grant_holds[i]) begin
+        if (grant_holds[i].drawn && grant_holds[i].released_cycle < 0 && same_set(grant_holds[i].held[0], txn.line)) withheld++;
+      end
+      if (withheld > drawn_set_peak) drawn_set_peak = withheld;
+    end
+    begin
+      string text = "";
+      foreach (awaited[k]) text = {text, $sformatf(" %h", {awaited[k], 6'b0})};
+      tb_trace($sformatf("grant of %s id %0d line %h withheld for the GrantAcks of%s", txn.op.name(), txn.id, {txn.line, 6'b0}, text));
+    end
+  endfunction
+
+  function bit same_set(logic [LINE_ADDR_BITS-1:0] first, logic [LINE_ADDR_BITS-1:0] second);
+    return longint'(first) % cfg.dcache_sets == longint'(second) % cfg.dcache_sets;
+  endfunction
+
+  // Whether the grant of line waits, through open holds, for a GrantAck of target
+  function bit grant_waits_on(logic [LINE_ADDR_BITS-1:0] line, logic [LINE_ADDR_BITS-1:0] target);
+    logic [LINE_ADDR_BITS-1:0] open[$];
+    bit                        seen[longint unsigned];
+    open.push_back(line);
+    while (open.size() != 0) begin
+      logic [LINE_ADDR_BITS-1:0] next = open.pop_front();
+      if (seen.exists(longint'(next))) continue;
+      seen[longint'(next)] = 1'b1;
+      foreach (grant_holds[i]) begin
+        tnl_l2_hold hold = grant_holds[i];
+        if (!hold.holds(next)) continue;
+        foreach (hold.awaited[k]) begin
+          if (hold.ack_cycle.exists(longint'(hold.awaited[k]))) continue;
+          if (hold.awaited[k] == target) return 1'b1;
+          open.push_back(hold.awaited[k]);
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function int unsigned drawn_open();
+    int unsigned count = 0;
+    foreach (grant_holds[i]) if (grant_holds[i].drawn && grant_holds[i].released_cycle < 0) count++;
+    return count;
+  endfunction
+
+  // Released random holds leave the list, so that the scans of every cycle stay short
+  function void prune_holds();
+    tnl_l2_hold kept[$];
+    if (!holds_released) return;
+    holds_released = 1'b0;
+    foreach (grant_holds[i]) if (!(grant_holds[i].drawn && grant_holds[i].released_cycle >= 0)) kept.push_back(grant_holds[i]);
+    grant_holds = kept;
+  endfunction
+
+  function string drawn_report();
+    real mean = (drawn_holds != 0) ? real'(drawn_awaited) / drawn_holds : 0.0;
+    return $sformatf("%0d grants withheld behind %0.1f GrantAcks on average (%0d of %0d awaited lines in the held line's set), longest hold %0d cycles, %0d holds ended, at most %0d withheld at once in one set of %0d ways",
+                     drawn_holds, mean, drawn_awaited_in_set, drawn_awaited, drawn_longest, drawn_ended, drawn_set_peak,
+                     cfg.dcache_ways);
   endfunction
 
   // A held request past its due cycle by more than held_grant_limit fails the
@@ -343,6 +471,7 @@ class tnl_l2_home;
       hold.reported = 1'b1;
       foreach (hold.held[k]) text = {text, "\n    held ", held_status(hold.held[k])};
       foreach (hold.awaited[k]) text = {text, "\n    awaited ", awaited_status(hold, hold.awaited[k])};
+      if (hold.drawn) text = {text, set_requests(hold.held[0]), open_holds(hold.held[0])};
       tb_fail($sformatf("grants held for GrantAcks of other lines not released within %0d cycles of their due cycle (hold from cycle %0d)%s",
                         cfg.held_grant_limit, hold.armed_cycle, text));
     end
@@ -360,12 +489,75 @@ class tnl_l2_home;
   function string awaited_status(tnl_l2_hold hold, logic [LINE_ADDR_BITS-1:0] line);
     tnl_l2_line state = line_state(line);
     if (hold.ack_cycle.exists(longint'(line))) return $sformatf("line %h: GrantAck in cycle %0d", {line, 6'b0}, hold.ack_cycle[longint'(line)]);
-    if (state.grant_last_cycle >= hold.armed_cycle) begin
+    if (state.grant_last_cycle >= hold.armed_cycle || (hold.drawn && state.grant_last_cycle >= 0 && state.grant_last_cycle >= state.request_cycle)) begin
       return $sformatf("line %h: last grant beat in cycle %0d, no GrantAck for %0d cycles", {line, 6'b0}, state.grant_last_cycle,
                        cycle - state.grant_last_cycle);
     end
-    if (state.request_cycle >= hold.armed_cycle) return $sformatf("line %h: REQ in cycle %0d, not granted", {line, 6'b0}, state.request_cycle);
+    if (state.request_cycle >= hold.armed_cycle || (hold.drawn && state.request_cycle >= 0)) begin
+      return $sformatf("line %h: REQ in cycle %0d, not granted%s", {line, 6'b0}, state.request_cycle,
+                       choose(grant_withheld(line), ", its grant withheld", ""));
+    end
     return $sformatf("line %h: not requested", {line, 6'b0});
+  endfunction
+
+  // Every other open random hold, then the sets of the awaited grants that
+  // have been delivered without a GrantAck, for a report
+  function string open_holds(logic [LINE_ADDR_BITS-1:0] reported_line);
+    string text = "";
+    bit    listed[longint unsigned];
+    listed[longint'(reported_line) % cfg.dcache_sets] = 1'b1;
+    foreach (grant_holds[i]) begin
+      tnl_l2_hold hold = grant_holds[i];
+      if (!hold.drawn || hold.released_cycle >= 0 || hold.held[0] == reported_line) continue;
+      text = {text, $sformatf("\n    open hold from cycle %0d on line %h awaits", hold.armed_cycle, {hold.held[0], 6'b0})};
+      foreach (hold.awaited[k]) if (!hold.ack_cycle.exists(longint'(hold.awaited[k]))) text = {text, $sformatf(" %h", {hold.awaited[k], 6'b0})};
+    end
+    foreach (grant_holds[i]) begin
+      tnl_l2_hold hold = grant_holds[i];
+      if (!hold.drawn || hold.released_cycle >= 0) continue;
+      foreach (hold.awaited[k]) begin
+        tnl_l2_txn       txn = line_state(hold.awaited[k]).active;
+        longint unsigned set = longint'(hold.awaited[k]) % cfg.dcache_sets;
+        if (txn == null || txn.kind != TXN_CORE_REQUEST || txn.phase != PHASE_WAIT_ACK || listed.exists(set)) continue;
+        listed[set] = 1'b1;
+        text = {text, $sformatf("\n    set %0d, with a delivered grant of line %h:", set, {hold.awaited[k], 6'b0}), set_requests(hold.awaited[k])};
+      end
+    end
+    return text;
+  endfunction
+
+  // Requests of the block in the set of a line, oldest first, and the other
+  // lines of the set that the directory lists, for a report
+  function string set_requests(logic [LINE_ADDR_BITS-1:0] line);
+    tnl_l2_txn found[$];
+    string     text = "";
+    for (int p = 0; p < int'(ports); p++) begin
+      foreach (port[p].request_by_id[id]) begin
+        tnl_l2_txn txn = port[p].request_by_id[id];
+        if (same_set(txn.line, line) && !txn.ack_sent) found.push_back(txn);
+      end
+    end
+    found.sort() with (item.accept_cycle);
+    foreach (found[i]) begin
+      tnl_l2_txn txn = found[i];
+      string     grant;
+      if (txn.phase inside {PHASE_QUEUED, PHASE_SNOOP}) grant = txn.phase.name();
+      else if (txn.phase == PHASE_WAIT_GRANT) grant = grant_withheld(txn.line) ? "grant withheld" : $sformatf("grant due in cycle %0d", txn.due_cycle);
+      else if (txn.phase == PHASE_SENDING) grant = "grant being sent";
+      else grant = $sformatf("last grant beat in cycle %0d, no GrantAck", txn.grant_cycle);
+      text = {text, $sformatf("\n    set request %s id %0d line %h REQ in cycle %0d, %s%s", txn.op.name(), txn.id, {txn.line, 6'b0},
+                             txn.accept_cycle, grant, where(txn.port))};
+    end
+    foreach (lines[key]) begin
+      for (int p = 0; p < int'(ports); p++) begin
+        bit in_flight = 1'b0;
+        foreach (found[i]) if (found[i].port == p && found[i].line == key[LINE_ADDR_BITS-1:0]) in_flight = 1'b1;
+        if (lines[key].dir[p] == DIR_I || in_flight || !same_set(key[LINE_ADDR_BITS-1:0], line)) continue;
+        text = {text, $sformatf("\n    set line %h held in %s%s", {key[LINE_ADDR_BITS-1:0], 6'b0},
+                               choose(lines[key].dir[p] == DIR_S, "S", "E or M"), where(p))};
+      end
+    end
+    return text;
   endfunction
 
   // ===========================================================================
@@ -543,6 +735,7 @@ class tnl_l2_home;
   function void drive();
     progress_lines();
     check_holds();
+    prune_holds();
     if (cfg.virtual_rate != 0 && shared_lines.size() != 0 && chance(cfg.virtual_rate)) begin
       void'(add_virtual(chance(500) ? TXN_VIRTUAL_WRITE : TXN_VIRTUAL_READ,
                         shared_lines[rand_below(shared_lines.size())], ports + rand_below(3)));
@@ -643,6 +836,7 @@ class tnl_l2_home;
       end
       if (state.active != null) begin
         tnl_l2_txn txn = state.active;
+        if (txn.phase == PHASE_WAIT_GRANT && cycle >= txn.due_cycle && !txn.hold_drawn) draw_hold(txn);
         if (txn.phase == PHASE_WAIT_GRANT && cycle >= txn.due_cycle && !state.hold_grant && !grant_withheld(line)) send_grant(state, txn);
         if (txn.phase == PHASE_WAIT_ACK && !txn.ack_sent && !txn.ack_overdue && cycle - txn.grant_cycle > cfg.ack_watch) begin
           tb_fail($sformatf("ack watchdog: no GrantAck for id %0d line %h %0d cycles after its last beat or Grant in cycle %0d, watchdog %0d%s",

@@ -59,6 +59,7 @@ class tnl_tb_cfg;
   int unsigned ack_out_delay  = 0;
   int unsigned ack_watch      = 3000;   // testbench watchdog, last beat or Grant to GrantAck
   int unsigned held_grant_limit = 3000; // cycles a grant held for other GrantAcks may wait past its due cycle
+  int unsigned held_grant_rate = 0;     // per mille of due grants withheld for GrantAcks of other lines
 
   // ===========================================================================
   // Walker

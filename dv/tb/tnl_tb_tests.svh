@@ -291,6 +291,10 @@ class tnl_tb_tests extends tnl_tb_env;
   logic [XLEN-1:0]            burst_va;
   int unsigned                burst_left;
 
+  // Sets of the held-grant traffic
+  bit                         held_mix;
+  int unsigned                held_sets[$];
+
   function new(virtual tnl_tb_if vif, tnl_tb_cfg cfg);
     super.new(vif, cfg);
   endfunction
@@ -320,6 +324,7 @@ class tnl_tb_tests extends tnl_tb_env;
       "reset_first":    test_reset_first();
       "random_atomic":  test_random_atomic();
       "random_refusal": test_random_refusal();
+      "random_held":    test_random_held();
 
       // Protocol model counterexamples
       "snoop_sent_evict":     test_snoop_sent_evict();
@@ -1506,6 +1511,7 @@ class tnl_tb_tests extends tnl_tb_env;
 
   virtual function tnl_op next_op(bit mixed);
     if (refusal_mix) return random_refusal_op();
+    if (held_mix) return random_held_op();
     return mixed ? random_mixed_op() : random_op();
   endfunction
 
@@ -1518,6 +1524,76 @@ class tnl_tb_tests extends tnl_tb_env;
     share_lines();
     tick(12);
     random_traffic(cfg.ops, cfg.ops / 3 + 1, 0, 1);
+  endtask
+
+  // ===========================================================================
+  // Random traffic with grants withheld behind other lines' GrantAcks
+  // ===========================================================================
+  // Nine ops in ten go to a few sets over all 40 data pages, directly or
+  // through the gigapage, so that each set fills with kept store lines, load
+  // lines and requests whose grants the home withholds.
+  function tnl_op random_held_op();
+    int unsigned     set;
+    mem_size_e       size;
+    int unsigned     offset;
+    logic [XLEN-1:0] vaddr;
+    if (chance(100)) return random_op();
+    set    = held_sets[rand_below(held_sets.size())];
+    size   = mem_size_e'(rand_below(4));
+    offset = rand_below(64) & ~((1 << size) - 1);
+    if (chance(800)) vaddr = data_pages[rand_below(DATA_PAGES)] + 64'(set) * 64 + 64'(offset);
+    else vaddr = VA_GIGA + (data_paddr(rand_below(DATA_PAGES), set) - 44'h0_8000_0000) + 64'(offset);
+    return core.new_op(chance(500), vaddr, size, chance(500), size != SIZE_1 && chance(100));
+  endfunction
+
+  task test_random_held();
+    int unsigned sets = 2;
+    int unsigned hot[$];
+    int unsigned other[$];
+    int unsigned waited = 0;
+    setup_sv39();
+    cfg.set_random_traffic();
+    cfg.held_grant_rate = 100;
+    void'($value$plusargs("held_rate=%d", cfg.held_grant_rate));
+    void'($value$plusargs("held_sets=%d", sets));
+    if (sets == 0 || sets > cfg.dcache_sets) begin
+      tb_fail($sformatf("random held: +held_sets=%0d, 1 to %0d sets", sets, cfg.dcache_sets));
+      return;
+    end
+
+    // Hot sets first, two of which also carry other-hart traffic
+    hot = hot_lines;
+    for (int set = 0; set < int'(cfg.dcache_sets); set++) begin
+      bit is_hot = 1'b0;
+      foreach (hot_lines[k]) if (hot_lines[k] == set) is_hot = 1'b1;
+      if (!is_hot) other.push_back(set);
+    end
+    while (held_sets.size() < sets) begin
+      int unsigned pick;
+      if (hot.size() != 0) begin
+        pick = rand_below(hot.size());
+        held_sets.push_back(hot[pick]);
+        hot.delete(pick);
+      end else begin
+        pick = rand_below(other.size());
+        held_sets.push_back(other[pick]);
+        other.delete(pick);
+      end
+    end
+    tb_info($sformatf("random held: grants withheld at %0d per mille, sets %p", cfg.held_grant_rate, held_sets));
+
+    held_mix = 1'b1;
+    share_lines();
+    tick(12);
+    random_traffic(cfg.ops, cfg.ops / 3 + 1, 0);
+    wait_idle(cfg.hang_cycles, "random held");
+    while (!failed && home.drawn_open() != 0) begin
+      tick();
+      if (++waited > cfg.hang_cycles) tb_fail($sformatf("random held: %0d withheld grants still open %0d cycles after the last op", home.drawn_open(), waited));
+    end
+    if (failed) return;
+    $display("MEASURE random_held: %s", home.drawn_report());
+    if (cfg.held_grant_rate != 0 && home.drawn_holds == 0) tb_fail("random held: no grant was withheld");
   endtask
 
   task test_random_atomic();
