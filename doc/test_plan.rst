@@ -70,9 +70,10 @@ tnl_core_model.svh    core model that dispatches groups within the free counts, 
                       tval of each exception, checks AMO and SC results and the LR reservation, and
                       matches every device access to the next uncached op in program order.
 tnl_l2_home.svh       L2 home for one to four caches, each with its own channels, with a MESI
-                      directory per line and cache, per-line serialization, snoops of the other caches,
-                      latency and channel stalls, grant errors, requests from harts played by the home
-                      and spurious snoops. GrantAck arrives on ACK out and is taken ahead of RSP in the
+                      directory per line and cache, per-line serialization in arrival order or in an
+                      order of caches a test sets for a line, snoops of the other caches, latency and
+                      channel stalls, grant errors, requests from harts played by the home and
+                      spurious snoops. GrantAck arrives on ACK out and is taken ahead of RSP in the
                       same cycle. Grant, WbAck and WriteAck leave on ACK in, one per cycle. In a run
                       with grant errors every 16th WbAck carries the error bit, which the block must
                       ignore. It fails a run on a request or message the block must not send in its
@@ -1255,6 +1256,21 @@ mp_amo_owned_snoop     default      +test=amo_owned_snoop           hart 0 owns 
                                                                     AMO alone raised nonint_o. The checker's AMO atomicity rule
                                                                     judges the run, and some snoop must be taken within two
                                                                     cycles of the AMO's read.
+mp_cross_held          default      +test=cross_held                two pairs of harts in two sets per round. In a pair, A
+                                    +iterations=12                  commits 8-byte stores to H and to DCACHE_WAYS - 2 lines P
+                                                                    of one set and loads L1 once the P lines are installed,
+                                                                    and B does the same with Y, its own P lines and X. A then
+                                                                    loads Y and X and B loads H and L1. The home starts H and
+                                                                    L1 for B first and Y and X for A first, so each hart is
+                                                                    granted two lines while its set is kept or reserved and
+                                                                    the other's requests wait for its GrantAcks. Once the
+                                                                    stores have drained, each hart loads the other's head line
+                                                                    again. Pairs, roles, start offsets and L2 latency (10 to
+                                                                    60 cycles) change per round. Some pair must reach the
+                                                                    state in which both harts hold such grants at once, the
+                                                                    checker judges every load, and the run prints the longest
+                                                                    wait of a request behind another hart's GrantAck.
+mp_max_cross_held      largest      +test=cross_held +iterations=6  as mp_cross_held with 16 ways and 14 P lines per hart
 mp_litmus_<name>       default      +litmus=<file>                  the litmus test of dv/tests/cases/litmus/<name>.litmus
                                     +iterations=30 +instances=6     (section 6.5), 30 instances, six at a time
 mp_litmus_2p2w_long    default      +litmus=<file> +iterations=48   2+2W with 48 instances, which makes the drain after the

@@ -672,6 +672,14 @@ RUNS += mp_amo_owned_snoop
 mp_amo_owned_snoop_BUILD := mp
 mp_amo_owned_snoop_ARGS  := +test=amo_owned_snoop +seed=1 +iterations=16
 
+# Pairs of harts that are each granted lines of a full set while the other's
+# requests for those lines wait for their GrantAcks
+RUNS += mp_cross_held mp_max_cross_held
+mp_cross_held_BUILD     := mp
+mp_cross_held_ARGS      := +test=cross_held +seed=1 +iterations=12
+mp_max_cross_held_BUILD := mp_max
+mp_max_cross_held_ARGS  := +test=cross_held +seed=1 +iterations=6
+
 # One run per file of dv/tests/cases/litmus, a '+' in the file name becoming 'p'
 MP_LITMUS_DIR        := dv/tests/cases/litmus
 MP_LITMUS_TESTS      := $(sort $(basename $(notdir $(wildcard $(MP_LITMUS_DIR)/*.litmus))))

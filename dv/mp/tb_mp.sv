@@ -221,6 +221,9 @@ module tb_mp
     end
     if ($value$plusargs("io_error=%d", value)) env.io_refusal_rate = value;
     if ($value$plusargs("burst=%d", value)) env.burst_rate = value;
+    if ($value$plusargs("cross_order=%d", value)) env.cross_order = (value != 0);
+    if ($value$plusargs("cross_spread=%d", value)) env.cross_spread = value;
+    if ($value$plusargs("cross_jitter=%d", value)) env.cross_jitter = value;
     env.run(name, iterations);
   end
 

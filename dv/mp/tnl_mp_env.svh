@@ -2,6 +2,31 @@
 // tnl_mp_env.svh : four-hart environment, random runs and litmus runs
 // =============================================================================
 
+// One hart's part of a round of crossed held grants
+class tnl_cross_plan;
+  int unsigned        hart;
+  int unsigned        partner;
+  string              role;
+  string              names[4];
+  logic [PA_BITS-1:0] head;
+  logic [PA_BITS-1:0] kept[$];
+  logic [PA_BITS-1:0] own_load;
+  logic [PA_BITS-1:0] cross_loads[$];
+  tnl_mp_op           loads[$];
+
+  // Steps
+  longint             round_start;
+  longint             start;
+  int unsigned        jitter;
+  int unsigned        stage;
+  longint             wake;
+  longint             deadline;
+
+  // Both harts of the pair granted lines that the other's requests wait for
+  longint             crossed_cycles;
+  longint             first_crossed = -1;
+endclass
+
 class tnl_mp_env;
 
   virtual tnl_tb_if vif[MP_HARTS];
@@ -68,6 +93,14 @@ class tnl_mp_env;
 
   // Two more lines than the ways of the default build
   localparam int unsigned EVICT_LINES = 10;
+
+  // Crossed held grants
+  localparam logic [PA_BITS-1:0] PA_CROSS = 44'h0_8c00_0000;
+  localparam int unsigned        CROSS_STEP_LIMIT  = 2000;
+  localparam int unsigned        CROSS_ROUND_LIMIT = 12000;
+  bit                            cross_order  = 1'b1;
+  int unsigned                   cross_spread = 8;
+  int unsigned                   cross_jitter = 8;
 
   function new(virtual tnl_tb_if vif[MP_HARTS], tnl_tb_cfg cfg);
     this.vif  = vif;
@@ -1080,6 +1113,275 @@ class tnl_mp_env;
   endtask
 
   // ===========================================================================
+  // Crossed held grants
+  // ===========================================================================
+  // In a pair of harts A and B, each commits a store that heads its store
+  // buffer and stores to DCACHE_WAYS - 2 lines P of one set, loads one more
+  // line of the set once the P lines are installed, and then loads the two
+  // lines that the other hart has asked for. A heads with H and loads L1, then
+  // Y and X. B heads with Y and loads X, then H and L1. The home starts H and
+  // L1 for B first and Y and X for A first, so each hart is granted two lines
+  // while its set is kept or reserved by requests that wait for the other's
+  // GrantAcks. Harts 0 to 3 form two pairs in two sets, and the pairs, the
+  // roles and the timing change from round to round.
+  function logic [PA_BITS-1:0] cross_line(int unsigned set);
+    logic [PA_BITS-1:0] line;
+    do line = PA_CROSS + 44'(rand_below(4096)) * 44'(cfg.dcache_sets * 64) + 44'(set * 64);
+    while (used_lines.exists(longint'(line)));
+    used_lines[longint'(line)] = 1'b1;
+    return line;
+  endfunction
+
+  // Hart 0 pairs with hart 1, 2 or 3 in turn, and A and B swap every third round
+  function void cross_pair(int unsigned round, int unsigned pair, output int unsigned a, output int unsigned b);
+    int unsigned mate = round % 3 + 1;
+    int unsigned rest[$];
+    for (int h = 1; h < MP_HARTS; h++) if (h != int'(mate)) rest.push_back(h);
+    a = (pair == 0) ? 0 : rest[0];
+    b = (pair == 0) ? mate : rest[1];
+    if ((round / 3) % 2 == 1) begin
+      int unsigned swap = a;
+      a = b;
+      b = swap;
+    end
+  endfunction
+
+  function tnl_cross_plan new_plan(int unsigned h, int unsigned partner, string role, int unsigned set, longint base,
+                                   logic [PA_BITS-1:0] head, logic [PA_BITS-1:0] own_load, logic [PA_BITS-1:0] cross_loads[$]);
+    tnl_cross_plan plan = new();
+    plan.hart        = h;
+    plan.partner     = partner;
+    plan.role        = role;
+    plan.head        = head;
+    plan.own_load    = own_load;
+    plan.cross_loads = cross_loads;
+    if (role == "A") begin
+      plan.names[0] = "H";
+      plan.names[1] = "L1";
+      plan.names[2] = "Y";
+      plan.names[3] = "X";
+    end else begin
+      plan.names[0] = "Y";
+      plan.names[1] = "X";
+      plan.names[2] = "H";
+      plan.names[3] = "L1";
+    end
+    for (int k = 0; k < int'(cfg.dcache_ways) - 2; k++) plan.kept.push_back(cross_line(set));
+    plan.round_start = cycle;
+    plan.start       = base + rand_below(cross_spread + 1);
+    plan.jitter      = rand_below(cross_jitter + 1);
+    plan.deadline    = plan.start + CROSS_STEP_LIMIT;
+    return plan;
+  endfunction
+
+  function void plan_pair(int unsigned a, int unsigned b, int unsigned set, longint base, ref tnl_cross_plan plans[$]);
+    logic [PA_BITS-1:0] line[4];
+    logic [PA_BITS-1:0] for_a[$];
+    logic [PA_BITS-1:0] for_b[$];
+    int unsigned        b_first[$];
+    int unsigned        a_first[$];
+    foreach (line[i]) line[i] = cross_line(set);
+    for_a.push_back(line[2]);
+    for_a.push_back(line[3]);
+    for_b.push_back(line[0]);
+    for_b.push_back(line[1]);
+    plans.push_back(new_plan(a, b, "A", set, base, line[0], line[1], for_a));
+    plans.push_back(new_plan(b, a, "B", set, base, line[2], line[3], for_b));
+    if (!cross_order) return;
+    b_first.push_back(b);
+    b_first.push_back(a);
+    a_first.push_back(a);
+    a_first.push_back(b);
+    home.set_service_order(line_of(line[0]), b_first);
+    home.set_service_order(line_of(line[1]), b_first);
+    home.set_service_order(line_of(line[2]), a_first);
+    home.set_service_order(line_of(line[3]), a_first);
+  endfunction
+
+  function tnl_mp_op cross_op(tnl_cross_plan plan, uop_type_e kind, logic [PA_BITS-1:0] addr, string label);
+    tnl_mp_op op = hart[plan.hart].new_op(kind, 64'(addr), SIZE_8, label);
+    if (kind == UOP_STORE) hart[plan.hart].fresh_data(op);
+    else plan.loads.push_back(op);
+    hart[plan.hart].push(op);
+    return op;
+  endfunction
+
+  function void next_step(tnl_cross_plan plan, int unsigned delay);
+    plan.stage++;
+    plan.wake     = cycle + delay;
+    plan.deadline = cycle + delay + CROSS_STEP_LIMIT;
+  endfunction
+
+  function string cross_step_name(int unsigned stage);
+    case (stage)
+      0:       return "start";
+      1:       return "stores committed";
+      2:       return "P lines installed";
+      3:       return "own load";
+      4:       return "REQ of the own load";
+      default: return "loads of the other hart's lines";
+    endcase
+  endfunction
+
+  function void cross_step(tnl_cross_plan plan);
+    tnl_l2_port bus = home.port[plan.hart];
+    if (plan.stage == 6) return;
+    if (cycle > plan.deadline) begin
+      tb_fail($sformatf("cross_held: hart %0d (%s) waited %0d cycles for step '%s'", plan.hart, plan.role, CROSS_STEP_LIMIT,
+                        cross_step_name(plan.stage)));
+      return;
+    end
+    case (plan.stage)
+      0: if (cycle >= plan.start) begin
+        void'(cross_op(plan, UOP_STORE, plan.head, plan.names[0]));
+        foreach (plan.kept[k]) void'(cross_op(plan, UOP_STORE, plan.kept[k] + 44'(8 * (k % 8)), $sformatf("P%0d", k + 1)));
+        next_step(plan, 0);
+      end
+      1: if (hart[plan.hart].idle()) next_step(plan, 0);
+      2: begin
+        bit installed = 1'b1;
+        foreach (plan.kept[k]) if (home.line_state(line_of(plan.kept[k])).grant_ack_cycle < plan.round_start) installed = 1'b0;
+        if (installed) next_step(plan, 10);
+      end
+      3: if (cycle >= plan.wake) begin
+        void'(cross_op(plan, UOP_LOAD, plan.own_load + 8, plan.names[1]));
+        next_step(plan, 0);
+      end
+      // Victim choices of one set are about 5 cycles apart
+      4: begin
+        longint unsigned key = longint'(line_of(plan.own_load));
+        if (bus.last_request.exists(key) && bus.last_request[key] >= plan.round_start) next_step(plan, 5 * cfg.dcache_ways + 20 + plan.jitter);
+      end
+      5: if (cycle >= plan.wake) begin
+        int unsigned first = rand_below(2);
+        void'(cross_op(plan, UOP_LOAD, plan.cross_loads[first], plan.names[2 + first]));
+        void'(cross_op(plan, UOP_LOAD, plan.cross_loads[1 - first], plan.names[3 - first]));
+        next_step(plan, 0);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function string cross_status(tnl_cross_plan plan);
+    logic [PA_BITS-1:0] line[4];
+    string              text = $sformatf("hart %0d (%s, step '%s'):", plan.hart, plan.role, cross_step_name(plan.stage));
+    line[0] = plan.head;
+    line[1] = plan.own_load;
+    line[2] = plan.cross_loads[0];
+    line[3] = plan.cross_loads[1];
+    foreach (line[i]) begin
+      longint unsigned key   = longint'(line_of(line[i]));
+      tnl_l2_line      state = home.line_state(line_of(line[i]));
+      string           asked = home.port[plan.hart].last_request.exists(key) ? $sformatf("%0d", home.port[plan.hart].last_request[key]) : "none";
+      text = {text, $sformatf(" %s %h REQ %s, last grant beat %0d, last GrantAck %0d;", plan.names[i], line[i] & ~44'h3f, asked,
+                              state.grant_last_cycle, state.grant_ack_cycle)};
+    end
+    return text;
+  endfunction
+
+  task test_cross_held(int unsigned rounds, output int unsigned pairs, output int unsigned crossed, output longint longest,
+                       output int unsigned loads);
+    int unsigned ways = cfg.dcache_ways;
+    set_traffic();
+    cfg.dispatch_rate  = 1000;
+    cfg.issue_rate     = 1000;
+    cfg.commit_rate    = 1000;
+    cfg.flush_rate     = 0;
+    cfg.kill_rate      = 0;
+    cfg.sparse_slots   = 0;
+    cfg.rob_gap_rate   = 0;
+    cfg.req_stall      = 0;
+    cfg.rsp_stall      = 0;
+    cfg.gnt_gap        = 0;
+    pairs   = 0;
+    crossed = 0;
+    longest = 0;
+    loads   = 0;
+    $display("mp: crossed held grants, %0d rounds, %0d P lines per hart, %s, start spread %0d, jitter %0d", rounds, ways - 2,
+             choose(cross_order, "H and L1 served to B first, Y and X to A", "lines served in arrival order"), cross_spread, cross_jitter);
+    tick(10);
+
+    for (int r = 0; r < int'(rounds) && !failed; r++) begin
+      tnl_cross_plan plans[$];
+      longint        round_start = cycle;
+      longint        base = cycle + 2;
+      cfg.l2_latency_min = rand_range(10, 50);
+      cfg.l2_latency_max = cfg.l2_latency_min + rand_below(11);
+      for (int p = 0; p < 2; p++) begin
+        int unsigned a;
+        int unsigned b;
+        cross_pair(r, p, a, b);
+        plan_pair(a, b, (2 * r + p + 1) % cfg.dcache_sets, base, plans);
+        tb_info($sformatf("cross_held round %0d: harts %0d (A) and %0d (B), H %h, L1 %h, Y %h, X %h", r, a, b, plans[$].cross_loads[0],
+                          plans[$].cross_loads[1], plans[$].head, plans[$].own_load));
+      end
+
+      // Steps, and the cycles in which both harts of a pair hold grants
+      forever begin
+        bit busy = 1'b0;
+        foreach (plans[i]) begin
+          cross_step(plans[i]);
+          if (plans[i].stage != 6) busy = 1'b1;
+        end
+        for (int i = 0; i < plans.size(); i += 2) begin
+          if (home.waits_on[plans[i].hart][plans[i].partner] && home.waits_on[plans[i].partner][plans[i].hart]) begin
+            if (plans[i].first_crossed < 0) begin
+              plans[i].first_crossed = cycle;
+              tb_info($sformatf("cross_held: harts %0d and %0d each hold grants that the other's requests wait for", plans[i].hart,
+                                plans[i].partner));
+            end
+            plans[i].crossed_cycles++;
+          end
+        end
+        if (failed || (!busy && all_idle())) break;
+        if (cycle - round_start > CROSS_ROUND_LIMIT) begin
+          tb_fail($sformatf("cross_held round %0d: harts not idle after %0d cycles", r, CROSS_ROUND_LIMIT));
+          break;
+        end
+        tick();
+      end
+
+      // Store drains of the round end before the next round starts
+      for (int waited = 0; !failed && !home.quiet(); waited++) begin
+        if (waited == 4000) tb_fail($sformatf("cross_held round %0d: L2 traffic still outstanding 4000 cycles after the loads", r));
+        tick();
+      end
+
+      // Each hart reads the other's head store back
+      if (!failed) begin
+        foreach (plans[i]) void'(cross_op(plans[i], UOP_LOAD, plans[i].cross_loads[0], {plans[i].names[2], " again"}));
+        wait_idle($sformatf("cross_held round %0d read-back", r));
+      end
+
+      for (int i = 0; i < plans.size(); i += 2) begin
+        string orders = "";
+        pairs++;
+        if (plans[i].crossed_cycles != 0) crossed++;
+        if (plans[i].crossed_cycles > longest) longest = plans[i].crossed_cycles;
+        for (int k = 0; k < 4; k++) begin
+          logic [PA_BITS-1:0] line = (k < 2) ? ((k == 0) ? plans[i].head : plans[i].own_load) : plans[i].cross_loads[k - 2];
+          if (home.order_pending(line_of(line))) orders = {orders, " ", plans[i].names[k]};
+        end
+        tb_info($sformatf("cross_held round %0d: harts %0d and %0d, latency %0d to %0d, starts %0d and %0d, jitter %0d and %0d, crossed for %0d cycles%s%s",
+                          r, plans[i].hart, plans[i + 1].hart, cfg.l2_latency_min, cfg.l2_latency_max, plans[i].start - round_start,
+                          plans[i + 1].start - round_start, plans[i].jitter, plans[i + 1].jitter, plans[i].crossed_cycles,
+                          (plans[i].first_crossed < 0) ? "" : $sformatf(" from cycle %0d", plans[i].first_crossed),
+                          (orders == "") ? "" : {", service order not reached for", orders}));
+        if (failed || trace) begin
+          tb_info({"  ", cross_status(plans[i])});
+          tb_info({"  ", cross_status(plans[i + 1])});
+        end
+      end
+      foreach (plans[i]) begin
+        foreach (plans[i].loads[k]) begin
+          if (plans[i].loads[k].committed) loads++;
+          else if (!failed) tb_fail($sformatf("cross_held: hart %0d never committed %s", plans[i].hart, plans[i].loads[k].describe()));
+        end
+      end
+    end
+  endtask
+
+  // ===========================================================================
   // Test selection
   // ===========================================================================
   task run(string name, int unsigned iterations);
@@ -1111,6 +1413,21 @@ class tnl_mp_env;
       test_amo_owned_snoop(iterations);
       if (!failed) drain_all();
       if (!failed) final_checks();
+      finish();
+      return;
+    end
+    if (name == "cross_held") begin
+      int unsigned pairs;
+      int unsigned crossed;
+      longint      longest;
+      int unsigned loads;
+      test_cross_held(iterations, pairs, crossed, longest, loads);
+      if (!failed) drain_all();
+      if (!failed) final_checks();
+      $display("MEASURE cross_held: %0d rounds, %0d of %0d pairs crossed, longest crossing %0d cycles, longest wait behind another hart's GrantAck %0d cycles (%s), %0d loads committed for the checker, service orders %0d kept and %0d lapsed",
+               pairs / 2, crossed, pairs, longest, home.cross_wait_max, home.cross_wait_where, loads, home.orders_kept, home.orders_lapsed);
+      if (!failed && crossed == 0) tb_fail("cross_held: no pair reached the crossed state");
+      if (!failed && home.orders_lapsed != 0) tb_fail($sformatf("cross_held: %0d service orders of the home lapsed", home.orders_lapsed));
       finish();
       return;
     end

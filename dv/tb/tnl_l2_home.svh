@@ -48,6 +48,7 @@ class tnl_l2_txn;
   bit                        done;
   longint                    grant_cycle;   // last GrantData beat or the Grant
   bit                        ack_overdue;
+  longint                    cross_wait;    // cycles behind another cache's grant without GrantAck
   logic [63:0]               write_mask;
   bit                        use_data;     // write write_data instead of fresh values
   logic [511:0]              write_data;
@@ -150,6 +151,7 @@ class tnl_l2_port;
   tnl_l2_txn                ack_transit[$];
   longint                   ack_transit_due[$];
   tnl_rsp_message           rsp_held[$];
+  longint                   last_request[longint unsigned];
   logic [PA_BITS-1:0]       io_errors_expected[$];
   tnl_l2_snoop              snoop_queue[$];
   tnl_l2_snoop              snoop_presented;
@@ -175,6 +177,7 @@ class tnl_l2_port;
     ack_transit.delete();
     ack_transit_due.delete();
     rsp_held.delete();
+    last_request.delete();
     io_errors_expected.delete();
     snoop_queue.delete();
     snoop_presented = null;
@@ -211,6 +214,19 @@ class tnl_l2_home;
   int               wback_latency = -1;   // fixed WbAck latency, or drawn like a grant
   int               wback_latency_max = -1;   // above wback_latency, WbAck drawn from the range between
   tnl_l2_hold       grant_holds[$];
+
+  // Lines whose requests start in a given order of caches
+  int unsigned      service_order[longint unsigned][$];
+  longint           order_since[longint unsigned];
+  int unsigned      order_limit = 2000;
+  int unsigned      orders_kept;
+  int unsigned      orders_lapsed;
+
+  // Requests behind another cache's grant that has no GrantAck yet,
+  // [holder][waiter] in this cycle
+  bit               waits_on[MAX_HARTS][MAX_HARTS];
+  longint           cross_wait_max;
+  string            cross_wait_where = "none";
 
   // Statistics
   int unsigned      fills;
@@ -366,6 +382,58 @@ class tnl_l2_home;
     end
     if (state.request_cycle >= hold.armed_cycle) return $sformatf("line %h: REQ in cycle %0d, not granted", {line, 6'b0}, state.request_cycle);
     return $sformatf("line %h: not requested", {line, 6'b0});
+  endfunction
+
+  // ===========================================================================
+  // Service order and waits behind other caches' grants
+  // ===========================================================================
+  // Requests to one line are serialized in any order. A line given a service
+  // order starts the requests of the listed caches first, in that order,
+  // waiting up to order_limit cycles for each, then serves the rest as they came.
+  function void set_service_order(logic [LINE_ADDR_BITS-1:0] line, int unsigned caches[$]);
+    service_order[longint'(line)] = caches;
+    order_since[longint'(line)]   = cycle;
+  endfunction
+
+  function bit order_pending(logic [LINE_ADDR_BITS-1:0] line);
+    return service_order.exists(longint'(line));
+  endfunction
+
+  function int next_waiting(longint unsigned key, tnl_l2_line state);
+    if (!service_order.exists(key)) return 0;
+    foreach (state.waiting[i]) begin
+      tnl_l2_txn txn = state.waiting[i];
+      if (txn.kind != TXN_CORE_REQUEST || txn.port != service_order[key][0]) continue;
+      void'(service_order[key].pop_front());
+      order_since[key] = cycle;
+      if (service_order[key].size() == 0) begin
+        service_order.delete(key);
+        orders_kept++;
+      end
+      return i;
+    end
+    if (cycle - order_since[key] <= order_limit) return -1;
+    tb_info($sformatf("home: no request of cache %0d for line %h within %0d cycles, its service order lapses",
+                      service_order[key][0], {key[LINE_ADDR_BITS-1:0], 6'b0}, order_limit));
+    service_order.delete(key);
+    orders_lapsed++;
+    return 0;
+  endfunction
+
+  function void note_cross_wait(logic [LINE_ADDR_BITS-1:0] line, tnl_l2_line state);
+    tnl_l2_txn holder = state.active;
+    if (holder == null || holder.kind != TXN_CORE_REQUEST || holder.phase != PHASE_WAIT_ACK || holder.ack_sent) return;
+    foreach (state.waiting[i]) begin
+      tnl_l2_txn waiter = state.waiting[i];
+      if (waiter.kind != TXN_CORE_REQUEST || waiter.port == holder.port) continue;
+      waits_on[holder.port][waiter.port] = 1'b1;
+      waiter.cross_wait++;
+      if (waiter.cross_wait > cross_wait_max) begin
+        cross_wait_max   = waiter.cross_wait;
+        cross_wait_where = $sformatf("line %h, %s of cache %0d behind the grant of cache %0d", {line, 6'b0}, waiter.op.name(),
+                                     waiter.port, holder.port);
+      end
+    end
   endfunction
 
   // ===========================================================================
@@ -633,13 +701,18 @@ class tnl_l2_home;
   // ===========================================================================
   function void progress_lines();
     longint unsigned still_busy[$];
+    for (int holder = 0; holder < MAX_HARTS; holder++) for (int waiter = 0; waiter < MAX_HARTS; waiter++) waits_on[holder][waiter] = 1'b0;
     foreach (busy_lines[i]) begin
       tnl_l2_line state = lines[busy_lines[i]];
       logic [LINE_ADDR_BITS-1:0] line = busy_lines[i][LINE_ADDR_BITS-1:0];
       if (state.active != null && state.active.done) state.active = null;
       if (state.active == null && state.waiting.size() != 0) begin
-        state.active = state.waiting.pop_front();
-        start_txn(state, state.active);
+        int pick = next_waiting(busy_lines[i], state);
+        if (pick >= 0) begin
+          state.active = state.waiting[pick];
+          state.waiting.delete(pick);
+          start_txn(state, state.active);
+        end
       end
       if (state.active != null) begin
         tnl_l2_txn txn = state.active;
@@ -651,6 +724,7 @@ class tnl_l2_home;
         end
         if (txn.done) state.active = null;
       end
+      note_cross_wait(line, state);
       if (state.active != null || state.waiting.size() != 0) still_busy.push_back(busy_lines[i]);
     end
     busy_lines = still_busy;
@@ -1035,6 +1109,7 @@ class tnl_l2_home;
     state = line_state(line);
     if (state.wback_ack_cycle >= 0 && cycle - state.wback_ack_cycle <= 8) requests_after_wback++;
     state.waiting.push_back(txn);
+    bus.last_request[longint'(line)] = cycle;
     state.request_cycle = cycle;
     state.request_count++;
     state.request_ops.push_back(request.op);
