@@ -1257,7 +1257,8 @@ PMP denial                                                load or store access f
 PMA NONE, or Bare address above bit 43                    load or store access fault
 PMA IO                                                    access fault for a misaligned access, and for any AMO, LR or SC
 GrantData with error for a load miss                      the line is not installed, GrantAck is sent, and the loads waiting on
-                                                          it complete with a load access fault
+                                                          it complete with a load access fault. A load of the line dispatched
+                                                          after the GrantData and before its GrantAck may wait on it too
 GrantData or Grant with error for store-buffer ownership  GrantAck is sent, bus_error_o pulses once, and the pulse drops every
                                                           store of the line in the store buffer (section 3.9)
 GrantData or Grant with error for an AMO or LR            GrantAck is sent, bus_error_o pulses as in section 3.9, the line is

@@ -148,26 +148,17 @@ listed in dv/known_failures.txt with its reason.
 2.1 Results
 --------------------------------------------------------------------------------
 
-dv/known_failures.txt lists five runs, top_refusal_taken,
-top_sb_set_loads_all_lines, top_sb_one_set, top_random_held_dense and
-top_max_random_held_dense.
+dv/known_failures.txt lists three runs, top_refusal_taken,
+top_sb_set_loads_all_lines and top_sb_one_set.
 
-The random held-grant runs at their set rates pass, with GrantAcks up to 401
-cycles after their last beat, against 42 in random. top_random_held_dense
-stops in a set of 8 ways whose four delivered grants get no GrantAck for 3,000
-cycles, while six requests of the set wait for grants that the home withholds
-behind those GrantAcks. The interface specification, section 3.8, states that
-an install never waits for another grant to the block.
-
-In top_max_random_held_dense a load dispatched after a refused GrantData of
-its line, but before the GrantAck of that grant, completes with an access
-fault. The reference model allows the fault only for a refusal delivered
-between the dispatch and the completion of the load. Whether such a load
-waits on the refused grant is not stated by the specification.
-
-On the RTL before grants were kept from waiting on other harts, every random
-held-grant run fails, five of them on a held grant not released within 3,000
-cycles and top_max_random_held on WriteBack data.
+The random held-grant runs pass, with GrantAcks up to 401 cycles after their
+last beat, against 42 in random. In top_random_held_dense two requests without
+their grants, in two sets, retry their victim choices in turn while four
+granted requests of one of those sets wait for a way, so the run fails when a
+granted victim choice does not go ahead of them (planted fault row 53). A load
+dispatched after a refused GrantData of its line and before that grant's
+GrantAck may end in an access fault (interface specification, section 7), and
+top_max_random_held_dense reaches that case.
 
 The longest GrantAck delay measured outside the held-grant runs is 391
 cycles after the last beat, in top_fr1 (37.1 cycles on average over 152

@@ -178,6 +178,7 @@ module tnl_mshr_coh
   logic                    coh_load;
   logic [MSHR_ENTRIES-1:0] coh_want;
   logic [MSHR_ENTRIES-1:0] install_want;
+  logic [MSHR_ENTRIES-1:0] granted_want;
   logic [MSHR_ENTRIES-1:0] arb_want;
   logic                    arb_valid;
   logic [        ID_W-1:0] arb_index;
@@ -192,6 +193,10 @@ module tnl_mshr_coh
   // Installs go ahead of probes and victim choices, because each one frees
   // an MSHR. A probe may reserve the way of a line in S, so probes and
   // victim choices of one set go one at a time.
+  //
+  // Victim choices of granted requests go next. Their GrantAcks may be
+  // awaited by other harts, and retried choices of two requests not granted
+  // can otherwise take every turn of the round-robin pointer between them.
   always_comb begin
     for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
       install_want[i] = entry_i[i].valid && (entry_i[i].phase == PHASE_INSTALL) && !snoop_queued[i];
@@ -203,8 +208,16 @@ module tnl_mshr_coh
         PHASE_INSTALL: coh_want[i] = entry_i[i].valid && !snoop_queued[i];
         default: coh_want[i] = 1'b0;
       endcase
+      granted_want[i] = coh_want[i] && (entry_i[i].phase == PHASE_VICTIM) && entry_i[i].answered;
     end
-    arb_want = (install_want != '0) ? install_want : coh_want;
+
+    if (install_want != '0) begin
+      arb_want = install_want;
+    end else if (granted_want != '0) begin
+      arb_want = granted_want;
+    end else begin
+      arb_want = coh_want;
+    end
   end
 
   tnl_rr_arb #(

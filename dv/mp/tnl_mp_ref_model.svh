@@ -32,15 +32,12 @@ class tnl_mp_ref_model extends tnl_ref_model;
     return 1'b1;
   endfunction
 
-  // A refused fill of the hart for this line reached it in the cycles given
+  // A refused fill of the hart for this line was open in the cycles given
   function bit refused_between(int unsigned hart_index, logic [LINE_ADDR_BITS-1:0] line, longint first, longint last);
     tnl_line_state state;
     if (!lines.exists(longint'(line))) return 1'b0;
     state = lines[longint'(line)];
-    foreach (state.error_cycles[hart_index][e]) begin
-      if (state.error_cycles[hart_index][e] >= first && state.error_cycles[hart_index][e] <= last) return 1'b1;
-    end
-    return 1'b0;
+    return fill_refused_between(state, hart_index, first, last);
   endfunction
 
 endclass

@@ -1201,6 +1201,7 @@ class tnl_l2_home;
       return;
     end
     txn.ack_sent = 1'b1;
+    if (txn.error) ref_model.note_grant_error_ack(txn.line, bus.index);
     note_ack_delay(txn);
     hold_acked(txn.line);
     line_state(txn.line).grant_ack_cycle = cycle;

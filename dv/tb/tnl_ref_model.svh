@@ -132,6 +132,7 @@ class tnl_line_state;
   int unsigned    doubt_seq[MAX_HARTS];
   longint         doubt_cycle[MAX_HARTS];
   longint         error_cycles[MAX_HARTS][$];
+  longint         error_ack_cycles[MAX_HARTS][$];     // GrantAck of each refused fill, -1 until it leaves
   longint         dataless_error_cycles[MAX_HARTS][$];
   int unsigned    atomic_pulses[MAX_HARTS];           // refused AMO or LR grants not yet pulsed
   longint         atomic_refusal_cycles[MAX_HARTS][$];
@@ -560,17 +561,39 @@ class tnl_ref_model;
   endfunction
 
   function void note_grant_error(logic [LINE_ADDR_BITS-1:0] line, int unsigned hart = 0, bit dataless = 0);
-    if (dataless) line_state(line).dataless_error_cycles[hart].push_back(cycle);
-    else line_state(line).error_cycles[hart].push_back(cycle);
+    if (dataless) begin
+      line_state(line).dataless_error_cycles[hart].push_back(cycle);
+    end else begin
+      line_state(line).error_cycles[hart].push_back(cycle);
+      line_state(line).error_ack_cycles[hart].push_back(-1);
+    end
+  endfunction
+
+  // The refused fill stays open for merging loads until its GrantAck
+  function void note_grant_error_ack(logic [LINE_ADDR_BITS-1:0] line, int unsigned hart = 0);
+    tnl_line_state state = line_state(line);
+    foreach (state.error_ack_cycles[hart][e]) begin
+      if (state.error_ack_cycles[hart][e] < 0) begin
+        state.error_ack_cycles[hart][e] = cycle;
+        break;
+      end
+    end
+  endfunction
+
+  // A refused fill whose delivery-to-GrantAck window meets the load's
+  // dispatch-to-completion window
+  function bit fill_refused_between(tnl_line_state state, int unsigned hart, longint first, longint last);
+    foreach (state.error_cycles[hart][e]) begin
+      longint ack = state.error_ack_cycles[hart][e];
+      if (state.error_cycles[hart][e] <= last && (ack < 0 || ack >= first)) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function bit grant_error_between(tnl_op op);
     for (int i = 0; i < int'(op.bytes); i++) begin
       tnl_line_state state = line_state(line_of(op.byte_paddr[i]));
-      foreach (state.error_cycles[op.hart][e]) begin
-        longint when = state.error_cycles[op.hart][e];
-        if (when >= op.dispatch_cycle && when <= op.complete_cycle) return 1'b1;
-      end
+      if (fill_refused_between(state, op.hart, op.dispatch_cycle, op.complete_cycle)) return 1'b1;
       if (op.kind == UOP_LOAD) continue;
       foreach (state.dataless_error_cycles[op.hart][e]) begin
         longint when = state.dataless_error_cycles[op.hart][e];
