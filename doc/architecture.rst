@@ -1175,7 +1175,10 @@ assertion in the data cache checks every beat write against the line state.
 
 After the last beat the MSHR asks for the install at once, ahead of probes and
 victim choices, or once its beats are in the way when they were parked in an
-early-grant slot. The install is complete when the cache accepts it, since it
+early-grant slot. A granted request that still needs a way asks for its
+victim choice ahead of the probes and victim choices of requests without
+their grants. Two such requests in two sets, retried in turn, would otherwise
+keep the round-robin pointer from it while its GrantAck is awaited. The install is complete when the cache accepts it, since it
 never retries: GrantAck leaves on ACK out and the wake is broadcast in the
 next cycle, and the MSHR is free. This is 3 cycles after the last beat when
 the way was reserved before it and no snoop holds the coherence port. The line

@@ -672,7 +672,8 @@ The block keeps these rules:
   choice of its MSHR. The install never waits for another grant to the block,
   so a GrantAck never waits on another core. Its delay is not bounded in
   cycles, because the install waits for the coherence port, where snoops go
-  first and installs go ahead of probes and victim choices, for a free
+  first, installs next and then the victim choices of granted requests,
+  ahead of other probes and victim choices, for a free
   write-back buffer line and victim ID, which WbAcks return, for ways that are
   locked by a drain or an atomic, held for 8 cycles after a fill or reserved by
   another request that has had its grant, for the snoops queued for its line,
