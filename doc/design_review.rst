@@ -375,6 +375,16 @@ DR-46  Two harts. On each, the SB head and a     hang           At most DCACHE_W
        GrantAcks the other hart's grants waited
        for. Eight reserved ways with no keeps
        hang the same way.
+DR-47  Random traffic with grants withheld       hang           Victim choices of granted requests go     tb_top random_held_dense and the other
+       behind the block's own GrantAcks. Two                    ahead of the probes and victim choices    random_held runs, tb_mp cross_held,
+       requests without their grants, in two                    of requests without their grants, after   planted fault row 53.
+       sets, retried their victim choices in                    installs.
+       turn, and each retry left the
+       round-robin pointer just past the other.
+       Four granted requests of one of the sets
+       never reached the coherence port, so
+       their GrantAcks, which the withheld
+       grants waited for, were never sent.
 =====  ========================================  =============  ========================================  ========================================
 
 7 Review of the miss queue
