@@ -178,7 +178,7 @@ module tnl_mshr_coh
   logic                    coh_load;
   logic [MSHR_ENTRIES-1:0] coh_want;
   logic [MSHR_ENTRIES-1:0] install_want;
-  logic [MSHR_ENTRIES-1:0] granted_want;
+  logic [MSHR_ENTRIES-1:0] granted_victim;
   logic [MSHR_ENTRIES-1:0] arb_want;
   logic                    arb_valid;
   logic [        ID_W-1:0] arb_index;
@@ -197,6 +197,9 @@ module tnl_mshr_coh
   // Victim choices of granted requests go next. Their GrantAcks may be
   // awaited by other harts, and retried choices of two requests not granted
   // can otherwise take every turn of the round-robin pointer between them.
+  // The choice of level looks only at entry flops, to keep it off the path
+  // through the set-busy lookup, so the port idles while every granted choice
+  // waits for its set.
   always_comb begin
     for (int unsigned i = 0; i < MSHR_ENTRIES; i++) begin
       install_want[i] = entry_i[i].valid && (entry_i[i].phase == PHASE_INSTALL) && !snoop_queued[i];
@@ -208,13 +211,13 @@ module tnl_mshr_coh
         PHASE_INSTALL: coh_want[i] = entry_i[i].valid && !snoop_queued[i];
         default: coh_want[i] = 1'b0;
       endcase
-      granted_want[i] = coh_want[i] && (entry_i[i].phase == PHASE_VICTIM) && entry_i[i].answered;
+      granted_victim[i] = entry_i[i].valid && (entry_i[i].phase == PHASE_VICTIM) && entry_i[i].answered;
     end
 
     if (install_want != '0) begin
       arb_want = install_want;
-    end else if (granted_want != '0) begin
-      arb_want = granted_want;
+    end else if ((granted_victim != '0) && wbb_free_i && victim_free_i) begin
+      arb_want = coh_want & granted_victim;
     end else begin
       arb_want = coh_want;
     end
