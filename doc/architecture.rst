@@ -1550,8 +1550,8 @@ SB occupancy (16)        a store line held about 50 cycles, early     0.96
 
 Only the MSHRs are below 0.4, as planned, and the coherence tag port is next at
 0.43. The MSHR figures are measured by ``make test`` in the top_tput_miss run,
-which prints each part of the reuse and reaches 0.317 line fills per cycle.
-With every access at word 0 (top_tput_miss_fixed) the kernel reaches 0.324
+which prints each part of the reuse and reaches 0.316 line fills per cycle.
+With every access at word 0 (top_tput_miss_fixed) the kernel reaches 0.323
 with a reuse gap of 5.3 cycles. A waiting miss is chosen in the cycle after
 the install that frees an MSHR, takes the MSHR one cycle later, and its REQ
 leaves one cycle after that, so GrantAck to the next REQ is 2 cycles when a
@@ -1739,12 +1739,12 @@ setup slack per path group is listed below.
 Path group              Default, WC  Default, BC  Layout, WC   Layout, BC
 ======================  ===========  ===========  ===========  ===========
 in to register          +85.3 ps     +926.8 ps    +271.6 ps    +1,025.7 ps
-register to register    +143.8 ps    +1,344.3 ps  +157.4 ps    +1,367.7 ps
+register to register    +125.0 ps    +1,344.3 ps  +110.1 ps    +1,338.8 ps
 register to out         +781.6 ps    +1,255.4 ps  +734.5 ps    +1,249.5 ps
 in to out               +326.2 ps    +650.9 ps    +359.5 ps    +666.3 ps
 ======================  ===========  ===========  ===========  ===========
 
-The default build came to 803,213 cells and the layout build to 409,311. The
+The default build came to 802,350 cells and the layout build to 409,171. The
 worst register-to-register paths of both builds run from the MSHR entry table
 through the coherence-port arbiter to the release register of
 ``tnl_mshr_wake``. The worst in-to-register path of the default build ends in
@@ -1876,10 +1876,9 @@ a line does not parse, or when a unit misses.
 
 **Results of the last runs.** The figures of each run from
 ``syn/pnr_report.py`` (``make pnr-unit PNR_RUN=<run>``) under the table of
-``syn/port_budget.txt`` are listed below. The ``sb``, ``dcache``, ``mshr``
-and ``mshr_wake`` runs are of this revision. The other runs are of earlier
-revisions, whose RTL of their units is the same as this one's, and the table
-has not changed since. The Sizes column gives the reduced sizes or the parts
+``syn/port_budget.txt`` are listed below. The ``mshr`` run is of this
+revision. The other runs are of earlier revisions, whose RTL of their units
+is the same as this one's, and the table has not changed since. The Sizes column gives the reduced sizes or the parts
 in which the units above are laid out. The cells are those after synthesis,
 from ``make pnr-synth`` or the run itself, and the area is that after layout.
 A run marked met has no negative setup or hold slack at WC and BC, no
@@ -1925,13 +1924,13 @@ Run              Unit                  Sizes               Cells    Area        
                                                                                                                         second attempt, on an earlier revision,
                                                                                                                         missed by 131.2 ps on ``head_q`` to
                                                                                                                         ``drain_o``
-``mshr``         ``tnl_mshr``          2 MSHRs, miss       44,064                -16.8 ps after                         not finished (second attempt): global route
+``mshr``         ``tnl_mshr``          2 MSHRs, miss       44,340                -11.7 ps after                         not finished (second attempt): global route
                                        queue 2, LQ 16,                           global route                           passed with the worst path from
-                                       one load pipe, 4                          (total -157.7 ps)                      ``miss_req_i`` into the miss queue. The
-                                       ways                                                                             kernel ended detailed route for lack of
-                                                                                                                        memory at 15.2 GB in its second pass,
-                                                                                                                        after a first pass that left 10,761
-                                                                                                                        violations. The first attempt was ended
+                                       one load pipe, 4                          (total -11.7 ps)                       ``miss_req_i`` to ``miss_rsp_o``. On the
+                                       ways                                                                             revision before, the kernel ended detailed
+                                                                                                                        route for lack of memory at 15.2 GB in its
+                                                                                                                        second pass, after a first pass that left
+                                                                                                                        10,761 violations, and the first attempt
                                                                                                                         at 14.6 GB in its first pass
 ``mshr_queue``   ``tnl_mshr_queue``    miss queue of 8,    6,460    869.1 um2    +58.0 / +36.1 ps    +276.6 / +3.6 ps   met
                                        LQ 16, one load

@@ -151,8 +151,8 @@ listed in dv/known_failures.txt with its reason.
 dv/known_failures.txt lists three runs, top_refusal_taken,
 top_sb_set_loads_all_lines and top_sb_one_set.
 
-The random held-grant runs pass, with GrantAcks up to 401 cycles after their
-last beat, against 42 in random. In top_random_held_dense two requests without
+The random held-grant runs pass, with GrantAcks up to 71 cycles after their
+last beat, against 25 in random. In top_random_held_dense two requests without
 their grants, in two sets, retry their victim choices in turn while four
 granted requests of one of those sets wait for a way, so the run fails when a
 granted victim choice does not go ahead of them (planted fault row 53). A load
@@ -160,8 +160,8 @@ dispatched after a refused GrantData of its line and before that grant's
 GrantAck may end in an access fault (interface specification, section 7), and
 top_max_random_held_dense reaches that case.
 
-The longest GrantAck delay measured outside the held-grant runs is 391
-cycles after the last beat, in top_fr1 (37.1 cycles on average over 152
+The longest GrantAck delay measured outside the held-grant runs is 389
+cycles after the last beat, in top_fr1 (39.1 cycles on average over 149
 grants), well inside the ack watchdog of section 1.2. No line of a store is requested twice in any
 set-loads run. A line filled for a load can be chosen as a victim before its
 load has read it, while the store buffer keeps all but one way of the set,
@@ -195,14 +195,14 @@ Run                 Measured                                              Target
 latency             4 cycles load-to-use on both pipes, plain and         4
                     forwarded
 tput_hit            2.00 loads and 1.00 stores per cycle                  1.9 and 0.95
-tput_miss           0.317 line fills per cycle. REQ to first beat         0.3
-                    40.3 cycles, last beat to GrantAck 3.0, GrantAck
-                    to the next REQ of the same MSHR ID 6.1, made of
-                    free to allocation 5.1 and allocation to REQ 1.2
-                    for a load line and 2.6 for a store line
-tput_miss_fixed     0.324 line fills per cycle, and 5.3 cycles from       0.3
+tput_miss           0.316 line fills per cycle. REQ to first beat         0.3
+                    40.4 cycles, last beat to GrantAck 3.0, GrantAck
+                    to the next REQ of the same MSHR ID 6.3, made of
+                    free to allocation 5.4 and allocation to REQ 1.2
+                    for a load line and 2.5 for a store line
+tput_miss_fixed     0.323 line fills per cycle, and 5.3 cycles from       0.3
                     GrantAck to the next REQ of the same MSHR ID, made
-                    of 4.6, 1.3 and 1.7
+                    of 4.6, 1.2 and 1.6
 tput_dense          0.139 line fills per cycle                            none
 storeset_mix        flush requests 10.7 and 1.3, S3 cancels 12.0 and      none
                     5.3 (seed 1). Before the predictor trained on
@@ -228,19 +228,21 @@ sb_one_set          23 of 35 rounds of 4, 7, 8, 12 and 16 lines of one    L + 5 
 max_sb_one_set      the same rounds with 16 ways, each within its bound,  L + 5 x N + 40
                     16 lines in 142 to 170 cycles against bounds of 160   cycles
                     to 200
-random              4,816 grants, a GrantAck up to 42 cycles after its    none
-                    last beat and 3.3 cycles on average
-sb_set_loads        246 grants, a GrantAck up to 42 cycles after its      none
-                    last beat and 4.7 cycles on average, 5 lines of
+random              4,781 grants, a GrantAck up to 25 cycles after its    none
+                    last beat and 3.2 cycles on average
+sb_set_loads        245 grants, a GrantAck up to 20 cycles after its      none
+                    last beat and 4.1 cycles on average, 5 lines of
                     loads requested twice and none of a store
-random_held         281 and 299 grants withheld (seeds 1 and 2), the      none
-                    longest hold 322 cycles, at most 8 withheld at once
-                    in one set of 8 ways, and a GrantAck up to 306
-                    cycles after its last beat
-max_random_held     471 and 508 grants withheld on one set of 16 ways,    none
-                    the longest hold 471 cycles, at most 13 withheld
-                    at once, and a GrantAck up to 401 cycles after its
-                    last beat
+random_held         275 and 300 grants withheld (seeds 1 and 2), the      none
+                    longest hold 145 cycles, at most 6 withheld at once
+                    in one set of 8 ways, a GrantAck up to 71 cycles
+                    after its last beat. The dense run withheld 972,
+                    the longest hold 228 cycles
+max_random_held     503 and 493 grants withheld on one set of 16 ways,    none
+                    the longest hold 268 cycles, at most 14 withheld
+                    at once, a GrantAck up to 67 cycles after its last
+                    beat. The dense run withheld 1,058, the longest
+                    hold 332 cycles
 ==================  ====================================================  ===============
 
 2.2 Continuous integration
@@ -2015,12 +2017,12 @@ dtlb     170/170 (100 %)     94/94 (100 %)
 io       17/17 (100 %)       20/20 (100 %)
 lq       404/404 (100 %)     120/126 (95.2 %)
 mdp      78/78 (100 %)       56/56 (100 %)
-mshr     537/537 (100 %)     399/402 (99.3 %)
+mshr     543/543 (100 %)     397/400 (99.2 %)
 pipe     178/178 (100 %)     90/92 (97.8 %)
 sb       184/184 (100 %)     108/108 (100 %)
 sq       159/159 (100 %)     70/70 (100 %)
 top      10/10 (100 %)       8/8 (100 %)
-total    2142/2142 (100 %)   1203/1214 (99.1 %)
+total    2148/2148 (100 %)   1201/1212 (99.1 %)
 =======  ==================  ==================
 
 9.2 Exclusions
@@ -2131,10 +2133,10 @@ mshr    valid bit and phase of every MSHR, valid bit and state of every victim e
         state and active flag, the uncached busy flag
 ======  ==================================================================================
 
-The last whole make ci run toggled 7,771 of 8,030 edges (96.8 %). Every edge
+The last whole make ci run toggled 7,789 of 8,030 edges (97.0 %). Every edge
 of alloc, pipe, lq, sq, sb, amo, io, mdp and dcache toggled. tnl_dtlb toggled
 120 of 146 (its valid bits 52 and up exist only at larger sizes than the runs
-reach in use), and tnl_mshr 511 of 744: the phases and valid bits of the
+reach in use), and tnl_mshr 529 of 744: the phases and valid bits of the
 highest MSHRs and most victim entries of the largest build, and the fall of
 the snoop queue's active flag, were not toggled. The
 whole list is written to build/coverage/untoggled.txt.

@@ -112,26 +112,26 @@ the row names the specification that sets one.
 |---|---|---|---|
 | Load-to-use, aligned DTLB and L1 hit, plain and SQ-forwarded, both pipes | 4 cycles | 4 cycles | `make test` (`top_latency`) |
 | L1-resident stream, default sizes | at least 1.9 loads + 0.95 stores per cycle | 2.00 loads + 1.00 stores per cycle | `make test` (`top_tput_hit`) |
-| Streaming miss kernel, L2 at 40 cycles, each access at the next word of its line | at least 0.3 line fills per cycle | 0.317 | `make test` (`top_tput_miss`) |
-| The same kernel with every access at word 0 | at least 0.3 line fills per cycle | 0.324 | `make test` (`top_tput_miss_fixed`) |
-| MSHR reuse on the streaming miss kernel, GrantAck to the next REQ of the same MSHR | at most 3 cycles on average (architecture specification, section 11.3) | 6.1 cycles (missed), 5.3 at word 0 | `make test` (`top_tput_miss`, `top_tput_miss_fixed`) |
-| GrantAck after the last GrantData beat or Grant | no cycle bound (interface specification, section 3.8). The home fails a run in which a grant waits 3,000 cycles | every grant acknowledged in every top-level run, at most 97 cycles after its last beat in random traffic (`top_max_random`) and 391 behind WbAcks (`top_fr1`) | `make test` (every `top_*` run) |
-| Grants held by the home until the block's GrantAcks of other lines of the set, every way of the set kept or reserved (stores and loads, or loads alone), default and largest builds | no GrantAck waits for a grant to the block (interface specification, section 3.8) | held grants released 252 cycles after the hold began with stores (351 on the largest build) and 171 with loads alone, every load checked | `make test` (`top_held_grants`, `top_held_grants_loads`, `top_max_held_grants`) |
+| Streaming miss kernel, L2 at 40 cycles, each access at the next word of its line | at least 0.3 line fills per cycle | 0.316 | `make test` (`top_tput_miss`) |
+| The same kernel with every access at word 0 | at least 0.3 line fills per cycle | 0.323 | `make test` (`top_tput_miss_fixed`) |
+| MSHR reuse on the streaming miss kernel, GrantAck to the next REQ of the same MSHR | at most 3 cycles on average (architecture specification, section 11.3) | 6.3 cycles (missed), 5.3 at word 0 | `make test` (`top_tput_miss`, `top_tput_miss_fixed`) |
+| GrantAck after the last GrantData beat or Grant | no cycle bound (interface specification, section 3.8). The home fails a run in which a grant waits 3,000 cycles | every grant acknowledged in every top-level run, at most 50 cycles after its last beat in random traffic (`top_max_random`), 71 with grants withheld at random (`top_random_held_seed2`) and 389 behind WbAcks (`top_fr1`) | `make test` (every `top_*` run) |
+| Grants held by the home until the block's GrantAcks of other lines: every way of a set kept or reserved (stores and loads, or loads alone), random traffic on few sets with due grants withheld behind 1 to 3 GrantAcks, and two pairs of harts each granted lines that the other waits for, default and largest builds | no GrantAck waits for a grant to the block (interface specification, section 3.8) | directed holds released 252 cycles after they began with stores (346 on the largest build) and 156 with loads alone. In random traffic 275 to 1,058 grants withheld per run, every hold ended, the longest after 332 cycles. 24 of 24 and 12 of 12 hart pairs crossed and every one resolved. Every load checked | `make test` (`top_held_grants`, `top_held_grants_loads`, `top_max_held_grants`, `top*_random_held*`, `mp*_cross_held`) |
 | Drain of 4, 7, 8, 12 and 16 committed stores to lines of one set, L2 at 40 to 80 cycles, acknowledgments 40 cycles after each message, default and largest builds | L + 5 x N + 40 cycles for DCACHE_WAYS to DCACHE_WAYS + 4 lines (interface specification, section 9) | missed on the default build, 8 lines in 123 to 182 cycles against 120 to 158 (5 of 7 rounds over) and 12 lines in 148 to 211 against 140 to 180 (all 7 over). 4 and 7 lines within, 16 lines in 190 to 278 within A x L + 5 x N + 40, the largest build within L + 5 x N + 40 in every round, no line requested twice | `make test` (`top_sb_one_set`, a known failure, `top_max_sb_one_set`) |
-| Loads and stores to one set beyond its ways, 24 committed stores and 16 loads per round, six rounds | no store line requested twice | none, GrantAck at most 42 cycles after the last beat at L2 20 to 80 cycles. 5 to 10 lines of loads requested twice (`top_sb_set_loads_all_lines`, a known failure) | `make test` (`top_sb_set_loads*`) |
+| Loads and stores to one set beyond its ways, 24 committed stores and 16 loads per round, six rounds | no store line requested twice | none, GrantAck at most 20 cycles after the last beat at L2 20 to 80 cycles. 5 to 10 lines of loads requested twice (`top_sb_set_loads_all_lines`, a known failure) | `make test` (`top_sb_set_loads*`) |
 | Store-type walk request after `nonint_o` rises | in the next cycle (interface specification, section 3.6) | in the next cycle in every window of every top-level run, with a younger miss taking a walk slot as the window opened in 27, 16 and 21 windows (`top_store_walk_younger`, default, smallest and largest builds) | `make test` |
 | RVWMO axiom checker, four harts, random runs on the default, smallest and largest builds, shared counters by AMO and by LR/SC | no violation | none, with grants refused at 5, 20 and 40 per mille in the random runs, counters at 100 of 100 | `make test` (`mp_random*`, `mp_counter_*`) |
 | Litmus tests, four harts, random latencies and line placement | no forbidden outcome | none in 41 tests of 30 instances each and a 2+2W run of 48, relaxed outcomes seen in 2+2W, R and SB | `make test` (`mp_litmus_*`) |
 | Trace replay against the instruction-set simulator with AMO, LR, SC and FENCE, top-level builds | no mismatch | none in 18 runs of 9 programs (29,664 loads and 358 atomics compared) | `make test` (`trace_*`) |
 | Deliberate test bugs against the four-hart runs | every row caught | not run on this revision. The last full run caught 12 of 15, 2 of no effect, b7 missed (test plan, section 6.6) | `make mp-checker-bugs` |
 | Line and branch coverage of `rtl/` per unit, every run of `make test` | 90 % of lines and of branches in each unit | 100 % of lines in every unit, 99.1 % of branches overall, lowest unit 95.2 % (lq) | `make coverage` |
-| Toggle coverage of the control state, rise and fall of each bit, top-level and four-hart runs | none | 96.8 % of 8,030 edges, `tnl_dtlb` 82.2 %, `tnl_mshr` 68.7 %, every other unit 100 % | `make coverage` |
+| Toggle coverage of the control state, rise and fall of each bit, top-level and four-hart runs | none | 97.0 % of 8,030 edges, `tnl_dtlb` 82.2 %, `tnl_mshr` 71.1 %, every other unit 100 % | `make coverage` |
 | Cover points of the test plan, sections 4.1, 4.2 and 9.3 | every point hit | 121 hit, 2 missed (`held_lr_refused` and `sb_refusal_taken`, each in the known-misses list with its reason) | `make coverage` |
 | SymbiYosys proofs at the sizes of the test plan, section 8 | every proof passes | 26 of 26 in `make ci` (8 unbounded, 7 bounded at their stated depths, 11 cover runs) | `make formal` |
 | L1-L2 message model with split acknowledgment channels, 3 caches, 1 line | no error | 120,836 states, no error | `make model` |
 | Load, store-buffer and snoop pipeline model | no error | 166,032 states, no error | `make model` |
-| Planted faults of `dv/mutants/mutants.tsv` caught | every row, at most 2 waived | 44 of 45, 1 waived with its reason | `make mutants` |
-| One random top-level run with the reference model on the layout build's netlist from `make synth-small` | the run passes | passed in 3,315 cycles, 751 ops dispatched, 220 loads checked, 4 grant errors, 105 snoops, every grant acknowledged at most 28 cycles after its last beat | `make gate-test` |
+| Planted faults of `dv/mutants/mutants.tsv` caught | every row, at most 2 waived | 45 of 46, 1 waived with its reason | `make mutants` |
+| One random top-level run with the reference model on the layout build's netlist from `make synth-small` | the run passes | passed in 3,257 cycles, 727 ops dispatched, 205 loads checked, 4 grant errors, 92 snoops, every grant acknowledged at most 20 cycles after its last beat | `make gate-test` |
 | The layout build's netlist in Icarus from unknown state | every control output known after reset | known in each of the 200 cycles after reset, 3,417 unknown control outputs without reset | `make gate-reset` |
 
 The figures that have no customer target are given in the test plan,
@@ -142,8 +142,8 @@ MSHRs alone) and 13.3 (the netlist cell models).
 ### 5.1 Synthesis and layout
 
 On this revision the worst WC setup slack before placement is +85.3 ps for
-the default build (803,213 cells, `make synth`) and +157.4 ps for the layout
-build (409,311 cells, `make synth-small`). The layout build is laid out unit by unit, each
+the default build (802,350 cells, `make synth`) and +110.1 ps for the layout
+build (409,171 cells, `make synth-small`). The layout build is laid out unit by unit, each
 unit its own design, and the units above 40,000 cells at its sizes
 (`tnl_mshr`, `tnl_lq`, `tnl_dtlb`, `tnl_sb`) at reduced sizes or in parts
 (`make pnr`). 10 of the 17 runs met, `lq_addr`, `dtlb` and `sb` missed WC
@@ -160,7 +160,7 @@ its reason. Work may land with these, and a release may not.
 - `make ci` took 30.2 wall and 179.5 CPU minutes against aims of 30 and 150
   (test plan, section 2.2). The four-hart builds are the largest jobs.
 - `make pnr` is not clean (section 5.1). The kernel ended the detailed route
-  of `mshr` twice, at 14.6 and 15.2 GB, with -16.8 ps left after global route,
+  of `mshr` twice, at 14.6 and 15.2 GB, with -11.7 ps left after global route,
   `dcache` has not been taken past global route (-157.4 ps), and `lq_ctrl` and
   `mdp` were not laid out, because a detailed route of 23,000 to 44,000 cells
   took 7 to 22 GB and the machine's 24 GB held one or two such runs beside
@@ -228,7 +228,7 @@ its reason. Work may land with these, and a release may not.
   the lock release after such an error.
 - `make mp-checker-bugs` was not run whole on this revision. Its last full run
   missed b7, which was caught alone since.
-- MSHR reuse on the streaming miss kernel averages 6.1 cycles against 3 (5.3
+- MSHR reuse on the streaming miss kernel averages 6.3 cycles against 3 (5.3
   at word 0), mostly because the MSHR kept for ownership requests stays free
   while only loads wait (free to allocation 5.1 cycles).
 - A store-buffer request for a line in the cache is looked up in the miss
