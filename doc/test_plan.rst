@@ -314,11 +314,13 @@ testbench classes at -O1 cut the ``mp_min`` build from 794 to 612 CPU s, but
 its run ``mp_min_random`` took 181 s against 55 s, so the four-hart builds
 stay at -O1.
 
-The last whole run of ``.ci/run``, on a clean clone of this revision's RTL
-and tests with an empty HOME, took 30.2 wall minutes and 179.5 CPU minutes
-and passed every check, with no layout beside it. The largest jobs are
-the builds of mp_max (about 2,300 CPU seconds in the earlier run), mp (1,400),
-mp_min (700) and top_max (700). mp carries no coverage instrumentation, and
+The last whole run of ``.ci/run``, on a clean clone of this revision with an
+empty HOME and nothing beside it, took 59.9 wall minutes and 415.5 CPU
+minutes and passed every check. The largest jobs are the builds of mp_max
+(3,126 CPU seconds), mp (1,724), mp_min (953) and top_max (884), each with a
+peak of 1.6 to 2.5 GB, and the largest peak is 3.6 GB (the dcache mutant
+builds). An earlier run on this machine built mp_max in 797 CPU seconds, so
+these times vary with the machine's speed by about three times. mp carries no coverage instrumentation, and
 mp_min and mp_max keep it because only mp_min_random reaches two branches of
 tnl_lq_order and the mp_max build could not be remade without it here.
 

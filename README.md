@@ -157,8 +157,12 @@ and 13.2.
 Each item below is a missing feature, a missed target or a failing test, with
 its reason. Work may land with these, and a release may not.
 
-- `make ci` took 30.2 wall and 179.5 CPU minutes against aims of 30 and 150
-  (test plan, section 2.2). The four-hart builds are the largest jobs.
+- `make ci` took 59.9 wall and 415.5 CPU minutes against aims of 30 and 150
+  in `bash .ci/run` on a clean clone of this revision with nothing beside it
+  (test plan, section 2.2). The same jobs ran about three times faster on
+  this machine before, for example the mp_max build in 797 CPU seconds
+  against 3,126 here, so part of the miss is the machine's speed. The
+  four-hart builds are the largest jobs.
 - `make pnr` is not clean (section 5.1). The kernel ended the detailed route
   of `mshr` twice, at 14.6 and 15.2 GB, with -11.7 ps left after global route,
   `dcache` has not been taken past global route (-157.4 ps), and `lq_ctrl` and
