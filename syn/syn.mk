@@ -168,8 +168,11 @@ $(PNR_HOME)/budget/%.tcl: syn/port_budget.txt syn/port_budget.py $(RTL_FILES)
 	python3 syn/port_budget.py tcl $* $@
 	rm -f $(call pnr_results,$*)/1_synth.odb
 
+# The flow's own make runs serially with its own flags: under the jobserver
+# and -k of make pnr it looked for the SDC files of a step before the step
+# that writes them had run, and stopped every run after floorplan.
 $(PNR_HOME)/%.done: $(PNR_HOME)/budget/%.tcl
-	TMPDIR=/tmp $(call pnr_flow,$*) > $(PNR_HOME)/$*.log 2>&1
+	TMPDIR=/tmp MAKEFLAGS= $(call pnr_flow,$*) > $(PNR_HOME)/$*.log 2>&1
 	touch $@
 
 # =============================================================================
