@@ -148,6 +148,9 @@ module tnl_pmp
     end
   end
 
+  // The lowest-numbered matching entry decides. Every entry's verdict and
+  // the lowest match are formed side by side, so the privilege level and the
+  // compares pass through a reduction tree rather than a chain of 16 muxes.
   logic pmp_fault;
 
   if (PMP_ENTRIES == 0) begin : g_no_pmp
@@ -156,35 +159,54 @@ module tnl_pmp
     logic unused_pmp;
     assign unused_pmp = ^{first_in, last_in, priv_i, access_q, pmp_cfg_i};
   end else begin : g_pmp
-    // Lowest-numbered entry that matches any byte decides
-    always_comb begin
-      pmp_fault = (priv_i != PRIV_M);
-      for (int i = PMP_ENTRIES - 1; i >= 0; i--) begin
-        if (first_in[i] || last_in[i]) begin
-          if (!(first_in[i] && last_in[i])) begin
-            pmp_fault = 1'b1;
-          end else if (priv_i == PRIV_M && !pmp_cfg_i[i].lock) begin
-            pmp_fault = 1'b0;
-          end else begin
-            case (access_q)
-              ACCESS_LOAD:  pmp_fault = !pmp_cfg_i[i].r;
-              ACCESS_STORE: pmp_fault = !pmp_cfg_i[i].w;
-              default:      pmp_fault = !(pmp_cfg_i[i].r && pmp_cfg_i[i].w);
-            endcase
-          end
-        end
+    logic [PMP_ENTRIES-1:0] entry_match;
+    logic [PMP_ENTRIES-1:0] entry_first;
+    logic [PMP_ENTRIES-1:0] entry_fault;
+
+    for (genvar i = 0; i < PMP_ENTRIES; i++) begin : g_verdict
+      logic machine_free;
+      logic allowed;
+
+      assign machine_free = (priv_i == PRIV_M) && !pmp_cfg_i[i].lock;
+
+      always_comb begin
+        case (access_q)
+          ACCESS_LOAD:  allowed = pmp_cfg_i[i].r;
+          ACCESS_STORE: allowed = pmp_cfg_i[i].w;
+          default:      allowed = pmp_cfg_i[i].r && pmp_cfg_i[i].w;
+        endcase
       end
+
+      assign entry_match[i] = first_in[i] || last_in[i];
+      assign entry_fault[i] = !(first_in[i] && last_in[i]) || (!machine_free && !allowed);
+
+      if (i == 0) begin : g_lowest
+        assign entry_first[i] = entry_match[i];
+      end else begin : g_above
+        assign entry_first[i] = entry_match[i] && (entry_match[i-1:0] == '0);
+      end
+    end
+
+    assign pmp_fault = (entry_match == '0) ? (priv_i != PRIV_M) : ((entry_first & entry_fault) != '0);
+  end
+
+  // Lowest-numbered matching region. PMA_NONE is zero, so the attribute of
+  // the one region picked is OR-ed out of the others.
+  pma_attr_e attr;
+  logic [PMA_REGIONS-1:0] region_first;
+
+  for (genvar r = 0; r < PMA_REGIONS; r++) begin : g_region_first
+    if (r == 0) begin : g_lowest
+      assign region_first[r] = pma_hit_q[r];
+    end else begin : g_above
+      assign region_first[r] = pma_hit_q[r] && (pma_hit_q[r-1:0] == '0);
     end
   end
 
-  pma_attr_e attr;
-
   always_comb begin
     attr = PMA_NONE;
-    for (int r = PMA_REGIONS - 1; r >= 0; r--) begin
-      if (pma_hit_q[r]) begin
-        attr = pma_i[r].attr;
-      end
+    for (int r = 0; r < PMA_REGIONS; r++) begin
+      attr = pma_attr_e'(attr | ({$bits(pma_attr_e){region_first[r]}} & pma_i[r].attr));
     end
   end
 
