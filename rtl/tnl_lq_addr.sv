@@ -131,7 +131,21 @@ module tnl_lq_addr
     end
   end
 
-  assign head_part_o = part[head_i][0];
+  // Head entry. The pointer arrives late, so it is decoded first and each
+  // decoded line selects its entry's part, rather than every pointer bit
+  // steering a mux of each part bit.
+  logic [LQ_ENTRIES-1:0] head_vec;
+
+  always_comb begin
+    logic [$bits(mem_part_t)-1:0] chosen;
+
+    chosen = '0;
+    for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
+      head_vec[i] = (head_i == LQ_PTR_BITS'(i));
+      chosen      = chosen | ({$bits(mem_part_t){head_vec[i]}} & part[i][0]);
+    end
+    head_part_o = mem_part_t'(chosen);
+  end
 
   // ===========================================================================
   // Store-address search
