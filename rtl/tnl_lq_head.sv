@@ -63,27 +63,56 @@ module tnl_lq_head
   // ===========================================================================
   // Head op
   // ===========================================================================
+  // The head pointer arrives late, so it is decoded first and each decoded
+  // line selects its entry. Every entry compares its ROB tag with the commit
+  // pointer ahead of the select.
+  logic [LQ_ENTRIES-1:0] head_vec;
+  logic [LQ_ENTRIES-1:0] entry_ready;
+
+  for (genvar i = 0; i < LQ_ENTRIES; i++) begin : g_head_vec
+    assign head_vec[i]    = (head_i == LQ_PTR_BITS'(i));
+    assign entry_ready[i] = valid_i[i] && !kill_i[i] && at_head_i[i] && (rob_i[i] == commit_ptr_i);
+  end
+
   always_comb begin
+    logic [$bits(uop_type_e)-1:0] uop_type;
+    logic [  $bits(amo_op_e)-1:0] amo_op;
+    logic [$bits(mem_size_e)-1:0] size;
+    logic [ $bits(rob_tag_t)-1:0] rob;
+    logic [  $bits(sq_tag_t)-1:0] sq;
+
     head_op_o = '0;
-    head_op_o.valid      = valid_i[head_i] && !kill_i[head_i] && at_head_i[head_i]
-                        && rob_i[head_i] == commit_ptr_i;
-    head_op_o.lq = '{wrap: wrap_i[head_i], idx: LQ_IDX_BITS'(head_i)};
-    head_op_o.rob = rob_i[head_i];
-    head_op_o.uop_type = uop_type_i[head_i];
-    head_op_o.amo_op = amo_op_i[head_i];
-    head_op_o.aq = aq_i[head_i];
-    head_op_o.rl = rl_i[head_i];
-    head_op_o.fence_pred = fence_pred_i[head_i];
-    head_op_o.fence_succ = fence_succ_i[head_i];
-    head_op_o.io = io_i[head_i];
-    head_op_o.vaddr = vaddr_i[head_i];
-    head_op_o.word = head_part_i.word;
-    head_op_o.mask = head_part_i.mask;
-    head_op_o.size = size_i[head_i];
-    head_op_o.sign = sign_i[head_i];
-    head_op_o.fp = fp_i[head_i];
-    head_op_o.dest = dest_i[head_i];
-    head_op_o.sq = sq_i[head_i];
+    uop_type  = '0;
+    amo_op    = '0;
+    size      = '0;
+    rob       = '0;
+    sq        = '0;
+    for (int unsigned i = 0; i < LQ_ENTRIES; i++) begin
+      head_op_o.lq.wrap    |= head_vec[i] & wrap_i[i];
+      head_op_o.aq         |= head_vec[i] & aq_i[i];
+      head_op_o.rl         |= head_vec[i] & rl_i[i];
+      head_op_o.io         |= head_vec[i] & io_i[i];
+      head_op_o.sign       |= head_vec[i] & sign_i[i];
+      head_op_o.fp         |= head_vec[i] & fp_i[i];
+      head_op_o.fence_pred |= {4{head_vec[i]}} & fence_pred_i[i];
+      head_op_o.fence_succ |= {4{head_vec[i]}} & fence_succ_i[i];
+      head_op_o.vaddr      |= {XLEN{head_vec[i]}} & vaddr_i[i];
+      head_op_o.dest       |= {PREG_BITS{head_vec[i]}} & dest_i[i];
+      uop_type             |= {$bits(uop_type_e){head_vec[i]}} & uop_type_i[i];
+      amo_op               |= {$bits(amo_op_e){head_vec[i]}} & amo_op_i[i];
+      size                 |= {$bits(mem_size_e){head_vec[i]}} & size_i[i];
+      rob                  |= {$bits(rob_tag_t){head_vec[i]}} & rob_i[i];
+      sq                   |= {$bits(sq_tag_t){head_vec[i]}} & sq_i[i];
+    end
+    head_op_o.valid    = (head_vec & entry_ready) != '0;
+    head_op_o.lq.idx   = LQ_IDX_BITS'(head_i);
+    head_op_o.uop_type = uop_type_e'(uop_type);
+    head_op_o.amo_op   = amo_op_e'(amo_op);
+    head_op_o.size     = mem_size_e'(size);
+    head_op_o.rob      = rob_tag_t'(rob);
+    head_op_o.sq       = sq_tag_t'(sq);
+    head_op_o.word     = head_part_i.word;
+    head_op_o.mask     = head_part_i.mask;
   end
 
   // ===========================================================================
