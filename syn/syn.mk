@@ -134,8 +134,19 @@ pnr-solve: ; python3 syn/port_budget_solve.py $(PNR_HOME) 150 $(PNR_RUNS)
 
 pnr: pnr-budget
 	@mkdir -p $(PNR_HOME)
-	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(foreach run,$(PNR_RUNS),$(PNR_HOME)/$(run).done) || true
+	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) PNR_CHAIN=1 \
+	  $(foreach run,$(PNR_RUNS),$(PNR_HOME)/$(run).done) || true
 	python3 syn/pnr_report.py $(PNR_HOME) $(PNR_RUNS)
+
+# A detailed route of 20,000 cells or more took 5 to 22 GB here, and two of
+# them beside each other were ended by the kernel. Under make pnr these runs
+# follow each other in this order while the smaller runs take the second job,
+# and the two largest come last, when the smaller runs are done.
+PNR_LARGE := mdp dtlb sq lq_ctrl lq_addr sb dcache mshr
+ifeq ($(PNR_CHAIN),1)
+$(foreach pair,$(join $(wordlist 2,$(words $(PNR_LARGE)),$(PNR_LARGE)),$(addprefix :,$(filter-out $(lastword $(PNR_LARGE)),$(PNR_LARGE)))), \
+  $(eval $(PNR_HOME)/$(firstword $(subst :, ,$(pair))).done: | $(PNR_HOME)/$(lastword $(subst :, ,$(pair))).done))
+endif
 
 # One run alone (PNR_RUN=dtlb)
 PNR_RUN ?= io
@@ -171,9 +182,11 @@ $(PNR_HOME)/budget/%.tcl: syn/port_budget.txt syn/port_budget.py $(RTL_FILES)
 # The flow's own make runs serially with its own flags: under the jobserver
 # and -k of make pnr it looked for the SDC files of a step before the step
 # that writes them had run, and stopped every run after floorplan.
+# A failed run leaves no stamp and no figures, which the report counts, and
+# does not hold up the runs behind it.
 $(PNR_HOME)/%.done: $(PNR_HOME)/budget/%.tcl
-	TMPDIR=/tmp MAKEFLAGS= $(call pnr_flow,$*) > $(PNR_HOME)/$*.log 2>&1
-	touch $@
+	TMPDIR=/tmp MAKEFLAGS= $(call pnr_flow,$*) > $(PNR_HOME)/$*.log 2>&1 && touch $@ || \
+	  echo "layout run $* failed, see $(PNR_HOME)/$*.log"
 
 # =============================================================================
 # Netlist checks
