@@ -148,9 +148,10 @@ module tnl_pmp
     end
   end
 
-  // The lowest-numbered matching entry decides. Every entry's verdict and
-  // the lowest match are formed side by side, so the privilege level and the
-  // compares pass through a reduction tree rather than a chain of 16 muxes.
+  // The lowest-numbered matching entry decides. Neighbouring ranges of
+  // entries are merged in pairs, the lower range deciding wherever it
+  // matches, so the verdict passes log2(PMP_ENTRIES) muxes rather than a
+  // chain of one per entry.
   logic pmp_fault;
 
   if (PMP_ENTRIES == 0) begin : g_no_pmp
@@ -160,7 +161,6 @@ module tnl_pmp
     assign unused_pmp = ^{first_in, last_in, priv_i, access_q, pmp_cfg_i};
   end else begin : g_pmp
     logic [PMP_ENTRIES-1:0] entry_match;
-    logic [PMP_ENTRIES-1:0] entry_first;
     logic [PMP_ENTRIES-1:0] entry_fault;
 
     for (genvar i = 0; i < PMP_ENTRIES; i++) begin : g_verdict
@@ -179,15 +179,22 @@ module tnl_pmp
 
       assign entry_match[i] = first_in[i] || last_in[i];
       assign entry_fault[i] = !(first_in[i] && last_in[i]) || (!machine_free && !allowed);
-
-      if (i == 0) begin : g_lowest
-        assign entry_first[i] = entry_match[i];
-      end else begin : g_above
-        assign entry_first[i] = entry_match[i] && (entry_match[i-1:0] == '0);
-      end
     end
 
-    assign pmp_fault = (entry_match == '0) ? (priv_i != PRIV_M) : ((entry_first & entry_fault) != '0);
+    always_comb begin
+      logic [PMP_ENTRIES-1:0] range_match;
+      logic [PMP_ENTRIES-1:0] range_fault;
+
+      range_match = entry_match;
+      range_fault = entry_fault;
+      for (int unsigned width = 1; width < PMP_ENTRIES; width = 2 * width) begin
+        for (int unsigned low = 0; low + width < PMP_ENTRIES; low = low + 2 * width) begin
+          range_fault[low] = range_match[low] ? range_fault[low] : range_fault[low+width];
+          range_match[low] = range_match[low] || range_match[low+width];
+        end
+      end
+      pmp_fault = range_match[0] ? range_fault[0] : (priv_i != PRIV_M);
+    end
   end
 
   // Lowest-numbered matching region. PMA_NONE is zero, so the attribute of
