@@ -566,7 +566,9 @@ modules differed only in the head part read, 1,596 cells that moved from
 ``tnl_lq_head`` into ``tnl_lq_addr``. The default sizes were not synthesized
 after the split. The scheduler is flattened into ``tnl_lq_ctrl``. The cells
 below are of the revision before the predictor was trained on S3 cancels
-(section 5.3.2).
+(section 5.3.2). Since the head op is selected through a decode of the head
+pointer, ``tnl_lq_head`` comes to 2,471 cells and ``tnl_lq_ctrl`` to 24,374
+(``make pnr-unit PNR_RUN=lq_ctrl``).
 
 ========================  ==========  =========  ==========================================
 Module                    Cells       Per entry  Contents
@@ -1732,8 +1734,11 @@ either, because the reset net has no buffer tree before placement. ``make
 synth-unit`` takes one unit alone through the same steps (section 10).
 
 **Results of the last runs.** ``make synth`` (default build) and ``make
-synth-small`` (layout build) ran on the RTL of this revision. Their worst
-setup slack per path group is listed below.
+synth-small`` (layout build) ran on the RTL before the PMP verdict tree and
+the decoded head selects of ``tnl_lq_addr`` and ``tnl_lq_head``. Each of these
+three modules was proved equal to its previous RTL by Yosys's equivalence
+checks, and neither build was run again after them. Their worst setup slack
+per path group is listed below.
 
 ======================  ===========  ===========  ===========  ===========
 Path group              Default, WC  Default, BC  Layout, WC   Layout, BC
@@ -1765,6 +1770,15 @@ The 34 data register files and tag RAMs of ``tnl_dcache`` take a halo of 4 um
 at 30 % utilization, because at 2 um the channels between them were too
 narrow for the bank data and way masks and global route overflowed, at 40 %
 and at 30 %, and a 6 um halo left the macro placer no tiling at 40 %.
+
+``make pnr`` runs two flows at once (``PNR_JOBS``), each on three cores
+(``PNR_CORES``). A detailed route of 20,000 cells or more took 5 to 22 GB
+here, and two of them side by side were ended by the kernel on a machine of
+24 GB, so the eight large runs follow each other in the order ``mdp``,
+``dtlb``, ``sq``, ``lq_ctrl``, ``lq_addr``, ``sb``, ``dcache`` and ``mshr``,
+while the smaller runs take the second job. The flow's own make of each run
+is started without the flags of ``make pnr``. A run that fails leaves its
+log and no figures, and the runs after it go on.
 
 The units that are laid out otherwise are listed below, with the reason for
 each.
@@ -1829,13 +1843,16 @@ the PMP response of ``tnl_dtlb`` through the store-address pipe into the
 scheduler of ``tnl_lq_ctrl`` keeps 105 ps. The chain from the commit pointer
 of ``tnl_alloc`` through the commit of ``tnl_sq``, the commit handshake of
 ``tnl_sb`` and the release of ``tnl_sq`` back to ``tnl_alloc`` keeps 143 ps.
-Before placement every data path group of every run has positive setup slack
-at both corners. The port buffers that the flow inserts and the routed wires
-take more than the margins of the first two chains. The store-address pipe's
-part of the PMP chain meets in layout, but ``tnl_dtlb`` is left with
--24.4 ps on ``pmp_rsp_o``, and ``tnl_sb`` with -52.7 ps on the drain chain
-(``drain_gnt_i`` to ``atomic_rsp_o``). A register on each of the two chains is the fix, and it
-is not built.
+Before placement every data path group of every run but ``sb`` has positive
+setup slack at both corners. On this RTL ``sb`` has -7.2 ps on
+``drain_gnt_i`` to ``atomic_rsp_o`` and -20.4 ps from ``head_q`` to
+``drain_o`` before placement, where the head pointer reaches the control
+bits of the head entry through seven buffers of the fanout tree of the wide
+data select. The port buffers that the flow inserts and the routed wires
+take more than the margin of the drain chain. The store-address pipe's part
+of the PMP chain meets in layout, and ``tnl_dtlb`` left +1.5 ps on
+``pmp_rsp_o`` after global route, now that the lowest matching PMP entry is
+found by a tree of pairwise merges rather than a chain of 16 muxes.
 
 The glue logic of ``tnl_top`` (the flush filter of the result ports,
 ``drained`` and the predictor's dispatch filter) is in no layout run. The
@@ -1876,10 +1893,17 @@ a line does not parse, or when a unit misses.
 
 **Results of the last runs.** The figures of each run from
 ``syn/pnr_report.py`` (``make pnr-unit PNR_RUN=<run>``) under the table of
-``syn/port_budget.txt`` are listed below. The ``mshr`` run is of this
-revision. The other runs are of earlier revisions, whose RTL of their units
-is the same as this one's, and the table has not changed since. The Sizes column gives the reduced sizes or the parts
-in which the units above are laid out. The cells are those after synthesis,
+``syn/port_budget.txt`` are listed below. ``io``, ``amo``, ``alloc``,
+``pipe``, ``sta_pipe``, ``lq_ctrl``, ``mshr_queue``, ``mshr_snoop`` and
+``mshr_wake`` ran on this revision, the first five of them under ``make pnr``
+before its large runs were put in order, and the others with ``make
+pnr-unit``. ``dtlb``, ``lq_addr``, ``mdp`` and ``dcache`` were started on
+this revision and did not finish, as their rows say. ``sq``, ``sb``,
+``mshr`` and ``mshr_victim`` were not run again, and their figures are of
+earlier revisions whose RTL of these units is the same as this one's. The
+table of boundary times has not changed since any of these runs. ``make pnr``
+as a whole was not run to its end on this revision. The Sizes column gives
+the reduced sizes or the parts in which the units above are laid out. The cells are those after synthesis,
 from ``make pnr-synth`` or the run itself, and the area is that after layout.
 A run marked met has no negative setup or hold slack at WC and BC, no
 unrouted net and no router violation.
@@ -1892,38 +1916,66 @@ Run              Unit                  Sizes               Cells    Area        
 ``alloc``        ``tnl_alloc``         LQ 16, SQ 12        8,074    1,091.0 um2  +89.1 / +14.8 ps    +329.6 / +4.2 ps   met
 ``dtlb``         ``tnl_dtlb``          32 entries, 2       36,377   5,561.5 um2  -24.4 / +24.7 ps    +329.0 / +3.1 ps   missed (third attempt): WC setup -24.4 ps
                                        ports                                                                            (total -114.7 ps) on ``priv_q`` to
-                                                                                                                        ``pmp_rsp_o``, the PMP chain. The second
-                                                                                                                        attempt, on an earlier revision, left
-                                                                                                                        -10.2 ps after global route and was ended by
-                                                                                                                        the kernel for lack of memory
+                                                                                                                        ``pmp_rsp_o``, the PMP chain, on the RTL
+                                                                                                                        that chose the lowest matching PMP entry
+                                                                                                                        through a chain of 16 muxes. A fourth
+                                                                                                                        attempt, with the entries reduced in
+                                                                                                                        parallel, left -48.7 ps after global route
+                                                                                                                        on ``pmp_cfg_q`` to ``pmp_rsp_o`` and was
+                                                                                                                        ended by the kernel at 12.2 GB. The fifth,
+                                                                                                                        on this RTL (a tree of pairwise merges),
+                                                                                                                        left -0.3 ps after global route on
+                                                                                                                        ``req_i`` to ``rsp_o`` and +1.5 ps on
+                                                                                                                        ``pmp_rsp_o``. Its detailed route was
+                                                                                                                        stopped in its second pass (11,275
+                                                                                                                        violations after the first, 13.6 GB) to
+                                                                                                                        leave the machine to the tests
 ``pipe``         ``tnl_pipe``          load pipe 0         7,445    1,071.3 um2  +52.7 / +23.7 ps    +255.1 / +2.0 ps   met
 ``sta_pipe``     ``tnl_pipe``          store-address pipe  7,229    874.0 um2    +17.7 / +24.0 ps    +207.4 / +3.6 ps   met
-``mdp``          ``tnl_mdp``           LQ 16, SQ 12        25,920                                                       not laid out under these budgets (machine
-                                                                                                                        time and memory)
+``mdp``          ``tnl_mdp``           LQ 16, SQ 12        25,920                                                       not finished (first attempt): the kernel
+                                                                                                                        ended detailed route for lack of memory at
+                                                                                                                        8.6 GB, beside four other runs
 ``dcache``       ``tnl_dcache``        4 ways, one load    33,897                -157.4 ps after                        missed (fifth attempt, global route only):
                                        pipe                                      global route                           at a 4 um macro halo and 30 % utilization
                                                                                  (total                                 global route passed with no overflow and the
                                                                                  -27,288.8 ps)                          worst path ending in ``load_rsp_o``.
-                                                                                                                        Detailed route was not started. The fourth
+                                                                                                                        Detailed route was not started. A sixth
+                                                                                                                        attempt on this revision gave the same
+                                                                                                                        figure, on a path from ``load_ppn_i``
+                                                                                                                        through the tag compare, mapped as four
+                                                                                                                        levels of OR4 and OR5 cells (about 320 ps),
+                                                                                                                        the hit and the way select. The fourth
                                                                                                                         attempt, on an earlier revision, stopped its
                                                                                                                         detailed route after the first pass with
                                                                                                                         24,556 violations at 22 GB
 ``sq``           ``tnl_sq``            SQ 12, one load     27,671   3,693.6 um2  +10.9 / +36.1 ps    +161.3 / +6.1 ps   met
                                        pipe
-``lq_ctrl``      ``tnl_lq_ctrl``       LQ 16, SQ 12, one   26,600                                                       not laid out under these budgets (machine
-                                       load pipe                                                                        time and memory)
-``lq_addr``      ``tnl_lq_addr``       LQ 16, one load     23,017   3,240.0 um2  -5.4 / +31.6 ps     +133.7 / +4.4 ps   missed (first attempt): WC setup -5.4 ps
-                                       pipe                                                                             (total -10.9 ps) on the port-to-port path
-                                                                                                                        ``head_i`` to ``head_part_o``, 336 ps before
-                                                                                                                        placement and 495 ps after layout with the
-                                                                                                                        flow's port buffers
+``lq_ctrl``      ``tnl_lq_ctrl``       LQ 16, SQ 12, one   24,374   3,156.4 um2  +14.6 / +10.8 ps    +172.2 / +2.4 ps   met (second attempt; the first, before the
+                                       load pipe                                                                        head op was selected through a decode of
+                                                                                                                        the head pointer, missed by 0.9 ps on
+                                                                                                                        ``lq_head_i`` to ``head_op_o``)
+``lq_addr``      ``tnl_lq_addr``       LQ 16, one load     23,017   3,240.0 um2  -5.4 / +31.6 ps     +133.7 / +4.4 ps   missed (first attempt, on the RTL before
+                                       pipe                                                                             the head part was selected through a
+                                                                                                                        decode of the head pointer): WC setup
+                                                                                                                        -5.4 ps (total -10.9 ps) on the
+                                                                                                                        port-to-port path ``head_i`` to
+                                                                                                                        ``head_part_o``. The second attempt, on
+                                                                                                                        this RTL, left -6.7 ps on the same path
+                                                                                                                        after global route (323 ps before
+                                                                                                                        placement, with fanouts of 15 and 24 on
+                                                                                                                        ``head_i`` and two output buffers), and its
+                                                                                                                        detailed route was stopped to leave the
+                                                                                                                        memory to ``dtlb``
 ``sb``           ``tnl_sb``            8 entries, one      37,312   5,443.1 um2  -52.7 / +31.5 ps    +144.0 / +7.0 ps   missed (third attempt at 8 entries): WC
                                        load pipe, 4 ways                                                                setup -52.7 ps (total -154.5 ps) on the
                                                                                                                         port-to-port path ``drain_gnt_i`` to
                                                                                                                         ``atomic_rsp_o``, the drain chain. The
                                                                                                                         second attempt, on an earlier revision,
                                                                                                                         missed by 131.2 ps on ``head_q`` to
-                                                                                                                        ``drain_o``
+                                                                                                                        ``drain_o``. On this RTL both paths are
+                                                                                                                        negative before placement (-7.2 ps and
+                                                                                                                        -20.4 ps, ``make pnr-synth PNR_RUN=sb``),
+                                                                                                                        and the run was not repeated
 ``mshr``         ``tnl_mshr``          2 MSHRs, miss       44,340                -11.7 ps after                         not finished (second attempt): global route
                                        queue 2, LQ 16,                           global route                           passed with the worst path from
                                        one load pipe, 4                          (total -11.7 ps)                       ``miss_req_i`` to ``miss_rsp_o``. On the
@@ -1940,16 +1992,12 @@ Run              Unit                  Sizes               Cells    Area        
 ``mshr_wake``    ``tnl_mshr_wake``     16 MSHRs            5,940    823.8 um2    +22.7 / +43.0 ps    +238.3 / +4.4 ps   met
 ===============  ====================  ==================  =======  ===========  ==================  =================  ============================================
 
-10 of the 17 runs met. ``lq_addr``, ``dtlb`` and ``sb`` missed WC setup,
-``dcache`` and ``mshr`` did not finish detailed route, and ``lq_ctrl`` and
-``mdp`` have not been laid out under these budgets. A detailed route of
-23,000 to 44,000 cells took 7 to 22 GB of memory here, so at most two large
-runs fit beside each other on this machine, and the kernel ended five of them
-when other jobs grew beside them.
-
-``io`` and ``amo`` ran under the table before its last solve. It gave their
-ports the same times, or an input a later arrival than the final one does,
-so their results hold under the final table.
+11 of the 17 runs met. ``lq_addr`` and ``sb`` missed WC setup in their last
+detailed routes, and ``dtlb``, ``dcache``, ``mshr`` and ``mdp`` did not
+finish detailed route. A detailed route of 23,000 to 44,000 cells took 7 to
+22 GB of memory here, so at most two large runs fit beside each other on
+this machine, and the kernel ended seven of them when other jobs grew beside
+them.
 
 13.3 Netlist simulation
 --------------------------------------------------------------------------------

@@ -141,16 +141,19 @@ MSHRs alone) and 13.3 (the netlist cell models).
 
 ### 5.1 Synthesis and layout
 
-On this revision the worst WC setup slack before placement is +85.3 ps for
-the default build (802,350 cells, `make synth`) and +110.1 ps for the layout
-build (409,171 cells, `make synth-small`). The layout build is laid out unit by unit, each
-unit its own design, and the units above 40,000 cells at its sizes
-(`tnl_mshr`, `tnl_lq`, `tnl_dtlb`, `tnl_sb`) at reduced sizes or in parts
-(`make pnr`). 10 of the 17 runs met, `lq_addr`, `dtlb` and `sb` missed WC
-setup by 5.4, 24.4 and 52.7 ps, `dcache` and `mshr` did not finish detailed
-route, and `lq_ctrl` and `mdp` were not laid out under these budgets. The
-tables of the last runs are in the architecture specification, sections 13.1
-and 13.2.
+The worst WC setup slack before placement is +85.3 ps for the default build
+(802,350 cells, `make synth`) and +110.1 ps for the layout build (409,171
+cells, `make synth-small`), on the RTL before the last three timing changes
+(the PMP verdict tree and the decoded head selects of the load queue). Each
+of those modules was proved equal to its previous RTL, and the builds and
+the netlist checks (section 5) were not run again after them. The layout
+build is laid out unit by unit, each unit its own design, and the units
+above 40,000 cells at its sizes (`tnl_mshr`, `tnl_lq`, `tnl_dtlb`, `tnl_sb`)
+at reduced sizes or in parts (`make pnr`, which runs the large units one
+after another). 11 of the 17 runs met, `lq_addr` and `sb` missed WC setup
+by 5.4 and 52.7 ps, and `dtlb`, `dcache`, `mshr` and `mdp` did not finish
+detailed route. The tables of the last runs, with the revision of each, are
+in the architecture specification, sections 13.1 and 13.2.
 
 ## 6 Known issues
 
@@ -163,17 +166,23 @@ its reason. Work may land with these, and a release may not.
   this machine before, for example the mp_max build in 797 CPU seconds
   against 3,126 here, so part of the miss is the machine's speed. The
   four-hart builds are the largest jobs.
-- `make pnr` is not clean (section 5.1). The kernel ended the detailed route
-  of `mshr` twice, at 14.6 and 15.2 GB, with -11.7 ps left after global route,
-  `dcache` has not been taken past global route (-157.4 ps), and `lq_ctrl` and
-  `mdp` were not laid out, because a detailed route of 23,000 to 44,000 cells
-  took 7 to 22 GB and the machine's 24 GB held one or two such runs beside
-  other work.
-- The PMP chain and the drain chain kept 105 ps and 34 ps before placement,
-  less than the port buffers and routed wires take (-24.4 ps in `dtlb`,
-  -52.7 ps in `sb`). A register on each is the fix, not built because it needs
-  new RTL, synthesis, netlist checks, boundary times and layouts. The SQ
-  commit loop (143 ps) met.
+- `make pnr` fails (section 5.1). `dcache` misses by 157.4 ps after global
+  route on `load_ppn_i` through the tag compare to `load_rsp_o`, where the
+  32-bit compare is mapped as four levels of OR4 and OR5 cells, and its
+  detailed route (22 GB at the fourth attempt) was not run. `mshr` left
+  -11.7 ps after global route on `miss_req_i` to `miss_rsp_o` and its
+  detailed route was ended by the kernel at 14.6 and 15.2 GB. `dtlb` left
+  -0.3 ps after global route on `req_i` to `rsp_o` and its detailed route was
+  stopped in the second pass at 13.6 GB for lack of time. `lq_addr` misses
+  by 5.4 ps on `head_i` to `head_part_o` (-6.7 ps after global route on this
+  RTL). `mdp` was ended by the kernel at 8.6 GB in detailed route, beside four
+  other runs. `make pnr` was not run to its end on this revision.
+- The drain chain of `sb` is negative before placement on this RTL (-7.2 ps
+  on `drain_gnt_i` to `atomic_rsp_o`, -20.4 ps from `head_q` to `drain_o`),
+  and its last layout missed by 52.7 ps. The head pointer reaches the head
+  entry's control bits through the fanout tree of the wide data select. The
+  fix, a one-hot copy of the head pointer for the control selects, is not
+  built.
 - The glue logic of `tnl_top` is in no layout run, and the `tnl_mshr`
   sub-modules not laid out alone send at an assumed 200 ps.
 - A line filled for a load can be evicted before its load reads it while the
