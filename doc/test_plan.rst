@@ -315,9 +315,9 @@ its run ``mp_min_random`` took 181 s against 55 s, so the four-hart builds
 stay at -O1.
 
 The last whole run of ``.ci/run``, on a clean clone of this revision with an
-empty HOME and nothing beside it, took 59.9 wall minutes and 415.5 CPU
-minutes and passed every check. The largest jobs are the builds of mp_max
-(3,126 CPU seconds), mp (1,724), mp_min (953) and top_max (884), each with a
+empty HOME and one unit synthesis beside it for its first minutes, took 62.8 wall minutes and 417.6 CPU minutes and passed every
+check. The largest jobs are the builds of mp_max (3,177 CPU seconds), mp
+(1,831), mp_min (934) and top_max (859), each with a
 peak of 1.6 to 2.5 GB, and the largest peak is 3.6 GB (the dcache mutant
 builds). An earlier run on this machine built mp_max in 797 CPU seconds, so
 these times vary with the machine's speed by about three times. mp carries no coverage instrumentation, and

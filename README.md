@@ -160,11 +160,11 @@ in the architecture specification, sections 13.1 and 13.2.
 Each item below is a missing feature, a missed target or a failing test, with
 its reason. Work may land with these, and a release may not.
 
-- `make ci` took 59.9 wall and 415.5 CPU minutes against aims of 30 and 150
-  in `bash .ci/run` on a clean clone of this revision with nothing beside it
-  (test plan, section 2.2). The same jobs ran about three times faster on
-  this machine before, for example the mp_max build in 797 CPU seconds
-  against 3,126 here, so part of the miss is the machine's speed. The
+- `make ci` took 62.8 wall and 417.6 CPU minutes against aims of 30 and 150
+  in `bash .ci/run` on a clean clone of this revision (test plan, section
+  2.2). The same jobs ran about three times faster on this machine before,
+  for example the mp_max build in 797 CPU seconds against 3,177 here, so
+  part of the miss is the machine's speed. The
   four-hart builds are the largest jobs.
 - `make pnr` fails (section 5.1). `dcache` misses by 157.4 ps after global
   route on `load_ppn_i` through the tag compare to `load_rsp_o`, where the
